@@ -1,0 +1,200 @@
+# Mersing-RSP build and check flow
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILD ?= $(ROOT)/build
+PYTHON ?= python3
+
+# Cache the testbench C++ objects when ccache is installed
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(BUILD)/ccache
+endif
+
+# Parallel jobs of make test and make mutants, at most four
+JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 1); [ $$n -gt 4 ] && n=4; echo $$n)
+
+# Shipped builds and their file lists, package first
+TOPS ?= mrs_fft mrs_reorder mrs_ingest mrs_host mrs_cube_writer mrs_sequencer mrs_top
+LISTS_mrs_fft := rtl/mrs_common.f rtl/mrs_fft.f
+LISTS_mrs_reorder := rtl/mrs_common.f rtl/mrs_reorder.f
+LISTS_mrs_ingest := rtl/mrs_common.f rtl/mrs_ingest.f
+LISTS_mrs_host := rtl/mrs_common.f rtl/mrs_host.f
+LISTS_mrs_cube_writer := rtl/mrs_common.f rtl/mrs_cube_writer.f
+LISTS_mrs_sequencer := rtl/mrs_common.f rtl/mrs_sequencer.f
+LISTS_mrs_top := rtl/mrs_common.f rtl/mrs_fft.f rtl/mrs_reorder.f rtl/mrs_ingest.f \
+  rtl/mrs_host.f rtl/mrs_cube_writer.f rtl/mrs_sequencer.f rtl/mrs_top.f
+CHECKER_LIST := rtl/mrs_checkers.f
+ALL_LISTS := $(LISTS_mrs_top) $(CHECKER_LIST)
+
+# Folders whose every file must be in exactly one list
+LISTED_DIRS := rtl/pkg rtl/common rtl/fft rtl/reorder rtl/ingest rtl/host rtl/cube_writer \
+  rtl/sequencer rtl/top rtl/checkers
+
+# Macro simulation models, read as blackboxes by make elab
+MACRO_MODELS := \
+  syn/models/fakeram7_2048x39.sv \
+  syn/models/fakeram7_256x32.sv \
+  syn/models/fakeram7_256x34.sv \
+  syn/models/fakeram7_128x64.sv \
+  syn/models/fakeram7_64x256.sv \
+  syn/models/fakeram7_256x256.sv
+
+# Test groups of the FFT testbench, one make target each in dv/tb/fft
+FFT_GROUPS ?= $(shell sed -n 's/^GROUPS *:\?= *//p' $(ROOT)/dv/tb/fft/Makefile 2>/dev/null)
+
+# Units whose rows of dv/mutants/mutants.tsv make mutants runs
+MUTANT_UNITS ?= fft reorder
+MUTANT_TIMEOUT ?= 900
+
+space := $(subst ,, )
+
+# Keep the first of every repeated word, in order
+uniq = $(if $1,$(firstword $1) $(call uniq,$(filter-out $(firstword $1),$1)))
+
+DESIGN_LISTS := $(call uniq,$(foreach top,$(TOPS),$(LISTS_$(top))))
+COMMON_MODULES := $(basename $(notdir $(shell grep -v -e '^[-+]' -e '^$$' $(ROOT)/rtl/mrs_common.f | grep -v '/pkg/')))
+
+.PHONY: help lint lint-lists lint-common elab test test-jobs test-summary mutants mutants-check clean
+
+help:
+	@echo "Targets:"
+	@echo "  lint           Verilator -Wall and slang on every shipped build, its checkers and the common modules"
+	@echo "  elab           Yosys read_slang elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "  test           model tests, common unit tests and FFT testbench groups, JOBS=$(JOBS) in parallel"
+	@echo "  mutants        mutation testing of the units in MUTANT_UNITS ($(MUTANT_UNITS))"
+	@echo "  mutants-check  list mutant rows whose line no longer matches"
+	@echo "  clean          remove $(BUILD)"
+	@echo "Shipped builds: $(TOPS)"
+
+# ---------------------------------------------------------------------------
+# Lint
+
+LINT_TARGETS := $(addprefix lint-,$(TOPS))
+LINT_CHECKER_TARGETS := $(addprefix lint-checkers-,$(TOPS))
+LINT_COMMON_TARGETS := $(addprefix lint-common-,$(COMMON_MODULES))
+.PHONY: $(LINT_TARGETS) $(LINT_CHECKER_TARGETS) $(LINT_COMMON_TARGETS)
+
+lint: lint-lists $(LINT_TARGETS) $(LINT_CHECKER_TARGETS) lint-common
+	@echo "lint: passed for $(TOPS), their checkers and $(words $(COMMON_MODULES)) common modules"
+
+# Check that every RTL file is in exactly one list and every listed file exists
+lint-lists:
+	@cd $(ROOT); \
+	status=0; \
+	for file in $$(cat $(ALL_LISTS) | grep -v -e '^[-+]' -e '^$$'); do \
+	  if [ ! -f "$$file" ]; then echo "lint: $$file is listed but missing"; status=1; fi; \
+	done; \
+	for file in $$(find $(LISTED_DIRS) -name '*.sv' | sort); do \
+	  count=$$(cat $(ALL_LISTS) | grep -c -x -F "$$file" || true); \
+	  if [ "$$count" -ne 1 ]; then echo "lint: $$file is in $$count file lists"; status=1; fi; \
+	done; \
+	if [ $$status -ne 0 ]; then exit 1; fi; \
+	echo "lint: file lists cover $(LISTED_DIRS)"
+
+$(LINT_TARGETS): lint-%:
+	@cd $(ROOT) && scripts/lint.sh $* $(LISTS_$*)
+
+# Lint each top again with every checker and bind file of the design
+$(LINT_CHECKER_TARGETS): lint-checkers-%:
+	@cd $(ROOT) && scripts/lint.sh --checkers $* $(DESIGN_LISTS) $(CHECKER_LIST)
+
+# Lint every common module as a top, alone and with its checkers, because some
+# are not used by a shipped top yet
+lint-common: $(LINT_COMMON_TARGETS)
+
+$(LINT_COMMON_TARGETS): lint-common-%:
+	@cd $(ROOT) && scripts/lint.sh $* rtl/mrs_common.f
+	@cd $(ROOT) && scripts/lint.sh --checkers $* $(DESIGN_LISTS) $(CHECKER_LIST)
+
+# ---------------------------------------------------------------------------
+# Elaboration
+
+ELAB_TARGETS := $(addprefix elab-,$(TOPS))
+.PHONY: $(ELAB_TARGETS)
+
+elab: $(ELAB_TARGETS)
+	@echo "elab: passed for $(TOPS)"
+
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p $(BUILD)/elab $(BUILD)/tmp
+	@echo "elab: yosys read_slang $* (log in $(BUILD)/elab/$*.log)"
+	@cd $(ROOT) && \
+	  ELAB_TOP=$* ELAB_LISTS="$(LISTS_$*)" ELAB_MACROS="$(MACRO_MODELS)" \
+	  ELAB_DIR=$(BUILD)/elab/$* TMPDIR=$(BUILD)/tmp \
+	  yosys -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl
+
+# ---------------------------------------------------------------------------
+# Tests
+
+TEST_DIR := $(BUILD)/test
+FFT_BUILD := $(BUILD)/tb/fft
+FFT_JOBS := $(addprefix fft-,$(FFT_GROUPS))
+TEST_JOBS := model $(if $(wildcard $(ROOT)/dv/tb/common/Makefile),common) $(if $(FFT_GROUPS),fft-compile) $(FFT_JOBS)
+.PHONY: $(addprefix test-job-,$(TEST_JOBS))
+
+# Run one test job, prefix its output and keep its status for the summary
+define run_test
+	@mkdir -p $(TEST_DIR)
+	@echo "test: $(1) started"
+	@start=$$(date +%s); \
+	set +e; \
+	( cd $(ROOT) && $(2) ) 2>&1 | sed -u 's/^/[$(1)] /' | tee $(TEST_DIR)/$(1).log; \
+	status=$$?; \
+	echo "$$status $$(( $$(date +%s) - start ))" > $(TEST_DIR)/$(1).status; \
+	echo "test: $(1) finished with status $$status"
+endef
+
+test:
+	@rm -rf $(TEST_DIR)
+	@if [ ! -f $(ROOT)/dv/tb/common/Makefile ]; then echo "test: dv/tb/common has no Makefile, no common unit tests to run"; fi
+	@if [ -z "$(strip $(FFT_GROUPS))" ]; then echo "test: FFT_GROUPS is empty, no FFT testbench group to run"; fi
+	@$(MAKE) --no-print-directory -j$(JOBS) test-jobs
+	@$(MAKE) --no-print-directory test-summary
+
+test-jobs: $(addprefix test-job-,$(TEST_JOBS))
+
+test-job-model:
+	$(call run_test,model,cd dv/model && $(PYTHON) -m pytest -p no:cacheprovider -q tests)
+
+test-job-common:
+	$(call run_test,common,$(MAKE) --no-print-directory -C dv/tb/common BUILD_DIR=$(BUILD)/tb/common)
+
+# Build the FFT testbench once, then its groups share the simulator
+test-job-fft-compile:
+	$(call run_test,fft-compile,$(MAKE) --no-print-directory -C dv/tb/fft compile BUILD_DIR=$(FFT_BUILD))
+
+$(addprefix test-job-,$(FFT_JOBS)): test-job-fft-%: test-job-fft-compile
+	$(call run_test,fft-$*,$(MAKE) --no-print-directory -C dv/tb/fft $* BUILD_DIR=$(FFT_BUILD))
+
+# Fail on a missing status as well as on a failed job
+test-summary:
+	@failed=0; \
+	echo "test: summary"; \
+	for job in $(TEST_JOBS); do \
+	  if [ -f $(TEST_DIR)/$$job.status ]; then \
+	    read -r status seconds < $(TEST_DIR)/$$job.status; \
+	  else \
+	    status=missing; seconds=0; \
+	  fi; \
+	  if [ "$$status" = 0 ]; then result=PASS; else result=FAIL; failed=$$((failed + 1)); fi; \
+	  printf '  %-4s %-24s %5ss  %s\n' $$result $$job $$seconds $(TEST_DIR)/$$job.log; \
+	done; \
+	if [ -z "$(strip $(FFT_GROUPS))" ]; then echo "  FAIL fft (no testbench group configured in FFT_GROUPS)"; failed=$$((failed + 1)); fi; \
+	if [ $$failed -ne 0 ]; then echo "test: $$failed failed"; exit 1; fi; \
+	echo "test: all $(words $(TEST_JOBS)) jobs passed"
+
+# ---------------------------------------------------------------------------
+# Mutation testing
+
+mutants:
+	@cd $(ROOT) && $(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
+
+mutants-check:
+	@cd $(ROOT) && $(PYTHON) scripts/mutants.py check
+
+clean:
+	rm -rf $(BUILD)

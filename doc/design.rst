@@ -1,0 +1,191 @@
+Design
+======
+
+Mersing-RSP turns FMCW chirp samples from 16 receive lanes into a radar cube
+and a per-frame detection list in system memory. All transforms (range,
+Doppler, azimuth and elevation) run on two shared FFT pipelines of 8 to 4,096
+points at one sample per cycle, so the block carries 640 Msps of range input at
+80 % of its capacity and uses the rest for the post-processing of the previous
+frame.
+
+.. code-block:: text
+
+   front end -> ingest -> chirp buffer --+                          +-> cube writer -> AXI AW/W/B
+                                         |                          |
+   AXI R -> Doppler reader --------------+-> FFT 0 -> reorder 0 ----+-> NCI -> map -> CFAR -> peaks
+                                         |                          |                           |
+   AXI R -> angle gather ----------------+-> FFT 1 -> reorder 1 ----+-> angle <---- detections -+
+   sequencer: frame descriptors, job queues, scheduling     host port: APB4, shadows, counters, IRQ
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Contents
+   * - Sample ingest
+     - ``mrs_ingest``
+     - DC removal, blanking, range window, chirp buffer and its two read ports
+   * - FFT pipeline (two)
+     - ``mrs_fft``
+     - twelve SDF butterflies, five multipliers with twiddle tables, W8
+       rotator, descriptor FIFO
+   * - Reorder (two)
+     - ``mrs_reorder``
+     - bit-reversal ring, range-bin window, scaling to 16 bits, SECDED
+   * - Cube writer
+     - ``mrs_cube_writer``
+     - every AXI write: range tiles, range-Doppler cube, detection list
+   * - Doppler reader
+     - ``mrs_doppler_reader``
+     - every AXI read: corner turn and angle gathers, Doppler buffer and window
+   * - Non-coherent integration
+     - ``mrs_nci``
+     - power accumulator, log2, detection map
+   * - CFAR
+     - ``mrs_cfar``
+     - cell-averaging and ordered-statistic engine, flag memory
+   * - Peak grouping
+     - ``mrs_peak``
+     - 3x3 local maximum, detection table
+   * - Angle processing
+     - ``mrs_angle``
+     - phase compensation, calibration, array map, azimuth and elevation jobs
+   * - Sequencer
+     - ``mrs_sequencer``
+     - frame descriptors, job queues, pipeline input mux, scheduler
+   * - Host port
+     - ``mrs_host``
+     - APB4 register file, shadows, tables, counters, interrupts
+
+Common modules sit in ``rtl/common``: the package ``mrs_pkg`` (widths, structs,
+enums), the single-port RAM wrapper ``mrs_ram_sp`` and the 1R1W wrapper
+``mrs_ram_1r1w`` built from two single-port banks, the flop FIFO ``mrs_fifo``
+and RAM FIFO ``mrs_fifo_ram``, the (39,32) SECDED encoder and decoder, and the
+reset synchronizer. Every memory above 4,096 bits is an ``mrs_ram_sp``, which
+maps to the ASAP7 fakeram macros in synthesis and to a behavioural array in
+simulation. Assertions sit in checker modules in ``rtl/checkers`` that are
+bound to the units in simulation.
+
+Frame flow
+----------
+
+The block works on two frames at once. While the chirps of frame f arrive,
+their range transforms run and the range cube of frame f is written. In the
+gaps, an earlier frame runs its post-processing in three phases: the Doppler
+pass, the CFAR and peak pass, and the angle pass with the detection list. Only
+one frame is in post-processing at a time.
+
+The sequencer holds three frame descriptors: the frame in range processing,
+one frame waiting for post-processing and the frame in post-processing. A
+frame-start takes the committed shadow set into a free descriptor. Range cubes
+rotate through three bases, so frame f + 3 is the first to reuse the cube of
+frame f. A frame is aborted only when a new frame needs its range cube or its
+descriptor slot, which means that a long frame followed by a short one can
+finish its Doppler pass during the short frame and the one after it.
+
+AXI does not order reads after writes, so the sequencer counts each frame's
+outstanding writes. A frame's Doppler pass starts after the write responses
+of all its range tiles, and its angle pass after those of all its range-Doppler
+writes. The next frame's Doppler pass starts only after the CFAR and peak pass
+has released the detection map.
+
+Ingest and chirp buffer
+-----------------------
+
+Each lane has DC removal (the previous chirp's mean of that lane and channel,
+a sum shifted by n with round-half-even, 0 after reset), interference blanking
+and the symmetric range window, then saturation to 16-bit I and Q. Valids are
+at least 8 cycles apart, so one datapath serves two lanes per cycle with
+per-lane state.
+
+The chirp buffer has two halves of 16,384 samples. A half holds a group of G
+consecutive chirp positions of one frame, where G comes from the ``GROUP``
+register and divides T x L. Sample n of channel slot c (chirp index in the
+group times R plus lane rank) is at address c x N + n. A half moves through
+the states free, writing, closed and reading. It closes when it holds G chirp
+positions or when the frame ends, and its range transforms become ready. It is
+free again when every transform has read its data. Dropped and missing chirps
+count as positions of the group, so every group closes after G positions and
+no group is shorter than the others. A half is never written while it is being
+read.
+
+Each frame keeps a chirp map of T x L bits, one per chirp position, set when
+the chirp is stored. The Doppler reader uses zero for every element of a
+position whose bit is clear, rather than what an older frame left in the
+cube, and the list header marks the frame.
+
+Scheduling
+----------
+
+Jobs are single transforms. Range transforms have hard priority over Doppler
+and angle transforms, and a transform is never preempted. When a pipeline's
+input path finishes a transform it takes the next range transform if one is
+ready, otherwise the next post-processing transform. A ready range transform
+waits at most one transform of at most 512 points plus the fixed input path,
+which is well inside the guaranteed bound of one 4,096-point transform plus the
+pipeline depth.
+
+A transform is issued when all its input is on chip and every on-chip consumer
+that cannot stall has reserved room for its whole output (NCI accumulator
+lines, angle spectra entries). The reorder ring is not reserved at issue:
+its entries are taken when samples leave the FFT and freed as they are read,
+so a 4,096-point range transform does not block the pipeline for the FFT's
+latency. The ring fills only while the AXI write path holds the reorder's
+output, and nothing that the write path waits for depends on a pipeline, so
+no cycle of waits can form.
+
+Doppler transforms of range bin k go to pipeline k mod 2, so the transforms
+of one range bin pass one pipeline in channel order. The NCI uses the channel
+index in the tag: channel 0 writes the power, later channels add it and the
+last converts the sum to log2, with no stored count.
+
+FFT pipeline and reorder
+------------------------
+
+The chapter on the FFT pipeline specifies the chain, its arithmetic and the
+reorder bit-exactly. Every transform size has the same latency, so transforms
+of any sizes follow back to back and the pipeline advances with invalid
+samples between them. Only the reorder's skid buffer can hold a pipeline.
+
+Where the design differs from the plan of record
+------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plan
+     - Design
+     - Reason
+   * - Reorder ring space reserved when a transform is issued
+     - Ring entries taken at the FFT output and freed as read
+     - Reserving at issue also covers the FFT latency and idles a pipeline
+       for about 4,100 cycles per 4,096-point transform
+   * - Reorder halves as two banks with a skew
+     - Two banks interleaved by row, written two samples per write slot and
+       read two per read slot
+     - Single-port banks then never see the write and read streams collide,
+       for every size and region base
+   * - Two range cube bases
+     - Three bases, abort only when a cube or descriptor is needed
+     - A 4,096-point frame followed by a short frame was always aborted
+   * - Commit bit kept while shadows are rewritten
+     - Any shadow write clears the commit
+     - A frame-start could take a half-written set
+   * - Busy banks are those of live descriptors
+     - Also the banks of the kept profile and of a pending commit
+     - A kept profile could read a table while the host rewrote it
+   * - Chirp group G computed from the buffer size
+     - G written by the host, a divisor of T x L, checked at commit
+     - A short last group left the next frame without a free half
+   * - Chirp with more than N valids dropped
+     - Chirp ends at its Nth valid, extra valids counted
+     - At G = 1 the half has closed and its transforms started before the
+       extra valid arrives
+   * - Default schedule with late shifts
+     - No shift in any stage
+     - Under the noise of the numeric targets no shift is needed, and every
+       shift costs SQNR at 512 points

@@ -1,0 +1,139 @@
+Design review
+=============
+
+The plan of record was reviewed twice before design work, against the
+requirements alone. The reviewers worked concrete cases through the plan and
+recomputed its budgets. Each row is a case that broke the plan, with the fix
+that the design carries and the test or run that covers it. A test named as
+planned does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A fixed reorder ping-pong pair holds the pipeline for 4,080 cycles when
+       a 4,096-point range transform is followed by two 16-point Doppler
+       transforms, breaking the idle and busy targets and capping safe range
+       load near 67 % at 4 RX x 4,096.
+     - high
+     - Each pipeline's two halves form one 8,192-entry ring, allocated per
+       transform, written at base plus bit-reversed index and freed as read.
+       Two row-interleaved banks keep the write and read streams apart.
+     - ``make test``: ``test_fft_perf`` back-to-back sizes and the window
+       straddling the halves in ``test_fft_window``
+   * - The pipeline held whenever its input had nothing, so the last
+       transform of a frame or pass stayed inside and the frame never
+       completed.
+     - high
+     - The pipeline advances with invalid samples between transforms. Only
+       the reorder's skid buffer holds it.
+     - ``make test``: drain with no further input in ``test_fft_stress``.
+       Top-level range frame with no input after its last chirp is planned.
+   * - Azimuth transforms issued ahead filled the spectra buffers and the
+       reorder while range priority held back the elevation transforms that
+       would free them, so the pipeline held for good.
+     - high
+     - Every on-chip consumer that cannot stall reserves room for a
+       transform's whole output before issue. Only the AXI write path holds
+       a pipeline.
+     - Planned: angle pass with a long list during a range-heavy frame.
+   * - The Doppler pass read range tiles still in the write path, and angle
+       gathers read range-Doppler cells not yet written.
+     - high
+     - The sequencer counts each frame's outstanding writes. Doppler waits
+       for every range tile's response, angle for every range-Doppler
+       response.
+     - Planned: full frame at 1 us latency with long AW and W backpressure.
+   * - A stored per-bin channel count in the NCI, left over by an aborted
+       pass or random at power-up, corrupted later sums.
+     - high
+     - Channel 0 writes, later channels add, the last converts, all from the
+       tag. Each range bin stays on one pipeline.
+     - Planned: abort mid Doppler pass, next frame matches the model, from
+       random RAM state.
+   * - A frame-start between the host's writes of size, loops and bin count
+       latched an impossible profile.
+     - high
+     - Shadow sets take effect only after a commit, and a set that breaks a
+       limit is refused with a configuration error.
+     - Planned: shadow writes racing frame-start, committed invalid set.
+   * - With post-processing a frame behind, both banks of a table were named
+       by live descriptors, so every host write failed for a frame.
+     - high
+     - Two range window banks and four of every other table. A bank is busy
+       only while a frame that still uses that table names it.
+     - Planned: mode change that rewrites every table each frame.
+   * - Both pipelines writing the last channel of a block in lockstep hit one
+       map bank in the same cycle.
+     - medium
+     - Map in 8 banks by (k mod 2, d mod 4).
+     - Planned: Doppler pass with both pipelines started together.
+   * - About 520 eight-point transforms are in flight with equal latency for
+       every size, so a small descriptor FIFO cut 16-point throughput to 6 %.
+     - medium
+     - Descriptor FIFO of 576 entries per pipeline, in RAM.
+     - ``make test``: stream of 8-point transforms at full rate in
+       ``test_fft_perf``
+   * - Chirp groups with an odd transform count missed their half deadline
+       below 85 % load when valids could come every cycle.
+     - high
+     - Valids at least 8 cycles apart, so every profile at or below 85 % load
+       has positive slack. The ingest serves two lanes per cycle.
+     - Planned: range load at 85 % for R = 16, 15 and 13.
+   * - CFAR in both directions at one cell per cycle cannot run in one pass,
+       and the first pass's result had no storage.
+     - medium
+     - Two passes of one engine, Doppler then range, with a flag memory.
+     - Planned: CFAR window at each cube edge in both modes.
+   * - Shifts in S0 or S1 raised the mean rounding error to about 0.07 LSB.
+     - medium
+     - The default schedule shifts nowhere, and any shifts go late.
+     - ``make test``: SQNR and mean error in ``test_fft_numeric``
+   * - R = 12, N = 256, T = 3, L = 32 at 60 % load leaves a last group of one
+       chirp. Its half and the group before it are both busy when the next
+       frame's first chirps arrive, so they are dropped.
+     - high
+     - The host writes a group size that divides T x L, checked at commit.
+       Dropped chirps count as positions, so no group is short.
+     - Planned: the 60 % profile with back-to-back frames, no drop.
+   * - Alternating 4,096-point and 128-point frames with two range cubes
+       aborted every long frame although the pair uses 64 % of capacity.
+     - high
+     - Three range cube bases. A frame is aborted only when a new frame needs
+       its cube or its descriptor.
+     - Planned: alternating long and short frames, every frame completes.
+   * - A dropped chirp left an older frame's tile in the cube, and the
+       Doppler pass spread it into false detections, with no mark on the
+       frame.
+     - high
+     - A chirp map per frame. The Doppler reader uses zero for a missing
+       chirp, and the header marks the frame.
+     - Planned: dropped chirp in a frame that reuses a cube with a target.
+   * - The end of a chirp or frame was undefined for extra or missing valids.
+       At G = 1 a chirp's transforms had started before its extra valid came,
+       and a short last chirp left its half open for good.
+     - high
+     - A chirp ends at its Nth valid and extra valids are counted.
+       Frame-start or ``END_FRAME`` ends a frame, closes its half and counts
+       missing chirps.
+     - Planned: extra valids at G = 1, short last chirp, early frame-start.
+   * - A frame-start could take a half-rewritten shadow set or a table bank
+       that the host was reloading for the kept profile.
+     - high
+     - Any shadow write clears the commit. Banks of the kept profile and of a
+       pending commit are busy.
+     - Planned: shadow writes after a commit racing frame-start, table write
+       to the kept profile's bank.
+   * - Reserving reorder ring space at issue covered the FFT latency too, so
+       4,096-point range transforms idled the pipeline for about 4,100 cycles
+       each while Doppler jobs waited.
+     - high
+     - Ring entries are taken at the FFT output and freed as they are read.
+       A full ring holds the pipeline, which only the consumer's
+       backpressure can cause.
+     - ``make test``: 4,096-point range transforms with queued Doppler
+       transforms in ``test_fft_perf``

@@ -1,0 +1,457 @@
+FFT pipeline and reorder
+========================
+
+Each of the two processing pipelines is an ``mrs_fft`` followed by an
+``mrs_reorder``. The FFT is a fixed chain of twelve radix-2 single-delay
+feedback butterflies that computes transforms of 8 to 4,096 points, chosen per
+transform. The reorder turns the bit-reversed FFT output into natural order,
+cuts the range-bin window, scales the result to 16-bit I and Q and protects it
+with SECDED while it waits to be read.
+
+Chain
+-----
+
+The twelve butterflies have feedback delays of 2,048 down to 1 and are grouped
+into seven stage positions. A complex multiplier (CM) with its own
+quarter-wave twiddle table follows S0 to S4, and a constant rotator follows S5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Position
+     - Butterflies (delays)
+     - Followed by
+   * - S0
+     - radix-2 (2,048)
+     - CM1, resolution 4,096
+   * - S1
+     - R2\ :sup:`2` pair (1,024, 512)
+     - CM2, resolution 2,048
+   * - S2
+     - R2\ :sup:`2` pair (256, 128)
+     - CM3, resolution 512
+   * - S3
+     - R2\ :sup:`2` pair (64, 32)
+     - CM4, resolution 128
+   * - S4
+     - R2\ :sup:`2` pair (16, 8)
+     - CM5, resolution 32
+   * - S5
+     - R2\ :sup:`2` pair (4, 2)
+     - W8 rotator
+   * - S6
+     - radix-2 (1)
+     - output
+
+A transform of N = 2\ :sup:`n` points enters at the butterfly whose delay is
+N/2 and uses every butterfly after it. Every butterfly ahead of the entry
+point passes the sample through its delay line unchanged, so every size has the
+same latency and transforms of any sizes follow each other with no gap and no
+flush. Odd n enters at the first butterfly of a pair and runs pairs down to S5
+and then S6. Even n enters at the second butterfly of a pair (S0 for 4,096),
+which acts as a plain radix-2 butterfly with a radix-2 twiddle after it.
+
+.. list-table:: Entry position by size
+   :header-rows: 1
+
+   * - n
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+   * - Entry butterfly delay
+     - 4
+     - 8
+     - 16
+     - 32
+     - 64
+     - 128
+     - 256
+     - 512
+     - 1,024
+     - 2,048
+   * - First active position
+     - S5
+     - S4
+     - S4
+     - S3
+     - S3
+     - S2
+     - S2
+     - S1
+     - S1
+     - S0
+
+The first active position is ``(13 - n) >> 1``. The shift schedule entry of
+every active position is applied, and the entries of inactive positions are
+ignored.
+
+Arithmetic
+----------
+
+The operations below define the transform bit-exactly. They are written on the
+array of the N samples of one transform in stream order, which is the order in
+which the samples pass through the chain. All values are integers and all
+arithmetic is exact unless a rounding step is named.
+
+Notation:
+
+* ``rhe(v, s)`` is v / 2\ :sup:`s` rounded to the nearest integer, ties to the
+  even integer. ``rhe(v, 0) = v``.
+* ``sat24(v)`` clamps v to [-2\ :sup:`23`, 2\ :sup:`23` - 1]. A clamp that
+  changes the value raises the sample's overflow flag.
+* A complex value is a pair (re, im) and each part is rounded and saturated on
+  its own. Overflow is raised if either part is clamped.
+* ``s[k]`` is the schedule entry of position Sk (0, 1 or 2; the reserved code
+  3 acts as 2).
+
+Input samples are 24-bit signed. A 16-bit sample enters sign-extended.
+
+Twiddle table
+~~~~~~~~~~~~~
+
+All twiddles come from one quarter-wave table at resolution 4,096::
+
+    T[k] = floor(cos(pi * k / 2048) * 2**17 + 0.5)      for k = 0 .. 1024
+
+computed in IEEE double precision. T[0] is 131,072 and T[1024] is 0. The
+twiddle W\ :sub:`M`\ :sup:`e` for 0 <= e < M is taken at e' = e x (4096 / M)
+with quadrant q = e' >> 10 and r = e' & 1023:
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - cosine c
+     - sine s
+   * - 0
+     - T[r]
+     - T[1024 - r]
+   * - 1
+     - -T[1024 - r]
+     - T[r]
+   * - 2
+     - -T[r]
+     - -T[1024 - r]
+   * - 3
+     - T[1024 - r]
+     - -T[r]
+
+The twiddle is (wr, wi) = (c, -s), that is e\ :sup:`-j 2 pi e / M` scaled by
+2\ :sup:`17`. A twiddle part is a sign and an 18-bit magnitude, so 1.0 is exact.
+Each CM stores only the part of the table at its own resolution.
+
+Complex multiply
+~~~~~~~~~~~~~~~~
+
+``cmul(x, W)`` with x = (xr, xi) and W = (wr, wi) gives::
+
+    re = sat24(rhe(xr*wr - xi*wi, 17))
+    im = sat24(rhe(xr*wi + xi*wr, 17))
+
+Multiplication by W\ :sup:`0` = (131072, 0) returns x exactly, so samples that
+need no rotation pass every CM unchanged. The W8 rotator computes the same
+formula with the W\ :sub:`8` twiddles.
+
+Radix-2 stage
+~~~~~~~~~~~~~
+
+``radix2(x, h, s)`` works on blocks of 2h consecutive samples. For each block
+and each i in 0 .. h-1, with a = x[i] and b = x[i+h] of that block::
+
+    y[i]   = sat24(rhe(a + b, s))
+    y[i+h] = sat24(rhe(a - b, s))
+
+R2\ :sup:`2` pair
+~~~~~~~~~~~~~~~~~
+
+``pair(x, M, s)`` works on blocks of M consecutive samples, M >= 8. With h = M/2
+and g = M/4, for each block:
+
+1. First butterfly, exact (25 bits): for i in 0 .. h-1, u[i] = x[i] + x[i+h]
+   and u[i+h] = x[i] - x[i+h].
+2. Rotation by -j, exact: for i in 3g .. M-1, (re, im) of u[i] becomes
+   (im, -re).
+3. Second butterfly with shift: for each half (base 0 and base h) and each i in
+   0 .. g-1, v[base+i] = sat24(rhe(u[base+i] + u[base+i+g], s)) and
+   v[base+i+g] = sat24(rhe(u[base+i] - u[base+i+g], s)).
+4. Twiddle: for block position p = q x g + t (q in 0 .. 3, t in 0 .. g-1),
+   y[p] = cmul(v[p], W\ :sub:`M`\ :sup:`e`) with e = 0, 2t, t, 3t for
+   q = 0, 1, 2, 3.
+
+Transform
+~~~~~~~~~
+
+A transform of N = 2\ :sup:`n` points with schedule s is computed as:
+
+1. If n is even: x = radix2(x, N/2, s[(13 - n) >> 1]), then for every block
+   position p of the array with p >= N/2, x[p] = cmul(x[p],
+   W\ :sub:`N`\ :sup:`p - N/2`). The block size for the following pairs is
+   M = N/2. If n is odd, M = N.
+2. While M >= 8: x = pair(x, M, s[k]) where Sk is the position whose pair
+   has delays M/2 and M/4 (M = 2,048 is S1, 512 is S2, 128 is S3, 32 is S4,
+   8 is S5), then M = M/4.
+3. x = radix2(x, 1, s[6]).
+
+After these steps the sample at stream position m holds frequency bin
+bitrev\ :sub:`n`\ (m), the n-bit reversal of m. The result equals
+``numpy.fft.fft(input) / 2**S`` up to rounding, where S is the sum of the
+schedule entries of the active positions. This sum is the transform's FFT
+shift (``mrs_pkg::fft_shift_total``).
+
+A transform overflows when any clamp happens in any of its samples. The FFT
+marks the samples at the stage outputs where clamps happen, and the reorder ORs
+the flags of all the samples of a transform, so only that OR is specified.
+
+Default schedule
+~~~~~~~~~~~~~~~~
+
+The reset schedule shifts nothing in any position. For complex Gaussian noise
+12 dB below 16-bit full scale this meets the numeric targets below, and at
+4,096 points the noise peaks stay more than 10 dB below the clamp level. When a profile needs headroom, for example strong tones
+at 4,096 points, put the shifts in S5 and S6 first. A shift early in the chain
+raises the mean rounding error and lowers the SQNR of small signals.
+
+.. list-table:: Numeric targets under the default schedule
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - SQNR at the 24-bit output, 512 points
+     - at least 90 dB
+   * - SQNR at the 24-bit output, 4,096 points
+     - at least 84 dB
+   * - Mean rounding error over 100,000 outputs
+     - below 0.02 output LSB
+
+The test input is complex Gaussian noise whose rms magnitude is 12 dB below
+32,768, rounded and clamped to 16 bits. SQNR is measured against
+``numpy.fft.fft`` in float64 on the same input,
+divided by 2\ :sup:`S`. The mean rounding error is the mean of the difference
+between the output and that reference, for the real and imaginary parts
+separately, at 512 and at 4,096 points. Note that with no shift the sum of the
+output errors over all bins of a transform is exactly zero, so this figure is
+also measured with one shift in each of S5 and S6, where the output rounding
+is seen.
+
+Over a run of transforms offered back to back, a pipeline must take input in
+at least 95 % of the cycles from the first input sample to the last, and never
+more than 8 idle input cycles between two transforms.
+
+FFT ports
+---------
+
+.. list-table:: mrs_fft
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``
+     - in
+     - logic
+     - 400 MHz clock
+   * - ``rst_n``
+     - in
+     - logic
+     - asynchronous active-low reset, deasserted synchronously
+   * - ``ro_fft_advance``
+     - in
+     - logic
+     - advance enable, a flop in the reorder
+   * - ``seq_fft_data``
+     - in
+     - ``fft_cplx_t``
+     - input sample
+   * - ``seq_fft_tag``
+     - in
+     - ``fft_tag_t``
+     - input tag (overflow is ignored)
+   * - ``seq_fft_desc``
+     - in
+     - ``xform_desc_t``
+     - transform descriptor, read with the first sample (``fft_shift`` is
+       ignored)
+   * - ``fft_ro_data``
+     - out
+     - ``fft_cplx_t``
+     - output sample in bit-reversed order
+   * - ``fft_ro_tag``
+     - out
+     - ``fft_tag_t``
+     - output tag with the sample's overflow flag
+   * - ``fft_ro_desc``
+     - out
+     - ``xform_desc_t``
+     - descriptor, valid with the first output sample, ``fft_shift`` filled in
+
+The pipeline is free-running. In every cycle in which ``ro_fft_advance`` is 1,
+the input presented on ``seq_fft_*`` is taken and every stage moves one place,
+including the output. In a cycle in which it is 0, nothing moves, the input is
+not taken and the output holds. An output sample is passed to the reorder in
+every cycle in which ``ro_fft_advance`` and ``fft_ro_tag.valid`` are both 1.
+
+The input samples of one transform must be taken in consecutive advancing
+cycles, from the sample marked first to the sample marked last, with the same
+size and schedule on every sample. Between transforms the input may carry any
+number of invalid samples. A new transform of any size and schedule may start
+in the advancing cycle after the last sample of the previous one. Tags of
+invalid samples are ignored.
+
+The latency is ``mrs_pkg::FftLatency`` advancing cycles from an input sample to
+the output sample at the same stream position, for every size. After reset the
+FFT delivers no valid output sample until a valid input has passed through,
+whatever the state of its delay-line memories.
+
+Each pipeline keeps the descriptors of the transforms in flight in a FIFO of
+``mrs_pkg::DescFifoEntries`` entries, enough for a stream of 8-point transforms
+at full rate. The FIFO cannot overflow under the input rules above.
+
+Reorder
+-------
+
+Each reorder holds an 8,192-entry ring in two halves of 4,096 entries (ring
+addresses 0 to 4,095 and 4,096 to 8,191). A transform's region is the next N
+ring addresses after the region of the transform before it, modulo 8,192, and
+the first region after reset starts at address 0. The FFT output at stream
+position m is written at region base plus m's bit-reversed index. Once all N
+samples of a transform are written, the region is read in natural order and
+each entry is freed as it is read. Entries of a range transform outside its
+window are freed without being read. A region may straddle the two halves or
+the end of the ring.
+
+Space is taken when a sample arrives from the FFT, not when the transform is
+issued. A write that would land on an entry that has not yet been read waits in
+the reorder's skid buffer, and the reorder lowers ``ro_fft_advance`` before the
+skid buffer can overflow. The ring fills only when the consumer holds
+``ro_sink_ready`` low, so only the consumer's backpressure can hold the
+pipeline. While the consumer accepts one sample per cycle, ``ro_fft_advance``
+stays 1 for any sequence of sizes.
+
+Transforms leave in the order in which they entered. For a range job
+(``job == JobRange``) only bins ``bin_start`` to ``bin_start + bin_count - 1``
+are read. ``bin_count`` must be at least 1 and ``bin_start + bin_count`` must
+not exceed N. Every other job reads all N bins.
+
+Output scaling and protection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each 24-bit output part becomes 16 bits before it is stored::
+
+    out = sat16(rhe(x, out_shift))
+
+where ``sat16`` clamps to [-32,768, 32,767] and ``out_shift`` (0 to 8) comes
+from the descriptor. Every sample in which either part clamps is counted by one
+pulse on ``ro_host_saturate``, including samples outside a range window,
+because the conversion comes before the ring. The stored word is the ``sample_t`` (I in bits
+15 to 0) with seven SECDED check bits. When a sample is read for output, a
+single-bit error is corrected and counted on ``ro_host_ecc_single``. Entries
+outside a range window are never read, so their errors are not counted. A double-bit error is counted on
+``ro_host_ecc_double`` and sets ``ecc_error`` in that sample's tag, and the
+sample's data is then undefined.
+
+A pulse on ``host_ro_inject[0]`` arms a single-bit error and on
+``host_ro_inject[1]`` a double-bit error. The next sample written to the ring
+after the arming cycle (the lower stream position when two are written in one
+cycle) is stored with bit 0 (single) or bits 0 and 1 (double)
+of its 39-bit codeword inverted, and the request is then disarmed. If both are
+requested, the double-bit error is injected.
+
+Output tag
+~~~~~~~~~~
+
+.. list-table:: xform_tag_t
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``job``, ``frame``, ``channel``, ``index``, ``aux``
+     - copied from the transform descriptor
+   * - ``bin``
+     - natural frequency bin k of this sample
+   * - ``size``
+     - size code n
+   * - ``shift_total``
+     - FFT shift plus ``out_shift``, the power of two by which the output is
+       smaller than the DFT
+   * - ``overflow``
+     - OR of the overflow flags of every sample of the transform
+   * - ``ecc_error``
+     - double-bit error detected on this sample
+   * - ``first``, ``last``
+     - first and last sample that this transform sends
+
+Reorder ports
+~~~~~~~~~~~~~
+
+.. list-table:: mrs_reorder
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - as for the FFT
+   * - ``ro_fft_advance``
+     - out
+     - logic
+     - advance enable of the FFT and of its input path, a flop
+   * - ``fft_ro_data``, ``fft_ro_tag``, ``fft_ro_desc``
+     - in
+     -
+     - FFT output
+   * - ``ro_sink_valid``
+     - out
+     - logic
+     - output sample valid
+   * - ``ro_sink_ready``
+     - in
+     - logic
+     - consumer accepts
+   * - ``ro_sink_sample``
+     - out
+     - ``sample_t``
+     - 16-bit I and Q
+   * - ``ro_sink_tag``
+     - out
+     - ``xform_tag_t``
+     - output tag
+   * - ``host_ro_inject``
+     - in
+     - logic [1:0]
+     - arm a single (bit 0) or double (bit 1) error
+   * - ``ro_host_saturate``
+     - out
+     - logic
+     - one pulse per sample clamped to 16 bits
+   * - ``ro_host_ecc_single``
+     - out
+     - logic
+     - one pulse per corrected read
+   * - ``ro_host_ecc_double``
+     - out
+     - logic
+     - one pulse per uncorrectable read
+
+``ro_sink_*`` is a valid/ready handshake. Once ``ro_sink_valid`` is 1 it stays
+1 with the same sample and tag until accepted. The output stream carries at most
+one sample per cycle and none of a transform's output waits for a later
+transform.
+
+Reset
+-----
+
+Reset clears every control state of the FFT and the reorder, empties the ring
+and the descriptor FIFO and drops every transform in flight. While reset is
+asserted ``ro_fft_advance`` and ``ro_sink_valid`` are 0. Memory contents are
+not cleared, and no output depends on them until they are written again.

@@ -1,0 +1,13 @@
+Mersing-RSP
+===========
+
+.. toctree::
+   :maxdepth: 2
+
+   design
+   interface
+   units
+   ingest
+   fft
+   verification
+   design_review

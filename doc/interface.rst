@@ -1,0 +1,731 @@
+Interface
+=========
+
+This chapter specifies everything that can be seen at the ports of
+``mrs_top``: the signals, the register map, the memory formats, the errors and
+reset. It is the reference for the testbench and the reference model. The FFT
+and reorder units have their own port tables in the chapter on the FFT
+pipeline.
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. The block has one clock of 400 MHz and
+one reset.
+
+.. list-table:: Clock, reset and interrupt
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, the OR of the enabled bits of ``IRQ_STATUS``
+
+.. list-table:: Front end
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``fe_valid``
+     - in
+     - 1
+     - one sample on every lane
+   * - ``fe_i``
+     - in
+     - 16 x 16
+     - in-phase sample per lane, ``fe_i[lane]``, two's complement
+   * - ``fe_q``
+     - in
+     - 16 x 16
+     - quadrature sample per lane
+   * - ``fe_frame_start``
+     - in
+     - 1
+     - one-cycle pulse that starts a frame
+   * - ``fe_chirp_start``
+     - in
+     - 1
+     - one-cycle pulse that starts a chirp
+   * - ``fe_tx_slot``
+     - in
+     - 4
+     - TX slot of the chirp, sampled with ``fe_chirp_start``
+
+.. list-table:: Host port (APB4 slave)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``apb_psel``
+     - in
+     - 1
+     - select
+   * - ``apb_penable``
+     - in
+     - 1
+     - access phase
+   * - ``apb_pwrite``
+     - in
+     - 1
+     - write
+   * - ``apb_paddr``
+     - in
+     - 16
+     - byte address
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - write strobes, ignored
+   * - ``apb_pprot``
+     - in
+     - 3
+     - protection, ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``apb_pready``
+     - out
+     - 1
+     - ready
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - error response
+
+.. list-table:: Memory port (AXI4 master)
+   :header-rows: 1
+
+   * - Channel
+     - Ports
+     - Use
+   * - AW
+     - ``axi_awid`` (4), ``axi_awaddr`` (64), ``axi_awlen`` (8), ``axi_awsize``
+       (3), ``axi_awburst`` (2), ``axi_awlock``, ``axi_awcache`` (4),
+       ``axi_awprot`` (3), ``axi_awqos`` (4), ``axi_awvalid``, ``axi_awready``
+     - every write
+   * - W
+     - ``axi_wdata`` (256), ``axi_wstrb`` (32), ``axi_wlast``, ``axi_wvalid``,
+       ``axi_wready``
+     - write data
+   * - B
+     - ``axi_bid`` (4), ``axi_bresp`` (2), ``axi_bvalid``, ``axi_bready``
+     - write responses
+   * - AR
+     - ``axi_arid`` (4), ``axi_araddr`` (64), ``axi_arlen`` (8),
+       ``axi_arsize`` (3), ``axi_arburst`` (2), ``axi_arlock``,
+       ``axi_arcache`` (4), ``axi_arprot`` (3), ``axi_arqos`` (4),
+       ``axi_arvalid``, ``axi_arready``
+     - every read
+   * - R
+     - ``axi_rid`` (4), ``axi_rdata`` (256), ``axi_rresp`` (2),
+       ``axi_rlast``, ``axi_rvalid``, ``axi_rready``
+     - read data
+
+Every burst is INCR with a size of 32 bytes (``axsize`` = 5), ID 0, lock 0,
+cache 4'b0011, protection 0 and QoS 0. Every write beat has all 32 strobes set.
+At most 128 write bursts and 32 read bursts are outstanding. ``axi_bready`` is
+always 1 outside reset, and ``axi_rready`` never drops while a read burst is
+outstanding, because read space is reserved when a burst is issued.
+
+Front end
+---------
+
+A frame begins with ``fe_frame_start``. Each chirp begins with
+``fe_chirp_start`` and ``fe_tx_slot``, followed by N cycles with ``fe_valid``
+set. Every lane is sampled on ``fe_valid``, and only the lanes in the frame's
+lane mask are stored. Two ``fe_valid`` cycles must be at least 8 cycles apart
+(the first at cycle t, the next at t + 8 or later). The first
+``fe_chirp_start`` of a frame must come at least 8 cycles after its
+``fe_frame_start``. While ``CTRL.ENABLE`` is 0
+every front-end input is ignored.
+
+The chirps of a frame arrive loop by loop. The block counts chirp positions:
+position p belongs to loop ``p / T`` and its TX slot comes from
+``fe_tx_slot``. The channel index of lane rank r (the position of the lane
+among the set bits of the lane mask, counted from bit 0) in TX slot t is
+v = t x R + r, where R is the number of lanes in the mask. A frame has T x L
+chirp positions.
+
+A chirp ends at its Nth valid. Valids after the Nth and before the next
+``fe_chirp_start`` are discarded and counted in ``EXTRA_SAMPLES``, and the
+chirp is kept. A chirp is dropped, counted in ``CHIRPS_DROPPED``, its cause
+recorded in ``DROP_CAUSE`` and ``IRQ_STATUS.CHIRP_DROP`` raised, when:
+
+* no chirp-buffer half can take it at its ``fe_chirp_start`` (cause
+  NO_BUFFER),
+* the next ``fe_chirp_start``, ``fe_frame_start`` or an ``END_FRAME`` command
+  comes before its Nth valid (cause SHORT),
+* its TX slot is T or above (cause TX_SLOT),
+* two of its valids are closer than 8 cycles (cause SPACING),
+* the frame ends before its position is reached (cause MISSING, one count per
+  missing position).
+
+A frame ends after its T x L chirp positions, at the next ``fe_frame_start``,
+or on ``CTRL.END_FRAME``, whichever comes first. A dropped or missing chirp
+leaves its range tiles unwritten and is recorded in the frame's chirp map, so
+the Doppler pass uses zero in its place and the list header marks the frame.
+A ``fe_chirp_start`` beyond the T x L positions of a frame, or outside a frame,
+is ignored and counted in ``EXTRA_CHIRPS``.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned byte addresses. An access whose
+address is unmapped or not word-aligned, a write to a read-only register and a
+write to a table bank that is busy return ``apb_pslverr`` and change nothing.
+Reads of unused bits return 0. Writes take effect at the end of the access
+cycle. A register access completes in its first access cycle. A table read can
+take wait states while a unit reads the same bank, and a table write never
+waits.
+
+Access codes: RW read and write, RO read only, WO write only (reads 0), W1C write 1 to clear, W1S write
+1 to set, WC any write clears, SH shadowed (taken by a frame only after a
+commit).
+
+.. list-table:: Control and status
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D52_5350
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+     - major [31:16], minor [15:0]
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - ENABLE [0]; END_FRAME [8], write 1 to end the frame in range
+       processing, reads 0
+   * - 0x00C
+     - ``COMMIT``
+     - W1S
+     - 0
+     - PENDING [0]: write 1 to commit the shadow set
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0
+     - RANGE_ACTIVE [0], POST_ACTIVE [1], FRAMES_LIVE [3:2]
+   * - 0x014
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - see the interrupt table
+   * - 0x018
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per ``IRQ_STATUS`` bit
+   * - 0x01C
+     - ``BANK_BUSY``
+     - RO
+     - see text
+     - range window [1:0], Doppler window [7:4], calibration [11:8], array
+       map [15:12], one bit per bank
+   * - 0x020
+     - ``ERR_INJECT``
+     - WO
+     - 0
+     - SINGLE [0], DOUBLE [1], CHIRP_BUFFER [4], REORDER_0 [5], REORDER_1 [6]
+   * - 0x024
+     - ``FRAME_NUMBER``
+     - RO
+     - 0
+     - number of the last frame started
+
+``COMMIT.PENDING`` is set by writing 1 and cleared when a frame-start takes
+the shadow set, when the set is refused, and by any write to a shadow
+register. A host therefore writes every shadow register it wants to change and
+then sets ``COMMIT``. A frame-start without a pending commit keeps the profile
+of the previous frame. ``END_FRAME`` ends the frame in range processing as
+described under Front end.
+
+A write to ``ERR_INJECT`` arms an error for the next word written to each
+selected buffer (the chirp buffer, the reorder ring of pipeline 0 or 1) after
+the write. SINGLE inverts bit 0 of the 39-bit codeword and DOUBLE bits 0 and 1,
+and DOUBLE wins if both are set. The register always reads 0.
+
+.. list-table:: Interrupts (``IRQ_STATUS`` and ``IRQ_ENABLE`` bits)
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - FRAME_DONE
+     - a frame's list header has its write response, or every range write of
+       a range-only frame has its response
+   * - 1
+     - CHIRP_DROP
+     - a chirp is dropped or missing
+   * - 2
+     - AXI_WRITE_ERROR
+     - a write response is not OKAY
+   * - 3
+     - AXI_READ_ERROR
+     - a read response is not OKAY
+   * - 4
+     - ECC_DOUBLE
+     - a double-bit error is read from a protected buffer
+   * - 5
+     - LIST_OVERFLOW
+     - a frame finds more than 4,096 peaks
+   * - 6
+     - FRAME_OVERRUN
+     - a frame is aborted
+   * - 7
+     - CONFIG_ERROR
+     - a committed set is refused
+   * - 8
+     - ECC_SINGLE
+     - a single-bit error is corrected
+   * - 9
+     - FFT_OVERFLOW
+     - a transform clamps
+   * - 10
+     - EXTRA_SAMPLES
+     - valids beyond N, or chirps beyond T x L, are discarded
+
+A W1C write and a new event on the same bit in the same cycle leave the bit
+set.
+
+.. list-table:: Shadowed profile (all RW and SH)
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Reset
+     - Fields
+   * - 0x100
+     - ``LANE_MASK``
+     - 0x0000_000F
+     - MASK [15:0], lanes stored
+   * - 0x104
+     - ``CHIRP_PROFILE``
+     - 0x0000_0438
+     - RANGE_LOG_SIZE n [3:0] (3 to 12), TX_SLOTS T [7:4] (1 to 12),
+       LOG_LOOPS [11:8] (4 to 9)
+   * - 0x108
+     - ``RANGE_BINS``
+     - 0x0100_0000
+     - BIN_START [11:0], BIN_COUNT K [28:16] (16 to 4,096, a multiple of 16)
+   * - 0x10C
+     - ``GROUP``
+     - 0x0003_0010
+     - GROUP_CHIRPS G [11:0], GROUP_COUNT [28:16]
+   * - 0x110
+     - ``RANGE_SCHEDULE``
+     - 0x0008_0000
+     - stage shifts S0 [1:0] to S6 [13:12], OUT_SHIFT [19:16] (0 to 8)
+   * - 0x114
+     - ``DOPPLER_SCHEDULE``
+     - 0x0008_0000
+     - as ``RANGE_SCHEDULE``
+   * - 0x118
+     - ``AZIMUTH_SCHEDULE``
+     - 0x0008_0000
+     - as ``RANGE_SCHEDULE``
+   * - 0x11C
+     - ``ELEVATION_SCHEDULE``
+     - 0x0008_0000
+     - as ``RANGE_SCHEDULE``
+   * - 0x120
+     - ``INGEST_CTRL``
+     - 0x0000_0007
+     - DC_ENABLE [0], RANGE_WINDOW_ENABLE [1], DOPPLER_WINDOW_ENABLE [2],
+       BLANK_ENABLE [3], BLANK_THRESHOLD [31:16]
+   * - 0x124
+     - ``TABLE_SELECT``
+     - 0
+     - RANGE_WINDOW_BANK [0], DOPPLER_WINDOW_BANK [5:4], CALIBRATION_BANK
+       [9:8], ARRAY_MAP_BANK [13:12]
+   * - 0x128
+     - ``CFAR_CTRL``
+     - 0x0000_0002
+     - MODE [0] (0 cell averaging, 1 ordered statistic), DOPPLER_ENABLE [1]
+   * - 0x12C
+     - ``CFAR_RANGE_WINDOW``
+     - 0x0008_0208
+     - TRAIN [5:0] (1 to 32), GUARD [11:8] (0 to 8), RANK [21:16] (1 to
+       2 x TRAIN)
+   * - 0x130
+     - ``CFAR_RANGE_OFFSET``
+     - 0x0000_0300
+     - OFFSET [15:0], Q8.8
+   * - 0x134
+     - ``CFAR_DOPPLER_WINDOW``
+     - 0x0008_0208
+     - as ``CFAR_RANGE_WINDOW``
+   * - 0x138
+     - ``CFAR_DOPPLER_OFFSET``
+     - 0x0000_0300
+     - as ``CFAR_RANGE_OFFSET``
+   * - 0x13C
+     - ``ANGLE_CTRL``
+     - 0x0000_0360
+     - ENABLE [0], AZIMUTH_LOG_SIZE [7:4] (3 to 8), ELEVATION_LOG_SIZE [11:8]
+       (3 to 5)
+   * - 0x140
+     - ``PHASE_STEP``
+     - 0
+     - STEP [23:0], round(2\ :sup:`24` / (T x L))
+   * - 0x144
+     - ``FRAME_CTRL``
+     - 0x0000_0001
+     - POST_ENABLE [0]: run the Doppler, detection and angle passes
+   * - 0x150, 0x154
+     - ``RANGE_CUBE_BASE_0``
+     - 0
+     - address [31:12] in the low word, [63:32] in the high word
+   * - 0x158, 0x15C
+     - ``RANGE_CUBE_BASE_1``
+     - 0
+     - as above
+   * - 0x160, 0x164
+     - ``RANGE_CUBE_BASE_2``
+     - 0
+     - as above
+   * - 0x168, 0x16C
+     - ``DOPPLER_CUBE_BASE``
+     - 0
+     - as above
+   * - 0x170, 0x174
+     - ``LIST_BASE_0``
+     - 0
+     - as above
+   * - 0x178, 0x17C
+     - ``LIST_BASE_1``
+     - 0
+     - as above
+
+Bits [11:0] of every base register read 0. A frame with ``POST_ENABLE`` at 0
+is a range-only frame: it is done when every write of its range cube has its
+response, ``FRAME_DONE`` is raised then, and no list is written. The reset profile is 4 lanes,
+256 points, 3 TX slots and 16 loops with all 256 bins kept, groups of 16
+chirps, no FFT shift and an output shift of 8.
+
+A pending commit is checked at the frame-start that would take it. The set is
+refused, ``CONFIG_ERRORS`` counted and ``IRQ_STATUS.CONFIG_ERROR`` raised, and
+the previous profile kept, when any of these holds (R is the number of lanes in
+the mask, N = 2\ :sup:`n`, L = 2\ :sup:`LOG_LOOPS`):
+
+* a field is outside its range above, or the lane mask is 0,
+* R x N > 16,384, or G x R x N > 16,384, or G = 0,
+* G x GROUP_COUNT differs from T x L,
+* BIN_START + K > N, or K x L > 65,536,
+* a stage shift field is 3,
+* populated array rows times the azimuth size exceed 4,096.
+
+G must divide T x L, so no chirp group is shorter than the others. The host
+chooses G as the largest divisor of T x L with G x R x N <= 16,384.
+
+.. list-table:: Counters (RO, any write clears)
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Counts
+   * - 0x200
+     - ``CHIRPS_STORED``
+     - chirps written to the chirp buffer
+   * - 0x204
+     - ``CHIRPS_DROPPED``
+     - chirps dropped or missing
+   * - 0x208
+     - ``DROP_CAUSE``
+     - sticky causes NO_BUFFER [0], SHORT [1], TX_SLOT [2], SPACING [3],
+       MISSING [4] (any write clears)
+   * - 0x20C
+     - ``EXTRA_SAMPLES``
+     - discarded valids beyond N
+   * - 0x210
+     - ``EXTRA_CHIRPS``
+     - ignored chirp-starts
+   * - 0x214
+     - ``AXI_WRITE_ERRORS``
+     - write responses not OKAY
+   * - 0x218
+     - ``AXI_READ_ERRORS``
+     - read beats with a response not OKAY
+   * - 0x21C, 0x220
+     - ``FIRST_WRITE_ERROR_ADDR``
+     - burst address of the first failing write since the count was cleared,
+       low and high word
+   * - 0x224, 0x228
+     - ``FIRST_READ_ERROR_ADDR``
+     - address of the first failing read burst since the count was cleared
+   * - 0x22C
+     - ``ECC_SINGLE``
+     - corrected single-bit errors
+   * - 0x230
+     - ``ECC_DOUBLE``
+     - double-bit errors
+   * - 0x234
+     - ``FFT_OVERFLOWS``
+     - transforms that clamped
+   * - 0x238
+     - ``OUTPUT_SATURATIONS``
+     - reorder samples clamped to 16 bits
+   * - 0x23C
+     - ``FRAMES_DONE``
+     - frames that raised FRAME_DONE
+   * - 0x240
+     - ``FRAMES_ABORTED``
+     - frames aborted
+   * - 0x244
+     - ``CONFIG_ERRORS``
+     - refused commits
+   * - 0x248
+     - ``LIST_OVERFLOWS``
+     - peaks beyond 4,096 in all frames
+   * - 0x24C
+     - ``BUSY_CYCLES_0``
+     - cycles in which pipeline 0 took a valid input sample
+   * - 0x250
+     - ``BUSY_CYCLES_1``
+     - the same for pipeline 1
+
+Counters saturate at 2\ :sup:`32` - 1. A clearing write and an event in the
+same cycle leave the counter at 1. A read returns the value before any event
+of the same cycle.
+
+.. list-table:: Table windows (RW)
+   :header-rows: 1
+
+   * - Address
+     - Table
+     - Banks
+     - Entry
+   * - 0x4000 + 0x2000 x b + 4 x k
+     - range window, k = 0 to 2,047
+     - 2
+     - coefficient [17:0], unsigned, 1.0 = 2\ :sup:`17`
+   * - 0x8000 + 0x400 x b + 4 x k
+     - Doppler window, k = 0 to 255
+     - 4
+     - coefficient [17:0], as above
+   * - 0x9000 + 0x400 x b + 4 x v
+     - channel calibration, v = 0 to 191
+     - 4
+     - real [15:0], imaginary [31:16], signed, 1.0 = 2\ :sup:`14`
+   * - 0xA000 + 0x400 x b + 4 x v
+     - virtual-array map, v = 0 to 191
+     - 4
+     - azimuth position [7:0], elevation row [12:8], ENABLE [31]
+
+Addresses of channels 192 to 255 in the calibration and array-map banks are
+unmapped. The windows are symmetric and only their first half is stored: sample n of
+an N-point chirp is multiplied by coefficient ``min(n, N - 1 - n)``. Table
+contents are not reset.
+
+A bank is busy while it is named by a live frame whose remaining phases still
+use that table, by the profile that the next frame-start would keep, or by a
+pending committed set. A write to a busy bank returns ``apb_pslverr`` and is
+dropped. Reads are always allowed. The host loads a free bank, names it in
+``TABLE_SELECT`` and commits. ``BANK_BUSY`` shows the busy banks, and after
+reset it reads 0x1111 because the reset profile names bank 0 of every table.
+
+Memory formats
+--------------
+
+Every structure lives in system memory at a base that is aligned to 4 KiB. A
+cube element is 32 bits with I in bits 15 to 0 and Q in bits 31 to 16. In the
+formulas, k is the kept range bin (0 to K - 1, the bin BIN_START + k of the
+transform), v the channel, l the loop, d the Doppler bin in natural order
+(0 to L - 1), and V = T x R.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Byte address
+     - Written as
+   * - Range cube
+     - base + (((k / 16) x V + v) x L + l) x 64 + (k mod 16) x 4
+     - one 2-beat burst per tile of 16 bins of one chirp and channel
+   * - Range-Doppler cube
+     - base + (((k x L / 8 + d / 8) x V + v) x 8 + d mod 8) x 4
+     - one single-beat burst per 8 Doppler bins of one range bin and channel
+   * - Detection list
+     - base + 32 x (1 + i) for record i, header at base
+     - one beat per record, then the header
+
+Range cubes rotate through ``RANGE_CUBE_BASE_0`` to ``_2`` by frame number
+modulo 3. Detection lists alternate between ``LIST_BASE_0`` and ``_1`` by
+frame number modulo 2. The range-Doppler cube has one base. The frame number
+counts frame-starts from 0 after reset and is taken into the descriptor.
+
+.. list-table:: List header (one 256-bit beat)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - frame number
+   * - 44:32
+     - detection count (0 to 4,096)
+   * - 48
+     - list overflow, more peaks than 4,096
+   * - 49
+     - frame aborted
+   * - 50
+     - write error in the frame
+   * - 51
+     - read error in the frame
+   * - 52
+     - double-bit ECC error in the frame
+   * - 53
+     - chirps dropped or missing in the frame
+   * - 54
+     - FFT overflow in the frame
+   * - 95:64
+     - dropped and missing chirps in the frame
+   * - 127:96
+     - peaks beyond 4,096
+   * - 255:128
+     - 0
+
+.. list-table:: Detection record (one 256-bit beat)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - range bin (BIN_START + k)
+   * - 31:16
+     - Doppler bin d
+   * - 47:32
+     - map value, Q8.8 log2 of the integrated power
+   * - 63:48
+     - range-direction CFAR statistic, Q8.8
+   * - 79:64
+     - first peak, azimuth bin
+   * - 95:80
+     - first peak, elevation bin
+   * - 127:96
+     - first peak, power
+   * - 143:128
+     - second peak, azimuth bin
+   * - 159:144
+     - second peak, elevation bin
+   * - 191:160
+     - second peak, power
+   * - 255:192
+     - 0
+
+Records are written in column order, by range bin and then by Doppler bin.
+Until the angle unit is built, the peak fields are 0. The header is written
+after every record of its list has its write response, and
+``IRQ_STATUS.FRAME_DONE`` follows the header's own response.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - Chirp dropped or missing
+     - counted, cause recorded, CHIRP_DROP raised, tiles unwritten, zero used
+       by the Doppler pass, header bit 53
+   * - Write response SLVERR or DECERR
+     - counted, first address captured, AXI_WRITE_ERROR raised, header bit 50,
+       processing continues
+   * - Read response SLVERR or DECERR
+     - counted per beat, first burst address captured, AXI_READ_ERROR raised,
+       the beat used as zero, header bit 51, processing continues
+   * - SECDED single-bit error
+     - corrected, counted, ECC_SINGLE raised
+   * - SECDED double-bit error
+     - counted, the sample's tag marked, ECC_DOUBLE raised, header bit 52
+   * - FFT clamp
+     - the transform's tag marked, counted per transform, FFT_OVERFLOW raised,
+       header bit 54
+   * - More than 4,096 peaks
+     - list truncated, counted, LIST_OVERFLOW raised, header bit 48
+   * - Frame overrun
+     - frame aborted, counted, FRAME_OVERRUN raised, header bit 49
+   * - Committed set breaks a limit
+     - refused, previous profile kept, counted, CONFIG_ERROR raised
+   * - APB access to an unmapped address, a read-only register or a busy bank
+     - PSLVERR, no effect
+
+A frame is aborted when a new frame needs a resource that it still holds: its
+range cube (three frames later) or its descriptor slot. If no slot is free at
+a frame-start, the oldest frame is aborted, the new frame is not taken and
+its chirps are dropped with cause NO_BUFFER. No new transform of
+an aborted frame is issued, transforms already issued drain normally, and its
+list header is written with bit 49 set.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - Frame-start and an APB write to a shadow register or ``COMMIT``
+     - the frame-start sees the registers as they were before the write
+   * - Frame-start and ``END_FRAME``
+     - the frame in range processing ends and the new frame starts
+   * - W1C write or counter clear and a new event on the same bit
+     - the event wins (the bit stays set, the counter reads 1)
+   * - APB read of a counter and an event
+     - the read returns the value before the event
+   * - ``ERR_INJECT`` write and a buffer write
+     - the error goes to the next buffer write after the register write
+   * - Write to a table bank and a frame-start that makes it busy
+     - the write completes, because the bank was free when it was accepted
+   * - Ingest writes and the two range read ports on one chirp-buffer half
+     - cannot meet, because a half is never written while it is being read
+   * - Both range read ports on one chirp-buffer bank
+     - one waits, with rotating priority, and no data is lost
+   * - Both pipelines writing the detection map
+     - cannot meet, because the banks differ by range bin parity
+
+Reset
+-----
+
+``rst_n`` resets the whole block. It is asserted asynchronously and released
+through a two-flop synchronizer, so the internal reset ends two clock edges
+after ``rst_n`` rises. While the internal reset is asserted, ``apb_pready`` is
+0, every AXI valid and ready output is 0, ``irq`` is 0 and the front-end
+inputs are ignored. An APB access that starts in the first cycles after reset
+waits with ``apb_pready`` low until the internal reset has ended and is then
+completed normally. Reset returns every register to its reset value, drops
+every frame and transform in flight and every outstanding AXI transaction, so
+the memory system must be reset with the block. Table and buffer contents are
+not cleared, and nothing is read from them before it is written again.

@@ -1,0 +1,252 @@
+Unit interfaces
+===============
+
+The units of ``mrs_top`` talk through the port groups below. Types are those of
+``mrs_pkg``. A stream is a valid/ready handshake: the payload is transferred in
+a cycle where both are 1, and once valid is 1 it stays 1 with a stable payload
+until the transfer. A pulse is 1 for one cycle per event. Port names follow
+source_destination_meaning, with unit abbreviations ``fe`` (front end),
+``ing`` (ingest), ``seq`` (sequencer), ``fft``, ``ro`` (reorder), ``cw`` (cube
+writer), ``dr`` (Doppler reader), ``nci``, ``cfar``, ``pk`` (peak grouping),
+``ang`` (angle) and ``host``. Ports of the two pipelines carry the pipeline
+number after the unit (``seq_fft0_data``).
+
+The FFT and reorder ports are given in the chapter on the FFT pipeline. The
+units instantiated at the top are the ingest, the sequencer, two FFT and
+reorder pairs, one sink router per pipeline, the cube writer, the Doppler
+reader, the NCI, the CFAR, the peak grouping, the angle unit and the host port.
+
+Frame descriptors
+-----------------
+
+The sequencer holds ``NumFrameSlots`` descriptor slots and exports them to
+every unit as ``seq_frames`` (an array of ``frame_desc_t``) with
+``seq_frame_numbers`` (32 bits each), ``seq_frame_cubes`` (the range cube
+base of each slot, 0 to 2, the frame number modulo 3) and ``seq_frame_lists``
+(the list base, the frame number modulo 2). A tag or job names its frame by slot.
+A slot's contents do not change while any transform, tile or record of that
+frame is in flight, so a unit may read the fields it needs whenever it sees
+the slot number.
+
+Ingest
+------
+
+.. list-table:: mrs_ingest
+   :header-rows: 1
+
+   * - Ports
+     - Kind
+     - Meaning
+   * - ``fe_*``
+     - inputs
+     - front-end ports of ``mrs_top``
+   * - ``host_ing_enable``
+     - level
+     - ``CTRL.ENABLE``
+   * - ``host_ing_end_frame``
+     - pulse
+     - ``CTRL.END_FRAME``
+   * - ``ing_seq_frame_start``
+     - pulse
+     - an accepted frame-start
+   * - ``seq_ing_frame_slot``, ``seq_ing_frame_valid``
+     - level
+     - slot of the frame in range processing, valid within 4 cycles of
+       ``ing_seq_frame_start``
+   * - ``ing_seq_frame_end``
+     - pulse
+     - the frame in range processing ended (positions done, frame-start or
+       ``END_FRAME``), with ``ing_seq_missing`` chirp positions missing. Jobs
+       of the frame's last half can follow this pulse, so the sequencer
+       expects R range transforms for every stored chirp.
+   * - ``ing_seq_chirp_map_*``
+     - pulse with loop, TX slot
+     - a chirp of the frame was stored
+   * - ``ing_seq_job``
+     - stream of ``range_job_t``
+     - one range transform per stored chirp and lane of a closed half, in slot
+       order, ``last_of_half`` on the last
+   * - ``seq_ing_read0_*``, ``seq_ing_read1_*``
+     - stream of half and slot
+     - read request for one channel slot on read port 0 or 1
+   * - ``ing_seq_read0_*``, ``ing_seq_read1_*``
+     - stream of ``sample_t`` with last
+     - the N samples of the requested slot, in order, one per cycle when ready
+   * - ``ing_host_window_*``
+     - read port
+     - range window coefficient request (bank, index) and data two cycles
+       later
+   * - ``host_ing_inject``
+     - pulse [1:0]
+     - arm a chirp-buffer error
+   * - ``ing_host_event``
+     - pulses
+     - chirp events of ``host_event_t``
+
+A half is freed when both read ports have completed the slot marked
+``last_of_half`` and every earlier slot of the half.
+
+Sequencer
+---------
+
+.. list-table:: mrs_sequencer
+   :header-rows: 1
+
+   * - Ports
+     - Kind
+     - Meaning
+   * - ``host_seq_profile``
+     - level ``frame_desc_t``
+     - the shadow set
+   * - ``host_seq_commit_pending``, ``host_seq_profile_valid``
+     - level
+     - commit pending and the result of the limit check of the current set
+   * - ``seq_host_commit_taken``, ``seq_host_commit_refused``
+     - pulse
+     - the frame-start took or refused the pending set
+   * - ``seq_host_bank_busy``
+     - level [15:0]
+     - banks named by live frames and by the kept profile, ``BANK_BUSY``
+       layout
+   * - ``seq_frames``, ``seq_frame_numbers``
+     - level
+     - descriptor slots
+   * - ``seq_fft0_*``, ``seq_fft1_*``
+     - FFT input
+     - pipeline input mux, see the FFT ports
+   * - ``ro0_fft_advance``, ``ro1_fft_advance``
+     - level
+     - advance enables of the pipelines
+   * - ``dr_seq_*``, ``ang_seq_*``
+     - streams of samples with ``fft_tag_t`` and ``xform_desc_t``
+     - Doppler and angle transform inputs, offered only when complete on chip
+   * - ``cw_seq_pending``
+     - level [2:0]
+     - writes of a frame slot accepted by the cube writer and not yet
+       answered
+   * - ``seq_dr_*``, ``seq_cfar_*``, ``seq_ang_*``, ``seq_cw_header_*``
+     - commands
+     - phase starts of the frame in post-processing and the list header
+   * - ``seq_host_event``
+     - pulses
+     - frame events of ``host_event_t``
+
+Sink router
+-----------
+
+``mrs_sink_route`` sits behind each reorder. It sends range outputs to the
+cube writer, Doppler outputs to both the cube writer and the NCI (ready is the
+AND of theirs), and azimuth and elevation outputs to the angle unit. It holds
+no state.
+
+Cube writer
+-----------
+
+.. list-table:: mrs_cube_writer
+   :header-rows: 1
+
+   * - Ports
+     - Kind
+     - Meaning
+   * - ``route0_cw_*``, ``route1_cw_*``
+     - streams of ``sample_t`` and ``xform_tag_t``
+     - range and Doppler outputs of each pipeline
+   * - ``pk_cw_record``, ``ang_cw_record``
+     - streams of 256-bit records with frame slot
+     - detection records
+   * - ``seq_cw_header``
+     - stream of 256-bit header with frame slot
+     - list header, written after every record of the list has its response
+   * - ``axi_aw*``, ``axi_w*``, ``axi_b*``
+     - AXI
+     - write channels of ``mrs_top``
+   * - ``cw_seq_pending``
+     - level [2:0]
+     - see the sequencer
+   * - ``cw_seq_header_done``
+     - pulse with slot
+     - the header's write response arrived
+   * - ``cw_host_event``
+     - pulses
+     - write errors of ``host_event_t``
+
+Doppler reader
+--------------
+
+.. list-table:: mrs_doppler_reader
+   :header-rows: 1
+
+   * - Ports
+     - Kind
+     - Meaning
+   * - ``seq_dr_start``
+     - pulse with frame slot
+     - start the Doppler pass of a frame
+   * - ``dr_seq_*``
+     - stream
+     - Doppler transform inputs, range bin k on pipeline k mod 2
+   * - ``ang_dr_gather_*``, ``dr_ang_gather_*``
+     - request and data streams
+     - angle gathers of V contiguous beats
+   * - ``dr_host_window_*``
+     - read port
+     - Doppler window coefficient
+   * - ``axi_ar*``, ``axi_r*``
+     - AXI
+     - read channels of ``mrs_top``
+   * - ``dr_host_event``
+     - pulses
+     - read errors of ``host_event_t``
+
+Post-processing units
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Inputs
+     - Outputs
+   * - ``mrs_nci``
+     - ``route0_nci_*``, ``route1_nci_*`` (Doppler outputs)
+     - detection map read ports for ``mrs_cfar`` and ``mrs_peak``,
+       ``nci_seq_reserve`` (accumulator lines)
+   * - ``mrs_cfar``
+     - ``seq_cfar_start``, map read port
+     - ``cfar_pk_*`` stream of cells that passed, with statistic
+   * - ``mrs_peak``
+     - ``cfar_pk_*``, map read port
+     - ``pk_cw_record``, ``pk_ang_detection``, ``pk_seq_done``
+   * - ``mrs_angle``
+     - ``pk_ang_detection``, gather data, ``route*_ang_*``
+     - ``ang_seq_*`` transforms, ``ang_cw_record``, ``ang_seq_done``
+
+Host port
+---------
+
+.. list-table:: mrs_host
+   :header-rows: 1
+
+   * - Ports
+     - Kind
+     - Meaning
+   * - ``apb_*``, ``irq``
+     - APB4 and interrupt
+     - host ports of ``mrs_top``
+   * - ``host_seq_*``, ``seq_host_*``
+     - see the sequencer
+     - shadow set, commit and banks
+   * - ``*_host_window_*``, ``ang_host_table_*``
+     - read ports
+     - table reads by the ingest, the Doppler reader and the angle unit, data
+       two cycles after the request
+   * - ``host_ing_inject``, ``host_ro0_inject``, ``host_ro1_inject``
+     - pulses
+     - error injection
+   * - ``*_host_event``
+     - pulses
+     - counter and interrupt events
+
+Every table bank is a memory of its own. A unit's read of a bank has priority
+over an APB read of the same bank, which then waits with ``apb_pready`` low.
+An APB write never meets a unit's read, because units read only busy banks.

@@ -1,0 +1,60 @@
+# FFT and reorder cocotb testbench
+
+REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+TB_DIR := $(REPO_ROOT)/dv/tb/fft
+BUILD_DIR ?= $(REPO_ROOT)/build/tb_fft
+SEED ?= 7
+GROUPS := exact rate numeric ring
+
+.PHONY: all compile clean $(GROUPS)
+
+ifndef GROUP
+
+all: $(GROUPS)
+
+compile:
+	$(MAKE) -f $(TB_DIR)/Makefile GROUP=compile BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) compile_inner
+
+$(GROUPS): compile
+	$(MAKE) -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
+	  COCOTB_TEST_MODULES=test_fft_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+else
+
+# Collect sources from the file lists, or from the folders until they exist
+FILE_LISTS := $(wildcard $(addprefix $(REPO_ROOT)/rtl/,mrs_common.f mrs_fft.f mrs_reorder.f mrs_checkers.f))
+ifeq ($(words $(FILE_LISTS)),4)
+  LISTED := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*-/d' $(FILE_LISTS))
+  RTL_SOURCES := $(foreach file,$(LISTED),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file)))
+else
+  RTL_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv
+  RTL_SOURCES += $(wildcard $(REPO_ROOT)/rtl/common/*.sv)
+  RTL_SOURCES += $(wildcard $(REPO_ROOT)/rtl/fft/*.sv)
+  RTL_SOURCES += $(wildcard $(REPO_ROOT)/rtl/reorder/*.sv)
+  RTL_SOURCES += $(wildcard $(REPO_ROOT)/rtl/checkers/*.sv)
+endif
+
+SIM = verilator
+TOPLEVEL_LANG = verilog
+COCOTB_TOPLEVEL = mrs_fft_tb
+SIM_BUILD = $(BUILD_DIR)/sim_build
+VERILOG_SOURCES = $(RTL_SOURCES) $(TB_DIR)/mrs_fft_tb.sv
+VERILOG_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv $(filter-out %/mrs_pkg.sv,$(VERILOG_SOURCES))
+
+# Run the groups on the model built by compile, so parallel groups never rebuild it
+ifneq ($(GROUP),compile)
+  VERILOG_SOURCES :=
+endif
+EXTRA_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
+BUILD_ARGS += -j 2
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+export PYTHONPATH := $(REPO_ROOT)/dv/model:$(TB_DIR):$(PYTHONPATH)
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
+
+compile_inner: $(SIM_BUILD)/Vtop
+
+endif
