@@ -24,16 +24,20 @@ module mrs_fft
   localparam logic [FillWidth-1:0] FillLast = FillWidth'(FftLatency - 1);
   localparam int unsigned DescLevelWidth = $clog2(DescFifoEntries + 1);
 
-  // Registers from input port to output port, checked against FftLatency
+  localparam int unsigned RegisterLatency = 1;
+  localparam int unsigned ExactLatency = 1;
+  localparam int unsigned RoundLatency = 2;
+
+  // Count the registers from input port to output port
   function automatic int unsigned chain_latency();
     int unsigned total;
-    total = 1 + MaxFftSize / 2 + 2 + 1 + CmulLatency;
+    total = RegisterLatency + MaxFftSize / 2 + RoundLatency + RegisterLatency + CmulLatency;
     for (int unsigned position = 1; position <= LastPair; position++) begin
-      total += (MaxFftSize >> (2 * position)) + 1 + 1;
-      total += (MaxFftSize >> (2 * position + 1)) + 2 + 1;
+      total += (MaxFftSize >> (2 * position)) + ExactLatency + RegisterLatency;
+      total += (MaxFftSize >> (2 * position + 1)) + RoundLatency + RegisterLatency;
       total += (position < LastPair) ? CmulLatency : W8Latency;
     end
-    total += 1 + 2 + 1;
+    total += 1 + RoundLatency + RegisterLatency;
     return total;
   endfunction
 
@@ -52,8 +56,8 @@ module mrs_fft
   fft_word_t entry_re;
   fft_word_t entry_im;
   fft_tag_t entry_tag;
-  fft_cplx_t entry_data_rotated;
-  fft_tag_t entry_tag_rotated;
+  fft_cplx_t entry_twiddle_data;
+  fft_tag_t entry_twiddle_tag;
   logic [LogMaxFftSize-1:0] entry_exponent;
   fft_tag_t entry_cmul_tag;
   logic entry_cmul_overflow;
@@ -157,8 +161,8 @@ module mrs_fft
       .advance     (ro_fft_advance),
       .in_data     ('{im: entry_im, re: entry_re}),
       .in_tag      (entry_tag),
-      .out_data    (entry_data_rotated),
-      .out_tag     (entry_tag_rotated),
+      .out_data    (entry_twiddle_data),
+      .out_tag     (entry_twiddle_tag),
       .out_exponent(entry_exponent)
   );
 
@@ -169,9 +173,9 @@ module mrs_fft
       .clk         (clk),
       .rst_n       (rst_n),
       .advance     (ro_fft_advance),
-      .in_data     (entry_data_rotated),
+      .in_data     (entry_twiddle_data),
       .in_exponent (entry_exponent),
-      .in_side     (entry_tag_rotated),
+      .in_side     (entry_twiddle_tag),
       .out_data    (position_data[1]),
       .out_overflow(entry_cmul_overflow),
       .out_side    (entry_cmul_tag)
