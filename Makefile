@@ -58,7 +58,7 @@ uniq = $(if $1,$(firstword $1) $(call uniq,$(filter-out $(firstword $1),$1)))
 DESIGN_LISTS := $(call uniq,$(foreach top,$(TOPS),$(LISTS_$(top))))
 COMMON_MODULES := $(basename $(notdir $(shell grep -v -e '^[-+]' -e '^$$' $(ROOT)/rtl/mrs_common.f | grep -v '/pkg/')))
 
-.PHONY: help lint lint-lists lint-common elab test test-jobs test-summary mutants mutants-check clean
+.PHONY: help lint lint-lists lint-common elab test test-jobs test-summary mutants mutants-check synth clean
 
 help:
 	@echo "Targets:"
@@ -67,6 +67,7 @@ help:
 	@echo "  test           model tests, common unit tests and FFT testbench groups, JOBS=$(JOBS) in parallel"
 	@echo "  mutants        mutation testing of the units in MUTANT_UNITS ($(MUTANT_UNITS))"
 	@echo "  mutants-check  list mutant rows whose line no longer matches"
+	@echo "  synth          synthesis and slow-corner timing of BLOCK (default mrs_fft), outside CI"
 	@echo "  clean          remove $(BUILD)"
 	@echo "Shipped builds: $(TOPS)"
 
@@ -195,6 +196,14 @@ mutants:
 
 mutants-check:
 	@cd $(ROOT) && $(PYTHON) scripts/mutants.py check
+
+# ---------------------------------------------------------------------------
+# Synthesis and timing of one block, outside CI
+
+BLOCK ?= mrs_fft
+
+synth:
+	@$(MAKE) --no-print-directory -C syn synth BLOCK=$(BLOCK) BUILD=$(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -644,7 +644,8 @@ counts frame-starts from 0 after reset and is taken into the descriptor.
    * - 255:192
      - 0
 
-Records are written in column order, by range bin and then by Doppler bin.
+Records are written in the order of the CFAR range pass, by Doppler bin and
+then by range bin.
 Until the angle unit is built, the peak fields are 0. The header is written
 after every record of its list has its write response, and
 ``IRQ_STATUS.FRAME_DONE`` follows the header's own response.

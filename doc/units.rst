@@ -201,25 +201,129 @@ Doppler reader
 Post-processing units
 ---------------------
 
-.. list-table::
+The detection map lives in ``mrs_nci`` as 8 banks by (k mod 2, d mod 4). The
+NCI writes it during the Doppler pass, and the CFAR and peak grouping read it
+afterwards, so writes and reads never meet. Every map read port answers
+exactly two cycles after its request and is never stalled. In one cycle the
+CFAR reads one cell (k, d) and the peak grouping reads the two cells
+(k', d - 1) and (k', d + 1) of the columns next to the CFAR's column, which
+are always in other banks.
+
+.. list-table:: mrs_nci
    :header-rows: 1
 
-   * - Unit
-     - Inputs
-     - Outputs
-   * - ``mrs_nci``
-     - ``route0_nci_*``, ``route1_nci_*`` (Doppler outputs)
-     - detection map read ports for ``mrs_cfar`` and ``mrs_peak``,
-       ``nci_seq_reserve`` (accumulator lines)
-   * - ``mrs_cfar``
-     - ``seq_cfar_start``, map read port
-     - ``cfar_pk_*`` stream of cells that passed, with statistic
-   * - ``mrs_peak``
-     - ``cfar_pk_*``, map read port
-     - ``pk_cw_record``, ``pk_ang_detection``, ``pk_seq_done``
-   * - ``mrs_angle``
-     - ``pk_ang_detection``, gather data, ``route*_ang_*``
-     - ``ang_seq_*`` transforms, ``ang_cw_record``, ``ang_seq_done``
+   * - Ports
+     - Kind
+     - Meaning
+   * - ``route0_nci_*``, ``route1_nci_*``
+     - streams of ``sample_t`` and ``xform_tag_t`` (valid, ready, sample, tag)
+     - Doppler outputs of each pipeline
+   * - ``seq_frames``, ``seq_nci_frame``
+     - level
+     - descriptor slots (V, L, K) and the slot of the frame in post-processing,
+       whose K and L the read ports use
+   * - ``cfar_nci_read_valid``, ``cfar_nci_read_k``, ``cfar_nci_read_d``
+     - request
+     - one map cell
+   * - ``nci_cfar_read_value``
+     - 16 bits
+     - the cell, two cycles after the request
+   * - ``pk_nci_read_valid``, ``pk_nci_read_k``, ``pk_nci_read_d``
+     - request
+     - the cells (k, d - 1) and (k, d + 1), with Doppler wrap
+   * - ``nci_pk_read_before``, ``nci_pk_read_after``
+     - 16 bits each
+     - the two cells, two cycles after the request
+   * - ``nci_seq_map_writes``
+     - pulse
+     - one map cell written, so the sequencer can count K x L per pass
+
+.. list-table:: mrs_cfar
+   :header-rows: 1
+
+   * - Ports
+     - Kind
+     - Meaning
+   * - ``seq_cfar_start``, ``seq_cfar_frame``
+     - pulse and slot
+     - start the CFAR and peak pass of a frame
+   * - ``seq_frames``
+     - level
+     - K, L and the CFAR settings
+   * - ``cfar_nci_read_*``, ``nci_cfar_read_value``
+     - map read port
+     - see ``mrs_nci``
+   * - ``cfar_pk_valid``, ``cfar_pk_ready``, ``cfar_pk_cell``
+     - stream of ``cfar_cell_t``
+     - every cell of the range pass in its order (d, then k), with its map
+       value, range statistic, detected bit and last flag
+   * - ``cfar_seq_done``
+     - pulse
+     - the last cell has been sent
+
+.. list-table:: mrs_peak
+   :header-rows: 1
+
+   * - Ports
+     - Kind
+     - Meaning
+   * - ``cfar_pk_*``
+     - stream
+     - cells from the CFAR
+   * - ``pk_nci_read_*``, ``nci_pk_read_*``
+     - map read port
+     - see ``mrs_nci``
+   * - ``seq_frames``, ``seq_pk_frame``
+     - level
+     - descriptor slots and the slot of the frame in post-processing (K, L and
+       BIN_START)
+   * - ``pk_cw_valid``, ``pk_cw_ready``, ``pk_cw_record``, ``pk_cw_frame``
+     - stream of 256-bit records with frame slot
+     - detection records in table order
+   * - ``pk_seq_done``, ``pk_seq_count``, ``pk_seq_overflow``
+     - pulse with counts
+     - every record has been sent, number of records, peaks beyond 4,096
+
+.. list-table:: mrs_doppler_reader
+   :header-rows: 1
+
+   * - Ports
+     - Kind
+     - Meaning
+   * - ``seq_dr_start``, ``seq_dr_frame``
+     - pulse and slot
+     - start the Doppler pass of a frame
+   * - ``seq_dr_open``, ``seq_dr_open_frame``
+     - pulse and slot
+     - a new frame took this slot, so its chirp map is cleared
+   * - ``ing_dr_chirp_stored``, ``ing_dr_chirp_frame``, ``ing_dr_chirp_loop``,
+       ``ing_dr_chirp_tx``
+     - pulse with fields
+     - the ingest's chirp-stored event, kept in the chirp map
+   * - ``seq_frames``, ``seq_frame_cubes``
+     - level
+     - descriptor slots and range cube selects
+   * - ``dr_seq0_*``, ``dr_seq1_*``
+     - streams (valid, ready, ``sample_t`` data, first, last, ``xform_desc_t``
+       desc)
+     - Doppler transform inputs for pipeline 0 and 1, offered only when the
+       whole transform is in the Doppler buffer, then one sample per cycle
+       while ready
+   * - ``dr_seq_done``
+     - pulse
+     - the last transform of the pass has been taken
+   * - ``dr_host_window_*``, ``host_dr_window_coef``
+     - read port
+     - Doppler window coefficient, two cycles after the request
+   * - ``axi_ar*``, ``axi_r*``
+     - AXI
+     - read channels of ``mrs_top``
+   * - ``dr_seq_error_valid``, ``dr_seq_error_frame``
+     - pulse and slot
+     - a read of that frame had a response other than OKAY
+   * - ``dr_host_event``
+     - pulses
+     - read errors of ``host_event_t``
 
 Host port
 ---------

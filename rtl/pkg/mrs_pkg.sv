@@ -250,6 +250,19 @@ package mrs_pkg;
     logic [1:0] busy;
   } host_event_t;
 
+  localparam int unsigned MapKeyWidth = 12;
+  localparam int unsigned DopplerBinWidth = 9;
+
+  // Cell of the CFAR range pass for peak grouping
+  typedef struct packed {
+    logic [MapKeyWidth-1:0] k;
+    logic [DopplerBinWidth-1:0] d;
+    logic [MapValueWidth-1:0] value;
+    logic [MapValueWidth-1:0] statistic;
+    logic detected;
+    logic last;
+  } cfar_cell_t;
+
   // Sum of the stage shifts that a transform of the given size applies
   function automatic logic [FftShiftWidth-1:0] fft_shift_total(size_code_t size,
                                                               fft_schedule_t schedule);

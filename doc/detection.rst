@@ -1,0 +1,125 @@
+Doppler pass and detection
+==========================
+
+After its range cube is written, a frame with ``POST_ENABLE`` set runs three
+post-processing phases: the Doppler pass, which writes the range-Doppler cube
+and builds the detection map, the CFAR and peak pass, which finds the
+detections, and the list phase (with the angle pass once it is built), which
+writes the detection list. Only one frame is in post-processing at a time.
+This chapter defines each step bit-exactly. ``rhe``, ``sat16`` and the FFT are
+as in the chapter on the FFT pipeline, and the memory formats are in the
+interface chapter.
+
+Doppler pass
+------------
+
+The Doppler pass starts when every range-tile write of the frame has its
+response and the previous frame's CFAR and peak pass has released the map. It
+walks the kept range bins in blocks of 16, and in each block the channels in
+order v = 0 to V - 1. For block b and channel v the Doppler reader reads the L
+range tiles of (b, v), which are contiguous in the range cube, as bursts of 16
+beats. It then offers 16 Doppler transforms, one per range bin k = 16 b to
+16 b + 15 of the block, and sends bin k to pipeline k mod 2. So every
+transform of one range bin runs on one pipeline in channel order.
+
+Each input sample of the Doppler transform of bin k and channel v at loop l is
+formed from the cube element x (16-bit I and Q)::
+
+    y = sat16(rhe(x * w[l], 17))
+
+separately for I and Q, with w[l] the coefficient ``min(l, L - 1 - l)`` of the
+frame's Doppler window bank, or 2\ :sup:`17` when ``DOPPLER_WINDOW_ENABLE`` is
+0. The element x is taken as 0 when the chirp of loop l and TX slot t (the
+slot of channel v, t = v / R) is clear in the frame's chirp map, and when the
+beat that holds it was read with a response other than OKAY.
+
+A Doppler transform has L points, the frame's Doppler schedule and this
+descriptor: ``job`` ``JobDoppler``, ``frame`` the slot, ``channel`` v,
+``index`` k (the kept bin, 0 to K - 1), ``aux`` 0, ``out_shift``
+``DOPPLER_SCHEDULE.OUT_SHIFT``. The reorder sends all L bins in natural order
+d = 0 to L - 1. Every output sample goes to the cube writer, which writes the
+range-Doppler cube one beat per 8 consecutive Doppler bins, and to the NCI.
+
+Non-coherent integration
+------------------------
+
+The NCI adds the power of every Doppler output over the channels. For the
+output (k, v, d) with 16-bit parts I and Q::
+
+    p = I * I + Q * Q                        (32 bits)
+    acc(k, d) = p               if v = 0
+    acc(k, d) = acc(k, d) + p   if 0 < v     (39 bits)
+
+When v = V - 1 the sum is converted to the map value, a Q8.8 log2::
+
+    map(k, d) = 0                                    if acc = 0
+    map(k, d) = 256 * e + LOG2_FRACTION[m]           otherwise
+
+where e is the position of the leading one of acc (0 to 38), m is the 8 bits
+below the leading one (acc shifted right by e - 8, or left by 8 - e when e is
+below 8, and masked to 8 bits), and::
+
+    LOG2_FRACTION[m] = min(255, floor(256 * log2(1 + m / 256) + 0.5))
+
+for m = 0 to 255, computed in IEEE double precision. The detection map holds
+K x L cells of 16 bits. A cell is written only by the last channel of its range
+bin, so the map needs no clearing and an aborted pass leaves no state that a
+later frame reads.
+
+CFAR
+----
+
+The CFAR runs two passes over the map of the frame, each with its own window
+of ``TRAIN`` training cells and ``GUARD`` guard cells on each side of the cell
+under test. The training cells of a cell at distance 1 to GUARD are skipped,
+and those at distance GUARD + 1 to GUARD + TRAIN are used.
+
+* The Doppler pass works along d for every k. The window is cyclic: the
+  training cells are at d +- (GUARD + j) modulo L for j = 1 to TRAIN, so
+  there are always n = 2 x TRAIN of them. A window that is wider than L uses
+  the same cell more than once.
+* The range pass works along k for every d, one Doppler column after the
+  other (d = 0 to L - 1, and k = 0 to K - 1 in each column). The window is
+  truncated: only training cells with 0 <= k' < K are used, so n is between 0
+  and 2 x TRAIN.
+
+In cell-averaging mode the statistic is the average of the n training cells::
+
+    statistic = (sum * RECIPROCAL[n]) >> 16
+    RECIPROCAL[n] = floor(65536 / n + 0.5)        for n = 1 .. 64
+
+In ordered-statistic mode the statistic is the RANK-th smallest of the n
+training cells (RANK 1 is the smallest), or the largest one when n is below
+RANK. A cell with n = 0 has no statistic and is never detected.
+
+The threshold of a pass is the statistic plus that direction's ``OFFSET``, and
+a cell passes when its map value is strictly greater than the threshold
+(16-bit values, the sum taken in 17 bits). The Doppler pass stores one pass
+bit per cell. A cell is detected when it passes the range pass and, if
+``DOPPLER_ENABLE`` is set, the Doppler pass.
+
+Peak grouping
+-------------
+
+A detected cell is reported when its map value is the maximum of its 3 x 3
+neighbourhood. Neighbours in Doppler wrap around (d - 1 of d = 0 is L - 1), and
+neighbours outside 0 <= k < K do not exist. Every neighbour counts, detected or
+not. Cells are ordered as the range pass visits them, by d and then k (the
+order index d x K + k), and the comparison breaks ties by that order: a cell is a peak when its value is
+strictly greater than every neighbour with a smaller order index and at least
+equal to every neighbour with a larger order index. A plateau therefore gives
+one peak at its first cell in that order when each of its other cells has a
+neighbour of the plateau earlier in the order.
+
+Peaks go to the detection table in the order of the range pass (d, then k)
+until it holds 4,096. Further peaks are counted for the header and raise LIST_OVERFLOW.
+
+Detection list
+--------------
+
+Each peak gives one record (see the interface chapter): the range bin
+BIN_START + k, the Doppler bin d, map(k, d) and the range-pass statistic of the
+cell. The cube writer writes the records of the table in order to the frame's
+list base (``LIST_BASE_0`` or ``_1`` by frame number modulo 2), then the
+header once every record has its response. The frame is done when the header
+has its response.

@@ -1,0 +1,43 @@
+// Cube writer checker bind
+
+bind mrs_cube_writer mrs_cube_writer_chk #(
+    .NumPipes(NumPipes)
+) u_cube_writer_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .route_valid       (route_cw_valid),
+    .route_ready       (route_cw_ready),
+    .route_sample      (route_cw_sample),
+    .route_tag         (route_cw_tag),
+    .seq_frames        (seq_frames),
+    .tile_position     ({g_pipe[1].u_tile.position_q, g_pipe[0].u_tile.position_q}),
+    .tile_push         ({g_pipe[1].u_tile.push_valid, g_pipe[0].u_tile.push_valid}),
+    .tile_address_busy ({g_pipe[1].u_tile.address_busy, g_pipe[0].u_tile.address_busy}),
+    .issue_accept      (issue_track_push),
+    .issue_addr        (issue_track_addr),
+    .issue_slot        (issue_track_slot),
+    .issue_data        (arbiter_issue_data),
+    .axi_awid          (axi_awid),
+    .axi_awaddr        (axi_awaddr),
+    .axi_awlen         (axi_awlen),
+    .axi_awsize        (axi_awsize),
+    .axi_awburst       (axi_awburst),
+    .axi_awlock        (axi_awlock),
+    .axi_awcache       (axi_awcache),
+    .axi_awprot        (axi_awprot),
+    .axi_awqos         (axi_awqos),
+    .axi_awvalid       (axi_awvalid),
+    .axi_awready       (axi_awready),
+    .axi_wdata         (axi_wdata),
+    .axi_wstrb         (axi_wstrb),
+    .axi_wlast         (axi_wlast),
+    .axi_wvalid        (axi_wvalid),
+    .axi_wready        (axi_wready),
+    .axi_bresp         (axi_bresp),
+    .axi_bvalid        (axi_bvalid),
+    .axi_bready        (axi_bready),
+    .cw_seq_pending    (cw_seq_pending),
+    .cw_seq_error_valid(cw_seq_error_valid),
+    .cw_seq_error_frame(cw_seq_error_frame),
+    .cw_host_event     (cw_host_event)
+);

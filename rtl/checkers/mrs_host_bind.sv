@@ -1,0 +1,32 @@
+// Checker bind for the host port
+
+bind mrs_host mrs_host_chk u_host_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .apb_psel               (apb_psel),
+    .apb_penable            (apb_penable),
+    .apb_pwrite             (apb_pwrite),
+    .apb_paddr              (apb_paddr),
+    .apb_pwdata             (apb_pwdata),
+    .apb_prdata             (apb_prdata),
+    .apb_pready             (apb_pready),
+    .apb_pslverr            (apb_pslverr),
+    .apb_table_read         (apb_table_read),
+    .irq                    (irq),
+    .host_seq_profile       (host_seq_profile),
+    .host_seq_commit_pending(host_seq_commit_pending),
+    .host_seq_profile_valid (host_seq_profile_valid),
+    .seq_host_commit_taken  (seq_host_commit_taken),
+    .seq_host_commit_refused(seq_host_commit_refused),
+    .shadow_write           (shadow_write),
+    .commit_write           (commit_write),
+    .commit_pending         (commit_pending_q),
+    .table_write            (table_write),
+    .table_write_bank       ({apb_decode_q.table_select, apb_decode_q.table_bank}),
+    .ing_host_window_valid  (ing_host_window_valid),
+    .ing_host_window_bank   (ing_host_window_bank),
+    .dr_host_window_valid   (dr_host_window_valid),
+    .dr_host_window_bank    (dr_host_window_bank),
+    .ang_host_table_valid   (ang_host_table_valid),
+    .ang_host_table_bank    (ang_host_table_bank)
+);

@@ -1,0 +1,30 @@
+// Checker bind for the ingest
+
+bind mrs_ingest mrs_ingest_chk u_ingest_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .half_state    (jobs_front_state),
+    .half_log_size (jobs_read_log_size),
+    .write_valid   (lanes_buffer_write),
+    .write_half    (lanes_buffer_half),
+    .read_grant    (buffer_read_grant),
+    .read_half     (read_buffer_half),
+    .job_valid     (ing_seq_job_valid),
+    .job_ready     (seq_ing_job_ready),
+    .job           (ing_seq_job),
+    .request_valid ({seq_ing_read1_valid, seq_ing_read0_valid}),
+    .request_ready ({ing_seq_read1_ready, ing_seq_read0_ready}),
+    .request_half  ({seq_ing_read1_half, seq_ing_read0_half}),
+    .request_slot  ({seq_ing_read1_slot, seq_ing_read0_slot}),
+    .data_valid    ({ing_seq_data1_valid, ing_seq_data0_valid}),
+    .data_ready    ({seq_ing_data1_ready, seq_ing_data0_ready}),
+    .data_last     ({ing_seq_data1_last, ing_seq_data0_last}),
+    .data          ({ing_seq_data1, ing_seq_data0}),
+    .done_half     (read_jobs_done_half),
+    .prefetch_push ({u_read1.decode_valid_s4, u_read0.decode_valid_s4}),
+    .prefetch_space({u_read1.fifo_in_ready, u_read0.fifo_in_ready}),
+    .queue_push    (u_jobs.record_read_s1),
+    .queue_space   (u_jobs.queue_in_ready),
+    .event_stored  (ing_host_event.chirp_stored),
+    .event_dropped (ing_host_event.chirp_dropped)
+);

@@ -1,0 +1,133 @@
+// Ingest checker
+
+// Concurrent assertions are evaluated once at time 0 from the random
+// initial state before any reset in simulation, so every property is
+// disabled at time 0
+
+module mrs_ingest_chk (
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input mrs_pkg::half_state_t [1:0]                              half_state,
+    input mrs_pkg::size_code_t  [1:0]                              half_log_size,
+    input logic                                                    write_valid,
+    input logic                                                    write_half,
+    input logic                 [1:0]                              read_grant,
+    input logic                 [1:0]                              read_half,
+    input logic                                                    job_valid,
+    input logic                                                    job_ready,
+    input mrs_pkg::range_job_t                                     job,
+    input logic                 [1:0]                              request_valid,
+    input logic                 [1:0]                              request_ready,
+    input logic                 [1:0]                              request_half,
+    input logic                 [1:0][mrs_pkg::ChirpSlotWidth-1:0] request_slot,
+    input logic                 [1:0]                              data_valid,
+    input logic                 [1:0]                              data_ready,
+    input logic                 [1:0]                              data_last,
+    input mrs_pkg::sample_t     [1:0]                              data,
+    input logic                 [1:0]                              done_half,
+    input logic                 [1:0]                              prefetch_push,
+    input logic                 [1:0]                              prefetch_space,
+    input logic                                                    queue_push,
+    input logic                                                    queue_space,
+    input logic                                                    event_stored,
+    input logic                                                    event_dropped
+);
+
+  import mrs_pkg::HalfWriting;
+  import mrs_pkg::HalfReading;
+  import mrs_pkg::LogMaxFftSize;
+
+  localparam int unsigned NumPorts = 2;
+  localparam int unsigned CountWidth = LogMaxFftSize + 1;
+
+  logic [NumPorts-1:0] progress_q;
+  logic [NumPorts-1:0][CountWidth-1:0] count_q;
+
+  // Check that a half is written only while writing and read only while reading
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      write_valid |-> half_state[write_half] == HalfWriting)
+  else $error("mrs_ingest_chk: write to half %0d in state %0d", write_half, half_state[write_half]);
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        read_grant[port] |-> half_state[read_half[port]] == HalfReading)
+    else
+      $error(
+          "mrs_ingest_chk: port %0d reads half %0d in state %0d",
+          port,
+          read_half[port],
+          half_state[read_half[port]]
+      );
+
+    // Check the read request and data handshakes
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        request_valid[port] && !request_ready[port] |=> request_valid[port] &&
+        $stable(
+        request_half[port]
+    ) && $stable(
+        request_slot[port]
+    ))
+    else $error("mrs_ingest_chk: read request %0d changed before it was taken", port);
+
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        data_valid[port] && !data_ready[port] |=> data_valid[port] && $stable(
+        data[port]
+    ) && $stable(
+        data_last[port]
+    ))
+    else $error("mrs_ingest_chk: data %0d changed before it was taken", port);
+
+    // Track every read from its first sample to its last
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        progress_q[port] <= 1'b0;
+        count_q[port] <= '0;
+      end else if (data_valid[port] && data_ready[port]) begin
+        progress_q[port] <= !data_last[port];
+        count_q[port] <= data_last[port] ? '0 : count_q[port] + 1'b1;
+      end
+    end
+
+    // Check that a started read never starves its consumer
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) progress_q[port] |-> data_valid[port])
+    else $error("mrs_ingest_chk: port %0d dropped valid inside a read", port);
+
+    // Check that every read delivers exactly N samples
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        data_valid[port] && data_ready[port] && data_last[port] |->
+        count_q[port] + 1'b1 == CountWidth'(1) << half_log_size[done_half[port]])
+    else
+      $error("mrs_ingest_chk: port %0d read ended after %0d samples", port, count_q[port] + 1'b1);
+
+    // Check that the prefetch FIFO is never pushed when full
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        prefetch_push[port] |-> prefetch_space[port])
+    else $error("mrs_ingest_chk: prefetch FIFO %0d overflow", port);
+
+    cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        progress_q[port] && !data_ready[port] ##1 data_ready[port]);
+  end
+
+  // Check the job stream
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !$isunknown(job_valid))
+  else $error("mrs_ingest_chk: job valid is unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ))
+  else $error("mrs_ingest_chk: job changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) queue_push |-> queue_space)
+  else $error("mrs_ingest_chk: record queue overflow");
+
+  // Check that a chirp has one outcome
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(event_stored && event_dropped))
+  else $error("mrs_ingest_chk: chirp both stored and dropped");
+
+  // Cover both ports on one half and the last job of a half
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (&read_grant) && read_half[0] == read_half[1]);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) job_valid && job_ready && job.last_of_half);
+
+endmodule

@@ -1,0 +1,218 @@
+// Sequencer checker
+
+// Concurrent assertions are evaluated once at time 0 from the random
+// initial state before any reset in simulation, so every property is
+// disabled at time 0
+
+module mrs_sequencer_chk
+  import mrs_pkg::*;
+#(
+    parameter int unsigned OutstandingWidth = 17,
+    parameter int unsigned NumFinish = 4
+) (
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   ing_seq_job_valid,
+    input logic                                                   seq_ing_job_ready,
+    input range_job_t                                             ing_seq_job,
+    input logic         [              1:0]                       ro_fft_advance,
+    input fft_tag_t     [              1:0]                       seq_fft_tag,
+    input xform_desc_t  [              1:0]                       seq_fft_desc,
+    input logic         [              1:0]                       seq_ing_read_valid,
+    input logic         [              1:0]                       seq_ing_read_half,
+    input logic         [              1:0][  ChirpSlotWidth-1:0] seq_ing_read_slot,
+    input logic         [              1:0]                       ing_seq_read_ready,
+    input logic         [              1:0]                       ing_seq_data_valid,
+    input sample_t      [              1:0]                       ing_seq_data,
+    input logic         [              1:0]                       ing_seq_data_last,
+    input logic         [              1:0]                       seq_ing_data_ready,
+    input logic         [              1:0]                       route_seq_done,
+    input xform_tag_t   [              1:0]                       route_seq_tag,
+    input logic                                                   frame_start_s1,
+    input logic                                                   frame_taken_s1,
+    input logic                                                   seq_ing_frame_valid,
+    input logic         [ FrameIdWidth-1:0]                       seq_ing_frame_slot,
+    input frame_phase_t [NumFrameSlots-1:0]                       phase,
+    input logic         [NumFrameSlots-1:0]                       aborted,
+    input frame_desc_t  [NumFrameSlots-1:0]                       seq_frames,
+    input logic         [NumFrameSlots-1:0][OutstandingWidth-1:0] outstanding,
+    input logic                                                   chirp_stored,
+    input logic         [ FrameIdWidth-1:0]                       chirp_frame,
+    input logic         [    NumFinish-1:0]                       finish_valid,
+    input logic         [    NumFinish-1:0][    FrameIdWidth-1:0] finish_frame,
+    input logic         [              1:0]                       event_busy,
+    input logic                                                   event_aborted
+);
+
+  localparam int unsigned NumPipelines = 2;
+
+  // A ready range job waits at most one 4,096-point transform, the FFT depth and a margin
+  localparam int unsigned JobWaitMargin = 64;
+  localparam int unsigned JobWaitBound = MaxFftSize + FftLatency + JobWaitMargin;
+  localparam int unsigned JobWaitWidth = $clog2(JobWaitBound + 2);
+
+  logic [JobWaitWidth-1:0] job_wait_q;
+  logic [NumPipelines-1:0] in_xform_q;
+  size_code_t [NumPipelines-1:0] xform_size_q;
+  fft_schedule_t [NumPipelines-1:0] xform_schedule_q;
+
+  // Check the streams on the ingest side
+  mrs_handshake_chk #(
+      .Width($bits(range_job_t))
+  ) u_job_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (ing_seq_job_valid),
+      .ready  (seq_ing_job_ready),
+      .payload(ing_seq_job)
+  );
+
+  for (genvar pipe = 0; pipe < NumPipelines; pipe++) begin : g_pipe
+    mrs_handshake_chk #(
+        .Width(1 + ChirpSlotWidth)
+    ) u_read_chk (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (seq_ing_read_valid[pipe]),
+        .ready  (ing_seq_read_ready[pipe]),
+        .payload({seq_ing_read_half[pipe], seq_ing_read_slot[pipe]})
+    );
+
+    mrs_handshake_chk #(
+        .Width($bits(sample_t) + 1)
+    ) u_data_chk (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (ing_seq_data_valid[pipe]),
+        .ready  (seq_ing_data_ready[pipe]),
+        .payload({ing_seq_data[pipe], ing_seq_data_last[pipe]})
+    );
+
+    // Track the transform entering the pipeline
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_xform_q[pipe] <= 1'b0;
+      end else if (ro_fft_advance[pipe] && seq_fft_tag[pipe].valid) begin
+        in_xform_q[pipe] <= !seq_fft_tag[pipe].last;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first) begin
+        xform_size_q[pipe] <= seq_fft_tag[pipe].size;
+        xform_schedule_q[pipe] <= seq_fft_tag[pipe].schedule;
+      end
+    end
+
+    // Check that no bubble enters a transform
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        in_xform_q[pipe] && ro_fft_advance[pipe] |-> seq_fft_tag[pipe].valid &&
+        !seq_fft_tag[pipe].first)
+    else $error("mrs_sequencer_chk: bubble or new first inside a transform on pipeline %0d", pipe);
+
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        !in_xform_q[pipe] && ro_fft_advance[pipe] && seq_fft_tag[pipe].valid |->
+        seq_fft_tag[pipe].first)
+    else $error("mrs_sequencer_chk: transform on pipeline %0d starts without first", pipe);
+
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        in_xform_q[pipe] && ro_fft_advance[pipe] |->
+        seq_fft_tag[pipe].size == xform_size_q[pipe] &&
+        seq_fft_tag[pipe].schedule == xform_schedule_q[pipe])
+    else
+      $error(
+          "mrs_sequencer_chk: size or schedule changed inside a transform on pipeline %0d", pipe
+      );
+
+    // Check that the first sample carries a range descriptor of a live frame
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first |->
+        seq_fft_desc[pipe].job == JobRange &&
+        phase[seq_fft_desc[pipe].frame] != FrameIdle &&
+        seq_fft_tag[pipe].size == seq_frames[seq_fft_desc[pipe].frame].range_size)
+    else $error("mrs_sequencer_chk: pipeline %0d took a transform of no live range frame", pipe);
+
+    // Check that only range transforms come back, no other consumer exists yet
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        route_seq_done[pipe] |-> route_seq_tag[pipe].job == JobRange)
+    else $error("mrs_sequencer_chk: a job with no consumer reached router %0d", pipe);
+
+    // Check the busy event
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        event_busy[pipe] == (ro_fft_advance[pipe] && seq_fft_tag[pipe].valid))
+    else $error("mrs_sequencer_chk: busy event of pipeline %0d wrong", pipe);
+
+    // Cover transforms that follow back to back
+    cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].last ##1
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first);
+  end
+
+  // Count the advancing cycles a ready job waits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_wait_q <= '0;
+    end else if (!ing_seq_job_valid || seq_ing_job_ready) begin
+      job_wait_q <= '0;
+    end else if (ro_fft_advance != '0 && job_wait_q <= JobWaitWidth'(JobWaitBound)) begin
+      job_wait_q <= job_wait_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) job_wait_q <= JobWaitWidth'(JobWaitBound))
+  else
+    $error(
+        "mrs_sequencer_chk: a ready range job waited more than %0d advancing cycles", JobWaitBound
+    );
+
+  // Check the answer to a frame-start
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      frame_start_s1 |=> seq_ing_frame_valid == $past(
+      frame_taken_s1
+  ))
+  else $error("mrs_sequencer_chk: frame-start answered wrongly");
+
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      frame_start_s1 && frame_taken_s1 |=> phase[seq_ing_frame_slot] == FrameRange &&
+      !aborted[seq_ing_frame_slot])
+  else $error("mrs_sequencer_chk: taken frame not in range processing");
+
+  for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_slot
+    logic [$clog2(NumFinish+1)-1:0] finished;
+    logic accepted;
+    logic [$bits(seq_frames[0].rx_count)-1:0] stored;
+
+    always_comb begin
+      finished = '0;
+      for (int unsigned source = 0; source < NumFinish; source++) begin
+        finished = finished +
+            ($clog2(NumFinish + 1))'(finish_valid[source] && finish_frame[source] == slot);
+      end
+    end
+    assign accepted = ing_seq_job_valid && seq_ing_job_ready && ing_seq_job.frame == slot;
+    assign stored   = chirp_stored && chirp_frame == slot ? seq_frames[slot].rx_count : '0;
+
+    // Check that a live descriptor never changes
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) phase[slot] != FrameIdle && $past(
+        phase[slot] != FrameIdle
+    ) |-> $stable(
+        seq_frames[slot]
+    ))
+    else $error("mrs_sequencer_chk: descriptor of live slot %0d changed", slot);
+
+    // Check the transform count of every slot
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        OutstandingWidth'(finished) <= outstanding[slot] + OutstandingWidth'(stored))
+    else $error("mrs_sequencer_chk: slot %0d finished more transforms than it stored", slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        phase[slot] == FrameIdle |-> outstanding[slot] == '0 && !accepted && finished == '0 &&
+        !(chirp_stored && chirp_frame == slot))
+    else $error("mrs_sequencer_chk: idle slot %0d has chirps or transforms", slot);
+  end
+
+  // Cover a job held back and a frame overrun
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) ing_seq_job_valid && !seq_ing_job_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) event_aborted);
+
+endmodule

@@ -1,0 +1,599 @@
+// Host port
+
+module mrs_host
+  import mrs_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              apb_psel,
+    input  logic                              apb_penable,
+    input  logic                              apb_pwrite,
+    input  logic        [   ApbAddrWidth-1:0] apb_paddr,
+    input  logic        [   ApbDataWidth-1:0] apb_pwdata,
+    input  logic        [                3:0] apb_pstrb,
+    input  logic        [                2:0] apb_pprot,
+    output logic        [   ApbDataWidth-1:0] apb_prdata,
+    output logic                              apb_pready,
+    output logic                              apb_pslverr,
+    output logic                              irq,
+    output frame_desc_t                       host_seq_profile,
+    output logic                              host_seq_commit_pending,
+    output logic                              host_seq_profile_valid,
+    input  logic                              seq_host_commit_taken,
+    input  logic                              seq_host_commit_refused,
+    input  logic        [               15:0] seq_host_bank_busy,
+    input  logic        [               31:0] seq_host_frame_number,
+    input  logic                              seq_host_range_active,
+    input  logic                              seq_host_post_active,
+    input  logic        [                1:0] seq_host_frames_live,
+    output logic                              host_ing_enable,
+    output logic                              host_ing_end_frame,
+    output logic        [                1:0] host_ing_inject,
+    output logic        [                1:0] host_ro0_inject,
+    output logic        [                1:0] host_ro1_inject,
+    input  logic                              ing_host_window_valid,
+    input  logic                              ing_host_window_bank,
+    input  logic        [               10:0] ing_host_window_index,
+    output logic        [WindowCoefWidth-1:0] host_ing_window_coef,
+    input  logic                              dr_host_window_valid,
+    input  logic        [                1:0] dr_host_window_bank,
+    input  logic        [                7:0] dr_host_window_index,
+    output logic        [WindowCoefWidth-1:0] host_dr_window_coef,
+    input  logic                              ang_host_table_valid,
+    input  logic        [                1:0] ang_host_table_bank,
+    input  logic        [                7:0] ang_host_table_channel,
+    output logic        [   ApbDataWidth-1:0] host_ang_calibration,
+    output logic        [   ApbDataWidth-1:0] host_ang_array_map,
+    input  host_event_t                       ing_host_event,
+    input  host_event_t                       seq_host_event,
+    input  host_event_t                       cw_host_event,
+    input  host_event_t                       dr_host_event,
+    input  logic                              ro0_host_saturate,
+    input  logic                              ro0_host_ecc_single,
+    input  logic                              ro0_host_ecc_double,
+    input  logic                              ro1_host_saturate,
+    input  logic                              ro1_host_ecc_single,
+    input  logic                              ro1_host_ecc_double
+);
+
+  localparam int unsigned WordWidth = 5;
+  localparam int unsigned NumShadowWords = 32;
+  localparam int unsigned NumIrqBits = 11;
+  localparam int unsigned NumBankBits = 16;
+  localparam int unsigned TableIndexWidth = 11;
+  localparam int unsigned RxCountWidth = $clog2(NumLanes + 1);
+
+  localparam logic [ApbDataWidth-1:0] BlockId = 32'h4D52_5350;
+  localparam logic [ApbDataWidth-1:0] BlockVersion = 32'h0001_0000;
+
+  typedef enum logic [2:0] {
+    RegionNone = 3'd0,
+    RegionControl = 3'd1,
+    RegionShadow = 3'd2,
+    RegionCounter = 3'd3,
+    RegionTable = 3'd4
+  } region_t;
+
+  // Control words, byte address 4 x word
+  localparam int unsigned WordId = 0;
+  localparam int unsigned WordVersion = 1;
+  localparam int unsigned WordCtrl = 2;
+  localparam int unsigned WordCommit = 3;
+  localparam int unsigned WordStatus = 4;
+  localparam int unsigned WordIrqStatus = 5;
+  localparam int unsigned WordIrqEnable = 6;
+  localparam int unsigned WordBankBusy = 7;
+  localparam int unsigned WordErrInject = 8;
+  localparam int unsigned WordFrameNumber = 9;
+  localparam int unsigned NumControlWords = 10;
+  localparam int unsigned NumCounterWords = 21;
+
+  // Control fields
+  localparam int unsigned CtrlEnableBit = 0;
+  localparam int unsigned CtrlEndFrameBit = 8;
+  localparam int unsigned CommitPendingBit = 0;
+  localparam int unsigned InjectSingleBit = 0;
+  localparam int unsigned InjectDoubleBit = 1;
+  localparam int unsigned InjectChirpBufferBit = 4;
+  localparam int unsigned InjectReorder0Bit = 5;
+  localparam int unsigned InjectReorder1Bit = 6;
+
+  // Shadow words, byte address 0x100 + 4 x word
+  localparam int unsigned ShadowLaneMask = 0;
+  localparam int unsigned ShadowChirpProfile = 1;
+  localparam int unsigned ShadowRangeBins = 2;
+  localparam int unsigned ShadowGroup = 3;
+  localparam int unsigned ShadowRangeSchedule = 4;
+  localparam int unsigned ShadowDopplerSchedule = 5;
+  localparam int unsigned ShadowAzimuthSchedule = 6;
+  localparam int unsigned ShadowElevationSchedule = 7;
+  localparam int unsigned ShadowIngestCtrl = 8;
+  localparam int unsigned ShadowTableSelect = 9;
+  localparam int unsigned ShadowCfarCtrl = 10;
+  localparam int unsigned ShadowCfarRangeWindow = 11;
+  localparam int unsigned ShadowCfarRangeOffset = 12;
+  localparam int unsigned ShadowCfarDopplerWindow = 13;
+  localparam int unsigned ShadowCfarDopplerOffset = 14;
+  localparam int unsigned ShadowAngleCtrl = 15;
+  localparam int unsigned ShadowPhaseStep = 16;
+  localparam int unsigned ShadowFrameCtrl = 17;
+  localparam int unsigned ShadowRangeCubeBase0 = 20;
+  localparam int unsigned ShadowRangeCubeBase1 = 22;
+  localparam int unsigned ShadowRangeCubeBase2 = 24;
+  localparam int unsigned ShadowDopplerCubeBase = 26;
+  localparam int unsigned ShadowListBase0 = 28;
+  localparam int unsigned ShadowListBase1 = 30;
+
+  // Writable bits and reset values of the shadow words, 0 where unmapped
+  localparam logic [ApbDataWidth-1:0] ScheduleMask = 32'h000F_3FFF;
+  localparam logic [ApbDataWidth-1:0] CfarWindowMask = 32'h003F_0F3F;
+  localparam logic [ApbDataWidth-1:0] BaseLowMask = 32'hFFFF_F000;
+  localparam logic [ApbDataWidth-1:0] BaseHighMask = 32'hFFFF_FFFF;
+  localparam logic [ApbDataWidth-1:0] ShadowMask[NumShadowWords] = '{
+      32'h0000_FFFF,
+      32'h0000_0FFF,
+      32'h1FFF_0FFF,
+      32'h1FFF_0FFF,
+      ScheduleMask,
+      ScheduleMask,
+      ScheduleMask,
+      ScheduleMask,
+      32'hFFFF_000F,
+      32'h0000_3331,
+      32'h0000_0003,
+      CfarWindowMask,
+      32'h0000_FFFF,
+      CfarWindowMask,
+      32'h0000_FFFF,
+      32'h0000_0FF1,
+      32'h00FF_FFFF,
+      32'h0000_0001,
+      32'h0000_0000,
+      32'h0000_0000,
+      BaseLowMask,
+      BaseHighMask,
+      BaseLowMask,
+      BaseHighMask,
+      BaseLowMask,
+      BaseHighMask,
+      BaseLowMask,
+      BaseHighMask,
+      BaseLowMask,
+      BaseHighMask,
+      BaseLowMask,
+      BaseHighMask
+  };
+  localparam logic [ApbDataWidth-1:0] ShadowReset[NumShadowWords] = '{
+      0: 32'h0000_000F,
+      1: 32'h0000_0438,
+      2: 32'h0100_0000,
+      3: 32'h0003_0010,
+      4: 32'h0008_0000,
+      5: 32'h0008_0000,
+      6: 32'h0008_0000,
+      7: 32'h0008_0000,
+      8: 32'h0000_0007,
+      9: 32'h0000_0000,
+      10: 32'h0000_0002,
+      11: 32'h0008_0208,
+      12: 32'h0000_0300,
+      13: 32'h0008_0208,
+      14: 32'h0000_0300,
+      15: 32'h0000_0360,
+      17: 32'h0000_0001,
+      default: 32'h0000_0000
+  };
+
+  typedef struct packed {
+    region_t region;
+    logic [WordWidth-1:0] word;
+    logic [1:0] table_select;
+    logic [1:0] table_bank;
+    logic [TableIndexWidth-1:0] table_index;
+    logic error;
+  } decode_t;
+
+  typedef struct packed {
+    region_t region;
+    logic [WordWidth-1:0] word;
+    logic [1:0] table_select;
+    logic [1:0] table_bank;
+    logic error;
+  } access_t;
+
+  decode_t decode;
+  logic apb_captured_q;
+  access_t apb_decode_q;
+  logic apb_read_ready_q;
+  logic apb_access;
+  logic apb_table_read;
+  logic apb_done;
+  logic apb_write;
+  logic table_read;
+  logic table_read_issued;
+  logic table_write;
+  logic table_busy;
+  logic [ApbDataWidth-1:0] table_rdata;
+  logic [ApbDataWidth-1:0] control_rdata;
+  logic [ApbDataWidth-1:0] counter_rdata;
+  logic [ApbDataWidth-1:0] read_data;
+
+  logic ctrl_enable_q;
+  logic commit_pending_q;
+  logic [NumIrqBits-1:0] irq_enable_q;
+  logic [NumIrqBits-1:0] irq_status;
+  logic [ApbDataWidth-1:0] shadow_q[NumShadowWords];
+  logic shadow_write;
+  logic commit_write;
+  logic [NumBankBits-1:0] pending_banks;
+  logic [NumBankBits-1:0] bank_busy;
+
+  frame_desc_t shadow_profile;
+  logic [RxCountWidth-1:0] check_rx_count;
+  logic [ChannelWidth-1:0] check_channel_count;
+  logic check_valid;
+  logic check_settled;
+
+  // Strobes and protection are ignored by the register map
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [6:0] apb_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign apb_unused = {apb_pstrb, apb_pprot};
+
+  // Decode the address
+  always_comb begin
+    decode = '{
+        region: RegionNone,
+        word: '0,
+        table_select: '0,
+        table_bank: '0,
+        table_index: '0,
+        error: 1'b0
+    };
+    decode.word = apb_paddr[WordWidth+1:2];
+    decode.table_bank = apb_paddr[11:10];
+    decode.table_index = TableIndexWidth'(apb_paddr[9:2]);
+    if (apb_paddr[15:7] == 9'h000 && apb_paddr[6:2] < 5'(NumControlWords)) begin
+      decode.region = RegionControl;
+      decode.error = apb_pwrite && (decode.word == 5'(WordId) ||
+          decode.word == 5'(WordVersion) || decode.word == 5'(WordStatus) ||
+          decode.word == 5'(WordBankBusy) || decode.word == 5'(WordFrameNumber));
+    end else if (apb_paddr[15:7] == 9'h002 && ShadowMask[apb_paddr[6:2]] != '0) begin
+      decode.region = RegionShadow;
+    end else if (apb_paddr[15:7] == 9'h004 && apb_paddr[6:2] < 5'(NumCounterWords)) begin
+      decode.region = RegionCounter;
+    end else if (apb_paddr[15:14] == 2'b01) begin
+      decode.region = RegionTable;
+      decode.table_select = 2'd0;
+      decode.table_bank = {1'b0, apb_paddr[13]};
+      decode.table_index = apb_paddr[12:2];
+    end else if (apb_paddr[15:12] == 4'h8) begin
+      decode.region = RegionTable;
+      decode.table_select = 2'd1;
+    end else if (apb_paddr[15:12] == 4'h9 && apb_paddr[9:8] != 2'b11) begin
+      decode.region = RegionTable;
+      decode.table_select = 2'd2;
+    end else if (apb_paddr[15:12] == 4'hA && apb_paddr[9:8] != 2'b11) begin
+      decode.region = RegionTable;
+      decode.table_select = 2'd3;
+    end
+    if (decode.region == RegionNone || apb_paddr[1:0] != 2'b00) begin
+      decode.error = 1'b1;
+    end
+  end
+
+  // Hold the decode from the first cycle that sees the access
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_captured_q   <= 1'b0;
+      apb_read_ready_q <= 1'b0;
+    end else if (apb_done) begin
+      apb_captured_q   <= 1'b0;
+      apb_read_ready_q <= 1'b0;
+    end else begin
+      if (apb_psel) begin
+        apb_captured_q <= 1'b1;
+      end
+      if (table_read_issued) begin
+        apb_read_ready_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (apb_psel && !apb_captured_q) begin
+      apb_decode_q <= '{
+          region: decode.region,
+          word: decode.word,
+          table_select: decode.table_select,
+          table_bank: decode.table_bank,
+          error: decode.error
+      };
+    end
+  end
+
+  // Read a table bank, a unit read of the same bank goes first
+  assign table_read = apb_psel && !apb_pwrite && decode.region == RegionTable &&
+      !decode.error && !apb_read_ready_q;
+
+  // Complete registers at once and table reads when their data is out
+  assign apb_access = apb_psel && apb_penable && apb_captured_q;
+  assign apb_table_read = apb_decode_q.region == RegionTable && !apb_pwrite && !apb_decode_q.error;
+  assign apb_pready = apb_access && (!apb_table_read || apb_read_ready_q);
+  assign apb_done = apb_pready;
+
+  assign bank_busy = seq_host_bank_busy | pending_banks;
+  assign table_busy = bank_busy[{apb_decode_q.table_select, apb_decode_q.table_bank}];
+  assign apb_pslverr = apb_pready && (apb_decode_q.error ||
+      (apb_pwrite && apb_decode_q.region == RegionTable && table_busy));
+  assign apb_write = apb_pready && apb_pwrite && !apb_pslverr;
+  assign table_write = apb_write && apb_decode_q.region == RegionTable;
+
+  // Tables
+  mrs_host_tables #(
+      .TableIndexWidth(TableIndexWidth)
+  ) u_tables (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ing_host_window_valid (ing_host_window_valid),
+      .ing_host_window_bank  (ing_host_window_bank),
+      .ing_host_window_index (ing_host_window_index),
+      .host_ing_window_coef  (host_ing_window_coef),
+      .dr_host_window_valid  (dr_host_window_valid),
+      .dr_host_window_bank   (dr_host_window_bank),
+      .dr_host_window_index  (dr_host_window_index),
+      .host_dr_window_coef   (host_dr_window_coef),
+      .ang_host_table_valid  (ang_host_table_valid),
+      .ang_host_table_bank   (ang_host_table_bank),
+      .ang_host_table_channel(ang_host_table_channel),
+      .host_ang_calibration  (host_ang_calibration),
+      .host_ang_array_map    (host_ang_array_map),
+      .apb_table_read        (table_read),
+      .apb_table_write       (table_write),
+      .apb_table_select      (decode.table_select),
+      .apb_table_bank        (decode.table_bank),
+      .apb_table_index       (decode.table_index),
+      .apb_table_wdata       (apb_pwdata),
+      .table_apb_read_issued (table_read_issued),
+      .table_apb_rdata       (table_rdata)
+  );
+
+  // Control register writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_enable_q <= 1'b0;
+      irq_enable_q  <= '0;
+    end else if (apb_write && apb_decode_q.region == RegionControl) begin
+      if (apb_decode_q.word == 5'(WordCtrl)) begin
+        ctrl_enable_q <= apb_pwdata[CtrlEnableBit];
+      end
+      if (apb_decode_q.word == 5'(WordIrqEnable)) begin
+        irq_enable_q <= apb_pwdata[NumIrqBits-1:0];
+      end
+    end
+  end
+
+  // Double wins over single
+  function automatic logic [1:0] inject_kind(logic [ApbDataWidth-1:0] data);
+    return {data[InjectDoubleBit], data[InjectSingleBit] && !data[InjectDoubleBit]};
+  endfunction
+
+  // Pulse the end of frame and the error injections
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_ing_end_frame <= 1'b0;
+      host_ing_inject <= '0;
+      host_ro0_inject <= '0;
+      host_ro1_inject <= '0;
+    end else begin
+      host_ing_end_frame <= apb_write && apb_decode_q.region == RegionControl &&
+          apb_decode_q.word == 5'(WordCtrl) && apb_pwdata[CtrlEndFrameBit];
+      host_ing_inject <= '0;
+      host_ro0_inject <= '0;
+      host_ro1_inject <= '0;
+      if (apb_write && apb_decode_q.region == RegionControl &&
+          apb_decode_q.word == 5'(WordErrInject)) begin
+        if (apb_pwdata[InjectChirpBufferBit]) begin
+          host_ing_inject <= inject_kind(apb_pwdata);
+        end
+        if (apb_pwdata[InjectReorder0Bit]) begin
+          host_ro0_inject <= inject_kind(apb_pwdata);
+        end
+        if (apb_pwdata[InjectReorder1Bit]) begin
+          host_ro1_inject <= inject_kind(apb_pwdata);
+        end
+      end
+    end
+  end
+
+  assign host_ing_enable = ctrl_enable_q;
+
+  // Shadow register writes
+  assign shadow_write = apb_write && apb_decode_q.region == RegionShadow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned word = 0; word < NumShadowWords; word++) begin
+        shadow_q[word] <= ShadowReset[word];
+      end
+    end else if (shadow_write) begin
+      for (int unsigned word = 0; word < NumShadowWords; word++) begin
+        if (apb_decode_q.word == WordWidth'(word)) begin
+          shadow_q[word] <= apb_pwdata & ShadowMask[word];
+        end
+      end
+    end
+  end
+
+  // Clear the commit on a shadow write, set it on a COMMIT write
+  assign commit_write = apb_write && apb_decode_q.region == RegionControl &&
+      apb_decode_q.word == 5'(WordCommit) && apb_pwdata[CommitPendingBit];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pending_q <= 1'b0;
+    end else if (shadow_write) begin
+      commit_pending_q <= 1'b0;
+    end else if (commit_write) begin
+      commit_pending_q <= 1'b1;
+    end else if (seq_host_commit_taken || seq_host_commit_refused) begin
+      commit_pending_q <= 1'b0;
+    end
+  end
+
+  // Offer the commit once the check has seen the set
+  assign host_seq_commit_pending = commit_pending_q && check_settled;
+  assign host_seq_profile_valid  = check_valid;
+
+  // Mark the banks named by a pending set busy
+  always_comb begin
+    pending_banks = '0;
+    if (commit_pending_q) begin
+      pending_banks[{2'd0, 1'b0, shadow_profile.range_window_bank}] = 1'b1;
+      pending_banks[{2'd1, shadow_profile.doppler_window_bank}] = 1'b1;
+      pending_banks[{2'd2, shadow_profile.calibration_bank}] = 1'b1;
+      pending_banks[{2'd3, shadow_profile.array_map_bank}] = 1'b1;
+    end
+  end
+
+  // Assemble the shadow set
+  function automatic logic [AxiAddrWidth-BaseAlignBits-1:0] base_of(int unsigned word);
+    return {shadow_q[word+1], shadow_q[word][ApbDataWidth-1:BaseAlignBits]};
+  endfunction
+
+  always_comb begin
+    shadow_profile = '0;
+    shadow_profile.lane_mask = shadow_q[ShadowLaneMask][NumLanes-1:0];
+    shadow_profile.range_size = shadow_q[ShadowChirpProfile][3:0];
+    shadow_profile.tx_slots = shadow_q[ShadowChirpProfile][7:4];
+    shadow_profile.log_loops = shadow_q[ShadowChirpProfile][11:8];
+    shadow_profile.bin_start = shadow_q[ShadowRangeBins][11:0];
+    shadow_profile.bin_count = shadow_q[ShadowRangeBins][28:16];
+    shadow_profile.group_chirps = shadow_q[ShadowGroup][11:0];
+    shadow_profile.group_count = shadow_q[ShadowGroup][28:16];
+    shadow_profile.range_schedule = shadow_q[ShadowRangeSchedule][13:0];
+    shadow_profile.doppler_schedule = shadow_q[ShadowDopplerSchedule][13:0];
+    shadow_profile.azimuth_schedule = shadow_q[ShadowAzimuthSchedule][13:0];
+    shadow_profile.elevation_schedule = shadow_q[ShadowElevationSchedule][13:0];
+    shadow_profile.range_out_shift = shadow_q[ShadowRangeSchedule][19:16];
+    shadow_profile.doppler_out_shift = shadow_q[ShadowDopplerSchedule][19:16];
+    shadow_profile.azimuth_out_shift = shadow_q[ShadowAzimuthSchedule][19:16];
+    shadow_profile.elevation_out_shift = shadow_q[ShadowElevationSchedule][19:16];
+    shadow_profile.dc_enable = shadow_q[ShadowIngestCtrl][0];
+    shadow_profile.range_window_enable = shadow_q[ShadowIngestCtrl][1];
+    shadow_profile.doppler_window_enable = shadow_q[ShadowIngestCtrl][2];
+    shadow_profile.blank_enable = shadow_q[ShadowIngestCtrl][3];
+    shadow_profile.blank_threshold = shadow_q[ShadowIngestCtrl][31:16];
+    shadow_profile.range_window_bank = shadow_q[ShadowTableSelect][0];
+    shadow_profile.doppler_window_bank = shadow_q[ShadowTableSelect][5:4];
+    shadow_profile.calibration_bank = shadow_q[ShadowTableSelect][9:8];
+    shadow_profile.array_map_bank = shadow_q[ShadowTableSelect][13:12];
+    shadow_profile.cfar_mode = cfar_mode_t'(shadow_q[ShadowCfarCtrl][0]);
+    shadow_profile.cfar_doppler_enable = shadow_q[ShadowCfarCtrl][1];
+    shadow_profile.cfar_range = '{
+        train: shadow_q[ShadowCfarRangeWindow][5:0],
+        guard: shadow_q[ShadowCfarRangeWindow][11:8],
+        rank: shadow_q[ShadowCfarRangeWindow][21:16],
+        offset: shadow_q[ShadowCfarRangeOffset][15:0]
+    };
+    shadow_profile.cfar_doppler = '{
+        train: shadow_q[ShadowCfarDopplerWindow][5:0],
+        guard: shadow_q[ShadowCfarDopplerWindow][11:8],
+        rank: shadow_q[ShadowCfarDopplerWindow][21:16],
+        offset: shadow_q[ShadowCfarDopplerOffset][15:0]
+    };
+    shadow_profile.angle_enable = shadow_q[ShadowAngleCtrl][0];
+    shadow_profile.azimuth_size = shadow_q[ShadowAngleCtrl][7:4];
+    shadow_profile.elevation_size = shadow_q[ShadowAngleCtrl][11:8];
+    shadow_profile.phase_step = shadow_q[ShadowPhaseStep][23:0];
+    shadow_profile.post_enable = shadow_q[ShadowFrameCtrl][0];
+    shadow_profile.range_cube_base_0 = base_of(ShadowRangeCubeBase0);
+    shadow_profile.range_cube_base_1 = base_of(ShadowRangeCubeBase1);
+    shadow_profile.range_cube_base_2 = base_of(ShadowRangeCubeBase2);
+    shadow_profile.doppler_cube_base = base_of(ShadowDopplerCubeBase);
+    shadow_profile.list_base_0 = base_of(ShadowListBase0);
+    shadow_profile.list_base_1 = base_of(ShadowListBase1);
+  end
+
+  // Check the set at every change
+  mrs_host_check #(
+      .RxCountWidth(RxCountWidth)
+  ) u_check (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .shadow_profile     (shadow_profile),
+      .shadow_write       (shadow_write),
+      .check_rx_count     (check_rx_count),
+      .check_channel_count(check_channel_count),
+      .check_valid        (check_valid),
+      .check_settled      (check_settled)
+  );
+
+  always_comb begin
+    host_seq_profile = shadow_profile;
+    host_seq_profile.rx_count = check_rx_count;
+    host_seq_profile.channel_count = check_channel_count;
+  end
+
+  // Counters and interrupts
+  mrs_host_events #(
+      .WordWidth (WordWidth),
+      .NumIrqBits(NumIrqBits)
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ing_host_event(ing_host_event),
+      .seq_host_event(seq_host_event),
+      .cw_host_event(cw_host_event),
+      .dr_host_event(dr_host_event),
+      .ro0_host_saturate(ro0_host_saturate),
+      .ro0_host_ecc_single(ro0_host_ecc_single),
+      .ro0_host_ecc_double(ro0_host_ecc_double),
+      .ro1_host_saturate(ro1_host_saturate),
+      .ro1_host_ecc_single(ro1_host_ecc_single),
+      .ro1_host_ecc_double(ro1_host_ecc_double),
+      .seq_host_commit_refused(seq_host_commit_refused),
+      .apb_counter_write(apb_write && apb_decode_q.region == RegionCounter),
+      .apb_counter_word(apb_decode_q.word),
+      .counter_apb_rdata(counter_rdata),
+      .apb_irq_write          (apb_write && apb_decode_q.region == RegionControl &&
+                               apb_decode_q.word == 5'(WordIrqStatus)),
+      .apb_irq_clear(apb_pwdata[NumIrqBits-1:0]),
+      .apb_irq_enable(irq_enable_q),
+      .irq_status(irq_status),
+      .irq(irq)
+  );
+
+  // Select the control word read
+  always_comb begin
+    case (apb_decode_q.word)
+      5'(WordId): control_rdata = BlockId;
+      5'(WordVersion): control_rdata = BlockVersion;
+      5'(WordCtrl): control_rdata = ApbDataWidth'(ctrl_enable_q);
+      5'(WordCommit): control_rdata = ApbDataWidth'(commit_pending_q);
+      5'(WordStatus):
+      control_rdata = ApbDataWidth'({
+        seq_host_frames_live, seq_host_post_active, seq_host_range_active
+      });
+      5'(WordIrqStatus): control_rdata = ApbDataWidth'(irq_status);
+      5'(WordIrqEnable): control_rdata = ApbDataWidth'(irq_enable_q);
+      5'(WordBankBusy): control_rdata = ApbDataWidth'(bank_busy);
+      5'(WordFrameNumber): control_rdata = seq_host_frame_number;
+      default: control_rdata = '0;
+    endcase
+  end
+
+  // Select the read data
+  always_comb begin
+    case (apb_decode_q.region)
+      RegionControl: read_data = control_rdata;
+      RegionShadow: read_data = shadow_q[apb_decode_q.word];
+      RegionCounter: read_data = counter_rdata;
+      RegionTable: read_data = table_rdata;
+      default: read_data = '0;
+    endcase
+  end
+
+  assign apb_prdata = apb_decode_q.error ? '0 : read_data;
+
+endmodule

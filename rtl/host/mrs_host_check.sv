@@ -1,0 +1,210 @@
+// Shadow set limit check
+
+module mrs_host_check
+  import mrs_pkg::*;
+#(
+    parameter int unsigned RxCountWidth = $clog2(NumLanes + 1)
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  frame_desc_t                    shadow_profile,
+    input  logic                           shadow_write,
+    output logic        [RxCountWidth-1:0] check_rx_count,
+    output logic        [ChannelWidth-1:0] check_channel_count,
+    output logic                           check_valid,
+    output logic                           check_settled
+);
+
+  localparam int unsigned Latency = 3;
+  localparam int unsigned SettleWidth = $clog2(Latency + 1);
+  localparam int unsigned MinRangeLog = 3;
+  localparam int unsigned MaxRangeLog = 12;
+  localparam int unsigned MinTxSlots = 1;
+  localparam int unsigned MinLogLoops = 4;
+  localparam int unsigned MaxLogLoops = 9;
+  localparam int unsigned MinBinCount = 16;
+  localparam int unsigned MaxBinCount = 4096;
+  localparam int unsigned BinCountStepBits = 4;
+  localparam int unsigned MaxOutShiftValue = MaxOutShift;
+  localparam int unsigned MinTrain = 1;
+  localparam int unsigned MaxTrain = 32;
+  localparam int unsigned MaxGuard = 8;
+  localparam int unsigned MinAzimuthLog = 3;
+  localparam int unsigned MaxAzimuthLog = 8;
+  localparam int unsigned MinElevationLog = 3;
+  localparam int unsigned MaxElevationLog = 5;
+  localparam int unsigned LogBufferSamples = 14;
+  localparam int unsigned LogMaxCubeCells = 16;
+  localparam logic [1:0] BadShift = 2'd3;
+
+  // Widths of the products, a 4-bit log shifts by up to 15
+  localparam int unsigned GroupChirpsWidth = 12;
+  localparam int unsigned GroupCountWidth = 13;
+  localparam int unsigned MaxLogShift = 15;
+  localparam int unsigned ChirpsWidth = TxSlotWidth + MaxLogShift;
+  localparam int unsigned ProductWidth = GroupChirpsWidth + GroupCountWidth;
+  localparam int unsigned BinsWidth = BinCountWidth + MaxLogShift + 1;
+  localparam int unsigned GroupRxWidth = GroupChirpsWidth + RxCountWidth;
+  localparam int unsigned SamplesWidth = GroupRxWidth + MaxLogShift + 1;
+  localparam int unsigned CompareWidth = 32;
+
+  // Only the limited fields of the set are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  frame_desc_t profile;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic field_error;
+  logic shift_error;
+  logic [RxCountWidth-1:0] rx_count;
+  logic [BinsWidth-1:0] bins_loops;
+
+  logic field_error_s1;
+  logic [RxCountWidth-1:0] rx_count_s1;
+  logic [ProductWidth-1:0] group_product_s1;
+  logic [ChirpsWidth-1:0] chirps_s1;
+  logic [BinCountWidth:0] bin_end_s1;
+  logic bins_error_s1;
+  logic group_zero_s1;
+  logic [GroupChirpsWidth-1:0] group_chirps_s1;
+  logic [TxSlotWidth-1:0] tx_slots_s1;
+  size_code_t range_size_s1;
+
+  logic field_error_s2;
+  logic [GroupRxWidth-1:0] group_rx_s2;
+  logic rx_error_s2;
+  logic group_error_s2;
+  logic bin_error_s2;
+  size_code_t range_size_s2;
+
+  logic [SamplesWidth-1:0] group_samples;
+  logic [SettleWidth-1:0] settle_count_q;
+
+  assign profile = shadow_profile;
+
+  // Check every field against its range
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic window_error(cfar_window_t window);
+    return (window.train < 6'(MinTrain)) || (window.train > 6'(MaxTrain)) ||
+        (window.guard > 4'(MaxGuard)) || (window.rank == '0) ||
+        (7'(window.rank) > {window.train, 1'b0});
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    field_error = (profile.lane_mask == '0) ||
+        (profile.range_size < SizeCodeWidth'(MinRangeLog)) ||
+        (profile.range_size > SizeCodeWidth'(MaxRangeLog)) ||
+        (profile.tx_slots < TxSlotWidth'(MinTxSlots)) ||
+        (profile.tx_slots > TxSlotWidth'(MaxTxSlots)) ||
+        (profile.log_loops < 4'(MinLogLoops)) || (profile.log_loops > 4'(MaxLogLoops)) ||
+        (profile.bin_count < BinCountWidth'(MinBinCount)) ||
+        (profile.bin_count > BinCountWidth'(MaxBinCount)) ||
+        (profile.bin_count[BinCountStepBits-1:0] != '0) ||
+        (profile.range_out_shift > OutShiftWidth'(MaxOutShiftValue)) ||
+        (profile.doppler_out_shift > OutShiftWidth'(MaxOutShiftValue)) ||
+        (profile.azimuth_out_shift > OutShiftWidth'(MaxOutShiftValue)) ||
+        (profile.elevation_out_shift > OutShiftWidth'(MaxOutShiftValue)) ||
+        window_error(profile.cfar_range) || window_error(profile.cfar_doppler) ||
+        (profile.azimuth_size < SizeCodeWidth'(MinAzimuthLog)) ||
+        (profile.azimuth_size > SizeCodeWidth'(MaxAzimuthLog)) ||
+        (profile.elevation_size < SizeCodeWidth'(MinElevationLog)) ||
+        (profile.elevation_size > SizeCodeWidth'(MaxElevationLog));
+  end
+
+  // Find a stage shift of 3
+  always_comb begin
+    shift_error = 1'b0;
+    for (int unsigned stage = 0; stage < NumStages; stage++) begin
+      shift_error |= (profile.range_schedule[stage] == BadShift) ||
+          (profile.doppler_schedule[stage] == BadShift) ||
+          (profile.azimuth_schedule[stage] == BadShift) ||
+          (profile.elevation_schedule[stage] == BadShift);
+    end
+  end
+
+  // Count the lanes
+  always_comb begin
+    rx_count = '0;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      rx_count += RxCountWidth'(profile.lane_mask[lane]);
+    end
+  end
+
+  assign bins_loops = BinsWidth'(profile.bin_count) << profile.log_loops;
+
+  // Stage 1, lane count, group product and shifts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      field_error_s1 <= 1'b1;
+      rx_count_s1 <= '0;
+      group_product_s1 <= '0;
+      chirps_s1 <= '0;
+      bin_end_s1 <= '0;
+      bins_error_s1 <= 1'b0;
+      group_zero_s1 <= 1'b1;
+      group_chirps_s1 <= '0;
+      tx_slots_s1 <= '0;
+      range_size_s1 <= '0;
+    end else begin
+      field_error_s1 <= field_error || shift_error;
+      rx_count_s1 <= rx_count;
+      group_product_s1 <= ProductWidth'(profile.group_chirps) * ProductWidth'(profile.group_count);
+      chirps_s1 <= ChirpsWidth'(profile.tx_slots) << profile.log_loops;
+      bin_end_s1 <= (BinCountWidth + 1)'(profile.bin_start) + (BinCountWidth + 1)'(profile.bin_count);
+      bins_error_s1 <= bins_loops > BinsWidth'(1 << LogMaxCubeCells);
+      group_zero_s1 <= profile.group_chirps == '0;
+      group_chirps_s1 <= profile.group_chirps;
+      tx_slots_s1 <= profile.tx_slots;
+      range_size_s1 <= profile.range_size;
+    end
+  end
+
+  // Stage 2, products of the lane count and the comparisons
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      field_error_s2 <= 1'b1;
+      group_rx_s2 <= '0;
+      rx_error_s2 <= 1'b0;
+      group_error_s2 <= 1'b0;
+      bin_error_s2 <= 1'b0;
+      range_size_s2 <= '0;
+      check_rx_count <= '0;
+      check_channel_count <= '0;
+    end else begin
+      field_error_s2 <= field_error_s1 || bins_error_s1 || group_zero_s1;
+      group_rx_s2 <= GroupRxWidth'(group_chirps_s1) * GroupRxWidth'(rx_count_s1);
+      rx_error_s2 <= (CompareWidth'(rx_count_s1) << range_size_s1) >
+          (CompareWidth'(1'b1) << LogBufferSamples);
+      group_error_s2 <= group_product_s1 != ProductWidth'(chirps_s1);
+      bin_error_s2 <= CompareWidth'(bin_end_s1) > (CompareWidth'(1'b1) << range_size_s1);
+      range_size_s2 <= range_size_s1;
+      check_rx_count <= rx_count_s1;
+      check_channel_count <= ChannelWidth'(tx_slots_s1) * ChannelWidth'(rx_count_s1);
+    end
+  end
+
+  // Stage 3, group samples and the result
+  assign group_samples = SamplesWidth'(group_rx_s2) << range_size_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid <= 1'b0;
+    end else begin
+      check_valid <= !(field_error_s2 || rx_error_s2 || group_error_s2 || bin_error_s2 ||
+          (group_samples > SamplesWidth'(1 << LogBufferSamples)));
+    end
+  end
+
+  // Hold the result unsettled until a changed set has passed every stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count_q <= SettleWidth'(Latency);
+    end else if (shadow_write) begin
+      settle_count_q <= SettleWidth'(Latency);
+    end else if (settle_count_q != '0) begin
+      settle_count_q <= settle_count_q - 1'b1;
+    end
+  end
+
+  assign check_settled = settle_count_q == '0;
+
+endmodule

@@ -1,0 +1,416 @@
+// Sample ingest
+
+module mrs_ingest (
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    fe_valid,
+    input  mrs_pkg::sample_word_t [          mrs_pkg::NumLanes-1:0] fe_i,
+    input  mrs_pkg::sample_word_t [          mrs_pkg::NumLanes-1:0] fe_q,
+    input  logic                                                    fe_frame_start,
+    input  logic                                                    fe_chirp_start,
+    input  logic                  [       mrs_pkg::TxSlotWidth-1:0] fe_tx_slot,
+    input  logic                                                    host_ing_enable,
+    input  logic                                                    host_ing_end_frame,
+    input  logic                  [                            1:0] host_ing_inject,
+    output logic                                                    ing_host_window_valid,
+    output logic                                                    ing_host_window_bank,
+    output logic                  [                           10:0] ing_host_window_index,
+    input  logic                  [   mrs_pkg::WindowCoefWidth-1:0] host_ing_window_coef,
+    output mrs_pkg::host_event_t                                    ing_host_event,
+    output logic                                                    ing_seq_frame_start,
+    input  logic                                                    seq_ing_frame_valid,
+    input  logic                  [      mrs_pkg::FrameIdWidth-1:0] seq_ing_frame_slot,
+    input  mrs_pkg::frame_desc_t  [     mrs_pkg::NumFrameSlots-1:0] seq_frames,
+    output logic                                                    ing_seq_frame_end,
+    output logic                  [mrs_pkg::ChirpPositionWidth-1:0] ing_seq_missing,
+    output logic                                                    ing_seq_chirp_stored,
+    output logic                  [      mrs_pkg::FrameIdWidth-1:0] ing_seq_chirp_frame,
+    output logic                  [         mrs_pkg::LoopWidth-1:0] ing_seq_chirp_loop,
+    output logic                  [       mrs_pkg::TxSlotWidth-1:0] ing_seq_chirp_tx,
+    output logic                                                    ing_seq_ecc_double,
+    output logic                  [      mrs_pkg::FrameIdWidth-1:0] ing_seq_ecc_frame,
+    output logic                                                    ing_seq_job_valid,
+    output mrs_pkg::range_job_t                                     ing_seq_job,
+    input  logic                                                    seq_ing_job_ready,
+    input  logic                                                    seq_ing_read0_valid,
+    input  logic                                                    seq_ing_read0_half,
+    input  logic                  [    mrs_pkg::ChirpSlotWidth-1:0] seq_ing_read0_slot,
+    output logic                                                    ing_seq_read0_ready,
+    output logic                                                    ing_seq_data0_valid,
+    output mrs_pkg::sample_t                                        ing_seq_data0,
+    output logic                                                    ing_seq_data0_last,
+    input  logic                                                    seq_ing_data0_ready,
+    input  logic                                                    seq_ing_read1_valid,
+    input  logic                                                    seq_ing_read1_half,
+    input  logic                  [    mrs_pkg::ChirpSlotWidth-1:0] seq_ing_read1_slot,
+    output logic                                                    ing_seq_read1_ready,
+    output logic                                                    ing_seq_data1_valid,
+    output mrs_pkg::sample_t                                        ing_seq_data1,
+    output logic                                                    ing_seq_data1_last,
+    input  logic                                                    seq_ing_data1_ready
+);
+
+  import mrs_pkg::NumLanes;
+  import mrs_pkg::TxSlotWidth;
+  import mrs_pkg::FrameIdWidth;
+  import mrs_pkg::NumFrameSlots;
+  import mrs_pkg::ChirpSlotWidth;
+  import mrs_pkg::ChirpPositionWidth;
+  import mrs_pkg::LoopWidth;
+  import mrs_pkg::LogMaxFftSize;
+  import mrs_pkg::EccWordWidth;
+  import mrs_pkg::sample_word_t;
+  import mrs_pkg::size_code_t;
+  import mrs_pkg::half_state_t;
+
+  localparam int unsigned NumPorts = 2;
+  localparam int unsigned TagWidth = 2;
+  localparam int unsigned PendingWidth = 4;
+  localparam logic [PendingWidth-1:0] PendingMax = '1;
+
+  // Registered front end
+  logic fe_valid_s1;
+  logic fe_frame_start_s1;
+  logic fe_chirp_start_s1;
+  logic [TxSlotWidth-1:0] fe_tx_slot_s1;
+  logic host_end_frame_s1;
+  sample_word_t [NumLanes-1:0] fe_i_s1;
+  sample_word_t [NumLanes-1:0] fe_q_s1;
+
+  // Front-end control to the lanes and the job queue
+  logic front_lanes_sample_valid;
+  logic front_lanes_sample_first;
+  logic front_lanes_sample_last;
+  logic front_lanes_write_start;
+  logic front_lanes_half;
+  logic [ChirpSlotWidth-1:0] front_lanes_slot;
+  logic [LogMaxFftSize-1:0] front_lanes_index;
+  size_code_t front_lanes_log_size;
+  logic [4:0] front_lanes_lane_count;
+  logic [NumLanes-1:0] front_lanes_lane_mask;
+  logic front_lanes_dc_enable;
+  logic front_lanes_window_enable;
+  half_state_t [1:0] jobs_front_state;
+  logic front_jobs_acquire;
+  logic front_jobs_acquire_half;
+  logic [FrameIdWidth-1:0] front_jobs_acquire_frame;
+  size_code_t front_jobs_acquire_log_size;
+  logic [4:0] front_jobs_acquire_lane_count;
+  logic front_jobs_record;
+  logic front_jobs_record_half;
+  logic [ChirpSlotWidth-1:0] front_jobs_record_index;
+  logic [ChirpSlotWidth-1:0] front_jobs_record_slot;
+  logic [TxSlotWidth-1:0] front_jobs_record_tx;
+  logic [LoopWidth-1:0] front_jobs_record_loop;
+  logic front_jobs_close;
+  logic front_jobs_close_half;
+  logic [11:0] front_jobs_close_count;
+  logic front_event_stored;
+  logic front_event_dropped;
+  logic [4:0] front_event_cause;
+  logic [ChirpPositionWidth-1:0] front_event_missing;
+  logic front_event_extra_sample;
+  logic front_event_extra_chirp;
+
+  // Lanes to the chirp buffer
+  logic lanes_buffer_write;
+  logic lanes_buffer_half;
+  logic lanes_buffer_second;
+  logic [2:0] lanes_buffer_bank;
+  logic [1:0][10:0] lanes_buffer_row;
+  logic [1:0][EccWordWidth-1:0] lanes_buffer_code;
+
+  // Read ports and the chirp buffer
+  logic [NumPorts-1:0] read_buffer_request;
+  logic [NumPorts-1:0] read_buffer_half;
+  logic [NumPorts-1:0][2:0] read_buffer_bank;
+  logic [NumPorts-1:0][10:0] read_buffer_row;
+  logic [NumPorts-1:0][TagWidth-1:0] read_buffer_tag;
+  logic [NumPorts-1:0] buffer_read_grant;
+  logic [NumPorts-1:0] buffer_read_valid;
+  logic [NumPorts-1:0][1:0][EccWordWidth-1:0] buffer_read_code;
+  logic [NumPorts-1:0][TagWidth-1:0] buffer_read_tag;
+  logic [1:0][FrameIdWidth-1:0] jobs_read_frame;
+  size_code_t [1:0] jobs_read_log_size;
+  logic [NumPorts-1:0] read_jobs_done;
+  logic [NumPorts-1:0] read_jobs_done_half;
+  logic [NumPorts-1:0][1:0] read_events_single;
+  logic [NumPorts-1:0][1:0] read_events_double;
+  logic [NumPorts-1:0] read_events_half;
+
+  // ECC events waiting for the single event port
+  logic [PendingWidth-1:0] single_pending_q;
+  logic [NumFrameSlots-1:0][PendingWidth-1:0] double_pending_q;
+  logic ecc_single_q;
+  logic ecc_double_q;
+  logic [FrameIdWidth-1:0] ecc_frame_q;
+
+  // Register the front end, ignored while disabled
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_valid_s1 <= 1'b0;
+      fe_frame_start_s1 <= 1'b0;
+      fe_chirp_start_s1 <= 1'b0;
+      fe_tx_slot_s1 <= '0;
+      host_end_frame_s1 <= 1'b0;
+    end else begin
+      fe_valid_s1 <= fe_valid && host_ing_enable;
+      fe_frame_start_s1 <= fe_frame_start && host_ing_enable;
+      fe_chirp_start_s1 <= fe_chirp_start && host_ing_enable;
+      fe_tx_slot_s1 <= fe_tx_slot;
+      host_end_frame_s1 <= host_ing_end_frame;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fe_valid && host_ing_enable) begin
+      fe_i_s1 <= fe_i;
+      fe_q_s1 <= fe_q;
+    end
+  end
+
+  mrs_ingest_front u_front (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .fe_valid_s1                  (fe_valid_s1),
+      .fe_frame_start_s1            (fe_frame_start_s1),
+      .fe_chirp_start_s1            (fe_chirp_start_s1),
+      .fe_tx_slot_s1                (fe_tx_slot_s1),
+      .host_end_frame_s1            (host_end_frame_s1),
+      .ing_seq_frame_start          (ing_seq_frame_start),
+      .seq_ing_frame_valid          (seq_ing_frame_valid),
+      .seq_ing_frame_slot           (seq_ing_frame_slot),
+      .seq_frames                   (seq_frames),
+      .ing_seq_frame_end            (ing_seq_frame_end),
+      .ing_seq_missing              (ing_seq_missing),
+      .ing_seq_chirp_stored         (ing_seq_chirp_stored),
+      .ing_seq_chirp_frame          (ing_seq_chirp_frame),
+      .ing_seq_chirp_loop           (ing_seq_chirp_loop),
+      .ing_seq_chirp_tx             (ing_seq_chirp_tx),
+      .ing_host_window_valid        (ing_host_window_valid),
+      .ing_host_window_bank         (ing_host_window_bank),
+      .ing_host_window_index        (ing_host_window_index),
+      .front_lanes_sample_valid     (front_lanes_sample_valid),
+      .front_lanes_sample_first     (front_lanes_sample_first),
+      .front_lanes_sample_last      (front_lanes_sample_last),
+      .front_lanes_write_start      (front_lanes_write_start),
+      .front_lanes_half             (front_lanes_half),
+      .front_lanes_slot             (front_lanes_slot),
+      .front_lanes_index            (front_lanes_index),
+      .front_lanes_log_size         (front_lanes_log_size),
+      .front_lanes_lane_count       (front_lanes_lane_count),
+      .front_lanes_lane_mask        (front_lanes_lane_mask),
+      .front_lanes_dc_enable        (front_lanes_dc_enable),
+      .front_lanes_window_enable    (front_lanes_window_enable),
+      .jobs_front_state             (jobs_front_state),
+      .front_jobs_acquire           (front_jobs_acquire),
+      .front_jobs_acquire_half      (front_jobs_acquire_half),
+      .front_jobs_acquire_frame     (front_jobs_acquire_frame),
+      .front_jobs_acquire_log_size  (front_jobs_acquire_log_size),
+      .front_jobs_acquire_lane_count(front_jobs_acquire_lane_count),
+      .front_jobs_record            (front_jobs_record),
+      .front_jobs_record_half       (front_jobs_record_half),
+      .front_jobs_record_index      (front_jobs_record_index),
+      .front_jobs_record_slot       (front_jobs_record_slot),
+      .front_jobs_record_tx         (front_jobs_record_tx),
+      .front_jobs_record_loop       (front_jobs_record_loop),
+      .front_jobs_close             (front_jobs_close),
+      .front_jobs_close_half        (front_jobs_close_half),
+      .front_jobs_close_count       (front_jobs_close_count),
+      .front_event_stored           (front_event_stored),
+      .front_event_dropped          (front_event_dropped),
+      .front_event_cause            (front_event_cause),
+      .front_event_missing          (front_event_missing),
+      .front_event_extra_sample     (front_event_extra_sample),
+      .front_event_extra_chirp      (front_event_extra_chirp)
+  );
+
+  mrs_ingest_lanes u_lanes (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .fe_i_s1                  (fe_i_s1),
+      .fe_q_s1                  (fe_q_s1),
+      .front_lanes_sample_valid (front_lanes_sample_valid),
+      .front_lanes_sample_first (front_lanes_sample_first),
+      .front_lanes_sample_last  (front_lanes_sample_last),
+      .front_lanes_write_start  (front_lanes_write_start),
+      .front_lanes_half         (front_lanes_half),
+      .front_lanes_slot         (front_lanes_slot),
+      .front_lanes_index        (front_lanes_index),
+      .front_lanes_log_size     (front_lanes_log_size),
+      .front_lanes_lane_count   (front_lanes_lane_count),
+      .front_lanes_lane_mask    (front_lanes_lane_mask),
+      .front_lanes_dc_enable    (front_lanes_dc_enable),
+      .front_lanes_window_enable(front_lanes_window_enable),
+      .host_ing_window_coef     (host_ing_window_coef),
+      .lanes_buffer_write       (lanes_buffer_write),
+      .lanes_buffer_half        (lanes_buffer_half),
+      .lanes_buffer_second      (lanes_buffer_second),
+      .lanes_buffer_bank        (lanes_buffer_bank),
+      .lanes_buffer_row         (lanes_buffer_row),
+      .lanes_buffer_code        (lanes_buffer_code)
+  );
+
+  mrs_ingest_buffer #(
+      .TagWidth(TagWidth)
+  ) u_buffer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lanes_buffer_write (lanes_buffer_write),
+      .lanes_buffer_half  (lanes_buffer_half),
+      .lanes_buffer_second(lanes_buffer_second),
+      .lanes_buffer_bank  (lanes_buffer_bank),
+      .lanes_buffer_row   (lanes_buffer_row),
+      .lanes_buffer_code  (lanes_buffer_code),
+      .host_ing_inject    (host_ing_inject),
+      .read_buffer_request(read_buffer_request),
+      .read_buffer_half   (read_buffer_half),
+      .read_buffer_bank   (read_buffer_bank),
+      .read_buffer_row    (read_buffer_row),
+      .read_buffer_tag    (read_buffer_tag),
+      .buffer_read_grant  (buffer_read_grant),
+      .buffer_read_valid  (buffer_read_valid),
+      .buffer_read_code   (buffer_read_code),
+      .buffer_read_tag    (buffer_read_tag)
+  );
+
+  mrs_ingest_read u_read0 (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_ing_read_valid (seq_ing_read0_valid),
+      .seq_ing_read_half  (seq_ing_read0_half),
+      .seq_ing_read_slot  (seq_ing_read0_slot),
+      .ing_seq_read_ready (ing_seq_read0_ready),
+      .ing_seq_data_valid (ing_seq_data0_valid),
+      .ing_seq_data       (ing_seq_data0),
+      .ing_seq_data_last  (ing_seq_data0_last),
+      .seq_ing_data_ready (seq_ing_data0_ready),
+      .jobs_read_log_size (jobs_read_log_size),
+      .read_buffer_request(read_buffer_request[0]),
+      .read_buffer_half   (read_buffer_half[0]),
+      .read_buffer_bank   (read_buffer_bank[0]),
+      .read_buffer_row    (read_buffer_row[0]),
+      .read_buffer_tag    (read_buffer_tag[0]),
+      .buffer_read_grant  (buffer_read_grant[0]),
+      .buffer_read_valid  (buffer_read_valid[0]),
+      .buffer_read_code   (buffer_read_code[0]),
+      .buffer_read_tag    (buffer_read_tag[0]),
+      .read_jobs_done     (read_jobs_done[0]),
+      .read_jobs_done_half(read_jobs_done_half[0]),
+      .read_events_single (read_events_single[0]),
+      .read_events_double (read_events_double[0]),
+      .read_events_half   (read_events_half[0])
+  );
+
+  mrs_ingest_read u_read1 (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_ing_read_valid (seq_ing_read1_valid),
+      .seq_ing_read_half  (seq_ing_read1_half),
+      .seq_ing_read_slot  (seq_ing_read1_slot),
+      .ing_seq_read_ready (ing_seq_read1_ready),
+      .ing_seq_data_valid (ing_seq_data1_valid),
+      .ing_seq_data       (ing_seq_data1),
+      .ing_seq_data_last  (ing_seq_data1_last),
+      .seq_ing_data_ready (seq_ing_data1_ready),
+      .jobs_read_log_size (jobs_read_log_size),
+      .read_buffer_request(read_buffer_request[1]),
+      .read_buffer_half   (read_buffer_half[1]),
+      .read_buffer_bank   (read_buffer_bank[1]),
+      .read_buffer_row    (read_buffer_row[1]),
+      .read_buffer_tag    (read_buffer_tag[1]),
+      .buffer_read_grant  (buffer_read_grant[1]),
+      .buffer_read_valid  (buffer_read_valid[1]),
+      .buffer_read_code   (buffer_read_code[1]),
+      .buffer_read_tag    (buffer_read_tag[1]),
+      .read_jobs_done     (read_jobs_done[1]),
+      .read_jobs_done_half(read_jobs_done_half[1]),
+      .read_events_single (read_events_single[1]),
+      .read_events_double (read_events_double[1]),
+      .read_events_half   (read_events_half[1])
+  );
+
+  mrs_ingest_jobs u_jobs (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .front_jobs_acquire           (front_jobs_acquire),
+      .front_jobs_acquire_half      (front_jobs_acquire_half),
+      .front_jobs_acquire_frame     (front_jobs_acquire_frame),
+      .front_jobs_acquire_log_size  (front_jobs_acquire_log_size),
+      .front_jobs_acquire_lane_count(front_jobs_acquire_lane_count),
+      .front_jobs_record            (front_jobs_record),
+      .front_jobs_record_half       (front_jobs_record_half),
+      .front_jobs_record_index      (front_jobs_record_index),
+      .front_jobs_record_slot       (front_jobs_record_slot),
+      .front_jobs_record_tx         (front_jobs_record_tx),
+      .front_jobs_record_loop       (front_jobs_record_loop),
+      .front_jobs_close             (front_jobs_close),
+      .front_jobs_close_half        (front_jobs_close_half),
+      .front_jobs_close_count       (front_jobs_close_count),
+      .jobs_front_state             (jobs_front_state),
+      .jobs_read_frame              (jobs_read_frame),
+      .jobs_read_log_size           (jobs_read_log_size),
+      .read_jobs_done               (read_jobs_done),
+      .read_jobs_done_half          (read_jobs_done_half),
+      .ing_seq_job_valid            (ing_seq_job_valid),
+      .ing_seq_job                  (ing_seq_job),
+      .seq_ing_job_ready            (seq_ing_job_ready)
+  );
+
+  // Queue ECC events, up to four words can be decoded in one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      single_pending_q <= '0;
+      double_pending_q <= '0;
+      ecc_single_q <= 1'b0;
+      ecc_double_q <= 1'b0;
+      ecc_frame_q <= '0;
+    end else begin
+      logic [PendingWidth+1:0] single_next;
+      logic double_sent;
+      single_next = (PendingWidth + 2)'(single_pending_q) + (PendingWidth + 2)'(read_events_single[0]) +
+          (PendingWidth + 2)'(read_events_single[1]) - (PendingWidth + 2)'(single_pending_q != '0);
+      single_pending_q <= (single_next > (PendingWidth + 2)'(PendingMax)) ? PendingMax :
+          PendingWidth'(single_next);
+      ecc_single_q <= (single_pending_q != '0);
+
+      double_sent = 1'b0;
+      ecc_double_q <= 1'b0;
+      for (int unsigned frame = 0; frame < NumFrameSlots; frame++) begin
+        logic [PendingWidth+1:0] double_next;
+        logic send;
+        send = !double_sent && (double_pending_q[frame] != '0);
+        double_sent = double_sent || send;
+        double_next = (PendingWidth + 2)'(double_pending_q[frame]) - (PendingWidth + 2)'(send);
+        for (int unsigned port = 0; port < NumPorts; port++) begin
+          if (jobs_read_frame[read_events_half[port]] == FrameIdWidth'(frame)) begin
+            double_next = double_next + (PendingWidth + 2)'(read_events_double[port]);
+          end
+        end
+        double_pending_q[frame] <= (double_next > (PendingWidth + 2)'(PendingMax)) ? PendingMax :
+            PendingWidth'(double_next);
+        if (send) begin
+          ecc_double_q <= 1'b1;
+          ecc_frame_q  <= FrameIdWidth'(frame);
+        end
+      end
+    end
+  end
+
+  assign ing_seq_ecc_double = ecc_double_q;
+  assign ing_seq_ecc_frame  = ecc_frame_q;
+
+  // Report the chirp and ECC events, every other field is 0
+  always_comb begin
+    ing_host_event = '0;
+    ing_host_event.chirp_stored = front_event_stored;
+    ing_host_event.chirp_dropped = front_event_dropped;
+    ing_host_event.drop_cause = front_event_cause;
+    ing_host_event.missing_count = front_event_missing;
+    ing_host_event.extra_sample = front_event_extra_sample;
+    ing_host_event.extra_chirp = front_event_extra_chirp;
+    ing_host_event.ecc_single[0] = ecc_single_q;
+    ing_host_event.ecc_double[0] = ecc_double_q;
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+rtl/checkers/mrs_handshake_chk.sv
+rtl/checkers/mrs_fifo_chk.sv
+rtl/checkers/mrs_ram_1r1w_chk.sv
+rtl/checkers/mrs_fft_chk.sv
+rtl/checkers/mrs_fft_cmul_chk.sv
+rtl/checkers/mrs_reorder_chk.sv
+rtl/checkers/mrs_ingest_chk.sv
+rtl/checkers/mrs_host_chk.sv
+rtl/checkers/mrs_cube_writer_chk.sv
+rtl/checkers/mrs_sequencer_chk.sv
+rtl/checkers/mrs_common_bind.sv
+rtl/checkers/mrs_fft_bind.sv
+rtl/checkers/mrs_fft_arith_bind.sv
+rtl/checkers/mrs_reorder_bind.sv
+rtl/checkers/mrs_ingest_bind.sv
+rtl/checkers/mrs_host_bind.sv
+rtl/checkers/mrs_cube_writer_bind.sv
+rtl/checkers/mrs_sequencer_bind.sv

@@ -1,0 +1,5 @@
+rtl/cube_writer/mrs_cube_writer_tile.sv
+rtl/cube_writer/mrs_cube_writer_arbiter.sv
+rtl/cube_writer/mrs_cube_writer_issue.sv
+rtl/cube_writer/mrs_cube_writer_track.sv
+rtl/cube_writer/mrs_cube_writer.sv

@@ -1,0 +1,1 @@
+rtl/top/mrs_top.sv

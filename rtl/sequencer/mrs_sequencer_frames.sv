@@ -1,0 +1,452 @@
+// Frame descriptor slots
+
+module mrs_sequencer_frames
+  import mrs_pkg::*;
+#(
+    parameter int unsigned NumFinish = 4,
+    parameter int unsigned OutstandingWidth = 17
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  frame_desc_t                                       host_seq_profile,
+    input  logic                                              host_seq_commit_pending,
+    input  logic                                              host_seq_profile_valid,
+    output logic                                              seq_host_commit_taken,
+    output logic                                              seq_host_commit_refused,
+    output logic        [             15:0]                   seq_host_bank_busy,
+    output logic        [             31:0]                   seq_host_frame_number,
+    output logic                                              seq_host_range_active,
+    output logic                                              seq_host_post_active,
+    output logic        [              1:0]                   seq_host_frames_live,
+    output logic                                              frames_host_done,
+    output logic                                              frames_host_aborted,
+    input  logic                                              ing_seq_frame_start,
+    output logic                                              seq_ing_frame_valid,
+    output logic        [ FrameIdWidth-1:0]                   seq_ing_frame_slot,
+    input  logic                                              ing_seq_frame_end,
+    output frame_desc_t [NumFrameSlots-1:0]                   seq_frames,
+    output logic        [NumFrameSlots-1:0][            31:0] seq_frame_numbers,
+    output logic        [NumFrameSlots-1:0][             1:0] seq_frame_cubes,
+    output logic        [NumFrameSlots-1:0]                   seq_frame_lists,
+    output logic        [NumFrameSlots-1:0]                   frames_input_aborted,
+    input  logic                                              ing_seq_chirp_stored,
+    input  logic        [ FrameIdWidth-1:0]                   ing_seq_chirp_frame,
+    input  logic        [    NumFinish-1:0]                   finish_frames_valid,
+    input  logic        [    NumFinish-1:0][FrameIdWidth-1:0] finish_frames_frame,
+    input  logic        [NumFrameSlots-1:0]                   cw_seq_pending
+);
+
+  localparam int unsigned NumberWidth = 32;
+  localparam int unsigned CubeWidth = 2;
+  localparam int unsigned NumCubes = 3;
+  localparam int unsigned LiveWidth = 2;
+  localparam int unsigned BankBusyWidth = 16;
+  localparam int unsigned FinishCountWidth = $clog2(NumFinish + 1);
+  localparam int unsigned RxCountWidth = 5;
+
+  // BANK_BUSY field offsets
+  localparam int unsigned RangeWindowBusy = 0;
+  localparam int unsigned DopplerWindowBusy = 4;
+  localparam int unsigned CalibrationBusy = 8;
+  localparam int unsigned ArrayMapBusy = 12;
+
+  // Reset values of the shadow registers
+  localparam frame_desc_t ResetProfile = '{
+      lane_mask: 16'h000F,
+      rx_count: 5'd4,
+      tx_slots: 4'd3,
+      channel_count: 8'd12,
+      log_loops: 4'd4,
+      range_size: 4'd8,
+      bin_start: 12'd0,
+      bin_count: 13'd256,
+      group_chirps: 12'd16,
+      group_count: 13'd3,
+      range_schedule: '0,
+      doppler_schedule: '0,
+      azimuth_schedule: '0,
+      elevation_schedule: '0,
+      range_out_shift: 4'd8,
+      doppler_out_shift: 4'd8,
+      azimuth_out_shift: 4'd8,
+      elevation_out_shift: 4'd8,
+      dc_enable: 1'b1,
+      range_window_enable: 1'b1,
+      doppler_window_enable: 1'b1,
+      blank_enable: 1'b0,
+      blank_threshold: 16'd0,
+      range_window_bank: 1'b0,
+      doppler_window_bank: 2'd0,
+      calibration_bank: 2'd0,
+      array_map_bank: 2'd0,
+      cfar_mode: CfarCellAverage,
+      cfar_doppler_enable: 1'b1,
+      cfar_range: '{train: 6'd8, guard: 4'd2, rank: 6'd8, offset: 16'h0300},
+      cfar_doppler: '{train: 6'd8, guard: 4'd2, rank: 6'd8, offset: 16'h0300},
+      azimuth_size: 4'd6,
+      elevation_size: 4'd3,
+      angle_enable: 1'b0,
+      phase_step: 24'd0,
+      post_enable: 1'b1,
+      range_cube_base_0: '0,
+      range_cube_base_1: '0,
+      range_cube_base_2: '0,
+      doppler_cube_base: '0,
+      list_base_0: '0,
+      list_base_1: '0
+  };
+
+  // Banks of the reset profile, busy from reset on
+  localparam logic [BankBusyWidth-1:0] ResetBankBusy =
+      (BankBusyWidth'(1) << (RangeWindowBusy + 32'(ResetProfile.range_window_bank))) |
+      (BankBusyWidth'(1) << (DopplerWindowBusy + 32'(ResetProfile.doppler_window_bank))) |
+      (BankBusyWidth'(1) << (CalibrationBusy + 32'(ResetProfile.calibration_bank))) |
+      (BankBusyWidth'(1) << (ArrayMapBusy + 32'(ResetProfile.array_map_bank)));
+
+  // Slots
+  frame_phase_t [NumFrameSlots-1:0] phase_q;
+  frame_desc_t [NumFrameSlots-1:0] desc_q;
+  logic [NumFrameSlots-1:0][NumberWidth-1:0] number_q;
+  logic [NumFrameSlots-1:0][CubeWidth-1:0] cube_q;
+  logic [NumFrameSlots-1:0] list_q;
+  logic [NumFrameSlots-1:0] end_seen_q;
+  logic [NumFrameSlots-1:0] aborted_q;
+  logic [NumFrameSlots-1:0][OutstandingWidth-1:0] outstanding_q;
+  logic [NumFrameSlots-1:0][NumFrameSlots-1:0] older_q;
+  logic [NumFrameSlots-1:0] pending_s1;
+
+  // Frame numbering and the profile a frame-start keeps
+  frame_desc_t kept_q;
+  logic [NumberWidth-1:0] number_next_q;
+  logic [NumberWidth-1:0] number_last_q;
+  logic [CubeWidth-1:0] cube_next_q;
+  logic list_next_q;
+
+  // Frame in range processing
+  logic range_open_q;
+  logic [FrameIdWidth-1:0] range_slot_q;
+
+  // Frame-start, stage 1
+  logic start_s1;
+  frame_desc_t profile_s1;
+  logic commit_pending_s1;
+  logic commit_valid_s1;
+
+  logic [NumFrameSlots-1:0] live;
+  logic [NumFrameSlots-1:0] drained;
+  logic [NumFrameSlots-1:0] retire;
+  logic [NumFrameSlots-1:0] free;
+  logic [NumFrameSlots-1:0] abortable;
+  logic [NumFrameSlots-1:0] oldest;
+  logic retire_found;
+  logic [FrameIdWidth-1:0] retire_slot;
+  logic free_found;
+  logic [FrameIdWidth-1:0] free_slot;
+  logic oldest_found;
+  logic [FrameIdWidth-1:0] oldest_slot;
+  logic take_frame;
+  logic commit_take;
+  logic abort_frame;
+  frame_desc_t start_profile;
+  logic [BankBusyWidth-1:0] bank_busy;
+  logic [LiveWidth-1:0] live_count;
+  logic range_active;
+  logic post_active;
+
+  // Capture the host set in the cycle of the frame-start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_s1 <= 1'b0;
+      commit_pending_s1 <= 1'b0;
+      commit_valid_s1 <= 1'b0;
+    end else begin
+      start_s1 <= ing_seq_frame_start;
+      if (ing_seq_frame_start) begin
+        commit_pending_s1 <= host_seq_commit_pending;
+        commit_valid_s1   <= host_seq_profile_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_seq_frame_start) begin
+      profile_s1 <= host_seq_profile;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_s1 <= '0;
+    end else begin
+      pending_s1 <= cw_seq_pending;
+    end
+  end
+
+  // Retire a slot whose range work has drained
+  for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_retire
+    assign live[slot] = (phase_q[slot] != FrameIdle);
+    assign drained[slot] = end_seen_q[slot] && (outstanding_q[slot] == '0) && !pending_s1[slot];
+    assign retire[slot] = drained[slot] &&
+        ((phase_q[slot] == FrameRange) || (phase_q[slot] == FrameWaitPost && aborted_q[slot]));
+  end
+
+  // Handle one slot per cycle, so frame_done pulses once per frame
+  always_comb begin
+    retire_found = 1'b0;
+    retire_slot  = '0;
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      if (retire[slot] && !retire_found) begin
+        retire_found = 1'b1;
+        retire_slot  = FrameIdWidth'(slot);
+      end
+    end
+  end
+
+  // Find a free slot, counting one that is freed in this cycle
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      free[slot] = !live[slot] ||
+          (retire_found && retire_slot == FrameIdWidth'(slot) &&
+           (aborted_q[slot] || !desc_q[slot].post_enable));
+    end
+    free_found = 1'b0;
+    free_slot  = '0;
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      if (free[slot] && !free_found) begin
+        free_found = 1'b1;
+        free_slot  = FrameIdWidth'(slot);
+      end
+    end
+  end
+
+  // Find the oldest frame that is not aborted yet
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      abortable[slot] = live[slot] && !aborted_q[slot];
+    end
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      oldest[slot] = abortable[slot];
+      for (int unsigned other = 0; other < NumFrameSlots; other++) begin
+        if (other != slot && abortable[other] && !older_q[slot][other]) begin
+          oldest[slot] = 1'b0;
+        end
+      end
+    end
+    oldest_found = 1'b0;
+    oldest_slot  = '0;
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      if (oldest[slot] && !oldest_found) begin
+        oldest_found = 1'b1;
+        oldest_slot  = FrameIdWidth'(slot);
+      end
+    end
+  end
+
+  // Decide the frame-start
+  assign take_frame = start_s1 && free_found;
+  assign commit_take = take_frame && commit_pending_s1 && commit_valid_s1;
+  assign abort_frame = start_s1 && !free_found && oldest_found;
+  assign start_profile = commit_take ? profile_s1 : kept_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_host_commit_taken <= 1'b0;
+      seq_host_commit_refused <= 1'b0;
+      frames_host_aborted <= 1'b0;
+      frames_host_done <= 1'b0;
+    end else begin
+      seq_host_commit_taken <= commit_take;
+      seq_host_commit_refused <= take_frame && commit_pending_s1 && !commit_valid_s1;
+      frames_host_aborted <= abort_frame;
+      frames_host_done <= retire_found && !aborted_q[retire_slot] &&
+          !desc_q[retire_slot].post_enable;
+    end
+  end
+
+  // Keep every profile a frame takes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_q <= ResetProfile;
+    end else if (take_frame) begin
+      kept_q <= start_profile;
+    end
+  end
+
+  // Number every frame-start, taken or not
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      number_next_q <= '0;
+      number_last_q <= '0;
+      cube_next_q   <= '0;
+      list_next_q   <= 1'b0;
+    end else if (start_s1) begin
+      number_next_q <= number_next_q + 1'b1;
+      number_last_q <= number_next_q;
+      cube_next_q   <= (cube_next_q == CubeWidth'(NumCubes - 1)) ? '0 : cube_next_q + 1'b1;
+      list_next_q   <= !list_next_q;
+    end
+  end
+
+  // Track the frame in range processing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_open_q <= 1'b0;
+      range_slot_q <= '0;
+    end else if (start_s1) begin
+      range_open_q <= take_frame;
+      range_slot_q <= free_slot;
+    end else if (ing_seq_frame_end) begin
+      range_open_q <= 1'b0;
+    end
+  end
+
+  // Move the slots through their phases
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= {NumFrameSlots{FrameIdle}};
+      end_seen_q <= '0;
+      aborted_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+        if (ing_seq_frame_end && range_open_q && range_slot_q == FrameIdWidth'(slot)) begin
+          end_seen_q[slot] <= 1'b1;
+        end
+        if (abort_frame && oldest_slot == FrameIdWidth'(slot)) begin
+          aborted_q[slot] <= 1'b1;
+        end
+        if (retire_found && retire_slot == FrameIdWidth'(slot)) begin
+          if (aborted_q[slot] || !desc_q[slot].post_enable) begin
+            phase_q[slot] <= FrameIdle;
+          end else begin
+            phase_q[slot] <= FrameWaitPost;
+          end
+        end
+        if (take_frame && free_slot == FrameIdWidth'(slot)) begin
+          phase_q[slot] <= FrameRange;
+          end_seen_q[slot] <= 1'b0;
+          aborted_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Load a slot at its frame-start
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      if (take_frame && free_slot == FrameIdWidth'(slot)) begin
+        desc_q[slot]   <= start_profile;
+        number_q[slot] <= number_next_q;
+        cube_q[slot]   <= cube_next_q;
+        list_q[slot]   <= list_next_q;
+      end
+    end
+  end
+
+  // Order the slots by age, a new frame is younger than every other
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else if (take_frame) begin
+      for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+        if (free_slot == FrameIdWidth'(slot)) begin
+          older_q[slot] <= '0;
+        end else begin
+          older_q[slot][free_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count the transforms of stored chirps that have not finished. The ingest
+  // offers R jobs per stored chirp, and counting them at the store rather than
+  // at the job handshake keeps a frame live while its last half waits to close.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+        logic [FinishCountWidth-1:0] finished;
+        logic [RxCountWidth-1:0] stored;
+        finished = '0;
+        for (int unsigned source = 0; source < NumFinish; source++) begin
+          finished = finished + FinishCountWidth'(finish_frames_valid[source] &&
+                                                  finish_frames_frame[source] ==
+                                                  FrameIdWidth'(slot));
+        end
+        stored = (ing_seq_chirp_stored && ing_seq_chirp_frame == FrameIdWidth'(slot)) ?
+            desc_q[slot].rx_count : '0;
+        outstanding_q[slot] <= outstanding_q[slot] + OutstandingWidth'(stored) -
+            OutstandingWidth'(finished);
+      end
+    end
+  end
+
+  // Mark the banks that live frames and the kept profile still use
+  always_comb begin
+    bank_busy = '0;
+    bank_busy[RangeWindowBusy+32'(kept_q.range_window_bank)] = 1'b1;
+    bank_busy[DopplerWindowBusy+32'(kept_q.doppler_window_bank)] = 1'b1;
+    bank_busy[CalibrationBusy+32'(kept_q.calibration_bank)] = 1'b1;
+    bank_busy[ArrayMapBusy+32'(kept_q.array_map_bank)] = 1'b1;
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      logic post_left;
+      logic doppler_left;
+      logic angle_left;
+      post_left = live[slot] && desc_q[slot].post_enable && !aborted_q[slot];
+      doppler_left = post_left && (phase_q[slot] == FrameRange ||
+                                   phase_q[slot] == FrameWaitPost ||
+                                   phase_q[slot] == FrameDoppler);
+      angle_left = post_left && desc_q[slot].angle_enable && phase_q[slot] != FrameList;
+      if (phase_q[slot] == FrameRange) begin
+        bank_busy[RangeWindowBusy+32'(desc_q[slot].range_window_bank)] = 1'b1;
+      end
+      if (doppler_left) begin
+        bank_busy[DopplerWindowBusy+32'(desc_q[slot].doppler_window_bank)] = 1'b1;
+      end
+      if (angle_left) begin
+        bank_busy[CalibrationBusy+32'(desc_q[slot].calibration_bank)] = 1'b1;
+        bank_busy[ArrayMapBusy+32'(desc_q[slot].array_map_bank)] = 1'b1;
+      end
+    end
+  end
+
+  // Summarize the slots for STATUS
+  always_comb begin
+    live_count   = '0;
+    range_active = 1'b0;
+    post_active  = 1'b0;
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      live_count = live_count + LiveWidth'(live[slot]);
+      if (phase_q[slot] == FrameRange) begin
+        range_active = 1'b1;
+      end
+      if (phase_q[slot] inside {FrameDoppler, FrameDetect, FrameAngle, FrameList}) begin
+        post_active = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_host_bank_busy <= ResetBankBusy;
+      seq_host_range_active <= 1'b0;
+      seq_host_post_active <= 1'b0;
+      seq_host_frames_live <= '0;
+    end else begin
+      seq_host_bank_busy <= bank_busy;
+      seq_host_range_active <= range_active;
+      seq_host_post_active <= post_active;
+      seq_host_frames_live <= live_count;
+    end
+  end
+
+  assign seq_host_frame_number = number_last_q;
+  assign seq_ing_frame_valid = range_open_q;
+  assign seq_ing_frame_slot = range_slot_q;
+  assign seq_frames = desc_q;
+  assign seq_frame_numbers = number_q;
+  assign seq_frame_cubes = cube_q;
+  assign seq_frame_lists = list_q;
+  assign frames_input_aborted = aborted_q;
+
+endmodule

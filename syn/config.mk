@@ -1,0 +1,52 @@
+# ORFS design configuration
+
+export PLATFORM = asap7
+
+# Select the block
+BLOCK ?= mrs_fft
+export DESIGN_NAME = $(BLOCK)
+export DESIGN_NICKNAME = $(BLOCK)
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+# Keep the work files in the ignored build folder
+export WORK_HOME ?= $(REPO_ROOT)/build/syn
+export FLOW_VARIANT ?= base
+
+# Build the sources from the file lists, package first
+BLOCK_LISTS ?= rtl/mrs_common.f rtl/$(BLOCK).f
+LIST_FILES := $(addprefix $(REPO_ROOT)/,$(BLOCK_LISTS))
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell cat $(LIST_FILES) | grep -v -e '^[-+]' -e '^ *$$' -e '^ *//'))
+export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(REPO_ROOT)/%,$(shell cat $(LIST_FILES) | grep "^+incdir+"))
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# Read SystemVerilog with slang, the ORFS script defines SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+
+# Skip the generic abc pass of synth, the flow maps with its own abc script
+export SYNTH_ARGS = -noabc
+
+# Keep the carry-lookahead adders, the full-adder map is slower on asap7
+export ADDER_MAP_FILE :=
+
+# Report the worst corner, keep the fast one for hold
+export CORNER = WC
+export CORNERS = WC BC
+
+# RAM macros behind mrs_ram_sp
+FAKERAMS = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 fakeram7_64x256 fakeram7_256x256
+export ADDITIONAL_LEFS = $(foreach macro,$(FAKERAMS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan defaults for later stages
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# Let constant tables and fixed-index registers through the flow memory check,
+# which counts them as RAMs. mem_check.py holds real RAMs to 4,096 bits.
+export SYNTH_MEMORY_MAX_BITS = 65536

@@ -57,5 +57,18 @@ cocotbext-apb, NumPy, pytest).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
+| FFT SQNR at the 24-bit output, 512 points, default schedule | at least 90 dB | 92.12 dB | `make test` (`test_sqnr_default_schedule`) |
+| FFT SQNR at the 24-bit output, 4,096 points, default schedule | at least 84 dB | 90.23 dB | `make test` (`test_sqnr_default_schedule`) |
+| Mean rounding error over 102,400 outputs, default schedule | below 0.02 LSB | 4.4e-14 LSB (exactly 0 up to float error, see known issues) | `make test` (`test_sqnr_default_schedule`) |
+| Mean rounding error with one shift in S5 and S6, 512 and 4,096 points | below 0.02 LSB | 0.0011 and 0.0006 LSB | `make test` (`test_mean_error_late_shift`) |
+| Idle input cycles between transforms of any sizes | at most 8 | 0 | `make test` (`test_fft_rate`) |
+| Pipeline busy cycles against the sample count, back-to-back sizes | within 5 % | 100.0 % busy | `make test` (`test_fft_rate`) |
+| 8-point transforms at full rate | no hold | no hold, 1,500 transforms | `make test` (`test_fft_rate`) |
+| 4,096-point range transforms with queued 256-point transforms | no idle input cycle | 0 idle, advance never low | `make test` (`test_fft_rate`) |
+| FFT post-synthesis setup slack at 400 MHz, slow corner | at least 0 | 707.5 ps (157,494 cells, 47 macros) | `make synth BLOCK=mrs_fft` |
+| Reorder post-synthesis setup slack at 400 MHz, slow corner | at least 0 | 1,399.5 ps (23,065 cells, 16 macros) | `make synth BLOCK=mrs_reorder` |
+
+The synthesis figures come from the ORFS synthesis step with no wire load and
+no placement. The fakeram macros have a single typical-corner timing model.
 
 ## Known issues
