@@ -43,8 +43,9 @@ MACRO_MODELS := \
   syn/models/fakeram7_64x256.sv \
   syn/models/fakeram7_256x256.sv
 
-# Test groups of the FFT testbench, one make target each in dv/tb/fft
+# Test groups of the FFT and top-level testbenches, one make target each
 FFT_GROUPS ?= $(shell sed -n 's/^GROUPS *:\?= *//p' $(ROOT)/dv/tb/fft/Makefile 2>/dev/null)
+TOP_GROUPS ?= $(shell sed -n 's/^GROUPS *:\?= *//p' $(ROOT)/dv/tb/top/Makefile 2>/dev/null)
 
 # Units whose rows of dv/mutants/mutants.tsv make mutants runs
 MUTANT_UNITS ?= fft reorder
@@ -58,7 +59,7 @@ uniq = $(if $1,$(firstword $1) $(call uniq,$(filter-out $(firstword $1),$1)))
 DESIGN_LISTS := $(call uniq,$(foreach top,$(TOPS),$(LISTS_$(top))))
 COMMON_MODULES := $(basename $(notdir $(shell grep -v -e '^[-+]' -e '^$$' $(ROOT)/rtl/mrs_common.f | grep -v '/pkg/')))
 
-.PHONY: help lint lint-lists lint-common elab test test-jobs test-summary mutants mutants-check synth clean
+.PHONY: help lint lint-lists lint-common elab test test-jobs test-summary mutants mutants-check acceptance synth clean
 
 help:
 	@echo "Targets:"
@@ -67,6 +68,7 @@ help:
 	@echo "  test           model tests, common unit tests and FFT testbench groups, JOBS=$(JOBS) in parallel"
 	@echo "  mutants        mutation testing of the units in MUTANT_UNITS ($(MUTANT_UNITS))"
 	@echo "  mutants-check  list mutant rows whose line no longer matches"
+	@echo "  acceptance     long top-level acceptance runs, outside CI"
 	@echo "  synth          synthesis and slow-corner timing of BLOCK (default mrs_fft), outside CI"
 	@echo "  clean          remove $(BUILD)"
 	@echo "Shipped builds: $(TOPS)"
@@ -134,7 +136,9 @@ $(ELAB_TARGETS): elab-%:
 TEST_DIR := $(BUILD)/test
 FFT_BUILD := $(BUILD)/tb/fft
 FFT_JOBS := $(addprefix fft-,$(FFT_GROUPS))
-TEST_JOBS := model $(if $(wildcard $(ROOT)/dv/tb/common/Makefile),common) $(if $(FFT_GROUPS),fft-compile) $(FFT_JOBS)
+TOP_BUILD := $(BUILD)/tb/top
+TOP_JOBS := $(addprefix top-,$(TOP_GROUPS))
+TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS)
 .PHONY: $(addprefix test-job-,$(TEST_JOBS))
 
 # Run one test job, prefix its output and keep its status for the summary
@@ -151,8 +155,7 @@ endef
 
 test:
 	@rm -rf $(TEST_DIR)
-	@if [ ! -f $(ROOT)/dv/tb/common/Makefile ]; then echo "test: dv/tb/common has no Makefile, no common unit tests to run"; fi
-	@if [ -z "$(strip $(FFT_GROUPS))" ]; then echo "test: FFT_GROUPS is empty, no FFT testbench group to run"; fi
+	@if [ -z "$(strip $(FFT_GROUPS))" ] || [ -z "$(strip $(TOP_GROUPS))" ]; then echo "test: a testbench has no groups"; exit 1; fi
 	@$(MAKE) --no-print-directory -j$(JOBS) test-jobs
 	@$(MAKE) --no-print-directory test-summary
 
@@ -171,6 +174,13 @@ test-job-fft-compile:
 $(addprefix test-job-,$(FFT_JOBS)): test-job-fft-%: test-job-fft-compile
 	$(call run_test,fft-$*,$(MAKE) --no-print-directory -C dv/tb/fft $* BUILD_DIR=$(FFT_BUILD))
 
+# Build the top-level testbench once, then its groups share the simulator
+test-job-top-compile:
+	$(call run_test,top-compile,$(MAKE) --no-print-directory -C dv/tb/top compile BUILD_DIR=$(TOP_BUILD))
+
+$(addprefix test-job-,$(TOP_JOBS)): test-job-top-%: test-job-top-compile
+	$(call run_test,top-$*,$(MAKE) --no-print-directory -C dv/tb/top $* BUILD_DIR=$(TOP_BUILD))
+
 # Fail on a missing status as well as on a failed job
 test-summary:
 	@failed=0; \
@@ -184,7 +194,6 @@ test-summary:
 	  if [ "$$status" = 0 ]; then result=PASS; else result=FAIL; failed=$$((failed + 1)); fi; \
 	  printf '  %-4s %-24s %5ss  %s\n' $$result $$job $$seconds $(TEST_DIR)/$$job.log; \
 	done; \
-	if [ -z "$(strip $(FFT_GROUPS))" ]; then echo "  FAIL fft (no testbench group configured in FFT_GROUPS)"; failed=$$((failed + 1)); fi; \
 	if [ $$failed -ne 0 ]; then echo "test: $$failed failed"; exit 1; fi; \
 	echo "test: all $(words $(TEST_JOBS)) jobs passed"
 
@@ -196,6 +205,12 @@ mutants:
 
 mutants-check:
 	@cd $(ROOT) && $(PYTHON) scripts/mutants.py check
+
+# ---------------------------------------------------------------------------
+# Long acceptance runs, outside CI
+
+acceptance:
+	@$(MAKE) --no-print-directory -C dv/tb/top long BUILD_DIR=$(TOP_BUILD)
 
 # ---------------------------------------------------------------------------
 # Synthesis and timing of one block, outside CI

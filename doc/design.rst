@@ -96,7 +96,7 @@ has released the detection map.
 Ingest and chirp buffer
 -----------------------
 
-Each lane has DC removal (the previous chirp's mean of that lane and channel,
+Each lane has DC removal (the previous chirp's mean of that lane,
 a sum shifted by n with round-half-even, 0 after reset), interference blanking
 and the symmetric range window, then saturation to 16-bit I and Q. Valids are
 at least 8 cycles apart, so one datapath serves two lanes per cycle with

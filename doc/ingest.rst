@@ -20,7 +20,8 @@ I and for Q. Sample n (0 to N - 1) of the chirp with raw value x gives::
 * ``mean`` is the mean of the previous chirp of the same lane: the sum of its
   N raw values shifted right by its n with round-half-even, ``rhe(sum, n)``.
   Every chirp that reaches its Nth valid updates the mean of each lane,
-  whether the chirp is stored or not and whatever its frame. After reset the
+  whether the chirp is stored or not. The valids after an ignored
+  ``fe_chirp_start`` do not update it. After reset the
   mean is 0. With ``DC_ENABLE`` at 0, ``mean`` is taken as 0 but is still
   updated.
 * ``blank`` passes d unchanged while ``BLANK_ENABLE`` is 0. Blanking is

@@ -186,7 +186,10 @@ or on ``CTRL.END_FRAME``, whichever comes first. A dropped or missing chirp
 leaves its range tiles unwritten and is recorded in the frame's chirp map, so
 the Doppler pass uses zero in its place and the list header marks the frame.
 A ``fe_chirp_start`` beyond the T x L positions of a frame, or outside a frame,
-is ignored and counted in ``EXTRA_CHIRPS``.
+is ignored and counted in ``EXTRA_CHIRPS``. Every valid that belongs to no
+chirp is discarded and counted in ``EXTRA_SAMPLES``: valids beyond the Nth,
+valids outside a frame and valids after an ignored chirp-start. A valid in the
+same cycle as ``fe_chirp_start`` is the first sample of the new chirp.
 
 Registers
 ---------
@@ -195,7 +198,8 @@ Registers are 32 bits wide at word-aligned byte addresses. An access whose
 address is unmapped or not word-aligned, a write to a read-only register and a
 write to a table bank that is busy return ``apb_pslverr`` and change nothing.
 Reads of unused bits return 0. Writes take effect at the end of the access
-cycle. A register access completes in its first access cycle. A table read can
+cycle. A register access completes in its first access cycle, except a profile
+write that meets a frame-start (see Requests that meet). A table read can
 take wait states while a unit reads the same bank, and a table write never
 waits.
 
@@ -362,7 +366,7 @@ set.
      - as ``RANGE_SCHEDULE``
    * - 0x120
      - ``INGEST_CTRL``
-     - 0x0000_0007
+     - 0x0000_0001
      - DC_ENABLE [0], RANGE_WINDOW_ENABLE [1], DOPPLER_WINDOW_ENABLE [2],
        BLANK_ENABLE [3], BLANK_THRESHOLD [31:16]
    * - 0x124
@@ -433,7 +437,11 @@ Bits [11:0] of every base register read 0. A frame with ``POST_ENABLE`` at 0
 is a range-only frame: it is done when every write of its range cube has its
 response, ``FRAME_DONE`` is raised then, and no list is written. The reset profile is 4 lanes,
 256 points, 3 TX slots and 16 loops with all 256 bins kept, groups of 16
-chirps, no FFT shift and an output shift of 8.
+chirps, DC removal on, both windows off, no FFT shift and an output shift of
+8. It names bank 0 of every table, so bank 0 stays busy until a committed set
+names other banks. Load a window into bank 1, name it in ``TABLE_SELECT``
+with the window enabled and commit, and bank 0 becomes free from the next
+frame on.
 
 A pending commit is checked at the frame-start that would take it. The set is
 refused, ``CONFIG_ERRORS`` counted and ``IRQ_STATUS.CONFIG_ERROR`` raised, and
@@ -468,7 +476,7 @@ chooses G as the largest divisor of T x L with G x R x N <= 16,384.
        MISSING [4] (any write clears)
    * - 0x20C
      - ``EXTRA_SAMPLES``
-     - discarded valids beyond N
+     - discarded valids that belong to no chirp
    * - 0x210
      - ``EXTRA_CHIRPS``
      - ignored chirp-starts
@@ -662,8 +670,8 @@ Errors
      - counted, cause recorded, CHIRP_DROP raised, tiles unwritten, zero used
        by the Doppler pass, header bit 53
    * - Write response SLVERR or DECERR
-     - counted, first address captured, AXI_WRITE_ERROR raised, header bit 50,
-       processing continues
+     - counted, first address captured in response order, AXI_WRITE_ERROR
+       raised, header bit 50, processing continues, the write not retried
    * - Read response SLVERR or DECERR
      - counted per beat, first burst address captured, AXI_READ_ERROR raised,
        the beat used as zero, header bit 51, processing continues
@@ -699,7 +707,9 @@ Requests that meet
    * - Requests in one cycle
      - Outcome
    * - Frame-start and an APB write to a shadow register or ``COMMIT``
-     - the frame-start sees the registers as they were before the write
+     - a write in the cycle of ``fe_frame_start`` or in the four cycles after
+       waits with ``apb_pready`` low until the frame has taken its set, so the
+       frame-start sees the registers as they were before the write
    * - Frame-start and ``END_FRAME``
      - the frame in range processing ends and the new frame starts
    * - W1C write or counter clear and a new event on the same bit

@@ -15,7 +15,12 @@ export WORK_HOME ?= $(REPO_ROOT)/build/syn
 export FLOW_VARIANT ?= base
 
 # Build the sources from the file lists, package first
+ifeq ($(BLOCK),mrs_top)
+BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_fft.f rtl/mrs_reorder.f rtl/mrs_ingest.f rtl/mrs_host.f \
+  rtl/mrs_cube_writer.f rtl/mrs_sequencer.f rtl/mrs_top.f
+else
 BLOCK_LISTS ?= rtl/mrs_common.f rtl/$(BLOCK).f
+endif
 LIST_FILES := $(addprefix $(REPO_ROOT)/,$(BLOCK_LISTS))
 export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell cat $(LIST_FILES) | grep -v -e '^[-+]' -e '^ *$$' -e '^ *//'))
 export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(REPO_ROOT)/%,$(shell cat $(LIST_FILES) | grep "^+incdir+"))

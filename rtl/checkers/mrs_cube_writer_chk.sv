@@ -1,8 +1,8 @@
 // Cube writer checker
 
-// Concurrent assertions are evaluated once at time 0 from the random
-// initial state before any reset in simulation, so every property is
-// disabled at time 0
+// Concurrent assertions are evaluated at time 0 and at the first clock edges
+// from the random initial state, before a reset that started without a
+// falling edge has reached every flop, so every property waits two edges
 
 module mrs_cube_writer_chk #(
     parameter int unsigned NumPipes = 2
@@ -45,6 +45,16 @@ module mrs_cube_writer_chk #(
     input logic                 [  mrs_pkg::FrameIdWidth-1:0]      cw_seq_error_frame,
     input mrs_pkg::host_event_t                                    cw_host_event
 );
+
+  // Count the first clock edges
+  bit [1:0] edge_count = 2'd0;
+  logic checks_off;
+  always @(posedge clk) begin
+    if (edge_count != 2'd2) begin
+      edge_count <= edge_count + 2'd1;
+    end
+  end
+  assign checks_off = edge_count != 2'd2;
 
   import mrs_pkg::AxiAddrWidth;
   import mrs_pkg::AxiDataWidth;
@@ -96,12 +106,12 @@ module mrs_cube_writer_chk #(
 
     assign kept_bin = route_tag[pipe].bin - seq_frames[route_tag[pipe].frame].bin_start;
 
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !$isunknown(
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) !$isunknown(
         route_valid[pipe]
     ))
     else $error("mrs_cube_writer_chk: route%0d valid unknown", pipe);
 
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) route_valid[pipe] && !route_ready[pipe]
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) route_valid[pipe] && !route_ready[pipe]
         |=> route_valid[pipe] && $stable(
         route_sample[pipe]
     ) && $stable(
@@ -109,31 +119,31 @@ module mrs_cube_writer_chk #(
     ))
     else $error("mrs_cube_writer_chk: route%0d input changed before it was accepted", pipe);
 
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) route_valid[pipe] |->
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) route_valid[pipe] |->
         route_tag[pipe].job == JobRange)
     else $error("mrs_cube_writer_chk: route%0d sample of a job other than range", pipe);
 
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) route_valid[pipe] |->
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) route_valid[pipe] |->
         tile_position[pipe] == kept_bin[3:0])
     else
       $error("mrs_cube_writer_chk: route%0d bin %0d out of tile order", pipe, route_tag[pipe].bin);
 
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) route_valid[pipe] |->
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) route_valid[pipe] |->
         route_tag[pipe].bin >= seq_frames[route_tag[pipe].frame].bin_start &&
         (BinWidth + 1)'(kept_bin) < seq_frames[route_tag[pipe].frame].bin_count)
     else
       $error("mrs_cube_writer_chk: route%0d bin %0d outside the window", pipe, route_tag[pipe].bin);
 
     // Check that a tile leaves with its address computed
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) tile_push[pipe] |->
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) tile_push[pipe] |->
         !tile_address_busy[pipe])
     else $error("mrs_cube_writer_chk: route%0d tile finished before its address", pipe);
 
-    cover property (@(posedge clk) disable iff (!rst_n || $time == 0) route_valid[pipe] && !route_ready[pipe]);
+    cover property (@(posedge clk) disable iff (!rst_n || checks_off) route_valid[pipe] && !route_ready[pipe]);
   end
 
   // Check that AW and W hold until accepted
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) axi_awvalid && !axi_awready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_awvalid && !axi_awready |=>
       axi_awvalid && $stable(
       {axi_awid, axi_awaddr, axi_awlen, axi_awsize, axi_awburst}
   ) && $stable(
@@ -141,39 +151,39 @@ module mrs_cube_writer_chk #(
   ))
   else $error("mrs_cube_writer_chk: AW changed before it was accepted");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) axi_wvalid && !axi_wready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_wvalid && !axi_wready |=>
       axi_wvalid && $stable(
       {axi_wdata, axi_wstrb, axi_wlast}
   ))
   else $error("mrs_cube_writer_chk: W changed before it was accepted");
 
   // Check the fixed burst fields and the 4 KiB rule
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) axi_awvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_awvalid |->
       axi_awid == '0 && axi_awlen == TileBurstLen && axi_awsize == BeatSize32 &&
       axi_awburst == BurstIncr && !axi_awlock && axi_awcache == CacheBufferable &&
       axi_awprot == '0 && axi_awqos == '0)
   else $error("mrs_cube_writer_chk: AW field differs from the tile burst");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) axi_awvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_awvalid |->
       int'(axi_awaddr[BaseAlignBits-1:0]) + ((int'(axi_awlen) + 1) << axi_awsize) <= PageBytes)
   else $error("mrs_cube_writer_chk: burst at %h crosses 4 KiB", axi_awaddr);
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) axi_wvalid |-> axi_wstrb == '1)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_wvalid |-> axi_wstrb == '1)
   else $error("mrs_cube_writer_chk: W beat without every strobe");
 
   // Check WLAST on the second beat of every burst
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) axi_wvalid |-> axi_wlast == w_second_beat)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_wvalid |-> axi_wlast == w_second_beat)
   else $error("mrs_cube_writer_chk: WLAST on beat %0d", w_second_beat);
 
   // Check the response channel and the reset values
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $past(rst_n) |-> axi_bready)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) $past(rst_n) |-> axi_bready)
   else $error("mrs_cube_writer_chk: bready low outside reset");
 
-  assert property (@(posedge clk) disable iff ($time == 0) !rst_n |-> !axi_awvalid && !axi_wvalid && !axi_bready &&
+  assert property (@(posedge clk) disable iff (checks_off) !rst_n |-> !axi_awvalid && !axi_wvalid && !axi_bready &&
       axi_awaddr == '0 && axi_wdata == '0)
   else $error("mrs_cube_writer_chk: AXI output set in reset");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) outstanding <= MaxWriteBursts)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) outstanding <= MaxWriteBursts)
   else $error("mrs_cube_writer_chk: %0d bursts outstanding", outstanding);
 
   // Check that the host event carries nothing but the write error
@@ -183,10 +193,10 @@ module mrs_cube_writer_chk #(
     event_rest.axi_write_error_addr = '0;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) event_rest == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) event_rest == '0)
   else $error("mrs_cube_writer_chk: host event field other than the write error");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cw_seq_error_valid ==
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) cw_seq_error_valid ==
       cw_host_event.axi_write_error)
   else $error("mrs_cube_writer_chk: sequencer and host error pulses differ");
 
@@ -199,7 +209,7 @@ module mrs_cube_writer_chk #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cw_seq_error_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) cw_seq_error_valid |->
       pending_before[cw_seq_error_frame])
   else
     $error("mrs_cube_writer_chk: slot %0d error after its pending flag fell", cw_seq_error_frame);
@@ -307,18 +317,18 @@ module mrs_cube_writer_chk #(
   end
 
   for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_slot
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) samples_inside[slot] != 0 |->
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) samples_inside[slot] != 0 |->
         cw_seq_pending[slot])
     else $error("mrs_cube_writer_chk: slot %0d not pending with work inside", slot);
 
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) quiet_history[QuietCycles-1][slot] &&
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) quiet_history[QuietCycles-1][slot] &&
         quiet_history[QuietCycles-2][slot] && quiet_history[1][slot] && quiet_history[0][slot]
         |-> !cw_seq_pending[slot])
     else $error("mrs_cube_writer_chk: slot %0d pending with nothing inside", slot);
   end
 
   // Cover a failing response and a full response window
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) b_fire && axi_bresp != RespOkay);
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) outstanding == MaxWriteBursts);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) b_fire && axi_bresp != RespOkay);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) outstanding == MaxWriteBursts);
 
 endmodule

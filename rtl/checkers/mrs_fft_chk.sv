@@ -1,8 +1,8 @@
 // FFT protocol checker
 
-// Concurrent assertions are evaluated once at time 0 from the random
-// initial state before any reset in simulation, so every property is
-// disabled at time 0
+// Concurrent assertions are evaluated at time 0 and at the first clock edges
+// from the random initial state, before a reset that started without a
+// falling edge has reached every flop, so every property waits two edges
 
 module mrs_fft_chk
   import mrs_pkg::*;
@@ -24,6 +24,16 @@ module mrs_fft_chk
     input logic                                 desc_out_valid,
     input logic     [$clog2(FifoEntries+1)-1:0] desc_level
 );
+
+  // Count the first clock edges
+  bit [1:0] edge_count = 2'd0;
+  logic checks_off;
+  always @(posedge clk) begin
+    if (edge_count != 2'd2) begin
+      edge_count <= edge_count + 2'd1;
+    end
+  end
+  assign checks_off = edge_count != 2'd2;
 
   localparam int unsigned CountWidth = LogMaxFftSize + 1;
   localparam int unsigned PtrWidth = $clog2(FifoEntries);
@@ -98,43 +108,43 @@ module mrs_fft_chk
 
   // Check the input protocol
   a_in_size :
-  assert property (@(posedge clk) disable iff ($time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       checking_q && in_take && seq_fft_tag.first |->
       seq_fft_tag.size >= SizeMin && seq_fft_tag.size <= SizeMax)
   else $error("mrs_fft_chk: size code %0d out of range", seq_fft_tag.size);
 
   a_in_contiguous :
-  assert property (@(posedge clk) disable iff ($time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       checking_q && ro_fft_advance && in_busy_q |-> seq_fft_tag.valid && !seq_fft_tag.first)
   else $error("mrs_fft_chk: input transform interrupted after %0d samples", in_count_q);
 
   a_in_starts_first :
-  assert property (@(posedge clk) disable iff ($time == 0) checking_q && in_take && !in_busy_q |-> seq_fft_tag.first)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q && in_take && !in_busy_q |-> seq_fft_tag.first)
   else $error("mrs_fft_chk: input sample outside a transform");
 
   a_in_constant :
-  assert property (@(posedge clk) disable iff ($time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       checking_q && in_take && in_busy_q |-> seq_fft_tag.size == in_size_q &&
       seq_fft_tag.schedule == in_schedule_q)
   else $error("mrs_fft_chk: size or schedule changed inside a transform");
 
   a_in_last :
-  assert property (@(posedge clk) disable iff ($time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       checking_q && in_take |-> seq_fft_tag.last == (in_position == in_final))
   else $error("mrs_fft_chk: input last at position %0d", in_position);
 
   // Check the descriptor FIFO
   a_desc_no_overflow :
-  assert property (@(posedge clk) disable iff ($time == 0) checking_q && desc_push |-> desc_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q && desc_push |-> desc_in_ready)
   else $error("mrs_fft_chk: descriptor FIFO overflow");
 
   a_desc_no_underflow :
-  assert property (@(posedge clk) disable iff ($time == 0) checking_q && desc_pop |-> desc_out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q && desc_pop |-> desc_out_valid)
   else $error("mrs_fft_chk: descriptor FIFO underflow");
 
   // The FIFO pushes one advance after a first input and pops one before a first output
   a_desc_level :
-  assert property (@(posedge clk) disable iff ($time == 0) checking_q |->
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q |->
       desc_level <= flight_level_q && desc_level + LevelWidth'(2) >= flight_level_q)
   else $error("mrs_fft_chk: %0d descriptors for %0d transforms", desc_level, flight_level_q);
 
@@ -157,21 +167,21 @@ module mrs_fft_chk
 
   // Check the output protocol
   a_out_contiguous :
-  assert property (@(posedge clk) disable iff ($time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       checking_q && ro_fft_advance && out_busy_q |-> fft_ro_tag.valid && !fft_ro_tag.first)
   else $error("mrs_fft_chk: output transform interrupted after %0d samples", out_count_q);
 
   a_out_starts_first :
-  assert property (@(posedge clk) disable iff ($time == 0) checking_q && out_take && !out_busy_q |-> fft_ro_tag.first)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q && out_take && !out_busy_q |-> fft_ro_tag.first)
   else $error("mrs_fft_chk: output sample outside a transform");
 
   a_out_constant :
-  assert property (@(posedge clk) disable iff ($time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       checking_q && out_take && out_busy_q |-> fft_ro_tag.size == out_size_q)
   else $error("mrs_fft_chk: output size changed inside a transform");
 
   a_out_last :
-  assert property (@(posedge clk) disable iff ($time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       checking_q && out_take |-> fft_ro_tag.last == (out_position == out_final))
   else $error("mrs_fft_chk: output last at position %0d", out_position);
 
@@ -211,11 +221,11 @@ module mrs_fft_chk
 
   // Check that each transform leaves whole, in order, after exactly Latency
   a_out_entered :
-  assert property (@(posedge clk) disable iff ($time == 0) checking_q && flight_pop |-> flight_level_q != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q && flight_pop |-> flight_level_q != '0)
   else $error("mrs_fft_chk: output transform that never entered");
 
   a_out_order_latency :
-  assert property (@(posedge clk) disable iff ($time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       checking_q && flight_pop |->
       fft_ro_tag.size == flight_size[flight_read_q] && head_age == Latency)
   else
@@ -228,16 +238,16 @@ module mrs_fft_chk
     );
 
   a_in_flight_age :
-  assert property (@(posedge clk) disable iff ($time == 0) checking_q && flight_level_q != '0 |-> head_age <= Latency)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q && flight_level_q != '0 |-> head_age <= Latency)
   else $error("mrs_fft_chk: transform still inside after %0d cycles", head_age);
 
   a_in_flight_count :
-  assert property (@(posedge clk) disable iff ($time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       checking_q && flight_push |-> flight_level_q != LevelWidth'(FifoEntries) || flight_pop)
   else $error("mrs_fft_chk: more than %0d transforms in flight", FifoEntries);
 
   // Cover back-to-back transforms and a full pipe of small ones
-  cover property (@(posedge clk) disable iff ($time == 0) checking_q && in_take && seq_fft_tag.first && in_after_last_q);
-  cover property (@(posedge clk) disable iff ($time == 0) checking_q && flight_level_q > LevelWidth'(Latency / 16));
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q && in_take && seq_fft_tag.first && in_after_last_q);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q && flight_level_q > LevelWidth'(Latency / 16));
 
 endmodule

@@ -1,8 +1,8 @@
 // Twiddle multiplier checker
 
-// Concurrent assertions are evaluated once at time 0 from the random
-// initial state before any reset in simulation, so every property is
-// disabled at time 0
+// Concurrent assertions are evaluated at time 0 and at the first clock edges
+// from the random initial state, before a reset that started without a
+// falling edge has reached every flop, so every property waits two edges
 
 module mrs_fft_cmul_chk #(
     parameter int unsigned Latency   = mrs_pkg::CmulLatency,
@@ -18,6 +18,16 @@ module mrs_fft_cmul_chk #(
     input logic                               out_overflow,
     input logic               [SideWidth-1:0] out_side
 );
+
+  // Count the first clock edges
+  bit [1:0] edge_count = 2'd0;
+  logic checks_off;
+  always @(posedge clk) begin
+    if (edge_count != 2'd2) begin
+      edge_count <= edge_count + 2'd1;
+    end
+  end
+  assign checks_off = edge_count != 2'd2;
 
   import mrs_pkg::FftWidth;
   import mrs_pkg::fft_cplx_t;
@@ -69,29 +79,29 @@ module mrs_fft_cmul_chk #(
 
   // Check that the side band leaves with its own sample
   a_side_aligned :
-  assert property (@(posedge clk) disable iff ($time == 0) pipeline_full |-> out_side == shadow_side[Latency-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) pipeline_full |-> out_side == shadow_side[Latency-1]);
 
   // Check that W^0 returns the sample unchanged
   a_identity_exact :
-  assert property (@(posedge clk) disable iff ($time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       pipeline_full && shadow_identity[Latency-1] |-> out_data == shadow_data[Latency-1] && !out_overflow);
 
   // Check that an overflow leaves a part on a rail
   a_overflow_at_rail :
-  assert property (@(posedge clk) disable iff ($time == 0) pipeline_full && out_overflow |-> re_at_rail || im_at_rail);
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) pipeline_full && out_overflow |-> re_at_rail || im_at_rail);
 
   // Check that nothing moves in a stalled cycle
   a_hold_when_stalled :
-  assert property (@(posedge clk) disable iff ($time == 0) pipeline_full && !advance |=> !pipeline_full || $stable(out_all));
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) pipeline_full && !advance |=> !pipeline_full || $stable(out_all));
 
   // Cover an overflow, a W^0 sample and a stall
   c_overflow :
-  cover property (@(posedge clk) disable iff ($time == 0) pipeline_full && out_overflow);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) pipeline_full && out_overflow);
 
   c_identity :
-  cover property (@(posedge clk) disable iff ($time == 0) pipeline_full && shadow_identity[Latency-1]);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) pipeline_full && shadow_identity[Latency-1]);
 
   c_stall :
-  cover property (@(posedge clk) disable iff ($time == 0) pipeline_full && !advance);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) pipeline_full && !advance);
 
 endmodule

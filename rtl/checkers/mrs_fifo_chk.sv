@@ -1,8 +1,8 @@
 // FIFO checker
 
-// Concurrent assertions are evaluated once at time 0 from the random
-// initial state before any reset in simulation, so every property is
-// disabled at time 0
+// Concurrent assertions are evaluated at time 0 and at the first clock edges
+// from the random initial state, before a reset that started without a
+// falling edge has reached every flop, so every property waits two edges
 
 module mrs_fifo_chk #(
     parameter int unsigned Width = 8,
@@ -18,6 +18,16 @@ module mrs_fifo_chk #(
     input logic [          Width-1:0] out_data,
     input logic [$clog2(Depth+1)-1:0] level
 );
+
+  // Count the first clock edges
+  bit [1:0] edge_count = 2'd0;
+  logic checks_off;
+  always @(posedge clk) begin
+    if (edge_count != 2'd2) begin
+      edge_count <= edge_count + 2'd1;
+    end
+  end
+  assign checks_off = edge_count != 2'd2;
 
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned LevelWidth = $clog2(Depth + 1);
@@ -60,38 +70,38 @@ module mrs_fifo_chk #(
   end
 
   // Check the flags and the level
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !$isunknown({in_ready, out_valid, level}))
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !$isunknown({in_ready, out_valid, level}))
   else $error("mrs_fifo_chk: unknown flag or level");
 
   if ((1 << LevelWidth) != Depth + 1) begin : g_level_range
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) level <= LevelFull)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) level <= LevelFull)
     else $error("mrs_fifo_chk: level %0d above depth", level);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) level == model_level)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) level == model_level)
   else $error("mrs_fifo_chk: level %0d, expected %0d", level, model_level);
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) in_ready == (model_level != LevelFull))
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) in_ready == (model_level != LevelFull))
   else $error("mrs_fifo_chk: in_ready does not match a level of %0d", model_level);
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) out_valid |-> (model_level != '0))
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) out_valid |-> (model_level != '0))
   else $error("mrs_fifo_chk: out_valid while empty");
 
   // Check that the head waits for out_ready
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) out_valid && !out_ready |=> out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) out_valid && !out_ready |=> out_valid)
   else $error("mrs_fifo_chk: out_valid dropped before out_ready");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) out_valid && !out_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) out_valid && !out_ready |=> $stable(
       out_data
   ))
   else $error("mrs_fifo_chk: out_data changed before out_ready");
 
   // Check the order of the data
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) pop |-> out_data == model_mem[model_read_ptr])
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) pop |-> out_data == model_mem[model_read_ptr])
   else $error("mrs_fifo_chk: out_data differs from the pushed word");
 
   // Cover full, and a push and pop in one cycle
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) level == LevelFull);
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) push && pop);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) level == LevelFull);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) push && pop);
 
 endmodule

@@ -12,6 +12,7 @@ bind mrs_host mrs_host_chk u_host_chk (
     .apb_pready             (apb_pready),
     .apb_pslverr            (apb_pslverr),
     .apb_table_read         (apb_table_read),
+    .profile_write_hold     (profile_write_hold),
     .irq                    (irq),
     .host_seq_profile       (host_seq_profile),
     .host_seq_commit_pending(host_seq_commit_pending),

@@ -1,8 +1,8 @@
 // Host port checker
 
-// Concurrent assertions are evaluated once at time 0 from the random
-// initial state before any reset in simulation, so every property is
-// disabled at time 0
+// Concurrent assertions are evaluated at time 0 and at the first clock edges
+// from the random initial state, before a reset that started without a
+// falling edge has reached every flop, so every property waits two edges
 
 module mrs_host_chk
   import mrs_pkg::*;
@@ -18,6 +18,7 @@ module mrs_host_chk
     input logic                           apb_pready,
     input logic                           apb_pslverr,
     input logic                           apb_table_read,
+    input logic                           profile_write_hold,
     input logic                           irq,
     input frame_desc_t                    host_seq_profile,
     input logic                           host_seq_commit_pending,
@@ -36,6 +37,16 @@ module mrs_host_chk
     input logic                           ang_host_table_valid,
     input logic        [             1:0] ang_host_table_bank
 );
+
+  // Count the first clock edges
+  bit [1:0] edge_count = 2'd0;
+  logic checks_off;
+  always @(posedge clk) begin
+    if (edge_count != 2'd2) begin
+      edge_count <= edge_count + 2'd1;
+    end
+  end
+  assign checks_off = edge_count != 2'd2;
 
   // Cycles from the first cycle of a new shadow set to a settled check
   localparam int unsigned SettleCycles = 3;
@@ -57,21 +68,21 @@ module mrs_host_chk
   end
 
   // Check the outputs in reset
-  assert property (@(posedge clk) disable iff ($time == 0) !rst_n |-> !apb_pready)
+  assert property (@(posedge clk) disable iff (checks_off) !rst_n |-> !apb_pready)
   else $error("mrs_host_chk: apb_pready high in reset");
 
-  assert property (@(posedge clk) disable iff ($time == 0) !rst_n |-> !irq)
+  assert property (@(posedge clk) disable iff (checks_off) !rst_n |-> !irq)
   else $error("mrs_host_chk: irq high in reset");
 
   // Check the requester side of APB4
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) apb_penable |-> apb_psel)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) apb_penable |-> apb_psel)
   else $error("mrs_host_chk: penable without psel");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       apb_psel && !apb_penable |=> apb_psel && apb_penable)
   else $error("mrs_host_chk: setup phase not followed by an access phase");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       apb_psel && apb_penable && !apb_pready |=>
       apb_psel && apb_penable && $stable(
       apb_paddr
@@ -83,35 +94,36 @@ module mrs_host_chk
   else $error("mrs_host_chk: request changed during wait states");
 
   // Check the completer side of APB4
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) apb_psel |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) apb_psel |-> !$isunknown(
       apb_pready
   ) && !$isunknown(
       apb_pslverr
   ))
   else $error("mrs_host_chk: pready or pslverr unknown");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) apb_pslverr |-> apb_pready)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) apb_pslverr |-> apb_pready)
   else $error("mrs_host_chk: pslverr without pready");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) apb_pready |-> apb_psel && apb_penable)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) apb_pready |-> apb_psel && apb_penable)
   else $error("mrs_host_chk: pready outside an access phase");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      apb_psel && !apb_penable ##1 apb_psel && apb_penable && !apb_table_read |-> apb_pready)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      apb_psel && !apb_penable ##1 apb_psel && apb_penable && !apb_table_read &&
+      !profile_write_hold |-> apb_pready)
   else $error("mrs_host_chk: register access not done in its first access cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       apb_pready && !apb_pwrite && !apb_table_read |-> !$isunknown(
       apb_prdata
   ))
   else $error("mrs_host_chk: read data unknown");
 
   // Check the commit rules
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       host_seq_commit_pending |-> commit_pending && since_write_q >= SinceWidth'(SettleCycles))
   else $error("mrs_host_chk: commit offered before the check settled");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) host_seq_commit_pending && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) host_seq_commit_pending && $past(
       host_seq_commit_pending
   ) |-> $stable(
       host_seq_profile
@@ -120,40 +132,40 @@ module mrs_host_chk
   ))
   else $error("mrs_host_chk: pending set changed");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) shadow_write |=> !commit_pending)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) shadow_write |=> !commit_pending)
   else $error("mrs_host_chk: shadow write left the commit pending");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       (seq_host_commit_taken || seq_host_commit_refused) && !commit_write |=> !commit_pending)
   else $error("mrs_host_chk: taken or refused commit still pending");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       seq_host_commit_taken || seq_host_commit_refused |-> host_seq_commit_pending)
   else $error("mrs_host_chk: commit taken or refused while none was offered");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       !(seq_host_commit_taken && seq_host_commit_refused))
   else $error("mrs_host_chk: commit both taken and refused");
 
   // Check that units never read a bank that the host writes
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       table_write && table_write_bank[3:2] == TableRangeWindow |->
       !(ing_host_window_valid && ing_host_window_bank == table_write_bank[0]))
   else $error("mrs_host_chk: range window bank written while read");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       table_write && table_write_bank[3:2] == TableDopplerWindow |->
       !(dr_host_window_valid && dr_host_window_bank == table_write_bank[1:0]))
   else $error("mrs_host_chk: Doppler window bank written while read");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       table_write && table_write_bank[3] |->
       !(ang_host_table_valid && ang_host_table_bank == table_write_bank[1:0]))
   else $error("mrs_host_chk: angle table bank written while read");
 
   // Cover a table read that waits and a refused commit
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
       apb_psel && apb_penable && !apb_pready ##1 apb_pready);
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) seq_host_commit_refused);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) seq_host_commit_refused);
 
 endmodule

@@ -1,8 +1,8 @@
 // Ingest checker
 
-// Concurrent assertions are evaluated once at time 0 from the random
-// initial state before any reset in simulation, so every property is
-// disabled at time 0
+// Concurrent assertions are evaluated at time 0 and at the first clock edges
+// from the random initial state, before a reset that started without a
+// falling edge has reached every flop, so every property waits two edges
 
 module mrs_ingest_chk (
     input logic                                                    clk,
@@ -33,6 +33,16 @@ module mrs_ingest_chk (
     input logic                                                    event_dropped
 );
 
+  // Count the first clock edges
+  bit [1:0] edge_count = 2'd0;
+  logic checks_off;
+  always @(posedge clk) begin
+    if (edge_count != 2'd2) begin
+      edge_count <= edge_count + 2'd1;
+    end
+  end
+  assign checks_off = edge_count != 2'd2;
+
   import mrs_pkg::HalfWriting;
   import mrs_pkg::HalfReading;
   import mrs_pkg::LogMaxFftSize;
@@ -44,12 +54,12 @@ module mrs_ingest_chk (
   logic [NumPorts-1:0][CountWidth-1:0] count_q;
 
   // Check that a half is written only while writing and read only while reading
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       write_valid |-> half_state[write_half] == HalfWriting)
   else $error("mrs_ingest_chk: write to half %0d in state %0d", write_half, half_state[write_half]);
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         read_grant[port] |-> half_state[read_half[port]] == HalfReading)
     else
       $error(
@@ -60,7 +70,7 @@ module mrs_ingest_chk (
       );
 
     // Check the read request and data handshakes
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         request_valid[port] && !request_ready[port] |=> request_valid[port] &&
         $stable(
         request_half[port]
@@ -69,7 +79,7 @@ module mrs_ingest_chk (
     ))
     else $error("mrs_ingest_chk: read request %0d changed before it was taken", port);
 
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         data_valid[port] && !data_ready[port] |=> data_valid[port] && $stable(
         data[port]
     ) && $stable(
@@ -89,45 +99,45 @@ module mrs_ingest_chk (
     end
 
     // Check that a started read never starves its consumer
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) progress_q[port] |-> data_valid[port])
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) progress_q[port] |-> data_valid[port])
     else $error("mrs_ingest_chk: port %0d dropped valid inside a read", port);
 
     // Check that every read delivers exactly N samples
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         data_valid[port] && data_ready[port] && data_last[port] |->
         count_q[port] + 1'b1 == CountWidth'(1) << half_log_size[done_half[port]])
     else
       $error("mrs_ingest_chk: port %0d read ended after %0d samples", port, count_q[port] + 1'b1);
 
     // Check that the prefetch FIFO is never pushed when full
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         prefetch_push[port] |-> prefetch_space[port])
     else $error("mrs_ingest_chk: prefetch FIFO %0d overflow", port);
 
-    cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    cover property (@(posedge clk) disable iff (!rst_n || checks_off)
         progress_q[port] && !data_ready[port] ##1 data_ready[port]);
   end
 
   // Check the job stream
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !$isunknown(job_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !$isunknown(job_valid))
   else $error("mrs_ingest_chk: job valid is unknown");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       job_valid && !job_ready |=> job_valid && $stable(
       job
   ))
   else $error("mrs_ingest_chk: job changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) queue_push |-> queue_space)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) queue_push |-> queue_space)
   else $error("mrs_ingest_chk: record queue overflow");
 
   // Check that a chirp has one outcome
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(event_stored && event_dropped))
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(event_stored && event_dropped))
   else $error("mrs_ingest_chk: chirp both stored and dropped");
 
   // Cover both ports on one half and the last job of a half
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
       (&read_grant) && read_half[0] == read_half[1]);
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) job_valid && job_ready && job.last_of_half);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) job_valid && job_ready && job.last_of_half);
 
 endmodule

@@ -1,8 +1,8 @@
 // Reorder checker
 
-// Concurrent assertions are evaluated once at time 0 from the random
-// initial state before any reset in simulation, so every property is
-// disabled at time 0
+// Concurrent assertions are evaluated at time 0 and at the first clock edges
+// from the random initial state, before a reset that started without a
+// falling edge has reached every flop, so every property waits two edges
 
 module mrs_reorder_chk #(
     parameter int unsigned RingPtrWidth = 14
@@ -37,6 +37,16 @@ module mrs_reorder_chk #(
     input logic                                             ring_we
 );
 
+  // Count the first clock edges
+  bit [1:0] edge_count = 2'd0;
+  logic checks_off;
+  always @(posedge clk) begin
+    if (edge_count != 2'd2) begin
+      edge_count <= edge_count + 2'd1;
+    end
+  end
+  assign checks_off = edge_count != 2'd2;
+
   import mrs_pkg::JobRange;
   import mrs_pkg::ReorderEntries;
 
@@ -55,10 +65,10 @@ module mrs_reorder_chk #(
   logic [RingPtrWidth-1:0] write_distance_high;
 
   // Check the output handshake
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !$isunknown(ro_sink_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !$isunknown(ro_sink_valid))
   else $error("mrs_reorder_chk: ro_sink_valid unknown");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ro_sink_valid && !ro_sink_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) ro_sink_valid && !ro_sink_ready |=>
       ro_sink_valid && $stable(
       ro_sink_sample
   ) && $stable(
@@ -67,34 +77,34 @@ module mrs_reorder_chk #(
   else $error("mrs_reorder_chk: output changed before it was accepted");
 
   // Check that no queue is pushed while full
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) skid_push |-> skid_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) skid_push |-> skid_ready)
   else $error("mrs_reorder_chk: skid overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) prep_push |-> prep_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) prep_push |-> prep_ready)
   else $error("mrs_reorder_chk: region queue overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) row_push |-> row_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) row_push |-> row_ready)
   else $error("mrs_reorder_chk: output queue overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) desc_push |-> desc_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) desc_push |-> desc_ready)
   else $error("mrs_reorder_chk: descriptor queue overflow");
 
   // Check that every write lands on a read entry
   assign write_distance_low  = write_addr_low - free_ptr;
   assign write_distance_high = write_addr_high - free_ptr;
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) write_fire |->
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) write_fire |->
       (write_distance_low < RingSpan) && (write_distance_high < RingSpan))
   else $error("mrs_reorder_chk: write to an unread entry");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (free_ptr - $past(free_ptr)) < RingSpan)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) (free_ptr - $past(free_ptr)) < RingSpan)
   else $error("mrs_reorder_chk: free pointer moved back");
 
   // Check that writes and reads keep to their own slots
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ring_en && ring_we |-> phase)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) ring_en && ring_we |-> phase)
   else $error("mrs_reorder_chk: ring write in a read slot");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ring_en && !ring_we |-> !phase)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) ring_en && !ring_we |-> !phase)
   else $error("mrs_reorder_chk: ring read in a write slot");
 
   // Count the bins of a range window, bins past the transform are dropped

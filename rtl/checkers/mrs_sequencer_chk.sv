@@ -1,8 +1,8 @@
 // Sequencer checker
 
-// Concurrent assertions are evaluated once at time 0 from the random
-// initial state before any reset in simulation, so every property is
-// disabled at time 0
+// Concurrent assertions are evaluated at time 0 and at the first clock edges
+// from the random initial state, before a reset that started without a
+// falling edge has reached every flop, so every property waits two edges
 
 module mrs_sequencer_chk
   import mrs_pkg::*;
@@ -43,6 +43,16 @@ module mrs_sequencer_chk
     input logic         [              1:0]                       event_busy,
     input logic                                                   event_aborted
 );
+
+  // Count the first clock edges
+  bit [1:0] edge_count = 2'd0;
+  logic checks_off;
+  always @(posedge clk) begin
+    if (edge_count != 2'd2) begin
+      edge_count <= edge_count + 2'd1;
+    end
+  end
+  assign checks_off = edge_count != 2'd2;
 
   localparam int unsigned NumPipelines = 2;
 
@@ -105,17 +115,17 @@ module mrs_sequencer_chk
     end
 
     // Check that no bubble enters a transform
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         in_xform_q[pipe] && ro_fft_advance[pipe] |-> seq_fft_tag[pipe].valid &&
         !seq_fft_tag[pipe].first)
     else $error("mrs_sequencer_chk: bubble or new first inside a transform on pipeline %0d", pipe);
 
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         !in_xform_q[pipe] && ro_fft_advance[pipe] && seq_fft_tag[pipe].valid |->
         seq_fft_tag[pipe].first)
     else $error("mrs_sequencer_chk: transform on pipeline %0d starts without first", pipe);
 
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         in_xform_q[pipe] && ro_fft_advance[pipe] |->
         seq_fft_tag[pipe].size == xform_size_q[pipe] &&
         seq_fft_tag[pipe].schedule == xform_schedule_q[pipe])
@@ -125,7 +135,7 @@ module mrs_sequencer_chk
       );
 
     // Check that the first sample carries a range descriptor of a live frame
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first |->
         seq_fft_desc[pipe].job == JobRange &&
         phase[seq_fft_desc[pipe].frame] != FrameIdle &&
@@ -133,17 +143,17 @@ module mrs_sequencer_chk
     else $error("mrs_sequencer_chk: pipeline %0d took a transform of no live range frame", pipe);
 
     // Check that only range transforms come back, no other consumer exists yet
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         route_seq_done[pipe] |-> route_seq_tag[pipe].job == JobRange)
     else $error("mrs_sequencer_chk: a job with no consumer reached router %0d", pipe);
 
     // Check the busy event
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         event_busy[pipe] == (ro_fft_advance[pipe] && seq_fft_tag[pipe].valid))
     else $error("mrs_sequencer_chk: busy event of pipeline %0d wrong", pipe);
 
     // Cover transforms that follow back to back
-    cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    cover property (@(posedge clk) disable iff (!rst_n || checks_off)
         ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].last ##1
         ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first);
   end
@@ -159,20 +169,20 @@ module mrs_sequencer_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) job_wait_q <= JobWaitWidth'(JobWaitBound))
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) job_wait_q <= JobWaitWidth'(JobWaitBound))
   else
     $error(
         "mrs_sequencer_chk: a ready range job waited more than %0d advancing cycles", JobWaitBound
     );
 
   // Check the answer to a frame-start
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       frame_start_s1 |=> seq_ing_frame_valid == $past(
       frame_taken_s1
   ))
   else $error("mrs_sequencer_chk: frame-start answered wrongly");
 
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       frame_start_s1 && frame_taken_s1 |=> phase[seq_ing_frame_slot] == FrameRange &&
       !aborted[seq_ing_frame_slot])
   else $error("mrs_sequencer_chk: taken frame not in range processing");
@@ -193,7 +203,7 @@ module mrs_sequencer_chk
     assign stored   = chirp_stored && chirp_frame == slot ? seq_frames[slot].rx_count : '0;
 
     // Check that a live descriptor never changes
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) phase[slot] != FrameIdle && $past(
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) phase[slot] != FrameIdle && $past(
         phase[slot] != FrameIdle
     ) |-> $stable(
         seq_frames[slot]
@@ -201,18 +211,18 @@ module mrs_sequencer_chk
     else $error("mrs_sequencer_chk: descriptor of live slot %0d changed", slot);
 
     // Check the transform count of every slot
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         OutstandingWidth'(finished) <= outstanding[slot] + OutstandingWidth'(stored))
     else $error("mrs_sequencer_chk: slot %0d finished more transforms than it stored", slot);
 
-    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         phase[slot] == FrameIdle |-> outstanding[slot] == '0 && !accepted && finished == '0 &&
         !(chirp_stored && chirp_frame == slot))
     else $error("mrs_sequencer_chk: idle slot %0d has chirps or transforms", slot);
   end
 
   // Cover a job held back and a frame overrun
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) ing_seq_job_valid && !seq_ing_job_ready);
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) event_aborted);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) ing_seq_job_valid && !seq_ing_job_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) event_aborted);
 
 endmodule

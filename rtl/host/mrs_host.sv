@@ -26,6 +26,7 @@ module mrs_host
     input  logic                              seq_host_range_active,
     input  logic                              seq_host_post_active,
     input  logic        [                1:0] seq_host_frames_live,
+    input  logic                              fe_host_frame_start,
     output logic                              host_ing_enable,
     output logic                              host_ing_end_frame,
     output logic        [                1:0] host_ing_inject,
@@ -79,6 +80,7 @@ module mrs_host
   localparam int unsigned WordVersion = 1;
   localparam int unsigned WordCtrl = 2;
   localparam int unsigned WordCommit = 3;
+  localparam int unsigned FrameStartHold = 4;
   localparam int unsigned WordStatus = 4;
   localparam int unsigned WordIrqStatus = 5;
   localparam int unsigned WordIrqEnable = 6;
@@ -172,7 +174,7 @@ module mrs_host
       5: 32'h0008_0000,
       6: 32'h0008_0000,
       7: 32'h0008_0000,
-      8: 32'h0000_0007,
+      8: 32'h0000_0001,
       9: 32'h0000_0000,
       10: 32'h0000_0002,
       11: 32'h0008_0208,
@@ -220,6 +222,8 @@ module mrs_host
 
   logic ctrl_enable_q;
   logic commit_pending_q;
+  logic [FrameStartHold-1:0] frame_start_q;
+  logic profile_write_hold;
   logic [NumIrqBits-1:0] irq_enable_q;
   logic [NumIrqBits-1:0] irq_status;
   logic [ApbDataWidth-1:0] shadow_q[NumShadowWords];
@@ -316,10 +320,25 @@ module mrs_host
   assign table_read = apb_psel && !apb_pwrite && decode.region == RegionTable &&
       !decode.error && !apb_read_ready_q;
 
+  // Hold profile writes for five cycles from a frame-start. The sequencer
+  // takes the set two cycles after the pin and answers two cycles later, so a
+  // write completing earlier would reach a frame that started before it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_start_q <= '0;
+    end else begin
+      frame_start_q <= {frame_start_q[FrameStartHold-2:0], fe_host_frame_start};
+    end
+  end
+
+  assign profile_write_hold = (fe_host_frame_start || frame_start_q != '0) && apb_pwrite &&
+      (apb_decode_q.region == RegionShadow ||
+      (apb_decode_q.region == RegionControl && apb_decode_q.word == 5'(WordCommit)));
+
   // Complete registers at once and table reads when their data is out
   assign apb_access = apb_psel && apb_penable && apb_captured_q;
   assign apb_table_read = apb_decode_q.region == RegionTable && !apb_pwrite && !apb_decode_q.error;
-  assign apb_pready = apb_access && (!apb_table_read || apb_read_ready_q);
+  assign apb_pready = apb_access && (!apb_table_read || apb_read_ready_q) && !profile_write_hold;
   assign apb_done = apb_pready;
 
   assign bank_busy = seq_host_bank_busy | pending_banks;

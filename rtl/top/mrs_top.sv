@@ -241,6 +241,7 @@ module mrs_top
       .seq_host_range_active  (seq_host_range_active),
       .seq_host_post_active   (seq_host_post_active),
       .seq_host_frames_live   (seq_host_frames_live),
+      .fe_host_frame_start    (fe_frame_start),
       .host_ing_enable        (host_ing_enable),
       .host_ing_end_frame     (host_ing_end_frame),
       .host_ing_inject        (host_ing_inject),

@@ -1,0 +1,74 @@
+# Top-level cocotb testbench, range path
+
+REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+TB_DIR := $(REPO_ROOT)/dv/tb/top
+BUILD_DIR ?= $(REPO_ROOT)/build/tb_top
+SEED ?= 7
+
+# Groups run by CI, and the long ones outside it
+GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change
+REVIEW_GROUPS := review_cases mode_change
+RANGE_GROUPS := $(filter-out $(REVIEW_GROUPS),$(GROUPS))
+LONG_GROUPS := accept4k
+
+.PHONY: all long compile clean $(GROUPS) $(LONG_GROUPS)
+
+ifndef GROUP
+
+all: $(GROUPS)
+
+long: $(LONG_GROUPS)
+
+compile:
+	$(MAKE) -f $(TB_DIR)/Makefile GROUP=compile BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) compile_inner
+
+$(RANGE_GROUPS) $(LONG_GROUPS): compile
+	@mkdir -p $(BUILD_DIR)/$@
+	$(MAKE) -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
+	  COCOTB_TEST_MODULES=test_range_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
+
+$(REVIEW_GROUPS): compile
+	@mkdir -p $(BUILD_DIR)/$@
+	$(MAKE) -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
+	  COCOTB_TEST_MODULES=test_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+else
+
+# Collect sources from the file lists of mrs_top, or from the folders until they all exist
+TOP_LISTS := mrs_common.f mrs_fft.f mrs_reorder.f mrs_ingest.f mrs_host.f mrs_cube_writer.f mrs_sequencer.f \
+  mrs_top.f mrs_checkers.f
+FILE_LISTS := $(wildcard $(addprefix $(REPO_ROOT)/rtl/,$(TOP_LISTS)))
+ifeq ($(words $(FILE_LISTS)),$(words $(TOP_LISTS)))
+  LISTED := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(FILE_LISTS))
+  RTL_SOURCES := $(foreach file,$(LISTED),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file)))
+else
+  RTL_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv
+  RTL_SOURCES += $(filter-out %/mrs_pkg.sv,$(wildcard $(REPO_ROOT)/rtl/*/*.sv))
+endif
+
+SIM = verilator
+TOPLEVEL_LANG = verilog
+COCOTB_TOPLEVEL = mrs_top_tb
+SIM_BUILD = $(BUILD_DIR)/sim_build
+VERILOG_SOURCES = $(RTL_SOURCES) $(TB_DIR)/mrs_top_tb.sv
+VERILOG_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv $(filter-out %/mrs_pkg.sv,$(VERILOG_SOURCES))
+
+# Run the groups on the model built by compile, so parallel groups never rebuild it
+ifneq ($(GROUP),compile)
+  VERILOG_SOURCES :=
+endif
+EXTRA_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
+BUILD_ARGS += -j 2
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+COCOTB_PLUSARGS += +player_file=$(BUILD_DIR)/$(GROUP)/player.hex
+export PYTHONPATH := $(REPO_ROOT)/dv/model:$(TB_DIR):$(PYTHONPATH)
+export TB_SEED := $(SEED)
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
+
+compile_inner: $(SIM_BUILD)/Vtop
+
+endif

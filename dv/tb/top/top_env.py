@@ -1,0 +1,650 @@
+"""Top-level testbench environment, range path"""
+
+import logging
+import os
+import random
+import time
+from collections import deque
+from dataclasses import dataclass
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiBus, AxiRamRead
+from cocotbext.axi.axi_slave import AxiSlaveWrite
+from cocotbext.axi.constants import AxiBurstType, AxiResp
+from cocotbext.axi.memory import Memory
+
+from mrs_model import ingest
+from mrs_model import range_path as rp
+
+CLOCK_PERIOD_PS = 2500
+RESET_CYCLES = 5
+MEMORY_BYTES = 16 << 20
+CUBE_BASES = (0x0010_0000, 0x0050_0000, 0x0090_0000)
+UNUSED_BASE = 0x00F0_0000
+AXI_BEAT_BYTES = 32
+AXI_SIZE_CODE = 5
+AXI_CACHE = 0b0011
+MAX_WRITE_BURSTS = 128
+MAX_LATENCY_CYCLES = 400
+POLL_CYCLES = 256
+
+# Player record layout, see mrs_top_tb
+DELAY_SHIFT = 12
+FRAME_START_BIT = 1 << 11
+CHIRP_START_BIT = 1 << 10
+VALID_BIT = 1 << 9
+MAX_DELAY = (1 << 20) - 1
+PLAYER_DEPTH = 1 << 18
+
+SPACING = ingest.MIN_VALID_SPACING
+
+RESET_VALUES = {
+    0x000: 0x4D52_5350,
+    0x004: 0x0001_0000,
+    0x008: 0,
+    0x00C: 0,
+    0x010: 0,
+    0x014: 0,
+    0x018: 0,
+    0x01C: 0x0000_1111,
+    0x020: 0,
+    0x024: 0,
+    0x100: 0x0000_000F,
+    0x104: 0x0000_0438,
+    0x108: 0x0100_0000,
+    0x10C: 0x0003_0010,
+    0x110: 0x0008_0000,
+    0x114: 0x0008_0000,
+    0x118: 0x0008_0000,
+    0x11C: 0x0008_0000,
+    0x120: 0x0000_0001,
+    0x124: 0,
+    0x128: 0x0000_0002,
+    0x12C: 0x0008_0208,
+    0x130: 0x0000_0300,
+    0x134: 0x0008_0208,
+    0x138: 0x0000_0300,
+    0x13C: 0x0000_0360,
+    0x140: 0,
+    0x144: 0x0000_0001,
+    **{address: 0 for address in range(0x150, 0x180, 4)},
+    **{address: 0 for address in range(0x200, 0x254, 4)},
+}
+
+COUNTER_REGISTERS = {
+    "chirps_stored": rp.REG_CHIRPS_STORED,
+    "chirps_dropped": rp.REG_CHIRPS_DROPPED,
+    "drop_cause": rp.REG_DROP_CAUSE,
+    "extra_samples": rp.REG_EXTRA_SAMPLES,
+    "extra_chirps": rp.REG_EXTRA_CHIRPS,
+    "fft_overflows": rp.REG_FFT_OVERFLOWS,
+    "output_saturations": rp.REG_OUTPUT_SATURATIONS,
+    "config_errors": rp.REG_CONFIG_ERRORS,
+    "frames_done": rp.REG_FRAMES_DONE,
+}
+
+
+def seed_for(name: str) -> int:
+    """Return a per-test seed that follows the make SEED."""
+    return int(os.environ.get("TB_SEED", "7")) * 1000 + sum(name.encode())
+
+
+def log(message: str):
+    cocotb.log.info(message)
+
+
+# ---------------------------------------------------------------------------
+# Stimulus
+
+
+@dataclass
+class FrameStart:
+    delay: int = 64
+
+
+@dataclass
+class ChirpStart:
+    chirp: ingest.Chirp
+    delay: int = 40
+    no_buffer: bool = False
+
+
+@dataclass
+class EndFrame:
+    """CTRL.END_FRAME, written once the player has finished the events before it."""
+
+
+def radar_chirp(rng, tx_slot, points, valids=None, lane_dc=None, exact_mean=None, tone_scale=1.0, slack=3):
+    """Return a chirp of tones, noise and a DC offset per lane.
+
+    exact_mean forces rhe(sum, n) of the first N samples of every lane to the
+    given (I, Q) arrays.
+    """
+    valids = points if valids is None else valids
+    lanes = ingest.NUM_LANES
+    if lane_dc is None:
+        lane_dc = rng.integers(-4000, 4000, (2, lanes))
+    n = np.arange(valids)
+    parts = []
+    for part in range(2):
+        signal = np.zeros((lanes, valids))
+        for _ in range(2):
+            frequency = rng.uniform(0.02, 0.45, (lanes, 1))
+            amplitude = rng.uniform(500, 6000, (lanes, 1)) * tone_scale
+            phase = rng.uniform(0, 2 * np.pi, (lanes, 1))
+            signal += amplitude * np.cos(2 * np.pi * frequency * n + phase + part * np.pi / 2)
+        signal += rng.normal(0, 300, (lanes, valids)) + lane_dc[part][:, None] + rng.integers(-200, 200, (lanes, 1))
+        parts.append(np.clip(np.rint(signal), -30000, 30000).astype(np.int64))
+    if exact_mean is not None:
+        for part in range(2):
+            delta = np.asarray(exact_mean[part], dtype=np.int64) * points - parts[part][:, :points].sum(axis=1)
+
+            # Spread the correction over the chirp
+            for lane in range(lanes):
+                step, remainder = divmod(int(delta[lane]), points)
+                parts[part][lane, :points] += step
+                parts[part][lane, :remainder] += 1
+            if np.abs(parts[part]).max() > 32767:
+                raise ValueError("exact mean pushed a sample beyond 16 bits")
+    gaps = np.concatenate([[rng.integers(2, 6)], rng.integers(SPACING, SPACING + slack + 1, valids - 1)])
+    return ingest.Chirp(tx_slot=tx_slot, i=parts[0], q=parts[1], gaps=gaps.astype(np.int64))
+
+
+def frame_events(rng, profile, chirp_gap=(20, 60), first_delay=64, **chirp_args):
+    """Return a frame-start and T x L ordinary chirps, TX slots in turn."""
+    events = [FrameStart(first_delay)]
+    for position in range(profile.positions):
+        chirp = radar_chirp(rng, position % profile.tx_slots, profile.points, **chirp_args)
+        events.append(ChirpStart(chirp, int(rng.integers(*chirp_gap))))
+    return events
+
+
+def window_table(rng, points):
+    """Return a tapered window with a few coefficients above 1.0."""
+    table = np.zeros(ingest.WINDOW_ENTRIES, dtype=np.int64)
+    half = points // 2
+    taper = 0.54 - 0.46 * np.cos(np.pi * (np.arange(half) + 0.5) / half)
+    values = np.rint(taper * ingest.WINDOW_UNITY * rng.uniform(0.95, 1.25, half)).astype(np.int64)
+    table[:half] = np.clip(values, 0, (1 << 18) - 1)
+    table[half:] = rng.integers(0, 1 << 18, ingest.WINDOW_ENTRIES - half)
+    return [int(value) for value in table]
+
+
+def player_records(events):
+    """Turn front-end events into player records, one row of 17 words each."""
+    rows = []
+    for event in events:
+        if isinstance(event, FrameStart):
+            header = np.zeros((1, 17), dtype=np.uint64)
+            header[0, 0] = min(event.delay, MAX_DELAY) << DELAY_SHIFT | FRAME_START_BIT
+            rows.append(header)
+        elif isinstance(event, ChirpStart):
+            chirp = event.chirp
+            start = np.zeros((1, 17), dtype=np.uint64)
+            start[0, 0] = min(event.delay, MAX_DELAY) << DELAY_SHIFT | CHIRP_START_BIT | chirp.tx_slot
+            valid = np.zeros((chirp.valids, 17), dtype=np.uint64)
+            valid[:, 0] = (chirp.gaps.astype(np.uint64) << np.uint64(DELAY_SHIFT)) | np.uint64(VALID_BIT)
+            words = (chirp.q.astype(np.int64) & 0xFFFF) << 16 | (chirp.i.astype(np.int64) & 0xFFFF)
+            # Put lane 15 first, so lane 0 lands in the low bits
+            valid[:, 1:] = words[::-1, :].T.astype(np.uint64)
+            rows.extend([start, valid])
+        else:
+            raise TypeError(f"player cannot replay {event!r}")
+    return np.concatenate(rows) if rows else np.zeros((0, 17), dtype=np.uint64)
+
+
+def event_cycles(events) -> int:
+    """Return the cycles that the player needs for a list of events."""
+    total = 0
+    for event in events:
+        if isinstance(event, FrameStart):
+            total += event.delay
+        elif isinstance(event, ChirpStart):
+            total += event.delay + int(event.chirp.gaps.sum())
+    return total
+
+
+def apply_events(model, events):
+    """Feed events to the range path model in order."""
+    for event in events:
+        if isinstance(event, FrameStart):
+            model.frame_start()
+        elif isinstance(event, ChirpStart):
+            model.chirp(event.chirp, no_buffer=event.no_buffer)
+        elif isinstance(event, EndFrame):
+            model.end_frame()
+
+
+# ---------------------------------------------------------------------------
+# Memory
+
+
+class TileMemory(AxiSlaveWrite, Memory):
+    """AXI write slave with response latency, error responses and a write log."""
+
+    def __init__(self, bus, clock, reset, cycle_signal, size, rng):
+        self.rng = rng
+        self.cycle_signal = cycle_signal
+        self.latency = (0, 0)
+        self.error_addresses = set()
+        self.log_entries = []
+        self.errors_sent = []
+        self.violations = []
+        self.outstanding = 0
+        self.max_outstanding = 0
+        self._responses = deque()
+        self._response_event = Event()
+        self._responder = None
+        self._last_due = 0
+        super().__init__(bus, clock, reset, reset_active_level=False, size=size, mem=bytearray(size))
+        logging.getLogger(self.log.name).setLevel(logging.WARNING)
+
+    def words(self) -> np.ndarray:
+        return np.frombuffer(self.mem, dtype=np.uint32)
+
+    def fill(self, rng):
+        """Fill every byte with random data and forget the write log."""
+        self.mem[:] = rng.integers(0, 256, self.size, dtype=np.uint8).tobytes()
+        self.log_entries.clear()
+        self.errors_sent.clear()
+        self.violations.clear()
+        self.max_outstanding = 0
+
+    def _now(self) -> int:
+        return int(self.cycle_signal.value)
+
+    def _handle_reset(self, state):
+        super()._handle_reset(state)
+        if state:
+            if self._responder is not None:
+                self._responder.cancel()
+                self._responder = None
+            self._responses.clear()
+            self.outstanding = 0
+            self._last_due = 0
+        elif self._responder is None:
+            self._responder = cocotb.start_soon(self._respond())
+
+    def _check(self, condition, message):
+        if not condition and len(self.violations) < 20:
+            self.violations.append(message)
+
+    async def _process_write(self):
+        while True:
+            aw = await self.aw_channel.recv()
+            address = int(aw.awaddr)
+            beats = int(aw.awlen) + 1
+            self.outstanding += 1
+            self.max_outstanding = max(self.max_outstanding, self.outstanding)
+
+            # Check the fixed burst attributes
+            self._check(int(aw.awsize) == AXI_SIZE_CODE, f"awsize {int(aw.awsize)} at {address:#x}")
+            self._check(int(aw.awburst) == AxiBurstType.INCR, f"awburst {int(aw.awburst)} at {address:#x}")
+            self._check(int(aw.awid) == 0, f"awid {int(aw.awid)} at {address:#x}")
+            self._check(int(aw.awcache) == AXI_CACHE, f"awcache {int(aw.awcache)} at {address:#x}")
+            self._check(int(aw.awlock) == 0 and int(aw.awprot) == 0 and int(aw.awqos) == 0,
+                        f"awlock, awprot or awqos set at {address:#x}")
+            self._check(address % AXI_BEAT_BYTES == 0, f"unaligned burst {address:#x}")
+            self._check(address // 4096 == (address + beats * AXI_BEAT_BYTES - 1) // 4096,
+                        f"burst crosses 4 KiB at {address:#x}")
+            self._check(self.outstanding <= MAX_WRITE_BURSTS + 2, f"{self.outstanding} bursts outstanding")
+
+            # Take the beats, write unless the burst fails
+            failing = address in self.error_addresses
+            for beat in range(beats):
+                w = await self.w_channel.recv()
+                strobes = int(w.wstrb)
+                self._check(strobes == (1 << AXI_BEAT_BYTES) - 1, f"wstrb {strobes:#x} at {address:#x}")
+                self._check(int(w.wlast) == (beat == beats - 1), f"wlast wrong on beat {beat} at {address:#x}")
+                if not failing and address + (beat + 1) * AXI_BEAT_BYTES <= self.size:
+                    self.write(address + beat * AXI_BEAT_BYTES, int(w.wdata).to_bytes(AXI_BEAT_BYTES, "little"))
+            self.log_entries.append((address, beats))
+
+            # Queue the response behind the earlier ones
+            low, high = self.latency
+            due = max(self._last_due, self._now() + int(self.rng.integers(low, high + 1)))
+            self._last_due = due
+            self._responses.append((due, int(aw.awid), failing, address))
+            self._response_event.set()
+
+    async def _respond(self):
+        while True:
+            if not self._responses:
+                self._response_event.clear()
+                await self._response_event.wait()
+                continue
+            due, bid, failing, address = self._responses[0]
+            wait = due - self._now()
+            if wait > 0:
+                await Timer(wait * CLOCK_PERIOD_PS, unit="ps")
+                await RisingEdge(self.clock)
+                continue
+            self._responses.popleft()
+            b = self.b_channel._transaction_obj()
+            b.bid = bid
+            b.bresp = AxiResp.SLVERR if failing else AxiResp.OKAY
+            await self.b_channel.send(b)
+            await self.b_channel.wait()
+            self.outstanding -= 1
+            if failing:
+                self.errors_sent.append(address)
+
+
+class CountingRamRead(AxiRamRead):
+    """AXI read slave that counts its beats."""
+
+    beats = 0
+
+    async def _read(self, address, length):
+        self.beats += 1
+        return await super()._read(address, length)
+
+
+def random_pause(rng, probability):
+    """Yield a pause flag per cycle."""
+    while True:
+        yield rng.random() < probability
+
+
+# ---------------------------------------------------------------------------
+# Environment
+
+
+class TopEnv:
+    """mrs_top with its player, APB host and AXI memory."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = np.random.default_rng(seed)
+        self.pause_rng = random.Random(seed)
+        self.started = time.time()
+        self.tables = {}
+        self.model = rp.RangePathModel(self.tables)
+
+        dut.rst_n.value = 0
+        dut.player_load.value = 0
+        dut.player_length.value = 0
+        self.clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps")
+        self.clock_running = False
+
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk, timeout_max=2000)
+        logging.getLogger(self.apb.log.name).setLevel(logging.WARNING)
+        # Sample PSLVERR here instead, because the host raises a mismatch in its own task.
+        self.apb.pslverr_present = False
+        dut.apb_pstrb.value = 0xF
+        dut.apb_pprot.value = 0
+        bus = AxiBus.from_prefix(dut, "axi")
+        self.memory = TileMemory(bus.write, dut.clk, dut.rst_n, dut.cycle_count, MEMORY_BYTES, self.rng)
+        self.reader = CountingRamRead(bus.read, dut.clk, dut.rst_n, reset_active_level=False, mem=self.memory.mem)
+        logging.getLogger(self.reader.log.name).setLevel(logging.WARNING)
+        self.memory.fill(self.rng)
+        self.fill = self.memory.words().copy()
+        self.watchdog = None
+        self.player_file = cocotb.plusargs.get("player_file", "player.hex")
+
+    # time and reset
+
+    def cycles(self) -> int:
+        return int(self.dut.cycle_count.value)
+
+    @property
+    def read_beats(self) -> int:
+        return self.reader.beats
+
+    def pause_gen(self, probability):
+        return random_pause(self.pause_rng, probability)
+
+    def progress(self, message):
+        log(f"[{time.time() - self.started:7.1f} s] {message}")
+
+    async def clock_cycles(self, count):
+        if count > 0:
+            await Timer(count * CLOCK_PERIOD_PS, unit="ps")
+        await RisingEdge(self.dut.clk)
+
+    def start_watchdog(self, cycles, label):
+        """Fail the test when it runs longer than its cycle budget."""
+        if self.watchdog is not None:
+            self.watchdog.cancel()
+
+        async def expire():
+            await Timer(cycles * CLOCK_PERIOD_PS, unit="ps")
+            raise AssertionError(f"cycle watchdog: {label} still running after {cycles} cycles")
+
+        self.watchdog = cocotb.start_soon(expire())
+
+    def stop_watchdog(self):
+        if self.watchdog is not None:
+            self.watchdog.cancel()
+            self.watchdog = None
+
+    async def reset(self, cycles=RESET_CYCLES):
+        """Reset the block and the memory model, then refill memory."""
+        self.dut.rst_n.value = 0
+        self.dut.player_load.value = 0
+
+        # Start the clock only after a falling rst_n edge, so no flop leaves its random initial
+        # state on a clock edge and no clocked assertion samples it.
+        if not self.clock_running:
+            self.dut.rst_n.value = 1
+            await Timer(CLOCK_PERIOD_PS, unit="ps")
+            self.dut.rst_n.value = 0
+            await Timer(CLOCK_PERIOD_PS, unit="ps")
+            self.clock.start()
+            self.clock_running = True
+        await self.clock_cycles(cycles)
+        self.dut.rst_n.value = 1
+        self.model.reset()
+        await self.clock_cycles(4)
+
+    # host port
+
+    async def access(self, address, value=None):
+        """Run one APB access and return its read data and PSLVERR."""
+        if value is None:
+            data = int.from_bytes(await self.apb.read(address), "little")
+        else:
+            await self.apb.write(address, value)
+            data = 0
+
+        # Read PSLVERR at the falling edge where the host saw pready
+        return data, int(self.dut.apb_pslverr.value)
+
+    async def read(self, address, error=False) -> int:
+        data, slave_error = await self.access(address)
+        if slave_error != error:
+            raise AssertionError(f"read of {address:#06x}: PSLVERR {slave_error}, expected {int(error)}")
+        return data
+
+    async def write(self, address, value, error=False):
+        _, slave_error = await self.access(address, value)
+        if slave_error != error:
+            raise AssertionError(f"write of {address:#06x}: PSLVERR {slave_error}, expected {int(error)}")
+
+    async def enable(self):
+        await self.write(rp.REG_CTRL, rp.CTRL_ENABLE)
+
+    async def load_window(self, bank, table):
+        """Write a range window bank and remember it for the model."""
+        self.progress(f"loading range window bank {bank}")
+        for index, value in enumerate(table):
+            await self.write(0x4000 + 0x2000 * bank + 4 * index, value)
+        self.tables[bank] = list(table)
+
+    async def set_profile(self, profile, commit=True):
+        """Write every range shadow register, then commit."""
+        for address, value in profile.registers():
+            await self.write(address, value)
+        self.model.shadow_write()
+        if commit:
+            await self.write(rp.REG_COMMIT, 1)
+            self.model.commit(profile)
+
+    async def read_counters(self) -> dict:
+        values = {name: await self.read(address) for name, address in COUNTER_REGISTERS.items()}
+        values["busy_cycles"] = await self.read(rp.REG_BUSY_CYCLES_0) + await self.read(rp.REG_BUSY_CYCLES_1)
+        return values
+
+    # front end
+
+    async def play_segment(self, segment):
+        records = player_records(segment)
+        if len(records) > PLAYER_DEPTH:
+            raise ValueError(f"{len(records)} records exceed the player depth")
+        path = self.player_file
+        os.makedirs(os.path.dirname(path) or ".", exist_ok=True)
+        np.savetxt(path, records, fmt="%08x", delimiter="")
+        expected = event_cycles(segment)
+        self.progress(f"playing {len(records)} records, about {expected} cycles")
+        self.dut.player_length.value = len(records)
+        self.dut.player_load.value = 1
+        await RisingEdge(self.dut.clk)
+        self.dut.player_load.value = 0
+        await self.clock_cycles(2)
+        limit = expected + 1000
+        start = self.cycles()
+        while int(self.dut.player_busy.value):
+            if self.cycles() - start > limit:
+                raise AssertionError(f"player still busy after {limit} cycles")
+            await First(FallingEdge(self.dut.player_busy), Timer(limit * CLOCK_PERIOD_PS, unit="ps"))
+        self.progress(f"player done after {self.cycles() - start} cycles")
+
+    async def run(self, events):
+        """Play events and END_FRAME commands in order and update the model."""
+        segment = []
+        for event in events:
+            if isinstance(event, EndFrame):
+                if segment:
+                    await self.play_segment(segment)
+                    segment = []
+                await self.clock_cycles(16)
+                await self.write(rp.REG_CTRL, rp.CTRL_ENABLE | rp.CTRL_END_FRAME)
+                self.progress("END_FRAME written")
+            else:
+                segment.append(event)
+        if segment:
+            await self.play_segment(segment)
+        apply_events(self.model, events)
+
+    async def wait_irq(self, mask, cycles, label):
+        """Poll IRQ_STATUS until every bit of mask is set."""
+        start = self.cycles()
+        while True:
+            status = await self.read(rp.REG_IRQ_STATUS)
+            if status & mask == mask:
+                self.progress(f"{label} after {self.cycles() - start} cycles, IRQ_STATUS {status:#x}")
+                return status
+            if self.cycles() - start > cycles:
+                raise AssertionError(f"{label}: IRQ_STATUS {status:#x} lacks {mask:#x} after {cycles} cycles")
+            await self.clock_cycles(POLL_CYCLES)
+
+    # checks
+
+    def expected_image(self, error_tiles=()):
+        """Return the expected memory words after every modelled frame."""
+        image = self.fill.copy()
+        failed = set(error_tiles)
+        for frame in self.model.frames:
+            addresses = np.fromiter(frame.words.keys(), dtype=np.int64, count=len(frame.words))
+            values = np.fromiter(frame.words.values(), dtype=np.uint32, count=len(frame.words))
+            if failed:
+                keep = np.array([address - (address - frame.base) % rp.TILE_BYTES not in failed for address in addresses],
+                                dtype=bool)
+                addresses, values = addresses[keep], values[keep]
+            image[addresses // 4] = values
+        return image
+
+    def locate(self, address):
+        """Describe a byte address as a cube element when it is in one."""
+        for frame in self.model.frames:
+            profile = frame.profile
+            offset = address - frame.base
+            if 0 <= offset < profile.cube_bytes():
+                word = offset // 4
+                kept = word // 16 // (profile.channels * profile.loops) * 16 + word % 16
+                tile = word // 16
+                loop = tile % profile.loops
+                channel = tile // profile.loops % profile.channels
+                return f"frame {frame.number} bin {kept} channel {channel} loop {loop}"
+        return "outside every cube"
+
+    def check_memory(self, error_tiles=()):
+        """Compare the whole memory with the model and the write log with the tiles."""
+        errors = []
+        expected = self.expected_image(error_tiles)
+        actual = self.memory.words()
+        wrong = np.flatnonzero(expected != actual)
+        words = sum(len(frame.words) for frame in self.model.frames)
+        self.progress(f"comparing {actual.size} memory words, {words} written by the model, {wrong.size} differ")
+        for index in wrong[:12]:
+            address = int(index) * 4
+            errors.append(
+                f"word {address:#x} ({self.locate(address)}): expected {int(expected[index]):#010x}, "
+                f"seen {int(actual[index]):#010x}, fill {int(self.fill[index]):#010x}")
+        if wrong.size > 12:
+            errors.append(f"... {wrong.size} words differ in all")
+
+        # Check every tile once, as one 2-beat burst
+        tiles = {}
+        for frame in self.model.frames:
+            for address in frame.tiles:
+                tiles[address] = tiles.get(address, 0) + 1
+        written = {}
+        for address, beats in self.memory.log_entries:
+            written[address] = written.get(address, 0) + 1
+            if beats != 2:
+                errors.append(f"burst at {address:#x} has {beats} beats")
+        extra = sorted(set(written) - set(tiles))
+        missing = sorted(set(tiles) - set(written))
+        repeated = sorted(address for address, count in written.items() if count > 1)
+        self.progress(f"{len(self.memory.log_entries)} write bursts seen, {len(tiles)} tiles expected")
+        if extra:
+            errors.append(f"{len(extra)} unexpected bursts, first {extra[0]:#x} ({self.locate(extra[0])})")
+        if missing:
+            errors.append(f"{len(missing)} tiles never written, first {missing[0]:#x} ({self.locate(missing[0])})")
+        if repeated:
+            errors.append(f"{len(repeated)} tiles written more than once, first {repeated[0]:#x}")
+        errors.extend(f"AXI rule: {message}" for message in self.memory.violations)
+        return errors
+
+    async def check_counters(self, extra_expected=None):
+        """Compare the counters and IRQ_STATUS with the model."""
+        errors = []
+        expected = dict(self.model.counters)
+        expected.update(extra_expected or {})
+        seen = await self.read_counters()
+        for name, value in expected.items():
+            if name in seen and seen[name] != value:
+                errors.append(f"{name}: expected {value}, seen {seen[name]}")
+        self.progress("counters " + ", ".join(f"{name} {seen[name]}" for name in seen))
+        return errors
+
+
+def report(errors, label):
+    """Fail with every collected mismatch."""
+    if errors:
+        for line in errors:
+            cocotb.log.error(f"{label}: {line}")
+        raise AssertionError(f"{label}: {len(errors)} mismatches, first: {errors[0]}")
+    log(f"{label}: passed")
+
+
+async def start_range(env, profile, bank=1, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_AXI_WRITE_ERROR):
+    """Load a window, commit a profile and enable the block."""
+    if profile.range_window_enable:
+        await env.load_window(bank, window_table(env.rng, profile.points))
+    await env.set_profile(profile)
+    await env.write(rp.REG_IRQ_ENABLE, irq_enable)
+    env.model_irq_enable = irq_enable
+    await env.enable()
+
+
+def frame_budget(profile, frames=1) -> int:
+    """Cycle budget of a test: chirps at up to 11 cycles a valid, plus drain."""
+    chirp = profile.points * (SPACING + 3) + 80
+    return frames * (profile.positions * chirp + 40 * profile.points + 60_000) + 4 * ingest.WINDOW_ENTRIES
