@@ -124,8 +124,10 @@ Scheduling
 Jobs are single transforms. Range transforms have hard priority over Doppler
 and angle transforms, and a transform is never preempted. When a pipeline's
 input path finishes a transform it takes the next range transform if one is
-ready, otherwise the next post-processing transform. A ready range transform
-waits at most one transform of at most 512 points plus the fixed input path,
+ready, otherwise the next post-processing transform. When both pipelines can
+take a range transform in the same cycle, the choice between them is free. A
+ready range transform waits at most one transform of at most 512 points plus
+the fixed input path,
 which is well inside the guaranteed bound of one 4,096-point transform plus the
 pipeline depth.
 

@@ -4,8 +4,9 @@ Design review
 The plan of record was reviewed twice before design work, against the
 requirements alone. The reviewers worked concrete cases through the plan and
 recomputed its budgets. Each row is a case that broke the plan, with the fix
-that the design carries and the test or run that covers it. A test named as
-planned does not exist yet.
+that the design carries and the test or run that covers it. The last row was
+found by the top-level tests of the range path and changed a rule of the
+interface. A test named as planned does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -23,16 +24,17 @@ planned does not exist yet.
      - Each pipeline's two halves form one 8,192-entry ring, allocated per
        transform, written at base plus bit-reversed index and freed as read.
        Two row-interleaved banks keep the write and read streams apart.
-     - ``make test``: ``test_fft_perf`` back-to-back sizes and the window
-       straddling the halves in ``test_fft_window``
+     - ``make test``: back-to-back sizes in ``test_fft_rate``, the window
+       straddling the halves in ``test_fft_ring``
    * - The pipeline held whenever its input had nothing, so the last
        transform of a frame or pass stayed inside and the frame never
        completed.
      - high
      - The pipeline advances with invalid samples between transforms. Only
        the reorder's skid buffer holds it.
-     - ``make test``: drain with no further input in ``test_fft_stress``.
-       Top-level range frame with no input after its last chirp is planned.
+     - ``make test``: drain with no further input in ``test_fft_ring``, and
+       ``test_range_frame_end`` (range frame with no input after its last
+       chirp)
    * - Azimuth transforms issued ahead filled the spectra buffers and the
        reorder while range priority held back the elevation transforms that
        would free them, so the pipeline held for good.
@@ -60,13 +62,15 @@ planned does not exist yet.
      - high
      - Shadow sets take effect only after a commit, and a set that breaks a
        limit is refused with a configuration error.
-     - Planned: shadow writes racing frame-start, committed invalid set.
+     - ``make test``: ``test_range_regs`` (committed invalid set refused),
+       ``test_review_cases`` (commit and shadow writes meeting frame-start)
    * - With post-processing a frame behind, both banks of a table were named
        by live descriptors, so every host write failed for a frame.
      - high
      - Two range window banks and four of every other table. A bank is busy
        only while a frame that still uses that table names it.
-     - Planned: mode change that rewrites every table each frame.
+     - ``make test``: ``test_mode_change`` alternates range-window banks
+       under traffic. Rewriting the other tables each frame is planned.
    * - Both pipelines writing the last channel of a block in lockstep hit one
        map bank in the same cycle.
      - medium
@@ -77,7 +81,7 @@ planned does not exist yet.
      - medium
      - Descriptor FIFO of 576 entries per pipeline, in RAM.
      - ``make test``: stream of 8-point transforms at full rate in
-       ``test_fft_perf``
+       ``test_fft_rate``
    * - Chirp groups with an odd transform count missed their half deadline
        below 85 % load when valids could come every cycle.
      - high
@@ -99,7 +103,8 @@ planned does not exist yet.
      - high
      - The host writes a group size that divides T x L, checked at commit.
        Dropped chirps count as positions, so no group is short.
-     - Planned: the 60 % profile with back-to-back frames, no drop.
+     - ``make test``: ``test_short_last_group_60_percent`` in
+       ``test_review_cases``
    * - Alternating 4,096-point and 128-point frames with two range cubes
        aborted every long frame although the pair uses 64 % of capacity.
      - high
@@ -120,14 +125,16 @@ planned does not exist yet.
      - A chirp ends at its Nth valid and extra valids are counted.
        Frame-start or ``END_FRAME`` ends a frame, closes its half and counts
        missing chirps.
-     - Planned: extra valids at G = 1, short last chirp, early frame-start.
+     - ``make test``: ``test_chirp_and_frame_ends`` in
+       ``test_review_cases``, ``test_range_drops``
    * - A frame-start could take a half-rewritten shadow set or a table bank
        that the host was reloading for the kept profile.
      - high
      - Any shadow write clears the commit. Banks of the kept profile and of a
        pending commit are busy.
-     - Planned: shadow writes after a commit racing frame-start, table write
-       to the kept profile's bank.
+     - ``make test``: ``test_shadow_and_commit_rules``,
+       ``test_commit_meets_frame_start`` and
+       ``test_shadow_write_meets_frame_start`` in ``test_review_cases``
    * - Reserving reorder ring space at issue covered the FFT latency too, so
        4,096-point range transforms idled the pipeline for about 4,100 cycles
        each while Doppler jobs waited.
@@ -136,4 +143,12 @@ planned does not exist yet.
        A full ring holds the pipeline, which only the consumer's
        backpressure can cause.
      - ``make test``: 4,096-point range transforms with queued Doppler
-       transforms in ``test_fft_perf``
+       transforms in ``test_fft_rate``
+   * - An APB write to a shadow register or COMMIT up to two cycles after the
+       frame-start pin reached the frame that had already started, because the
+       sequencer takes the set two cycles after the pin.
+     - medium
+     - Profile writes wait with PREADY low for five cycles from a frame-start,
+       until the frame has taken its set and answered.
+     - ``make test``: ``test_commit_meets_frame_start`` and
+       ``test_shadow_write_meets_frame_start`` in ``test_review_cases``

@@ -49,46 +49,77 @@ Test plan
      - State
    * - Bit-exact FFT and reorder at every size from 8 to 4,096, random data,
        schedules and descriptors, with and without backpressure
-     - FFT testbench
-     - running
+     - ``test_fft_exact``
+     - passing
    * - Back-to-back sizes (4,096 then 16, 16, 16 and 256 then 8, 8), at most
        8 idle cycles, no hold, busy cycles within 5 %
-     - FFT testbench
-     - running
+     - ``test_fft_rate``
+     - passing
    * - Stream of 8-point transforms at full rate
-     - FFT testbench
-     - running
+     - ``test_fft_rate``
+     - passing
    * - 4,096-point range transforms with Doppler transforms queued, no idle
        input cycle
-     - FFT testbench
-     - running
+     - ``test_fft_rate``
+     - passing
    * - SQNR at 512 and 4,096 points and mean rounding error over 100,000
-       outputs under the default schedule
-     - FFT testbench
-     - running
+       outputs under the default schedule and with late shifts
+     - ``test_fft_numeric``
+     - passing
    * - All-ones 4,096-point input under an aggressive schedule saturates and
        flags, never wraps
-     - FFT testbench
-     - running
+     - ``test_fft_numeric``
+     - passing
    * - Size and schedule change on the cycle a transform ends
-     - FFT testbench
-     - running
-   * - Range-bin window straddling the reorder halves, at the first and at
-       the last bin
-     - FFT testbench
-     - running
+     - ``test_fft_exact``
+     - passing
+   * - Range-bin window straddling the reorder halves and the ring end, at
+       the first and at the last bin
+     - ``test_fft_ring``
+     - passing
    * - Backpressure mid-transform, drain with no further input, reset in
        mid-traffic, ECC injection
-     - FFT testbench
-     - running
-   * - Range frame 4 RX, 3 TX, 16 loops at 256 and 4,096 points, AXI
-       backpressure and write errors, bit-exact cube
-     - top-level testbench
-     - not built
-   * - Short last group, frame gap zero, 60 % load (R = 12, N = 256, T = 3,
-       L = 32)
-     - top-level testbench
-     - not built
+     - ``test_fft_ring``
+     - passing
+   * - Range frame 4 RX, 3 TX, 16 loops at 256 points, AXI backpressure,
+       1 us latency and write errors, bit-exact cube
+     - ``test_range_accept``
+     - passing
+   * - The same at 4,096 points
+     - ``test_range_accept4k``, ``make acceptance``
+     - passing, outside CI
+   * - Last chirp followed by no input, the frame completes
+     - ``test_range_frame_end``
+     - passing
+   * - Drops: no free half, short chirp, extra valids, bad TX slot, valids
+       closer than 8 cycles, missing positions
+     - ``test_range_drops``, ``test_range_no_buffer``
+     - passing
+   * - Registers, reset values, PSLVERR, commit rules, refused set
+     - ``test_range_regs``
+     - passing
+   * - Reset of the block in mid-traffic, APB access in the first cycle
+       after reset
+     - ``test_range_reset``
+     - passing
+   * - Short last group at 60 % load, back-to-back frames
+     - ``test_review_cases``
+     - passing
+   * - Extra valids at G = 1, short last chirp, frame-start before T x L
+       chirps, ``END_FRAME``, ignored chirp-starts
+     - ``test_review_cases``
+     - passing
+   * - Shadow writes and commits meeting frame-start, table writes to the
+       bank of the kept profile
+     - ``test_review_cases``
+     - passing
+   * - Mode changes between range-only frames under traffic
+     - ``test_mode_change``
+     - passing
+   * - NCI, CFAR and peak grouping chained, both CFAR modes, windows at the
+       cube edges
+     - ``dv/tb/detect``, ``make test-detect``
+     - failing, see the known issues
    * - Long frame followed by short frames at 40 Msps with no gaps, every
        frame completes
      - top-level testbench
@@ -97,25 +128,15 @@ Test plan
        false detection, header marked
      - top-level testbench
      - not built
-   * - Extra valids at G = 1, a short last chirp, frame-start before T x L
-       chirps, ``END_FRAME``
-     - top-level testbench
-     - not built
-   * - Shadow writes racing frame-start after a commit, table writes to the
-       bank of the kept profile
-     - top-level testbench
-     - not built
    * - Full frame to the detection list, 200 random scenes
      - top-level testbench, own make target
      - not built
-   * - Mode changes between frames under traffic
+   * - Range load at 85 % for R = 16, 15 and 13 with Doppler and angle jobs
+       queued
      - top-level testbench
      - not built
-   * - CFAR window at a cube edge, AXI error while chirps keep coming
-     - top-level testbench
-     - not built
-   * - Reset of the block in mid-traffic, APB access in the first cycle
-       after reset
+   * - CFAR window at a cube edge in a full frame, AXI read error while
+       chirps keep coming
      - top-level testbench
      - not built
 

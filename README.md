@@ -68,7 +68,59 @@ cocotbext-apb, NumPy, pytest).
 | FFT post-synthesis setup slack at 400 MHz, slow corner | at least 0 | 707.5 ps (157,494 cells, 47 macros) | `make synth BLOCK=mrs_fft` |
 | Reorder post-synthesis setup slack at 400 MHz, slow corner | at least 0 | 1,399.5 ps (23,065 cells, 16 macros) | `make synth BLOCK=mrs_reorder` |
 
+| Ingest, host port, cube writer post-synthesis setup slack, slow corner | at least 0 | 976.6, 1,061.0 and 1,225.5 ps | `make synth BLOCK=mrs_ingest` (and `mrs_host`, `mrs_cube_writer`) |
+| Range frame, 4 RX x 3 TX x 16 loops at 256 points, backpressure, 1 us latency, write errors | every kept bin bit-exact | 49,152 and 79,872 words exact | `make test` (`test_range_accept`) |
+| The same at 4,096 points | every kept bin bit-exact | 786,432 words exact, 372 s | `make acceptance` |
+| Chirps dropped at 60 % load with a short last group and no frame gap | none | none, 36,864 tiles exact | `make test` (`test_review_cases`) |
+
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model.
 
 ## Known issues
+
+Features not built yet:
+
+- The post-processing path is not at the top level. The Doppler reader, NCI,
+  CFAR and peak grouping exist as units with lint and elaboration, but the
+  sequencer's post-processing phases and the cube writer's range-Doppler,
+  record and header writes are not built, so a frame with
+  `FRAME_CTRL.POST_ENABLE` set (the reset value) waits in its post phase and
+  never completes. Use range-only frames (`POST_ENABLE` at 0).
+- Angle processing, interference blanking (`BLANK_ENABLE` has no effect) and
+  the limit check of populated array rows times the azimuth size are not
+  built.
+- The Doppler reader has no abort input and no angle gather ports yet.
+
+Failing tests and open faults:
+
+- The chain testbench of NCI, CFAR and peak grouping (`make test-detect`, not
+  in `make test`) fails. Open cases: the NCI's CFAR and peak read ports can
+  meet in one map bank when the CFAR starts the next Doppler column while the
+  peak grouping still reads the end of the previous one (seen at K = 16), so
+  the rule in the unit interfaces that they never meet is wrong.
+- The mean rounding error with no FFT shift is zero by construction (the sum of
+  the output errors over all bins of a transform is exactly zero), so that
+  figure cannot show a bias. It is also measured with shifts in S5 and S6.
+
+Not run or partly run:
+
+- No SymbiYosys proofs of the three invariants, no coverage run, no layout
+  (`make pnr`) and no gate-level simulation. The invariants are asserted in
+  simulation only.
+- The RAM delay line of the FFT was checked against a shift register by a
+  bounded proof of 16 steps at length 6 only, outside the repository.
+- Range load at 85 % (R = 16, 15 and 13 with post-processing queued), the
+  200-scene acceptance and the long-frame, short-frame sequence are not
+  built.
+- ECC injection into the reorder ring is tested only with the ring idle.
+
+Weaknesses:
+
+- An APB table read can wait without limit while a unit reads the same bank
+  in every cycle.
+- The hold of profile writes after a frame-start is a combinational path from
+  `fe_frame_start` to `apb_pready`.
+- The detection map is 16 bits wide and sits in 32-bit macros, so half of its
+  macro bits are unused.
+- The per-sample overflow flag at the FFT output is not specified, only its
+  OR over a transform.
