@@ -18,7 +18,8 @@ endif
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 1); [ $$n -gt 4 ] && n=4; echo $$n)
 
 # Shipped builds and their file lists, package first
-TOPS ?= mrs_fft mrs_reorder mrs_ingest mrs_host mrs_cube_writer mrs_sequencer mrs_top
+TOPS ?= mrs_fft mrs_reorder mrs_ingest mrs_host mrs_cube_writer mrs_sequencer mrs_top \
+  mrs_doppler_reader mrs_nci mrs_cfar mrs_peak
 LISTS_mrs_fft := rtl/mrs_common.f rtl/mrs_fft.f
 LISTS_mrs_reorder := rtl/mrs_common.f rtl/mrs_reorder.f
 LISTS_mrs_ingest := rtl/mrs_common.f rtl/mrs_ingest.f
@@ -27,12 +28,17 @@ LISTS_mrs_cube_writer := rtl/mrs_common.f rtl/mrs_cube_writer.f
 LISTS_mrs_sequencer := rtl/mrs_common.f rtl/mrs_sequencer.f
 LISTS_mrs_top := rtl/mrs_common.f rtl/mrs_fft.f rtl/mrs_reorder.f rtl/mrs_ingest.f \
   rtl/mrs_host.f rtl/mrs_cube_writer.f rtl/mrs_sequencer.f rtl/mrs_top.f
+LISTS_mrs_doppler_reader := rtl/mrs_common.f rtl/mrs_doppler_reader.f
+LISTS_mrs_nci := rtl/mrs_common.f rtl/mrs_nci.f
+LISTS_mrs_cfar := rtl/mrs_common.f rtl/mrs_cfar.f
+LISTS_mrs_peak := rtl/mrs_common.f rtl/mrs_peak.f
+DETECT_LISTS := rtl/mrs_doppler_reader.f rtl/mrs_nci.f rtl/mrs_cfar.f rtl/mrs_peak.f
 CHECKER_LIST := rtl/mrs_checkers.f
-ALL_LISTS := $(LISTS_mrs_top) $(CHECKER_LIST)
+ALL_LISTS := $(LISTS_mrs_top) $(DETECT_LISTS) $(CHECKER_LIST)
 
 # Folders whose every file must be in exactly one list
 LISTED_DIRS := rtl/pkg rtl/common rtl/fft rtl/reorder rtl/ingest rtl/host rtl/cube_writer \
-  rtl/sequencer rtl/top rtl/checkers
+  rtl/sequencer rtl/top rtl/doppler_reader rtl/nci rtl/cfar rtl/peak rtl/checkers
 
 # Macro simulation models, read as blackboxes by make elab
 MACRO_MODELS := \
@@ -59,7 +65,7 @@ uniq = $(if $1,$(firstword $1) $(call uniq,$(filter-out $(firstword $1),$1)))
 DESIGN_LISTS := $(call uniq,$(foreach top,$(TOPS),$(LISTS_$(top))))
 COMMON_MODULES := $(basename $(notdir $(shell grep -v -e '^[-+]' -e '^$$' $(ROOT)/rtl/mrs_common.f | grep -v '/pkg/')))
 
-.PHONY: help lint lint-lists lint-common elab test test-jobs test-summary mutants mutants-check acceptance synth clean
+.PHONY: help lint lint-lists lint-generated lint-common elab test test-jobs test-summary mutants mutants-check acceptance synth clean
 
 help:
 	@echo "Targets:"
@@ -81,8 +87,14 @@ LINT_CHECKER_TARGETS := $(addprefix lint-checkers-,$(TOPS))
 LINT_COMMON_TARGETS := $(addprefix lint-common-,$(COMMON_MODULES))
 .PHONY: $(LINT_TARGETS) $(LINT_CHECKER_TARGETS) $(LINT_COMMON_TARGETS)
 
-lint: lint-lists $(LINT_TARGETS) $(LINT_CHECKER_TARGETS) lint-common
+lint: lint-lists lint-generated $(LINT_TARGETS) $(LINT_CHECKER_TARGETS) lint-common
 	@echo "lint: passed for $(TOPS), their checkers and $(words $(COMMON_MODULES)) common modules"
+
+# Check that the generated tables match their generators
+lint-generated:
+	@cd $(ROOT) && $(PYTHON) scripts/gen_twiddle.py --check
+	@cd $(ROOT) && $(PYTHON) scripts/gen_log2_table.py --check
+	@cd $(ROOT) && $(PYTHON) scripts/gen_reciprocal_table.py --check
 
 # Check that every RTL file is in exactly one list and every listed file exists
 lint-lists:
@@ -138,7 +150,7 @@ FFT_BUILD := $(BUILD)/tb/fft
 FFT_JOBS := $(addprefix fft-,$(FFT_GROUPS))
 TOP_BUILD := $(BUILD)/tb/top
 TOP_JOBS := $(addprefix top-,$(TOP_GROUPS))
-TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS)
+TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect
 .PHONY: $(addprefix test-job-,$(TEST_JOBS))
 
 # Run one test job, prefix its output and keep its status for the summary
@@ -173,6 +185,9 @@ test-job-fft-compile:
 
 $(addprefix test-job-,$(FFT_JOBS)): test-job-fft-%: test-job-fft-compile
 	$(call run_test,fft-$*,$(MAKE) --no-print-directory -C dv/tb/fft $* BUILD_DIR=$(FFT_BUILD))
+
+test-job-detect:
+	$(call run_test,detect,$(MAKE) --no-print-directory -C dv/tb/detect BUILD_DIR=$(BUILD)/tb/detect)
 
 # Build the top-level testbench once, then its groups share the simulator
 test-job-top-compile:

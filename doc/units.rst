@@ -202,12 +202,14 @@ Post-processing units
 ---------------------
 
 The detection map lives in ``mrs_nci`` as 8 banks by (k mod 2, d mod 4). The
-NCI writes it during the Doppler pass, and the CFAR and peak grouping read it
-afterwards, so writes and reads never meet. Every map read port answers
-exactly two cycles after its request and is never stalled. In one cycle the
-CFAR reads one cell (k, d) and the peak grouping reads the two cells
-(k', d - 1) and (k', d + 1) of the columns next to the CFAR's column, which
-are always in other banks.
+NCI writes it during the Doppler pass, and the CFAR reads it afterwards, so
+writes and reads never meet. The map read port answers exactly two cycles
+after its request and is never stalled. The peak grouping takes every cell
+from the CFAR's stream and keeps the previous column in its own ring, so it
+does not read the map. Its read port on the NCI stays idle. Reading the
+neighbour columns from the map was dropped because the CFAR reads ahead into
+the next column while the peak grouping still needs the previous one, and at
+small K the two reads fell into one bank.
 
 .. list-table:: mrs_nci
    :header-rows: 1
@@ -272,7 +274,7 @@ are always in other banks.
      - cells from the CFAR
    * - ``pk_nci_read_*``, ``nci_pk_read_*``
      - map read port
-     - see ``mrs_nci``
+     - held idle (``pk_nci_read_valid`` is 0)
    * - ``seq_frames``, ``seq_pk_frame``
      - level
      - descriptor slots and the slot of the frame in post-processing (K, L and

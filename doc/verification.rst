@@ -118,8 +118,8 @@ Test plan
      - passing
    * - NCI, CFAR and peak grouping chained, both CFAR modes, windows at the
        cube edges
-     - ``dv/tb/detect``, ``make test-detect``
-     - failing, see the known issues
+     - ``test_detect``
+     - passing
    * - Long frame followed by short frames at 40 Msps with no gaps, every
        frame completes
      - top-level testbench

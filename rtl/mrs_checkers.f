@@ -8,6 +8,10 @@ rtl/checkers/mrs_ingest_chk.sv
 rtl/checkers/mrs_host_chk.sv
 rtl/checkers/mrs_cube_writer_chk.sv
 rtl/checkers/mrs_sequencer_chk.sv
+rtl/checkers/mrs_doppler_reader_chk.sv
+rtl/checkers/mrs_nci_chk.sv
+rtl/checkers/mrs_cfar_chk.sv
+rtl/checkers/mrs_peak_chk.sv
 rtl/checkers/mrs_common_bind.sv
 rtl/checkers/mrs_fft_bind.sv
 rtl/checkers/mrs_fft_arith_bind.sv
@@ -16,3 +20,7 @@ rtl/checkers/mrs_ingest_bind.sv
 rtl/checkers/mrs_host_bind.sv
 rtl/checkers/mrs_cube_writer_bind.sv
 rtl/checkers/mrs_sequencer_bind.sv
+rtl/checkers/mrs_doppler_reader_bind.sv
+rtl/checkers/mrs_nci_bind.sv
+rtl/checkers/mrs_cfar_bind.sv
+rtl/checkers/mrs_peak_bind.sv

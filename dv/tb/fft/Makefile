@@ -24,18 +24,10 @@ clean:
 
 else
 
-# Collect sources from the file lists, or from the folders until they exist
-FILE_LISTS := $(wildcard $(addprefix $(REPO_ROOT)/rtl/,mrs_common.f mrs_fft.f mrs_reorder.f mrs_checkers.f))
-ifeq ($(words $(FILE_LISTS)),4)
-  LISTED := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*-/d' $(FILE_LISTS))
-  RTL_SOURCES := $(foreach file,$(LISTED),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file)))
-else
-  RTL_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv
-  RTL_SOURCES += $(wildcard $(REPO_ROOT)/rtl/common/*.sv)
-  RTL_SOURCES += $(wildcard $(REPO_ROOT)/rtl/fft/*.sv)
-  RTL_SOURCES += $(wildcard $(REPO_ROOT)/rtl/reorder/*.sv)
-  RTL_SOURCES += $(wildcard $(REPO_ROOT)/rtl/checkers/*.sv)
-endif
+# Collect sources from the file lists
+FILE_LISTS := $(addprefix $(REPO_ROOT)/rtl/,mrs_common.f mrs_fft.f mrs_reorder.f mrs_checkers.f)
+LISTED := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*-/d' $(FILE_LISTS))
+RTL_SOURCES := $(foreach file,$(LISTED),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file)))
 
 SIM = verilator
 TOPLEVEL_LANG = verilog

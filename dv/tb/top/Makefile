@@ -37,17 +37,12 @@ clean:
 
 else
 
-# Collect sources from the file lists of mrs_top, or from the folders until they all exist
+# Collect sources from the file lists of mrs_top
 TOP_LISTS := mrs_common.f mrs_fft.f mrs_reorder.f mrs_ingest.f mrs_host.f mrs_cube_writer.f mrs_sequencer.f \
   mrs_top.f mrs_checkers.f
-FILE_LISTS := $(wildcard $(addprefix $(REPO_ROOT)/rtl/,$(TOP_LISTS)))
-ifeq ($(words $(FILE_LISTS)),$(words $(TOP_LISTS)))
-  LISTED := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(FILE_LISTS))
-  RTL_SOURCES := $(foreach file,$(LISTED),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file)))
-else
-  RTL_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv
-  RTL_SOURCES += $(filter-out %/mrs_pkg.sv,$(wildcard $(REPO_ROOT)/rtl/*/*.sv))
-endif
+FILE_LISTS := $(addprefix $(REPO_ROOT)/rtl/,$(TOP_LISTS))
+LISTED := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(FILE_LISTS))
+RTL_SOURCES := $(foreach file,$(LISTED),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file)))
 
 SIM = verilator
 TOPLEVEL_LANG = verilog

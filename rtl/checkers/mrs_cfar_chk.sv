@@ -1,0 +1,183 @@
+// CFAR checker
+
+// Concurrent assertions are evaluated at time 0 and at the first clock edges
+// from the random initial state, before a reset that started without a
+// falling edge has reached every flop, so every property waits two edges
+
+module mrs_cfar_chk #(
+    parameter int unsigned MaxTrain = 32,
+    parameter int unsigned RankWidth = 7,
+    parameter int unsigned OutDepth = 4,
+    parameter int unsigned OutLevelWidth = 3
+) (
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                seq_cfar_start,
+    input logic                                                idle,
+    input logic                                                scanning,
+    input logic                                                doppler_done,
+    input logic                                                pass_doppler,
+    input logic                [     mrs_pkg::MapKeyWidth-1:0] key_last,
+    input logic                [ mrs_pkg::DopplerBinWidth-1:0] bin_last,
+    input logic                                                cfar_nci_read_valid,
+    input logic                [     mrs_pkg::MapKeyWidth-1:0] cfar_nci_read_k,
+    input logic                [ mrs_pkg::DopplerBinWidth-1:0] cfar_nci_read_d,
+    input logic                                                cfar_pk_valid,
+    input logic                                                cfar_pk_ready,
+    input mrs_pkg::cfar_cell_t                                 cfar_pk_cell,
+    input logic                                                cfar_seq_done,
+    input logic                                                out_push,
+    input logic                                                out_in_ready,
+    input logic                [            OutLevelWidth-1:0] out_level,
+    input logic                                                flags_write,
+    input logic                                                flags_read,
+    input logic                [$clog2(mrs_pkg::MapCells)-1:0] flags_cells,
+    input logic                                                window_shift,
+    input logic                                                valid_s0,
+    input logic                [                 MaxTrain-1:0] right_mask_s0,
+    input logic                [                 MaxTrain-1:0] left_mask_s0,
+    input logic                [                RankWidth-1:0] rank_s0,
+    input logic                                                occupied_s0,
+    input logic                                                launch
+);
+
+  // Count the first clock edges
+  bit [1:0] edge_count = 2'd0;
+  logic checks_off;
+  always @(posedge clk) begin
+    if (edge_count != 2'd2) begin
+      edge_count <= edge_count + 2'd1;
+    end
+  end
+  assign checks_off = edge_count != 2'd2;
+
+  localparam int unsigned AddrWidth = $clog2(mrs_pkg::MapCells);
+
+  logic [mrs_pkg::MapKeyWidth-1:0] expect_k_q;
+  logic [mrs_pkg::DopplerBinWidth-1:0] expect_d_q;
+  logic [AddrWidth-1:0] map_cells;
+
+  // Check the output handshake
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !$isunknown(cfar_pk_valid))
+  else $error("mrs_cfar_chk: cfar_pk_valid unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cfar_pk_valid && !cfar_pk_ready |=> cfar_pk_valid && $stable(
+      cfar_pk_cell
+  ))
+  else $error("mrs_cfar_chk: cell changed before it was taken");
+
+  // Check that the credit keeps the output queue from overflowing
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) out_push |-> out_in_ready)
+  else $error("mrs_cfar_chk: output queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      out_level <= OutLevelWidth'(OutDepth))
+  else $error("mrs_cfar_chk: output queue level past its depth");
+
+  // Check that a start arrives only when the engine is idle, and that the
+  // engine is idle again when it reports done
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) seq_cfar_start |-> idle)
+  else $error("mrs_cfar_chk: start while busy");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) cfar_seq_done |-> idle)
+  else $error("mrs_cfar_chk: done while busy");
+
+  // Check that map reads stay inside the map of the frame
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) cfar_nci_read_valid |->
+      scanning && cfar_nci_read_k <= key_last && cfar_nci_read_d <= bin_last)
+  else $error("mrs_cfar_chk: map read outside the map or the scan");
+
+  // Check that the flag memory is either written or read
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(flags_write && flags_read))
+  else $error("mrs_cfar_chk: flag write and read in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) flags_write |-> pass_doppler)
+  else $error("mrs_cfar_chk: flag write outside the Doppler pass");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) flags_read |-> !pass_doppler)
+  else $error("mrs_cfar_chk: flag read outside the range pass");
+
+  // Check that the Doppler pass stored a bit for every cell
+  assign map_cells = AddrWidth'((32'(key_last) + 1) * (32'(bin_last) + 1));
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      doppler_done |-> flags_cells == map_cells)
+  else $error("mrs_cfar_chk: Doppler pass flag count %0d, map has %0d", flags_cells, map_cells);
+
+  // Check the window masks of a cell under test, thermometer codes with the
+  // rank inside them. The mask flops are not reset and are loaded only by a
+  // window shift, so they hold no meaning without a cell in stage 0.
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 |-> ((right_mask_s0 & (right_mask_s0 + 1'b1)) == '0) && ((left_mask_s0 & (left_mask_s0 + 1'b1)) == '0))
+  else $error("mrs_cfar_chk: training mask with a gap");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) valid_s0 |-> RankWidth'($countones(
+      {left_mask_s0, right_mask_s0}
+  )) >= rank_s0)
+  else $error("mrs_cfar_chk: rank past the training cell count");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 |-> occupied_s0 == ({left_mask_s0, right_mask_s0} != '0))
+  else $error("mrs_cfar_chk: occupied flag disagrees with the masks");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      pass_doppler && window_shift |=> left_mask_s0 == right_mask_s0)
+  else $error("mrs_cfar_chk: Doppler window not symmetric");
+
+  // Check the cell order, d then k, with last on the final cell
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_k_q <= '0;
+      expect_d_q <= '0;
+    end else if (launch) begin
+      expect_k_q <= '0;
+      expect_d_q <= '0;
+    end else if (cfar_pk_valid && cfar_pk_ready) begin
+      if (cfar_pk_cell.k == key_last) begin
+        expect_k_q <= '0;
+        expect_d_q <= expect_d_q + 1'b1;
+      end else begin
+        expect_k_q <= expect_k_q + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cfar_pk_valid |-> cfar_pk_cell.k == expect_k_q && cfar_pk_cell.d == expect_d_q)
+  else
+    $error(
+        "mrs_cfar_chk: cell (%0d, %0d) out of order, expected (%0d, %0d)",
+        cfar_pk_cell.k,
+        cfar_pk_cell.d,
+        expect_k_q,
+        expect_d_q
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cfar_pk_valid |-> cfar_pk_cell.last == (cfar_pk_cell.k == key_last && cfar_pk_cell.d == bin_last))
+  else $error("mrs_cfar_chk: last flag on the wrong cell");
+
+  // Check that a detection beats its statistic
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cfar_pk_valid && cfar_pk_cell.detected |-> cfar_pk_cell.value > cfar_pk_cell.statistic)
+  else $error("mrs_cfar_chk: detected cell not above its statistic");
+
+  // Check that done follows the last cell and is one pulse
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cfar_pk_valid && cfar_pk_ready && cfar_pk_cell.last |=> cfar_seq_done)
+  else $error("mrs_cfar_chk: no done after the last cell");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) cfar_seq_done |=> !cfar_seq_done)
+  else $error("mrs_cfar_chk: done longer than one cycle");
+
+  // Cover a stalled cell, a detection and a Doppler pass handover
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cfar_pk_valid && !cfar_pk_ready ##1 cfar_pk_valid && cfar_pk_ready);
+
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cfar_pk_valid && cfar_pk_ready && cfar_pk_cell.detected);
+
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) doppler_done);
+
+endmodule

@@ -1,0 +1,250 @@
+// Doppler reader checker
+
+// Concurrent assertions are evaluated at time 0 and at the first clock edges
+// from the random initial state, before a reset that started without a
+// falling edge has reached every flop, so every property waits two edges
+
+module mrs_doppler_reader_chk #(
+    parameter int unsigned NumLanes = 2,
+    parameter int unsigned PairWidth = 8,
+    parameter int unsigned BurstWidth = 6,
+    parameter int unsigned ReservedWidth = 8,
+    parameter int unsigned BufferBursts = 128
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             seq_dr_start,
+    input logic                                             ing_dr_chirp_stored,
+    input logic                 [             NumLanes-1:0] dr_seq_valid,
+    input logic                 [             NumLanes-1:0] dr_seq_ready,
+    input mrs_pkg::sample_t     [             NumLanes-1:0] dr_seq_data,
+    input logic                 [             NumLanes-1:0] dr_seq_first,
+    input logic                 [             NumLanes-1:0] dr_seq_last,
+    input mrs_pkg::xform_desc_t [             NumLanes-1:0] dr_seq_desc,
+    input logic                                             dr_seq_done,
+    input logic                                             dr_host_window_valid,
+    input logic                 [                      7:0] dr_host_window_index,
+    input logic                 [  mrs_pkg::AxiIdWidth-1:0] axi_arid,
+    input logic                 [mrs_pkg::AxiAddrWidth-1:0] axi_araddr,
+    input logic                 [ mrs_pkg::AxiLenWidth-1:0] axi_arlen,
+    input logic                 [                      2:0] axi_arsize,
+    input logic                 [                      1:0] axi_arburst,
+    input logic                                             axi_arlock,
+    input logic                 [                      3:0] axi_arcache,
+    input logic                 [                      2:0] axi_arprot,
+    input logic                 [                      3:0] axi_arqos,
+    input logic                                             axi_arvalid,
+    input logic                                             axi_arready,
+    input logic                 [  mrs_pkg::AxiIdWidth-1:0] axi_rid,
+    input logic                                             axi_rlast,
+    input logic                                             axi_rvalid,
+    input logic                                             axi_rready,
+    input logic                                             dr_seq_error_valid,
+    input mrs_pkg::host_event_t                             dr_host_event,
+    input logic                                             active,
+    input logic                 [            PairWidth-1:0] pair_last,
+    input logic                 [             BurstWidth:0] block_bursts,
+    input logic                 [        ReservedWidth-1:0] reserved,
+    input logic                                             release_block,
+    input logic                 [             NumLanes-1:0] lane_pass_done,
+    input logic                 [             NumLanes-1:0] lane_read,
+    input logic                 [             NumLanes-1:0] lane_write,
+    input logic                 [             NumLanes-1:0] lane_push,
+    input logic                 [             NumLanes-1:0] lane_push_ready,
+    input logic                 [                      1:0] group_load,
+    input logic                 [                      1:0] group_valid,
+    input logic                 [                      1:0] group_write,
+    input logic                                             map_busy,
+    input logic                                             map_lookup
+);
+
+  // Count the first clock edges
+  bit [1:0] edge_count = 2'd0;
+  logic checks_off;
+  always @(posedge clk) begin
+    if (edge_count != 2'd2) begin
+      edge_count <= edge_count + 2'd1;
+    end
+  end
+  assign checks_off = edge_count != 2'd2;
+
+  import mrs_pkg::AxiLenWidth;
+  import mrs_pkg::BinCountWidth;
+  import mrs_pkg::JobDoppler;
+  import mrs_pkg::MaxReadBursts;
+
+  localparam int unsigned BurstBeats = 16;
+  localparam logic [AxiLenWidth-1:0] BurstLen = AxiLenWidth'(BurstBeats - 1);
+  localparam logic [2:0] BeatSize32 = 3'd5;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [3:0] CacheBufferable = 4'b0011;
+  localparam int unsigned BurstAddrLow = 9;
+
+  int unsigned outstanding;
+  int unsigned burst_beat;
+  logic ar_fire;
+  logic r_fire;
+  logic [NumLanes-1:0][BinCountWidth-1:0] sample_count;
+  mrs_pkg::host_event_t event_rest;
+
+  assign ar_fire = axi_arvalid && axi_arready;
+  assign r_fire  = axi_rvalid && axi_rready;
+
+  // Track bursts in flight and the beat of the current burst
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+      burst_beat  <= 0;
+    end else begin
+      outstanding <= outstanding + (ar_fire ? 1 : 0) - ((r_fire && axi_rlast) ? 1 : 0);
+      if (r_fire) begin
+        burst_beat <= axi_rlast ? 0 : burst_beat + 1;
+      end
+    end
+  end
+
+  // Check the AR channel
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_arvalid && !axi_arready
+      |=> axi_arvalid && $stable(
+      axi_araddr
+  ))
+  else $error("mrs_doppler_reader_chk: AR changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_arvalid |->
+      axi_arid == '0 && axi_arlen == BurstLen && axi_arsize == BeatSize32 &&
+      axi_arburst == BurstIncr && !axi_arlock && axi_arcache == CacheBufferable &&
+      axi_arprot == '0 && axi_arqos == '0)
+  else $error("mrs_doppler_reader_chk: AR fixed field wrong");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_arvalid |->
+      axi_araddr[BurstAddrLow-1:0] == '0)
+  else $error("mrs_doppler_reader_chk: burst address 0x%0h not on a burst boundary", axi_araddr);
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) outstanding <= MaxReadBursts)
+  else $error("mrs_doppler_reader_chk: %0d read bursts outstanding", outstanding);
+
+  // Check the R channel, ready stays up and bursts have 16 beats
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) outstanding != 0 |->
+      axi_rready)
+  else $error("mrs_doppler_reader_chk: rready low with a burst outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) r_fire |->
+      (axi_rlast == (burst_beat == BurstBeats - 1)) && axi_rid == '0)
+  else $error("mrs_doppler_reader_chk: beat %0d of a burst with rlast %0b", burst_beat, axi_rlast);
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) r_fire |-> outstanding != 0)
+  else $error("mrs_doppler_reader_chk: read beat with no burst outstanding");
+
+  // Check both transform streams
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sample_count[lane] <= '0;
+      end else if (dr_seq_valid[lane] && dr_seq_ready[lane]) begin
+        sample_count[lane] <= dr_seq_last[lane] ? '0 : sample_count[lane] + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) !$isunknown(
+        dr_seq_valid[lane]
+    ))
+    else $error("mrs_doppler_reader_chk: pipeline %0d valid unknown", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_valid[lane] &&
+        !dr_seq_ready[lane] |=> dr_seq_valid[lane] && $stable(
+        dr_seq_data[lane]
+    ) && $stable(
+        dr_seq_first[lane]
+    ) && $stable(
+        dr_seq_last[lane]
+    ) && $stable(
+        dr_seq_desc[lane]
+    ))
+    else $error("mrs_doppler_reader_chk: pipeline %0d sample changed before it was taken", lane);
+
+    // A transform, once started, gives one sample in every cycle
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_valid[lane] &&
+        dr_seq_ready[lane] && !dr_seq_last[lane] |=> dr_seq_valid[lane])
+    else $error("mrs_doppler_reader_chk: pipeline %0d gap inside a transform", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_valid[lane] |->
+        dr_seq_first[lane] == (sample_count[lane] == '0) &&
+        dr_seq_last[lane] == (sample_count[lane] == dr_seq_desc[lane].bin_count - 1'b1))
+    else
+      $error(
+          "mrs_doppler_reader_chk: pipeline %0d first or last at sample %0d",
+          lane,
+          sample_count[lane]
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_valid[lane] |->
+        dr_seq_desc[lane].job == JobDoppler && dr_seq_desc[lane].index[0] == 1'(lane) &&
+        dr_seq_desc[lane].aux == '0 && dr_seq_desc[lane].fft_shift == '0 &&
+        dr_seq_desc[lane].bin_start == '0)
+    else $error("mrs_doppler_reader_chk: pipeline %0d descriptor field wrong", lane);
+
+    // The credit count keeps the output queue from overflowing
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) lane_push[lane] |->
+        lane_push_ready[lane])
+    else $error("mrs_doppler_reader_chk: lane %0d pushed into a full output queue", lane);
+
+    // Banks are read and written in different slots
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(lane_read[lane] &&
+        lane_write[lane]))
+    else $error("mrs_doppler_reader_chk: lane %0d read and write in one cycle", lane);
+
+    cover property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_valid[lane] &&
+        !dr_seq_ready[lane] ##1 dr_seq_valid[lane] && dr_seq_ready[lane] && dr_seq_last[lane]);
+  end
+
+  // Check the fill groups and the buffer reservation
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) group_load[half] |->
+        !group_valid[half] || group_write[half])
+    else $error("mrs_doppler_reader_chk: group %0d loaded before it was written", half);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) reserved <=
+      ReservedWidth'(BufferBursts))
+  else $error("mrs_doppler_reader_chk: %0d bursts reserved", reserved);
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) release_block |->
+      reserved >= ReservedWidth'(block_bursts))
+  else $error("mrs_doppler_reader_chk: block released with %0d bursts reserved", reserved);
+
+  // Check the window reads and the pass control
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_host_window_valid |->
+      active && dr_host_window_index <= pair_last)
+  else $error("mrs_doppler_reader_chk: window index %0d out of range", dr_host_window_index);
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) seq_dr_start |-> !active || dr_seq_done)
+  else $error("mrs_doppler_reader_chk: pass started while one runs");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_done |->
+      &lane_pass_done && dr_seq_valid == '0)
+  else $error("mrs_doppler_reader_chk: done before every transform was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_done |=> !dr_seq_done)
+  else $error("mrs_doppler_reader_chk: done longer than one cycle");
+
+  // The chirp map takes one event at a time
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) ing_dr_chirp_stored |->
+      !map_busy)
+  else $error("mrs_doppler_reader_chk: chirp event while the map is busy");
+
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) map_busy && map_lookup);
+
+  // Check the events
+  always_comb begin
+    event_rest = dr_host_event;
+    event_rest.axi_read_error = 1'b0;
+    event_rest.axi_read_error_addr = '0;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) event_rest == '0 &&
+      dr_seq_error_valid == dr_host_event.axi_read_error)
+  else $error("mrs_doppler_reader_chk: event other than a read error");
+
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_error_valid);
+
+endmodule

@@ -1,0 +1,209 @@
+// NCI checker
+
+// Concurrent assertions are evaluated at time 0 and at the first clock edges
+// from the random initial state, before a reset that started without a
+// falling edge has reached every flop, so every property waits two edges
+
+module mrs_nci_chk #(
+    parameter int unsigned NumPipes = 2,
+    parameter int unsigned NumMapBanks = 8
+) (
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                 [                NumPipes-1:0] route_valid,
+    input logic                 [                NumPipes-1:0] route_ready,
+    input mrs_pkg::xform_tag_t  [                NumPipes-1:0] route_tag,
+    input mrs_pkg::frame_desc_t [  mrs_pkg::NumFrameSlots-1:0] seq_frames,
+    input logic                 [   mrs_pkg::FrameIdWidth-1:0] seq_nci_frame,
+    input logic                                                cfar_read_valid,
+    input logic                 [    mrs_pkg::MapKeyWidth-1:0] cfar_read_k,
+    input logic                 [mrs_pkg::DopplerBinWidth-1:0] cfar_read_d,
+    input logic                                                pk_read_valid,
+    input logic                 [    mrs_pkg::MapKeyWidth-1:0] pk_read_k,
+    input logic                 [mrs_pkg::DopplerBinWidth-1:0] pk_read_d,
+    input logic                 [                NumPipes-1:0] map_writes,
+    input logic                 [             NumMapBanks-1:0] map_write_hit,
+    input logic                 [             NumMapBanks-1:0] map_cfar_hit,
+    input logic                 [             NumMapBanks-1:0] map_before_hit,
+    input logic                 [             NumMapBanks-1:0] map_after_hit
+);
+
+  // Count the first clock edges
+  bit [1:0] edge_count = 2'd0;
+  logic checks_off;
+  always @(posedge clk) begin
+    if (edge_count != 2'd2) begin
+      edge_count <= edge_count + 2'd1;
+    end
+  end
+  assign checks_off = edge_count != 2'd2;
+
+  import mrs_pkg::BinCountWidth;
+  import mrs_pkg::DopplerBinWidth;
+  import mrs_pkg::JobDoppler;
+  import mrs_pkg::NumFrameSlots;
+
+  // The lane reads an accumulator entry at s1 and writes it back at s4, and
+  // the two-port RAM may park that write for one more cycle
+  localparam int unsigned AccHazardCycles = 4;
+  localparam int unsigned AccAddrWidth = 3 + DopplerBinWidth;
+  localparam int unsigned LoopCountWidth = DopplerBinWidth + 1;
+
+  logic [NumPipes-1:0] accept;
+  logic [NumPipes-1:0] tag_slot_ok;
+  logic [NumPipes-1:0] tag_channel_ok;
+  logic [NumPipes-1:0] tag_bin_ok;
+  logic [NumPipes-1:0] tag_index_ok;
+  logic [NumPipes-1:0] acc_recent_hit;
+  logic [NumPipes-1:0][AccAddrWidth-1:0] acc_addr;
+  logic [NumPipes-1:0][AccHazardCycles-1:0] history_valid_q;
+  logic [NumPipes-1:0][AccHazardCycles-1:0][AccAddrWidth-1:0] history_addr_q;
+  logic [LoopCountWidth-1:0] read_loops;
+  logic [BinCountWidth-1:0] read_bins;
+  logic [3:0] read_log_loops;
+  logic read_slot_ok;
+
+  // Check every accepted sample against its frame
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
+    logic [LoopCountWidth-1:0] loops;
+    logic [mrs_pkg::ChannelWidth-1:0] channel_count;
+    logic [BinCountWidth-1:0] bin_count;
+
+    assign accept[pipe] = route_valid[pipe] && route_ready[pipe];
+    assign tag_slot_ok[pipe] = (32'(route_tag[pipe].frame) < NumFrameSlots);
+    assign loops = tag_slot_ok[pipe] ?
+        LoopCountWidth'(1) << seq_frames[route_tag[pipe].frame].log_loops : '0;
+    assign channel_count = tag_slot_ok[pipe] ? seq_frames[route_tag[pipe].frame].channel_count : '0;
+    assign bin_count = tag_slot_ok[pipe] ? seq_frames[route_tag[pipe].frame].bin_count : '0;
+    assign tag_channel_ok[pipe] = (route_tag[pipe].channel < channel_count);
+    assign tag_bin_ok[pipe] = (LoopCountWidth'(route_tag[pipe].bin) < loops);
+    assign tag_index_ok[pipe] = (BinCountWidth'(route_tag[pipe].index) < bin_count);
+    assign acc_addr[pipe] = {route_tag[pipe].index[3:1], route_tag[pipe].bin[DopplerBinWidth-1:0]};
+
+    // Track the accumulator entries of the last few samples
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        history_valid_q[pipe] <= '0;
+      end else begin
+        history_valid_q[pipe] <= {history_valid_q[pipe][AccHazardCycles-2:0], accept[pipe]};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      history_addr_q[pipe] <= {history_addr_q[pipe][AccHazardCycles-2:0], acc_addr[pipe]};
+    end
+
+    always_comb begin
+      acc_recent_hit[pipe] = 1'b0;
+      for (int unsigned age = 0; age < AccHazardCycles; age++) begin
+        if (history_valid_q[pipe][age] && (history_addr_q[pipe][age] == acc_addr[pipe])) begin
+          acc_recent_hit[pipe] = 1'b1;
+        end
+      end
+    end
+
+    // Check the stream handshake
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) !$isunknown(
+        route_valid[pipe]
+    ) && !$isunknown(
+        route_ready[pipe]
+    ))
+    else $error("mrs_nci_chk: pipeline %0d valid or ready unknown", pipe);
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        route_ready[pipe] |=> route_ready[pipe])
+    else $error("mrs_nci_chk: pipeline %0d stalled", pipe);
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) accept[pipe] |-> !$isunknown(
+        route_tag[pipe]
+    ))
+    else $error("mrs_nci_chk: pipeline %0d tag unknown", pipe);
+
+    // Check that the sample belongs to this pipeline and to its frame
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        accept[pipe] |-> route_tag[pipe].job == JobDoppler)
+    else $error("mrs_nci_chk: pipeline %0d got job %0d", pipe, route_tag[pipe].job);
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        accept[pipe] |-> route_tag[pipe].index[0] == 1'(pipe))
+    else $error("mrs_nci_chk: pipeline %0d got range bin %0d", pipe, route_tag[pipe].index);
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        accept[pipe] |-> tag_slot_ok[pipe])
+    else $error("mrs_nci_chk: pipeline %0d got slot %0d", pipe, route_tag[pipe].frame);
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        accept[pipe] |-> tag_channel_ok[pipe] && tag_bin_ok[pipe] && tag_index_ok[pipe])
+    else
+      $error(
+          "mrs_nci_chk: pipeline %0d sample (k %0d, v %0d, d %0d) outside its frame",
+          pipe,
+          route_tag[pipe].index,
+          route_tag[pipe].channel,
+          route_tag[pipe].bin
+      );
+
+    // Check the read-modify-write distance of the accumulator
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        accept[pipe] |-> !acc_recent_hit[pipe])
+    else
+      $error(
+          "mrs_nci_chk: pipeline %0d reused accumulator entry %0d within %0d cycles",
+          pipe,
+          acc_addr[pipe],
+          AccHazardCycles
+      );
+
+    // Cover a completed cell on this pipeline
+    cover property (@(posedge clk) disable iff (!rst_n || checks_off) map_writes[pipe]);
+  end
+
+  // Check that map reads and writes never meet in a bank
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      (map_write_hit & (map_cfar_hit | map_before_hit | map_after_hit)) == '0)
+  else $error("mrs_nci_chk: map read met a write in bank mask %0h", map_write_hit);
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      (map_cfar_hit & (map_before_hit | map_after_hit)) == '0 &&
+      (map_before_hit & map_after_hit) == '0)
+  else $error("mrs_nci_chk: two map reads met in one bank");
+
+  // Check that every write lands in a bank of its own pipeline
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) $countones(
+      map_write_hit
+  ) == $countones(
+      map_writes
+  ))
+  else $error("mrs_nci_chk: map write count and bank writes differ");
+
+  // Check the read requests against the frame in post-processing
+  assign read_slot_ok = (32'(seq_nci_frame) < NumFrameSlots);
+  assign read_log_loops = read_slot_ok ? seq_frames[seq_nci_frame].log_loops : '0;
+  assign read_loops = LoopCountWidth'(1) << read_log_loops;
+  assign read_bins = read_slot_ok ? seq_frames[seq_nci_frame].bin_count : '0;
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cfar_read_valid |-> !$isunknown(
+      {cfar_read_k, cfar_read_d}
+  ) && BinCountWidth'(cfar_read_k) < read_bins && LoopCountWidth'(cfar_read_d) < read_loops)
+  else $error("mrs_nci_chk: CFAR read of (k %0d, d %0d) outside the map", cfar_read_k, cfar_read_d);
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) pk_read_valid |-> !$isunknown(
+      {pk_read_k, pk_read_d}
+  ) && BinCountWidth'(pk_read_k) < read_bins && LoopCountWidth'(pk_read_d) < read_loops)
+  else $error("mrs_nci_chk: peak read of (k %0d, d %0d) outside the map", pk_read_k, pk_read_d);
+
+  // Check that the read geometry settled a cycle before any read
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cfar_read_valid || pk_read_valid |-> $stable(
+      seq_nci_frame
+  ) && read_slot_ok && $stable(
+      read_log_loops
+  ))
+  else $error("mrs_nci_chk: map read while the post-processing frame changed");
+
+  // Cover both lanes writing and both read ports reading in one cycle
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) &map_writes);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) cfar_read_valid && pk_read_valid);
+
+endmodule

@@ -1,0 +1,137 @@
+// Peak grouping
+
+module mrs_peak (
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                                                        cfar_pk_valid,
+    output logic                                                        cfar_pk_ready,
+    input  mrs_pkg::cfar_cell_t                                         cfar_pk_cell,
+    output logic                                                        pk_nci_read_valid,
+    output logic                 [            mrs_pkg::MapKeyWidth-1:0] pk_nci_read_k,
+    output logic                 [        mrs_pkg::DopplerBinWidth-1:0] pk_nci_read_d,
+    // Unused while the map read port is idle
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                 [          mrs_pkg::MapValueWidth-1:0] nci_pk_read_before,
+    input  logic                 [          mrs_pkg::MapValueWidth-1:0] nci_pk_read_after,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  mrs_pkg::frame_desc_t [          mrs_pkg::NumFrameSlots-1:0] seq_frames,
+    input  logic                 [           mrs_pkg::FrameIdWidth-1:0] seq_pk_frame,
+    output logic                                                        pk_cw_valid,
+    input  logic                                                        pk_cw_ready,
+    output logic                 [           mrs_pkg::AxiDataWidth-1:0] pk_cw_record,
+    output logic                 [           mrs_pkg::FrameIdWidth-1:0] pk_cw_frame,
+    output logic                                                        pk_seq_done,
+    output logic                 [$clog2(mrs_pkg::MaxDetections+1)-1:0] pk_seq_count,
+    output logic                 [                                31:0] pk_seq_overflow
+);
+
+  import mrs_pkg::BinWidth;
+  import mrs_pkg::DopplerBinWidth;
+  import mrs_pkg::FrameIdWidth;
+  import mrs_pkg::MapKeyWidth;
+  import mrs_pkg::MapValueWidth;
+
+  logic accept;
+  logic started_q;
+  logic busy_q;
+  logic pass_start;
+  logic [FrameIdWidth-1:0] frame_q;
+  logic [BinWidth-1:0] bin_start_q;
+  logic [MapKeyWidth-1:0] bin_last_q;
+  logic [DopplerBinWidth-1:0] doppler_last_q;
+  logic window_table_valid;
+  logic window_table_peak;
+  logic window_table_front;
+  logic window_table_last;
+  logic [MapKeyWidth-1:0] window_table_k;
+  logic [DopplerBinWidth-1:0] window_table_d;
+  logic [MapValueWidth-1:0] window_table_value;
+  logic [MapValueWidth-1:0] window_table_statistic;
+
+  // Take cells until the last one, then hold off until the list is sent
+  assign cfar_pk_ready = !busy_q;
+  assign accept = cfar_pk_valid && cfar_pk_ready;
+  assign pass_start = accept && !started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      busy_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        started_q <= !cfar_pk_cell.last;
+      end
+      if (accept && cfar_pk_cell.last) begin
+        busy_q <= 1'b1;
+      end else if (pk_seq_done) begin
+        busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Capture the frame settings with the first cell
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_q <= '0;
+      bin_start_q <= '0;
+      bin_last_q <= '0;
+      doppler_last_q <= '0;
+    end else if (pass_start) begin
+      frame_q <= seq_pk_frame;
+      bin_start_q <= seq_frames[seq_pk_frame].bin_start;
+      bin_last_q <= MapKeyWidth'(seq_frames[seq_pk_frame].bin_count - 1'b1);
+      doppler_last_q <= DopplerBinWidth'((1 << seq_frames[seq_pk_frame].log_loops) - 1);
+    end
+  end
+
+  assign pk_cw_frame = frame_q;
+
+  // Leave the map read port idle. The CFAR reads ahead of its output, into
+  // the next columns when K is small, and would meet these reads in a map
+  // bank, so the neighbours are taken from the cell stream instead.
+  assign pk_nci_read_valid = 1'b0;
+  assign pk_nci_read_k = '0;
+  assign pk_nci_read_d = '0;
+
+  // Find the peaks
+  mrs_peak_window u_window (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfar_window_valid       (accept),
+      .cfar_window_cell        (cfar_pk_cell),
+      .pass_window_bin_last    (bin_last_q),
+      .pass_window_doppler_last(doppler_last_q),
+      .window_table_valid      (window_table_valid),
+      .window_table_peak       (window_table_peak),
+      .window_table_front      (window_table_front),
+      .window_table_last       (window_table_last),
+      .window_table_k          (window_table_k),
+      .window_table_d          (window_table_d),
+      .window_table_value      (window_table_value),
+      .window_table_statistic  (window_table_statistic)
+  );
+
+  // Keep the table and send the list
+  mrs_peak_table u_table (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pass_table_start      (pass_start),
+      .pass_table_bin_start  (bin_start_q),
+      .pass_table_bin_last   (bin_last_q),
+      .window_table_valid    (window_table_valid),
+      .window_table_peak     (window_table_peak),
+      .window_table_front    (window_table_front),
+      .window_table_last     (window_table_last),
+      .window_table_k        (window_table_k),
+      .window_table_d        (window_table_d),
+      .window_table_value    (window_table_value),
+      .window_table_statistic(window_table_statistic),
+      .pk_cw_valid           (pk_cw_valid),
+      .pk_cw_ready           (pk_cw_ready),
+      .pk_cw_record          (pk_cw_record),
+      .pk_seq_done           (pk_seq_done),
+      .pk_seq_count          (pk_seq_count),
+      .pk_seq_overflow       (pk_seq_overflow)
+  );
+
+endmodule

@@ -93,11 +93,9 @@ Features not built yet:
 
 Failing tests and open faults:
 
-- The chain testbench of NCI, CFAR and peak grouping (`make test-detect`, not
-  in `make test`) fails. Open cases: the NCI's CFAR and peak read ports can
-  meet in one map bank when the CFAR starts the next Doppler column while the
-  peak grouping still reads the end of the previous one (seen at K = 16), so
-  the rule in the unit interfaces that they never meet is wrong.
+- The NCI still has a map read port for the peak grouping, which is held
+  idle since the peak grouping keeps its own column ring. The port and its
+  read logic should be removed.
 - The mean rounding error with no FFT shift is zero by construction (the sum of
   the output errors over all bins of a transform is exactly zero), so that
   figure cannot show a bias. It is also measured with shifts in S5 and S6.
