@@ -205,11 +205,11 @@ The detection map lives in ``mrs_nci`` as 8 banks by (k mod 2, d mod 4). The
 NCI writes it during the Doppler pass, and the CFAR reads it afterwards, so
 writes and reads never meet. The map read port answers exactly two cycles
 after its request and is never stalled. The peak grouping takes every cell
-from the CFAR's stream and keeps the previous column in its own ring, so it
-does not read the map. Its read port on the NCI stays idle. Reading the
-neighbour columns from the map was dropped because the CFAR reads ahead into
-the next column while the peak grouping still needs the previous one, and at
-small K the two reads fell into one bank.
+from the CFAR's stream and keeps the previous column in its own ring, so only
+the CFAR reads the map. Reading the neighbour columns from the map was
+dropped because the CFAR reads ahead into the next column while the peak
+grouping still needs the previous one, and at small K the two reads fell into
+one bank.
 
 .. list-table:: mrs_nci
    :header-rows: 1
@@ -223,22 +223,17 @@ small K the two reads fell into one bank.
    * - ``seq_frames``, ``seq_nci_frame``
      - level
      - descriptor slots (V, L, K) and the slot of the frame in post-processing,
-       whose K and L the read ports use
+       whose K and L the read port uses
    * - ``cfar_nci_read_valid``, ``cfar_nci_read_k``, ``cfar_nci_read_d``
      - request
      - one map cell
    * - ``nci_cfar_read_value``
      - 16 bits
      - the cell, two cycles after the request
-   * - ``pk_nci_read_valid``, ``pk_nci_read_k``, ``pk_nci_read_d``
-     - request
-     - the cells (k, d - 1) and (k, d + 1), with Doppler wrap
-   * - ``nci_pk_read_before``, ``nci_pk_read_after``
-     - 16 bits each
-     - the two cells, two cycles after the request
    * - ``nci_seq_map_writes``
-     - pulse
-     - one map cell written, so the sequencer can count K x L per pass
+     - 2 bits
+     - one bit per pipeline for each map cell written, so the sequencer can
+       count K x L per pass
 
 .. list-table:: mrs_cfar
    :header-rows: 1
@@ -261,7 +256,8 @@ small K the two reads fell into one bank.
        value, range statistic, detected bit and last flag
    * - ``cfar_seq_done``
      - pulse
-     - the last cell has been sent
+     - the last cell has been sent. The engine takes a new start in any
+       later cycle
 
 .. list-table:: mrs_peak
    :header-rows: 1
@@ -272,18 +268,15 @@ small K the two reads fell into one bank.
    * - ``cfar_pk_*``
      - stream
      - cells from the CFAR
-   * - ``pk_nci_read_*``, ``nci_pk_read_*``
-     - map read port
-     - held idle (``pk_nci_read_valid`` is 0)
    * - ``seq_frames``, ``seq_pk_frame``
      - level
      - descriptor slots and the slot of the frame in post-processing (K, L and
        BIN_START)
    * - ``pk_cw_valid``, ``pk_cw_ready``, ``pk_cw_record``, ``pk_cw_frame``
      - stream of 256-bit records with frame slot
-     - detection records in table order
+     - detection records in table order, sent after the pass
    * - ``pk_seq_done``, ``pk_seq_count``, ``pk_seq_overflow``
-     - pulse with counts
+     - pulse with counts (13 and 32 bits)
      - every record has been sent, number of records, peaks beyond 4,096
 
 .. list-table:: mrs_doppler_reader

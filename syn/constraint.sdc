@@ -27,8 +27,8 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 
 # Time the reset release
 # Reset asserts asynchronously but is released by a synchronizer on clk, so
-# the release is held to the same budget as a data input and gets recovery
-# and removal checks at every flop.
+# the release is held to the same budget as a data input. Its recovery and
+# removal checks belong to the placed design, once the reset tree exists.
 set_input_delay -max $input_delay_max -clock clk [get_ports rst_n]
 set_input_delay -min $input_delay_min -clock clk [get_ports rst_n]
 

@@ -12,7 +12,10 @@ foreach lib $::env(WC_LIB_FILES) {
 }
 read_db $::env(RESULTS_DIR)/1_synth.odb
 read_sdc $::env(SDC_FILE)
-sta::set_recovery_removal_checks_enabled 1
+
+# Time data pins only. The reset net has no buffer tree before placement, so
+# its recovery and removal checks are left to the placed design.
+sta::set_recovery_removal_checks_enabled 0
 
 # Check that every path is constrained
 check_setup -verbose > $report_dir/timing_check_setup.rpt

@@ -13,12 +13,7 @@ bind mrs_nci mrs_nci_chk #(
     .cfar_read_valid(cfar_nci_read_valid),
     .cfar_read_k    (cfar_nci_read_k),
     .cfar_read_d    (cfar_nci_read_d),
-    .pk_read_valid  (pk_nci_read_valid),
-    .pk_read_k      (pk_nci_read_k),
-    .pk_read_d      (pk_nci_read_d),
     .map_writes     (nci_seq_map_writes),
     .map_write_hit  (u_map.map_write_hit),
-    .map_cfar_hit   (u_map.map_cfar_hit),
-    .map_before_hit (u_map.map_before_hit),
-    .map_after_hit  (u_map.map_after_hit)
+    .map_cfar_hit   (u_map.map_cfar_hit)
 );

@@ -18,14 +18,9 @@ module mrs_nci_chk #(
     input logic                                                cfar_read_valid,
     input logic                 [    mrs_pkg::MapKeyWidth-1:0] cfar_read_k,
     input logic                 [mrs_pkg::DopplerBinWidth-1:0] cfar_read_d,
-    input logic                                                pk_read_valid,
-    input logic                 [    mrs_pkg::MapKeyWidth-1:0] pk_read_k,
-    input logic                 [mrs_pkg::DopplerBinWidth-1:0] pk_read_d,
     input logic                 [                NumPipes-1:0] map_writes,
     input logic                 [             NumMapBanks-1:0] map_write_hit,
-    input logic                 [             NumMapBanks-1:0] map_cfar_hit,
-    input logic                 [             NumMapBanks-1:0] map_before_hit,
-    input logic                 [             NumMapBanks-1:0] map_after_hit
+    input logic                 [             NumMapBanks-1:0] map_cfar_hit
 );
 
   // Count the first clock edges
@@ -160,13 +155,8 @@ module mrs_nci_chk #(
 
   // Check that map reads and writes never meet in a bank
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      (map_write_hit & (map_cfar_hit | map_before_hit | map_after_hit)) == '0)
+      (map_write_hit & map_cfar_hit) == '0)
   else $error("mrs_nci_chk: map read met a write in bank mask %0h", map_write_hit);
-
-  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      (map_cfar_hit & (map_before_hit | map_after_hit)) == '0 &&
-      (map_before_hit & map_after_hit) == '0)
-  else $error("mrs_nci_chk: two map reads met in one bank");
 
   // Check that every write lands in a bank of its own pipeline
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) $countones(
@@ -188,22 +178,15 @@ module mrs_nci_chk #(
   ) && BinCountWidth'(cfar_read_k) < read_bins && LoopCountWidth'(cfar_read_d) < read_loops)
   else $error("mrs_nci_chk: CFAR read of (k %0d, d %0d) outside the map", cfar_read_k, cfar_read_d);
 
-  assert property (@(posedge clk) disable iff (!rst_n || checks_off) pk_read_valid |-> !$isunknown(
-      {pk_read_k, pk_read_d}
-  ) && BinCountWidth'(pk_read_k) < read_bins && LoopCountWidth'(pk_read_d) < read_loops)
-  else $error("mrs_nci_chk: peak read of (k %0d, d %0d) outside the map", pk_read_k, pk_read_d);
-
   // Check that the read geometry settled a cycle before any read
-  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      cfar_read_valid || pk_read_valid |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) cfar_read_valid |-> $stable(
       seq_nci_frame
   ) && read_slot_ok && $stable(
       read_log_loops
   ))
   else $error("mrs_nci_chk: map read while the post-processing frame changed");
 
-  // Cover both lanes writing and both read ports reading in one cycle
+  // Cover both lanes writing in one cycle
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) &map_writes);
-  cover property (@(posedge clk) disable iff (!rst_n || checks_off) cfar_read_valid && pk_read_valid);
 
 endmodule

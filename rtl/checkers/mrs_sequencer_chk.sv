@@ -36,6 +36,30 @@ module mrs_sequencer_chk
     input logic         [NumFrameSlots-1:0]                       aborted,
     input frame_desc_t  [NumFrameSlots-1:0]                       seq_frames,
     input logic         [NumFrameSlots-1:0][OutstandingWidth-1:0] outstanding,
+    input logic         [NumFrameSlots-1:0]                       end_seen,
+    input logic         [NumFrameSlots-1:0]                       pending,
+    input logic         [              1:0]                       issue_valid,
+    input logic         [              1:0][    FrameIdWidth-1:0] issue_frame,
+    input logic         [              1:0]                       doppler_promote,
+    input logic         [              1:0][    FrameIdWidth-1:0] doppler_promote_frame,
+    input logic         [              1:0]                       active_discard,
+    input logic                                                   seq_dr_start,
+    input logic         [ FrameIdWidth-1:0]                       seq_dr_frame,
+    input logic                                                   dr_seq_done,
+    input logic                                                   seq_cfar_start,
+    input logic         [ FrameIdWidth-1:0]                       seq_cfar_frame,
+    input logic         [ FrameIdWidth-1:0]                       seq_nci_frame,
+    input logic         [ FrameIdWidth-1:0]                       seq_pk_frame,
+    input logic                                                   pk_seq_done,
+    input logic         [             16:0]                       map_count,
+    input logic         [             16:0]                       map_target,
+    input logic                                                   seq_cw_header_valid,
+    input logic                                                   cw_seq_header_ready,
+    input logic         [ AxiDataWidth-1:0]                       seq_cw_header,
+    input logic         [ FrameIdWidth-1:0]                       seq_cw_header_frame,
+    input logic                                                   cw_seq_header_done,
+    input logic         [ FrameIdWidth-1:0]                       cw_seq_header_done_frame,
+    input logic                                                   event_done,
     input logic                                                   chirp_stored,
     input logic         [ FrameIdWidth-1:0]                       chirp_frame,
     input logic         [    NumFinish-1:0]                       finish_valid,
@@ -55,6 +79,11 @@ module mrs_sequencer_chk
   assign checks_off = edge_count != 2'd2;
 
   localparam int unsigned NumPipelines = 2;
+
+  // List header fields
+  localparam int unsigned HeaderCountLsb = 32;
+  localparam int unsigned HeaderCountMsb = 44;
+  localparam int unsigned HeaderAbortedBit = 49;
 
   // A ready range job waits at most one 4,096-point transform, the FFT depth and a margin
   localparam int unsigned JobWaitMargin = 64;
@@ -136,16 +165,47 @@ module mrs_sequencer_chk
 
     // Check that the first sample carries a range descriptor of a live frame
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first |->
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first &&
+        seq_fft_desc[pipe].job != JobDoppler |->
         seq_fft_desc[pipe].job == JobRange &&
         phase[seq_fft_desc[pipe].frame] != FrameIdle &&
         seq_fft_tag[pipe].size == seq_frames[seq_fft_desc[pipe].frame].range_size)
     else $error("mrs_sequencer_chk: pipeline %0d took a transform of no live range frame", pipe);
 
-    // Check that only range transforms come back, no other consumer exists yet
+    // Check that a Doppler transform belongs to the frame in its Doppler pass
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-        route_seq_done[pipe] |-> route_seq_tag[pipe].job == JobRange)
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first &&
+        seq_fft_desc[pipe].job == JobDoppler |->
+        phase[seq_fft_desc[pipe].frame] == FrameDoppler &&
+        seq_fft_desc[pipe].index[0] == pipe[0] &&
+        seq_fft_tag[pipe].size == size_code_t'(seq_frames[seq_fft_desc[pipe].frame].log_loops) &&
+        seq_fft_tag[pipe].schedule == seq_frames[seq_fft_desc[pipe].frame].doppler_schedule)
+    else $error("mrs_sequencer_chk: pipeline %0d took a Doppler transform out of its pass", pipe);
+
+    // Check that only range and Doppler transforms come back, no angle unit exists yet
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        route_seq_done[pipe] |-> route_seq_tag[pipe].job == JobRange ||
+        (route_seq_tag[pipe].job == JobDoppler &&
+         phase[route_seq_tag[pipe].frame] == FrameDoppler))
     else $error("mrs_sequencer_chk: a job with no consumer reached router %0d", pipe);
+
+    // Check that a Doppler transform of an aborted frame is dropped, and only then
+    logic promote_aborted;
+    assign promote_aborted = aborted[doppler_promote_frame[pipe]];
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        doppler_promote[pipe] |=> active_discard[pipe] == $past(
+        promote_aborted
+    ))
+    else
+      $error("mrs_sequencer_chk: Doppler transform on pipeline %0d kept or dropped wrongly", pipe);
+
+    // Cover a Doppler transform taken and one dropped
+    cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first &&
+        seq_fft_desc[pipe].job == JobDoppler);
+    cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+        doppler_promote[pipe] && promote_aborted);
 
     // Check the busy event
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
@@ -187,8 +247,100 @@ module mrs_sequencer_chk
       !aborted[seq_ing_frame_slot])
   else $error("mrs_sequencer_chk: taken frame not in range processing");
 
+  // Check that one frame at most is in its Doppler or detection pass
+  logic [NumFrameSlots-1:0] in_post;
+  for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_in_post
+    assign in_post[slot] = phase[slot] inside {FrameDoppler, FrameDetect};
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) $onehot0(in_post))
+  else $error("mrs_sequencer_chk: more than one frame in post-processing");
+
+  // Check the phase starts of the frame in post-processing
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      seq_dr_start |-> phase[seq_dr_frame] == FrameDoppler && seq_nci_frame == seq_dr_frame)
+  else $error("mrs_sequencer_chk: Doppler pass started for a frame not in its Doppler phase");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      seq_cfar_start |-> phase[seq_cfar_frame] == FrameDetect && outstanding[seq_cfar_frame] == '0 &&
+      !pending[seq_cfar_frame] && map_count == map_target && $past(
+      seq_nci_frame
+  ) == seq_cfar_frame && seq_pk_frame == seq_cfar_frame)
+  else $error("mrs_sequencer_chk: CFAR started before the Doppler pass was complete");
+
+  // Keep the reader and peak completions of every slot
+  logic [NumFrameSlots-1:0] dr_seen_q;
+  logic [NumFrameSlots-1:0] pk_seen_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dr_seen_q <= '0;
+      pk_seen_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+        if (phase[slot] == FrameIdle) begin
+          dr_seen_q[slot] <= 1'b0;
+          pk_seen_q[slot] <= 1'b0;
+        end else begin
+          if (dr_seq_done && seq_dr_frame == FrameIdWidth'(slot)) begin
+            dr_seen_q[slot] <= 1'b1;
+          end
+          if (pk_seq_done && seq_pk_frame == FrameIdWidth'(slot)) begin
+            pk_seen_q[slot] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  logic header_pending;
+  assign header_pending = pending[seq_cw_header_frame];
+
+  // Check that a header follows the peak pass, or an abort, and the frame's writes
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      seq_cw_header_valid |-> phase[seq_cw_header_frame] == FrameList &&
+      (pk_seen_q[seq_cw_header_frame] || aborted[seq_cw_header_frame]))
+  else $error("mrs_sequencer_chk: list header offered before the peak pass ended");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) $rose(
+      seq_cw_header_valid
+  ) |-> $past(
+      !header_pending
+  ))
+  else $error("mrs_sequencer_chk: list header offered while writes of its frame were open");
+
+  mrs_handshake_chk #(
+      .Width(AxiDataWidth + FrameIdWidth)
+  ) u_header_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (seq_cw_header_valid),
+      .ready  (cw_seq_header_ready),
+      .payload({seq_cw_header, seq_cw_header_frame})
+  );
+
+  // Check that the header of an aborted frame reports no detection
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      seq_cw_header_valid && seq_cw_header[HeaderAbortedBit] |->
+      seq_cw_header[HeaderCountMsb:HeaderCountLsb] == '0)
+  else $error("mrs_sequencer_chk: aborted frame's header reports detections");
+
+  // Check that the CFAR starts after the reader finished
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      seq_cfar_start |-> dr_seen_q[seq_cfar_frame])
+  else $error("mrs_sequencer_chk: CFAR started before the reader finished");
+
+  // Check that a header answer belongs to a listed frame
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cw_seq_header_done |-> phase[cw_seq_header_done_frame] == FrameList)
+  else $error("mrs_sequencer_chk: header answer for a frame that is not listed");
+
+  // Cover a whole post-processed frame
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cw_seq_header_done ##[1:$] event_done);
+
   for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_slot
     logic [$clog2(NumFinish+1)-1:0] finished;
+    logic [1:0] issued;
     logic accepted;
     logic [$bits(seq_frames[0].rx_count)-1:0] stored;
 
@@ -197,6 +349,10 @@ module mrs_sequencer_chk
       for (int unsigned source = 0; source < NumFinish; source++) begin
         finished = finished +
             ($clog2(NumFinish + 1))'(finish_valid[source] && finish_frame[source] == slot);
+      end
+      issued = '0;
+      for (int unsigned source = 0; source < 2; source++) begin
+        issued = issued + 2'(issue_valid[source] && issue_frame[source] == slot);
       end
     end
     assign accepted = ing_seq_job_valid && seq_ing_job_ready && ing_seq_job.frame == slot;
@@ -212,13 +368,58 @@ module mrs_sequencer_chk
 
     // Check the transform count of every slot
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-        OutstandingWidth'(finished) <= outstanding[slot] + OutstandingWidth'(stored))
+        OutstandingWidth'(finished) <=
+        outstanding[slot] + OutstandingWidth'(stored) + OutstandingWidth'(issued))
     else $error("mrs_sequencer_chk: slot %0d finished more transforms than it stored", slot);
 
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         phase[slot] == FrameIdle |-> outstanding[slot] == '0 && !accepted && finished == '0 &&
         !(chirp_stored && chirp_frame == slot))
     else $error("mrs_sequencer_chk: idle slot %0d has chirps or transforms", slot);
+
+    // Check the order of the phases, the Doppler pass only after the range work
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        phase[slot] == FrameWaitPost && $past(
+        phase[slot]
+    ) != FrameWaitPost |-> $past(
+        phase[slot] == FrameRange && outstanding[slot] == '0 && end_seen[slot] && !pending[slot]
+    ))
+    else
+      $error(
+          "mrs_sequencer_chk: slot %0d waits for post-processing before its range work ended", slot
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        phase[slot] == FrameDoppler && $past(
+        phase[slot]
+    ) != FrameDoppler |-> $past(
+        phase[slot] == FrameWaitPost && !aborted[slot]
+    ))
+    else $error("mrs_sequencer_chk: slot %0d entered its Doppler pass out of order", slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        phase[slot] == FrameDetect && $past(
+        phase[slot]
+    ) != FrameDetect |-> $past(
+        phase[slot] == FrameDoppler && dr_seen_q[slot] && outstanding[slot] == '0
+    ))
+    else
+      $error("mrs_sequencer_chk: slot %0d entered detection before its Doppler pass ended", slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        phase[slot] == FrameList && $past(
+        phase[slot]
+    ) != FrameList |-> $past(
+        phase[slot] == FrameDetect && pk_seen_q[slot] ||
+        aborted[slot] && phase[slot] inside {FrameWaitPost, FrameDoppler}
+    ))
+    else $error("mrs_sequencer_chk: slot %0d listed before its peak pass ended", slot);
+
+    // Check that no Doppler transform is taken after the pass of its frame
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        issue_valid[0] && issue_frame[0] == slot || issue_valid[1] && issue_frame[1] == slot |->
+        phase[slot] == FrameDoppler)
+    else $error("mrs_sequencer_chk: Doppler transform of slot %0d taken outside its pass", slot);
   end
 
   // Cover a job held back and a frame overrun

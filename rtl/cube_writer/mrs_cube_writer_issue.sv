@@ -12,11 +12,16 @@ module mrs_cube_writer_issue (
     input  logic [  mrs_pkg::AxiAddrWidth-1:0] arbiter_issue_addr,
     input  logic [  mrs_pkg::FrameIdWidth-1:0] arbiter_issue_slot,
     input  logic [2*mrs_pkg::AxiDataWidth-1:0] arbiter_issue_data,
+    input  logic                               arbiter_issue_single,
+    input  logic                               arbiter_issue_record,
+    input  logic                               arbiter_issue_header,
     input  logic                               track_issue_ready,
     input  logic                               track_issue_hold,
     output logic                               issue_track_push,
     output logic [  mrs_pkg::AxiAddrWidth-1:0] issue_track_addr,
     output logic [  mrs_pkg::FrameIdWidth-1:0] issue_track_slot,
+    output logic                               issue_track_record,
+    output logic                               issue_track_header,
     output logic [    mrs_pkg::AxiIdWidth-1:0] axi_awid,
     output logic [  mrs_pkg::AxiAddrWidth-1:0] axi_awaddr,
     output logic [   mrs_pkg::AxiLenWidth-1:0] axi_awlen,
@@ -40,12 +45,14 @@ module mrs_cube_writer_issue (
   import mrs_pkg::AxiLenWidth;
 
   localparam logic [AxiLenWidth-1:0] TileBurstLen = AxiLenWidth'(1);
+  localparam logic [AxiLenWidth-1:0] SingleBurstLen = AxiLenWidth'(0);
   localparam logic [2:0] BeatSize32 = 3'd5;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheBufferable = 4'b0011;
 
   logic aw_valid_q;
   logic [AxiAddrWidth-1:0] aw_addr_q;
+  logic [AxiLenWidth-1:0] aw_len_q;
   logic w_valid_q;
   logic w_last_q;
   logic [2*AxiDataWidth-1:0] w_data_q;
@@ -64,21 +71,25 @@ module mrs_cube_writer_issue (
   assign issue_track_push = accept;
   assign issue_track_addr = arbiter_issue_addr;
   assign issue_track_slot = arbiter_issue_slot;
+  assign issue_track_record = arbiter_issue_record;
+  assign issue_track_header = arbiter_issue_header;
 
   // Hold the address until AW takes it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
       aw_addr_q  <= '0;
+      aw_len_q   <= '0;
     end else if (aw_free) begin
       aw_valid_q <= accept;
       if (accept) begin
         aw_addr_q <= arbiter_issue_addr;
+        aw_len_q  <= arbiter_issue_single ? SingleBurstLen : TileBurstLen;
       end
     end
   end
 
-  // Send the low half, then shift the high half down for the last beat
+  // Send the low half, then shift the high half down for the last beat of a tile
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_valid_q <= 1'b0;
@@ -86,7 +97,7 @@ module mrs_cube_writer_issue (
       w_data_q  <= '0;
     end else if (accept) begin
       w_valid_q <= 1'b1;
-      w_last_q  <= 1'b0;
+      w_last_q  <= arbiter_issue_single;
       w_data_q  <= arbiter_issue_data;
     end else if (w_fire) begin
       w_valid_q <= !w_last_q;
@@ -98,7 +109,7 @@ module mrs_cube_writer_issue (
   // Drive the channels, fixed fields read 0 in reset
   assign axi_awid = '0;
   assign axi_awaddr = aw_addr_q;
-  assign axi_awlen = live ? TileBurstLen : '0;
+  assign axi_awlen = aw_len_q;
   assign axi_awsize = live ? BeatSize32 : '0;
   assign axi_awburst = live ? BurstIncr : '0;
   assign axi_awlock = 1'b0;

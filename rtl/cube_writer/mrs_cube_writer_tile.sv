@@ -8,10 +8,10 @@ module mrs_cube_writer_tile #(
     input  logic                                                    clk,
     input  logic                                                    rst_n,
     input  logic                                                    live,
-    input  logic                                                    route_cw_valid,
-    output logic                                                    route_cw_ready,
+    output logic                                                    tile_route_ready,
     input  mrs_pkg::sample_t                                        route_cw_sample,
     input  mrs_pkg::xform_tag_t                                     route_cw_tag,
+    input  logic                                                    route_cw_fire,
     input  mrs_pkg::frame_desc_t [ mrs_pkg::NumFrameSlots-1:0]      seq_frames,
     input  logic                 [ mrs_pkg::NumFrameSlots-1:0][1:0] seq_frame_cubes,
     output logic                                                    tile_track_start,
@@ -49,7 +49,6 @@ module mrs_cube_writer_tile #(
   localparam int unsigned BaseHighWidth = BaseWidth - BaseLowWidth;
   localparam int unsigned EntryWidth = FrameIdWidth + AxiAddrWidth + TileBits;
 
-  logic sample_fire;
   logic range_fire;
   logic [PositionWidth-1:0] position_q;
   logic tile_first;
@@ -102,13 +101,12 @@ module mrs_cube_writer_tile #(
   logic [AxiAddrWidth-1:0] addr_q;
   logic [FrameIdWidth-1:0] slot_q;
 
-  assign unused_tag  = route_cw_tag;
+  assign unused_tag = route_cw_tag;
 
   // Count the elements of the open tile
-  assign sample_fire = route_cw_valid && route_cw_ready;
-  assign range_fire  = sample_fire && (route_cw_tag.job == JobRange);
-  assign tile_first  = (position_q == '0);
-  assign tile_last   = (position_q == PositionLast);
+  assign range_fire = route_cw_fire && (route_cw_tag.job == JobRange);
+  assign tile_first = (position_q == '0);
+  assign tile_last  = (position_q == PositionLast);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,7 +117,7 @@ module mrs_cube_writer_tile #(
   end
 
   // Hold the last element only while the tile queue is full
-  assign route_cw_ready = live && (!tile_last || push_ready);
+  assign tile_route_ready = live && (!tile_last || push_ready);
 
   // Shift the first fifteen elements in, element 0 ends at the bottom
   always_ff @(posedge clk) begin

@@ -1,20 +1,25 @@
 // Cube writer response tracking
 
-// Every burst gets a sequence number when it is issued. Its frame slot stays in
-// flops because every response needs it, and its address goes to a RAM that is
-// read only for a failing response. The issue holds off for one cycle when the
-// RAM is being read, so the port never sees a read and a write together.
+// Every burst gets a sequence number when it is issued. Its frame slot and
+// kind stay in flops because every response needs them, and its address goes
+// to a RAM that is read only for a failing response. The issue holds off for
+// one cycle when the RAM is being read, so the port never sees a read and a
+// write together.
 module mrs_cube_writer_track #(
     parameter int unsigned NumSources = 2
 ) (
     input logic clk,
     input logic rst_n,
     input logic live,
-    input logic [NumSources-1:0] tile_track_start,
-    input logic [NumSources-1:0][mrs_pkg::FrameIdWidth-1:0] tile_track_slot,
+    input logic [NumSources-1:0] source_track_start,
+    input logic [NumSources-1:0][mrs_pkg::FrameIdWidth-1:0] source_track_slot,
+    input logic record_track_start,
+    input logic [mrs_pkg::FrameIdWidth-1:0] record_track_slot,
     input logic issue_track_push,
     input logic [mrs_pkg::AxiAddrWidth-1:0] issue_track_addr,
     input logic [mrs_pkg::FrameIdWidth-1:0] issue_track_slot,
+    input logic issue_track_record,
+    input logic issue_track_header,
     output logic track_issue_ready,
     output logic track_issue_hold,
     input logic [mrs_pkg::AxiIdWidth-1:0] axi_bid,
@@ -22,6 +27,9 @@ module mrs_cube_writer_track #(
     input logic axi_bvalid,
     output logic axi_bready,
     output logic [mrs_pkg::NumFrameSlots-1:0] cw_seq_pending,
+    output logic [mrs_pkg::NumFrameSlots-1:0] track_list_idle,
+    output logic cw_seq_header_done,
+    output logic [mrs_pkg::FrameIdWidth-1:0] cw_seq_header_done_frame,
     output logic cw_seq_error_valid,
     output logic [mrs_pkg::FrameIdWidth-1:0] cw_seq_error_frame,
     output mrs_pkg::host_event_t cw_host_event
@@ -41,6 +49,8 @@ module mrs_cube_writer_track #(
   logic response_s1;
   logic error_s1;
   logic [FrameIdWidth-1:0] slot_s1;
+  logic record_s1;
+  logic header_s1;
   // Read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic slot_valid_s1;
@@ -53,6 +63,12 @@ module mrs_cube_writer_track #(
   logic response_s2;
   logic error_s2;
   logic [FrameIdWidth-1:0] slot_s2;
+  logic record_s2;
+  logic header_s2;
+  logic header_done_q;
+  logic [FrameIdWidth-1:0] header_done_slot_q;
+  logic [NumFrameSlots-1:0][CountWidth-1:0] record_count_q;
+  logic [NumFrameSlots-1:0] list_idle_q;
   logic error_q;
   logic [FrameIdWidth-1:0] error_slot_q;
   logic [AxiAddrWidth-1:0] error_addr_q;
@@ -77,19 +93,19 @@ module mrs_cube_writer_track #(
     end
   end
 
-  // Keep the frame slot of every burst in issue order
+  // Keep the frame slot and kind of every burst in issue order
   mrs_fifo #(
-      .Width(FrameIdWidth),
+      .Width(FrameIdWidth + 2),
       .Depth(MaxWriteBursts)
   ) u_slots (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (issue_track_push),
       .in_ready (track_issue_ready),
-      .in_data  (issue_track_slot),
+      .in_data  ({issue_track_header, issue_track_record, issue_track_slot}),
       .out_valid(slot_valid_s1),
       .out_ready(response_s1),
-      .out_data (slot_s1),
+      .out_data ({header_s1, record_s1, slot_s1}),
       .level    (slot_level)
   );
 
@@ -136,7 +152,9 @@ module mrs_cube_writer_track #(
 
   always_ff @(posedge clk) begin
     if (response_s1) begin
-      slot_s2 <= slot_s1;
+      slot_s2   <= slot_s1;
+      record_s2 <= record_s1;
+      header_s2 <= header_s1;
     end
   end
 
@@ -164,15 +182,33 @@ module mrs_cube_writer_track #(
     cw_host_event.axi_write_error_addr = error_addr_q;
   end
 
-  // Count the tiles of each slot from first element to response
+  // Report the header's response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_done_q <= 1'b0;
+      header_done_slot_q <= '0;
+    end else begin
+      header_done_q <= response_s2 && header_s2;
+      if (response_s2 && header_s2) begin
+        header_done_slot_q <= slot_s2;
+      end
+    end
+  end
+
+  assign cw_seq_header_done = header_done_q;
+  assign cw_seq_header_done_frame = header_done_slot_q;
+
+  // Count the writes of each slot from the first element or request to response
   for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_slot
     logic [IncWidth-1:0] started;
     logic finished;
+    logic record_started;
+    logic record_finished;
 
     always_comb begin
       started = '0;
       for (int unsigned source = 0; source < NumSources; source++) begin
-        if (tile_track_start[source] && (tile_track_slot[source] == FrameIdWidth'(slot))) begin
+        if (source_track_start[source] && (source_track_slot[source] == FrameIdWidth'(slot))) begin
           started = started + 1'b1;
         end
       end
@@ -189,6 +225,24 @@ module mrs_cube_writer_track #(
     end
 
     assign cw_seq_pending[slot] = (count_q[slot] != '0);
+
+    // Count the records of the slot from request to response
+    assign record_started = record_track_start && (record_track_slot == FrameIdWidth'(slot));
+    assign record_finished = response_s2 && record_s2 && (slot_s2 == FrameIdWidth'(slot));
+
+    // Keep the idle flag in a flop, it feeds the header's request
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        record_count_q[slot] <= '0;
+        list_idle_q[slot] <= 1'b1;
+      end else if (record_started != record_finished) begin
+        record_count_q[slot] <= record_started ? record_count_q[slot] + 1'b1 :
+            record_count_q[slot] - 1'b1;
+        list_idle_q[slot] <= !record_started && (record_count_q[slot] == CountWidth'(1));
+      end
+    end
+
+    assign track_list_idle[slot] = list_idle_q[slot];
   end
 
 endmodule

@@ -19,11 +19,6 @@ module mrs_nci #(
     input  logic                 [    mrs_pkg::MapKeyWidth-1:0] cfar_nci_read_k,
     input  logic                 [mrs_pkg::DopplerBinWidth-1:0] cfar_nci_read_d,
     output logic                 [  mrs_pkg::MapValueWidth-1:0] nci_cfar_read_value,
-    input  logic                                                pk_nci_read_valid,
-    input  logic                 [    mrs_pkg::MapKeyWidth-1:0] pk_nci_read_k,
-    input  logic                 [mrs_pkg::DopplerBinWidth-1:0] pk_nci_read_d,
-    output logic                 [  mrs_pkg::MapValueWidth-1:0] nci_pk_read_before,
-    output logic                 [  mrs_pkg::MapValueWidth-1:0] nci_pk_read_after,
     output logic                 [                NumPipes-1:0] nci_seq_map_writes
 );
 
@@ -76,12 +71,7 @@ module mrs_nci #(
       .cfar_nci_read_valid  (cfar_nci_read_valid),
       .cfar_nci_read_k      (cfar_nci_read_k),
       .cfar_nci_read_d      (cfar_nci_read_d),
-      .nci_cfar_read_value  (nci_cfar_read_value),
-      .pk_nci_read_valid    (pk_nci_read_valid),
-      .pk_nci_read_k        (pk_nci_read_k),
-      .pk_nci_read_d        (pk_nci_read_d),
-      .nci_pk_read_before   (nci_pk_read_before),
-      .nci_pk_read_after    (nci_pk_read_after)
+      .nci_cfar_read_value  (nci_cfar_read_value)
   );
 
   // Count one map cell per lane write

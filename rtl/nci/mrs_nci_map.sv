@@ -1,4 +1,4 @@
-// Detection map banks and read ports
+// Detection map banks and read port
 
 module mrs_nci_map #(
     localparam int unsigned NumPipes = 2,
@@ -17,12 +17,7 @@ module mrs_nci_map #(
     input logic cfar_nci_read_valid,
     input logic [mrs_pkg::MapKeyWidth-1:0] cfar_nci_read_k,
     input logic [mrs_pkg::DopplerBinWidth-1:0] cfar_nci_read_d,
-    output logic [mrs_pkg::MapValueWidth-1:0] nci_cfar_read_value,
-    input logic pk_nci_read_valid,
-    input logic [mrs_pkg::MapKeyWidth-1:0] pk_nci_read_k,
-    input logic [mrs_pkg::DopplerBinWidth-1:0] pk_nci_read_d,
-    output logic [mrs_pkg::MapValueWidth-1:0] nci_pk_read_before,
-    output logic [mrs_pkg::MapValueWidth-1:0] nci_pk_read_after
+    output logic [mrs_pkg::MapValueWidth-1:0] nci_cfar_read_value
 );
 
   import mrs_pkg::*;
@@ -39,25 +34,13 @@ module mrs_nci_map #(
 
   logic [NumMapBanks-1:0] map_write_hit;
   logic [NumMapBanks-1:0] map_cfar_hit;
-  logic [NumMapBanks-1:0] map_before_hit;
-  logic [NumMapBanks-1:0] map_after_hit;
   logic [LogLoopsWidth-1:0] read_row_shift_q;
-  doppler_t read_loop_mask_q;
 
-  doppler_t before_d;
-  doppler_t after_d;
   map_bank_t cfar_bank;
-  map_bank_t before_bank;
-  map_bank_t after_bank;
   map_addr_t cfar_addr;
-  map_addr_t before_addr;
-  map_addr_t after_addr;
 
   logic cfar_read_s1;
-  logic pk_read_s1;
   map_bank_t cfar_bank_s1;
-  map_bank_t before_bank_s1;
-  map_bank_t after_bank_s1;
   logic [MapValueWidth-1:0] bank_rdata_s1[NumMapBanks];
 
   // Place cell (k, d) at row k >> 1 of stride L / 4 in bank (k mod 2, d mod 4)
@@ -74,24 +57,16 @@ module mrs_nci_map #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_row_shift_q <= ResetLogLoops - LogLoopsWidth'(MapColumnWidth);
-      read_loop_mask_q <= doppler_t'((1 << ResetLogLoops) - 1);
     end else begin
       read_row_shift_q <= seq_frames[seq_nci_frame].log_loops - LogLoopsWidth'(MapColumnWidth);
-      read_loop_mask_q <= doppler_t'((1 << seq_frames[seq_nci_frame].log_loops) - 1);
     end
   end
 
-  // Locate the requested cells, the peak cells wrap in Doppler
-  assign before_d = (pk_nci_read_d - 1'b1) & read_loop_mask_q;
-  assign after_d = (pk_nci_read_d + 1'b1) & read_loop_mask_q;
+  // Locate the requested cell
   assign cfar_bank = cell_bank(cfar_nci_read_k[0], cfar_nci_read_d[MapColumnWidth-1:0]);
-  assign before_bank = cell_bank(pk_nci_read_k[0], before_d[MapColumnWidth-1:0]);
-  assign after_bank = cell_bank(pk_nci_read_k[0], after_d[MapColumnWidth-1:0]);
   assign cfar_addr = cell_addr(cfar_nci_read_k[MapKeyWidth-1:1], cfar_nci_read_d, read_row_shift_q);
-  assign before_addr = cell_addr(pk_nci_read_k[MapKeyWidth-1:1], before_d, read_row_shift_q);
-  assign after_addr = cell_addr(pk_nci_read_k[MapKeyWidth-1:1], after_d, read_row_shift_q);
 
-  // Drive the banks, a lane write goes ahead of any read
+  // Drive the banks, a lane write goes ahead of the read
   for (genvar bank = 0; bank < NumMapBanks; bank++) begin : g_bank
     localparam int unsigned Pipe = bank >> MapColumnWidth;
     localparam logic [MapColumnWidth-1:0] Column = MapColumnWidth'(bank);
@@ -100,28 +75,14 @@ module mrs_nci_map #(
     assign map_write_hit[bank] = lane_map_write_valid[Pipe] &&
         (lane_map_write_column[Pipe] == Column);
     assign map_cfar_hit[bank] = cfar_nci_read_valid && (cfar_bank == map_bank_t'(bank));
-    assign map_before_hit[bank] = pk_nci_read_valid && (before_bank == map_bank_t'(bank));
-    assign map_after_hit[bank] = pk_nci_read_valid && (after_bank == map_bank_t'(bank));
-
-    always_comb begin
-      if (map_write_hit[bank]) begin
-        addr = lane_map_write_addr[Pipe];
-      end else if (map_cfar_hit[bank]) begin
-        addr = cfar_addr;
-      end else if (map_before_hit[bank]) begin
-        addr = before_addr;
-      end else begin
-        addr = after_addr;
-      end
-    end
+    assign addr = map_write_hit[bank] ? lane_map_write_addr[Pipe] : cfar_addr;
 
     mrs_ram_sp #(
         .Depth(MapBankDepth),
         .Width(MapValueWidth)
     ) u_ram (
         .clk(clk),
-        .en   (map_write_hit[bank] || map_cfar_hit[bank] || map_before_hit[bank] ||
-               map_after_hit[bank]),
+        .en(map_write_hit[bank] || map_cfar_hit[bank]),
         .we(map_write_hit[bank]),
         .addr(addr),
         .wdata(lane_map_write_value[Pipe]),
@@ -129,14 +90,12 @@ module mrs_nci_map #(
     );
   end
 
-  // Remember which banks answer the reads
+  // Remember which bank answers the read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfar_read_s1 <= 1'b0;
-      pk_read_s1   <= 1'b0;
     end else begin
       cfar_read_s1 <= cfar_nci_read_valid;
-      pk_read_s1   <= pk_nci_read_valid;
     end
   end
 
@@ -144,20 +103,12 @@ module mrs_nci_map #(
     if (cfar_nci_read_valid) begin
       cfar_bank_s1 <= cfar_bank;
     end
-    if (pk_nci_read_valid) begin
-      before_bank_s1 <= before_bank;
-      after_bank_s1  <= after_bank;
-    end
   end
 
   // Register the read data, two cycles after the request
   always_ff @(posedge clk) begin
     if (cfar_read_s1) begin
       nci_cfar_read_value <= bank_rdata_s1[cfar_bank_s1];
-    end
-    if (pk_read_s1) begin
-      nci_pk_read_before <= bank_rdata_s1[before_bank_s1];
-      nci_pk_read_after  <= bank_rdata_s1[after_bank_s1];
     end
   end
 

@@ -6,14 +6,6 @@ module mrs_peak (
     input  logic                                                        cfar_pk_valid,
     output logic                                                        cfar_pk_ready,
     input  mrs_pkg::cfar_cell_t                                         cfar_pk_cell,
-    output logic                                                        pk_nci_read_valid,
-    output logic                 [            mrs_pkg::MapKeyWidth-1:0] pk_nci_read_k,
-    output logic                 [        mrs_pkg::DopplerBinWidth-1:0] pk_nci_read_d,
-    // Unused while the map read port is idle
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                 [          mrs_pkg::MapValueWidth-1:0] nci_pk_read_before,
-    input  logic                 [          mrs_pkg::MapValueWidth-1:0] nci_pk_read_after,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  mrs_pkg::frame_desc_t [          mrs_pkg::NumFrameSlots-1:0] seq_frames,
     input  logic                 [           mrs_pkg::FrameIdWidth-1:0] seq_pk_frame,
     output logic                                                        pk_cw_valid,
@@ -85,13 +77,6 @@ module mrs_peak (
   end
 
   assign pk_cw_frame = frame_q;
-
-  // Leave the map read port idle. The CFAR reads ahead of its output, into
-  // the next columns when K is small, and would meet these reads in a map
-  // bank, so the neighbours are taken from the cell stream instead.
-  assign pk_nci_read_valid = 1'b0;
-  assign pk_nci_read_k = '0;
-  assign pk_nci_read_d = '0;
 
   // Find the peaks
   mrs_peak_window u_window (

@@ -3,73 +3,109 @@
 module mrs_sequencer
   import mrs_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  frame_desc_t                                host_seq_profile,
-    input  logic                                       host_seq_commit_pending,
-    input  logic                                       host_seq_profile_valid,
-    output logic                                       seq_host_commit_taken,
-    output logic                                       seq_host_commit_refused,
-    output logic        [                  15:0]       seq_host_bank_busy,
-    output logic        [                  31:0]       seq_host_frame_number,
-    output logic                                       seq_host_range_active,
-    output logic                                       seq_host_post_active,
-    output logic        [                   1:0]       seq_host_frames_live,
-    output host_event_t                                seq_host_event,
-    input  logic                                       ing_seq_frame_start,
-    output logic                                       seq_ing_frame_valid,
-    output logic        [      FrameIdWidth-1:0]       seq_ing_frame_slot,
-    input  logic                                       ing_seq_frame_end,
-    input  logic        [ChirpPositionWidth-1:0]       ing_seq_missing,
-    input  logic                                       ing_seq_chirp_stored,
-    input  logic        [      FrameIdWidth-1:0]       ing_seq_chirp_frame,
-    input  logic        [         LoopWidth-1:0]       ing_seq_chirp_loop,
-    input  logic        [       TxSlotWidth-1:0]       ing_seq_chirp_tx,
-    input  logic                                       ing_seq_ecc_double,
-    input  logic        [      FrameIdWidth-1:0]       ing_seq_ecc_frame,
-    input  logic                                       ing_seq_job_valid,
-    input  range_job_t                                 ing_seq_job,
-    output logic                                       seq_ing_job_ready,
-    output logic                                       seq_ing_read0_valid,
-    output logic                                       seq_ing_read0_half,
-    output logic        [    ChirpSlotWidth-1:0]       seq_ing_read0_slot,
-    input  logic                                       ing_seq_read0_ready,
-    input  logic                                       ing_seq_data0_valid,
-    input  sample_t                                    ing_seq_data0,
-    input  logic                                       ing_seq_data0_last,
-    output logic                                       seq_ing_data0_ready,
-    output logic                                       seq_ing_read1_valid,
-    output logic                                       seq_ing_read1_half,
-    output logic        [    ChirpSlotWidth-1:0]       seq_ing_read1_slot,
-    input  logic                                       ing_seq_read1_ready,
-    input  logic                                       ing_seq_data1_valid,
-    input  sample_t                                    ing_seq_data1,
-    input  logic                                       ing_seq_data1_last,
-    output logic                                       seq_ing_data1_ready,
-    output frame_desc_t [     NumFrameSlots-1:0]       seq_frames,
-    output logic        [     NumFrameSlots-1:0][31:0] seq_frame_numbers,
-    output logic        [     NumFrameSlots-1:0][ 1:0] seq_frame_cubes,
-    output logic        [     NumFrameSlots-1:0]       seq_frame_lists,
-    input  logic                                       ro0_fft_advance,
-    output fft_cplx_t                                  seq_fft0_data,
-    output fft_tag_t                                   seq_fft0_tag,
-    output xform_desc_t                                seq_fft0_desc,
-    input  logic                                       ro1_fft_advance,
-    output fft_cplx_t                                  seq_fft1_data,
-    output fft_tag_t                                   seq_fft1_tag,
-    output xform_desc_t                                seq_fft1_desc,
-    input  logic                                       route0_seq_done,
-    // Only the frame and the overflow flag of a finished transform are read
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  frame_desc_t                                     host_seq_profile,
+    input  logic                                            host_seq_commit_pending,
+    input  logic                                            host_seq_profile_valid,
+    output logic                                            seq_host_commit_taken,
+    output logic                                            seq_host_commit_refused,
+    output logic        [                       15:0]       seq_host_bank_busy,
+    output logic        [                       31:0]       seq_host_frame_number,
+    output logic                                            seq_host_range_active,
+    output logic                                            seq_host_post_active,
+    output logic        [                        1:0]       seq_host_frames_live,
+    output host_event_t                                     seq_host_event,
+    input  logic                                            ing_seq_frame_start,
+    output logic                                            seq_ing_frame_valid,
+    output logic        [           FrameIdWidth-1:0]       seq_ing_frame_slot,
+    input  logic                                            ing_seq_frame_end,
+    input  logic        [     ChirpPositionWidth-1:0]       ing_seq_missing,
+    input  logic                                            ing_seq_chirp_stored,
+    input  logic        [           FrameIdWidth-1:0]       ing_seq_chirp_frame,
+    input  logic        [              LoopWidth-1:0]       ing_seq_chirp_loop,
+    input  logic        [            TxSlotWidth-1:0]       ing_seq_chirp_tx,
+    input  logic                                            ing_seq_ecc_double,
+    input  logic        [           FrameIdWidth-1:0]       ing_seq_ecc_frame,
+    input  logic                                            ing_seq_job_valid,
+    input  range_job_t                                      ing_seq_job,
+    output logic                                            seq_ing_job_ready,
+    output logic                                            seq_ing_read0_valid,
+    output logic                                            seq_ing_read0_half,
+    output logic        [         ChirpSlotWidth-1:0]       seq_ing_read0_slot,
+    input  logic                                            ing_seq_read0_ready,
+    input  logic                                            ing_seq_data0_valid,
+    input  sample_t                                         ing_seq_data0,
+    input  logic                                            ing_seq_data0_last,
+    output logic                                            seq_ing_data0_ready,
+    output logic                                            seq_ing_read1_valid,
+    output logic                                            seq_ing_read1_half,
+    output logic        [         ChirpSlotWidth-1:0]       seq_ing_read1_slot,
+    input  logic                                            ing_seq_read1_ready,
+    input  logic                                            ing_seq_data1_valid,
+    input  sample_t                                         ing_seq_data1,
+    input  logic                                            ing_seq_data1_last,
+    output logic                                            seq_ing_data1_ready,
+    output frame_desc_t [          NumFrameSlots-1:0]       seq_frames,
+    output logic        [          NumFrameSlots-1:0][31:0] seq_frame_numbers,
+    output logic        [          NumFrameSlots-1:0][ 1:0] seq_frame_cubes,
+    output logic        [          NumFrameSlots-1:0]       seq_frame_lists,
+    input  logic                                            ro0_fft_advance,
+    output fft_cplx_t                                       seq_fft0_data,
+    output fft_tag_t                                        seq_fft0_tag,
+    output xform_desc_t                                     seq_fft0_desc,
+    input  logic                                            ro1_fft_advance,
+    output fft_cplx_t                                       seq_fft1_data,
+    output fft_tag_t                                        seq_fft1_tag,
+    output xform_desc_t                                     seq_fft1_desc,
+    input  logic                                            route0_seq_done,
+    // Only the frame and the overflow flag of a router's sample are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  xform_tag_t                                 route0_seq_tag,
+    input  xform_tag_t                                      route0_seq_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                       route1_seq_done,
+    input  logic                                            route0_seq_ecc_error,
+    input  logic                                            route1_seq_done,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  xform_tag_t                                 route1_seq_tag,
+    input  xform_tag_t                                      route1_seq_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [     NumFrameSlots-1:0]       cw_seq_pending,
-    input  logic                                       cw_seq_error_valid,
-    input  logic        [      FrameIdWidth-1:0]       cw_seq_error_frame
+    input  logic                                            route1_seq_ecc_error,
+    input  logic        [          NumFrameSlots-1:0]       cw_seq_pending,
+    input  logic                                            cw_seq_error_valid,
+    input  logic        [           FrameIdWidth-1:0]       cw_seq_error_frame,
+    output logic                                            seq_dr_open,
+    output logic        [           FrameIdWidth-1:0]       seq_dr_open_frame,
+    output logic                                            seq_dr_start,
+    output logic        [           FrameIdWidth-1:0]       seq_dr_frame,
+    input  logic                                            dr_seq0_valid,
+    output logic                                            dr_seq0_ready,
+    input  sample_t                                         dr_seq0_data,
+    input  logic                                            dr_seq0_first,
+    input  logic                                            dr_seq0_last,
+    input  xform_desc_t                                     dr_seq0_desc,
+    input  logic                                            dr_seq1_valid,
+    output logic                                            dr_seq1_ready,
+    input  sample_t                                         dr_seq1_data,
+    input  logic                                            dr_seq1_first,
+    input  logic                                            dr_seq1_last,
+    input  xform_desc_t                                     dr_seq1_desc,
+    input  logic                                            dr_seq_done,
+    input  logic                                            dr_seq_error_valid,
+    input  logic        [           FrameIdWidth-1:0]       dr_seq_error_frame,
+    input  logic        [                        1:0]       nci_seq_map_writes,
+    output logic        [           FrameIdWidth-1:0]       seq_nci_frame,
+    output logic                                            seq_cfar_start,
+    output logic        [           FrameIdWidth-1:0]       seq_cfar_frame,
+    input  logic                                            cfar_seq_done,
+    output logic        [           FrameIdWidth-1:0]       seq_pk_frame,
+    input  logic                                            pk_seq_done,
+    input  logic        [$clog2(MaxDetections+1)-1:0]       pk_seq_count,
+    input  logic        [                       31:0]       pk_seq_overflow,
+    output logic                                            seq_cw_header_valid,
+    input  logic                                            cw_seq_header_ready,
+    output logic        [           AxiDataWidth-1:0]       seq_cw_header,
+    output logic        [           FrameIdWidth-1:0]       seq_cw_header_frame,
+    input  logic                                            cw_seq_header_done,
+    input  logic        [           FrameIdWidth-1:0]       cw_seq_header_done_frame
 );
 
   localparam int unsigned NumPipelines = 2;
@@ -78,18 +114,11 @@ module mrs_sequencer
   // Transforms of one frame, V x L at most
   localparam int unsigned OutstandingWidth = 17;
 
-  // Chirp map and error records of a frame, read once post-processing exists
+  // The header counts missing chirps from the stored ones, and the Doppler
+  // reader keeps the chirp map itself
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_header_inputs;
-  assign unused_header_inputs = ^{
-      ing_seq_missing,
-      ing_seq_chirp_loop,
-      ing_seq_chirp_tx,
-      ing_seq_ecc_double,
-      ing_seq_ecc_frame,
-      cw_seq_error_valid,
-      cw_seq_error_frame
-  };
+  logic unused_chirp_inputs;
+  assign unused_chirp_inputs = ^{ing_seq_missing, ing_seq_chirp_loop, ing_seq_chirp_tx};
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic jobs_input0_valid;
@@ -104,6 +133,24 @@ module mrs_sequencer
   logic jobs_input_half;
   logic [ChirpSlotWidth-1:0] jobs_input_slot;
   logic [NumFrameSlots-1:0] frames_input_aborted;
+  size_code_t [NumFrameSlots-1:0] frames_input_loops;
+  fft_schedule_t [NumFrameSlots-1:0] frames_input_schedule;
+  logic [NumPipelines-1:0] input_frames_issue;
+  logic [NumPipelines-1:0][FrameIdWidth-1:0] input_frames_issue_frame;
+  frame_phase_t [NumFrameSlots-1:0] frames_post_phase;
+  logic [NumFrameSlots-1:0] frames_post_aborted;
+  logic [NumFrameSlots-1:0][NumFrameSlots-1:0] frames_post_older;
+  logic [NumFrameSlots-1:0] frames_post_work_idle;
+  logic [NumFrameSlots-1:0] frames_post_pending;
+  logic frames_post_take;
+  logic [FrameIdWidth-1:0] frames_post_take_slot;
+  logic frames_post_done_busy;
+  logic post_frames_advance;
+  logic [FrameIdWidth-1:0] post_frames_advance_slot;
+  frame_phase_t post_frames_advance_phase;
+  logic post_frames_finish;
+  logic [FrameIdWidth-1:0] post_frames_finish_slot;
+  logic post_host_list_overflow;
   logic [NumPipelines-1:0] input_frames_discard;
   logic [NumPipelines-1:0][FrameIdWidth-1:0] input_frames_discard_frame;
   logic [NumPipelines-1:0] input_host_busy;
@@ -114,42 +161,123 @@ module mrs_sequencer
   logic [NumPipelines-1:0] route_done_s1;
   logic [NumPipelines-1:0][FrameIdWidth-1:0] route_frame_s1;
   logic [NumPipelines-1:0] route_overflow_s1;
+  logic [NumPipelines-1:0] route_ecc_s1;
+  logic [NumPipelines-1:0][FrameIdWidth-1:0] route_ecc_frame_s1;
   logic [NumFinish-1:0] finish_frames_valid;
   logic [NumFinish-1:0][FrameIdWidth-1:0] finish_frames_frame;
 
   mrs_sequencer_frames #(
       .NumFinish       (NumFinish),
+      .NumIssue        (NumPipelines),
       .OutstandingWidth(OutstandingWidth)
   ) u_frames (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .host_seq_profile       (host_seq_profile),
-      .host_seq_commit_pending(host_seq_commit_pending),
-      .host_seq_profile_valid (host_seq_profile_valid),
-      .seq_host_commit_taken  (seq_host_commit_taken),
-      .seq_host_commit_refused(seq_host_commit_refused),
-      .seq_host_bank_busy     (seq_host_bank_busy),
-      .seq_host_frame_number  (seq_host_frame_number),
-      .seq_host_range_active  (seq_host_range_active),
-      .seq_host_post_active   (seq_host_post_active),
-      .seq_host_frames_live   (seq_host_frames_live),
-      .frames_host_done       (frames_host_done),
-      .frames_host_aborted    (frames_host_aborted),
-      .ing_seq_frame_start    (ing_seq_frame_start),
-      .seq_ing_frame_valid    (seq_ing_frame_valid),
-      .seq_ing_frame_slot     (seq_ing_frame_slot),
-      .ing_seq_frame_end      (ing_seq_frame_end),
-      .seq_frames             (seq_frames),
-      .seq_frame_numbers      (seq_frame_numbers),
-      .seq_frame_cubes        (seq_frame_cubes),
-      .seq_frame_lists        (seq_frame_lists),
-      .frames_input_aborted   (frames_input_aborted),
-      .ing_seq_chirp_stored   (ing_seq_chirp_stored),
-      .ing_seq_chirp_frame    (ing_seq_chirp_frame),
-      .finish_frames_valid    (finish_frames_valid),
-      .finish_frames_frame    (finish_frames_frame),
-      .cw_seq_pending         (cw_seq_pending)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .host_seq_profile         (host_seq_profile),
+      .host_seq_commit_pending  (host_seq_commit_pending),
+      .host_seq_profile_valid   (host_seq_profile_valid),
+      .seq_host_commit_taken    (seq_host_commit_taken),
+      .seq_host_commit_refused  (seq_host_commit_refused),
+      .seq_host_bank_busy       (seq_host_bank_busy),
+      .seq_host_frame_number    (seq_host_frame_number),
+      .seq_host_range_active    (seq_host_range_active),
+      .seq_host_post_active     (seq_host_post_active),
+      .seq_host_frames_live     (seq_host_frames_live),
+      .frames_host_done         (frames_host_done),
+      .frames_host_aborted      (frames_host_aborted),
+      .ing_seq_frame_start      (ing_seq_frame_start),
+      .seq_ing_frame_valid      (seq_ing_frame_valid),
+      .seq_ing_frame_slot       (seq_ing_frame_slot),
+      .ing_seq_frame_end        (ing_seq_frame_end),
+      .seq_frames               (seq_frames),
+      .seq_frame_numbers        (seq_frame_numbers),
+      .seq_frame_cubes          (seq_frame_cubes),
+      .seq_frame_lists          (seq_frame_lists),
+      .frames_input_aborted     (frames_input_aborted),
+      .ing_seq_chirp_stored     (ing_seq_chirp_stored),
+      .ing_seq_chirp_frame      (ing_seq_chirp_frame),
+      .finish_frames_valid      (finish_frames_valid),
+      .finish_frames_frame      (finish_frames_frame),
+      .issue_frames_valid       (input_frames_issue),
+      .issue_frames_frame       (input_frames_issue_frame),
+      .cw_seq_pending           (cw_seq_pending),
+      .frames_post_phase        (frames_post_phase),
+      .frames_post_aborted      (frames_post_aborted),
+      .frames_post_older        (frames_post_older),
+      .frames_post_work_idle    (frames_post_work_idle),
+      .frames_post_pending      (frames_post_pending),
+      .frames_post_take         (frames_post_take),
+      .frames_post_take_slot    (frames_post_take_slot),
+      .frames_post_done_busy    (frames_post_done_busy),
+      .post_frames_advance      (post_frames_advance),
+      .post_frames_advance_slot (post_frames_advance_slot),
+      .post_frames_advance_phase(post_frames_advance_phase),
+      .post_frames_finish       (post_frames_finish),
+      .post_frames_finish_slot  (post_frames_finish_slot)
   );
+
+  mrs_sequencer_post #(
+      .NumPipelines(NumPipelines)
+  ) u_post (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .frames_post_phase        (frames_post_phase),
+      .frames_post_aborted      (frames_post_aborted),
+      .frames_post_older        (frames_post_older),
+      .frames_post_work_idle    (frames_post_work_idle),
+      .frames_post_pending      (frames_post_pending),
+      .frames_post_take         (frames_post_take),
+      .frames_post_take_slot    (frames_post_take_slot),
+      .frames_post_done_busy    (frames_post_done_busy),
+      .post_frames_advance      (post_frames_advance),
+      .post_frames_advance_slot (post_frames_advance_slot),
+      .post_frames_advance_phase(post_frames_advance_phase),
+      .post_frames_finish       (post_frames_finish),
+      .post_frames_finish_slot  (post_frames_finish_slot),
+      .seq_frames               (seq_frames),
+      .seq_frame_numbers        (seq_frame_numbers),
+      .ing_seq_chirp_stored     (ing_seq_chirp_stored),
+      .ing_seq_chirp_frame      (ing_seq_chirp_frame),
+      .ing_seq_ecc_double       (ing_seq_ecc_double),
+      .ing_seq_ecc_frame        (ing_seq_ecc_frame),
+      .route_post_ecc           (route_ecc_s1),
+      .route_post_ecc_frame     (route_ecc_frame_s1),
+      .route_post_overflow      (route_done_s1 & route_overflow_s1),
+      .route_post_overflow_frame(route_frame_s1),
+      .cw_seq_error_valid       (cw_seq_error_valid),
+      .cw_seq_error_frame       (cw_seq_error_frame),
+      .dr_seq_error_valid       (dr_seq_error_valid),
+      .dr_seq_error_frame       (dr_seq_error_frame),
+      .seq_dr_open              (seq_dr_open),
+      .seq_dr_open_frame        (seq_dr_open_frame),
+      .seq_dr_start             (seq_dr_start),
+      .seq_dr_frame             (seq_dr_frame),
+      .dr_seq_done              (dr_seq_done),
+      .nci_seq_map_writes       (nci_seq_map_writes),
+      .seq_nci_frame            (seq_nci_frame),
+      .seq_cfar_start           (seq_cfar_start),
+      .seq_cfar_frame           (seq_cfar_frame),
+      .cfar_seq_done            (cfar_seq_done),
+      .seq_pk_frame             (seq_pk_frame),
+      .pk_seq_done              (pk_seq_done),
+      .pk_seq_count             (pk_seq_count),
+      .pk_seq_overflow          (pk_seq_overflow),
+      .seq_cw_header_valid      (seq_cw_header_valid),
+      .cw_seq_header_ready      (cw_seq_header_ready),
+      .seq_cw_header            (seq_cw_header),
+      .seq_cw_header_frame      (seq_cw_header_frame),
+      .cw_seq_header_done       (cw_seq_header_done),
+      .cw_seq_header_done_frame (cw_seq_header_done_frame),
+      .post_host_list_overflow  (post_host_list_overflow)
+  );
+
+  // Give the input engines the Doppler size and schedule of every slot
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      frames_input_loops[slot] = size_code_t'(seq_frames[slot].log_loops);
+      frames_input_schedule[slot] = seq_frames[slot].doppler_schedule;
+    end
+  end
 
   mrs_sequencer_jobs u_jobs (
       .clk                (clk),
@@ -183,6 +311,14 @@ module mrs_sequencer
       .jobs_input_half           (jobs_input_half),
       .jobs_input_slot           (jobs_input_slot),
       .frames_input_aborted      (frames_input_aborted),
+      .frames_input_loops        (frames_input_loops),
+      .frames_input_schedule     (frames_input_schedule),
+      .dr_seq_valid              (dr_seq0_valid),
+      .dr_seq_ready              (dr_seq0_ready),
+      .dr_seq_data               (dr_seq0_data),
+      .dr_seq_first              (dr_seq0_first),
+      .dr_seq_last               (dr_seq0_last),
+      .dr_seq_desc               (dr_seq0_desc),
       .seq_ing_read_valid        (seq_ing_read0_valid),
       .seq_ing_read_half         (seq_ing_read0_half),
       .seq_ing_read_slot         (seq_ing_read0_slot),
@@ -197,6 +333,8 @@ module mrs_sequencer
       .seq_fft_desc              (seq_fft0_desc),
       .input_frames_discard      (input_frames_discard[0]),
       .input_frames_discard_frame(input_frames_discard_frame[0]),
+      .input_frames_issue        (input_frames_issue[0]),
+      .input_frames_issue_frame  (input_frames_issue_frame[0]),
       .input_host_busy           (input_host_busy[0])
   );
 
@@ -212,6 +350,14 @@ module mrs_sequencer
       .jobs_input_half           (jobs_input_half),
       .jobs_input_slot           (jobs_input_slot),
       .frames_input_aborted      (frames_input_aborted),
+      .frames_input_loops        (frames_input_loops),
+      .frames_input_schedule     (frames_input_schedule),
+      .dr_seq_valid              (dr_seq1_valid),
+      .dr_seq_ready              (dr_seq1_ready),
+      .dr_seq_data               (dr_seq1_data),
+      .dr_seq_first              (dr_seq1_first),
+      .dr_seq_last               (dr_seq1_last),
+      .dr_seq_desc               (dr_seq1_desc),
       .seq_ing_read_valid        (seq_ing_read1_valid),
       .seq_ing_read_half         (seq_ing_read1_half),
       .seq_ing_read_slot         (seq_ing_read1_slot),
@@ -226,6 +372,8 @@ module mrs_sequencer
       .seq_fft_desc              (seq_fft1_desc),
       .input_frames_discard      (input_frames_discard[1]),
       .input_frames_discard_frame(input_frames_discard_frame[1]),
+      .input_frames_issue        (input_frames_issue[1]),
+      .input_frames_issue_frame  (input_frames_issue_frame[1]),
       .input_host_busy           (input_host_busy[1])
   );
 
@@ -233,8 +381,10 @@ module mrs_sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       route_done_s1 <= '0;
+      route_ecc_s1  <= '0;
     end else begin
       route_done_s1 <= {route1_seq_done, route0_seq_done};
+      route_ecc_s1  <= {route1_seq_ecc_error, route0_seq_ecc_error};
     end
   end
 
@@ -246,6 +396,12 @@ module mrs_sequencer
     if (route1_seq_done) begin
       route_frame_s1[1] <= route1_seq_tag.frame;
       route_overflow_s1[1] <= route1_seq_tag.overflow;
+    end
+    if (route0_seq_ecc_error) begin
+      route_ecc_frame_s1[0] <= route0_seq_tag.frame;
+    end
+    if (route1_seq_ecc_error) begin
+      route_ecc_frame_s1[1] <= route1_seq_tag.frame;
     end
   end
 
@@ -260,6 +416,7 @@ module mrs_sequencer
     seq_host_event.fft_overflow = route_done_s1 & route_overflow_s1;
     seq_host_event.frame_done = frames_host_done;
     seq_host_event.frame_aborted = frames_host_aborted;
+    seq_host_event.list_overflow = post_host_list_overflow;
   end
 
 endmodule

@@ -4,36 +4,52 @@ module mrs_sequencer_frames
   import mrs_pkg::*;
 #(
     parameter int unsigned NumFinish = 4,
+    parameter int unsigned NumIssue = 2,
     parameter int unsigned OutstandingWidth = 17
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  frame_desc_t                                       host_seq_profile,
-    input  logic                                              host_seq_commit_pending,
-    input  logic                                              host_seq_profile_valid,
-    output logic                                              seq_host_commit_taken,
-    output logic                                              seq_host_commit_refused,
-    output logic        [             15:0]                   seq_host_bank_busy,
-    output logic        [             31:0]                   seq_host_frame_number,
-    output logic                                              seq_host_range_active,
-    output logic                                              seq_host_post_active,
-    output logic        [              1:0]                   seq_host_frames_live,
-    output logic                                              frames_host_done,
-    output logic                                              frames_host_aborted,
-    input  logic                                              ing_seq_frame_start,
-    output logic                                              seq_ing_frame_valid,
-    output logic        [ FrameIdWidth-1:0]                   seq_ing_frame_slot,
-    input  logic                                              ing_seq_frame_end,
-    output frame_desc_t [NumFrameSlots-1:0]                   seq_frames,
-    output logic        [NumFrameSlots-1:0][            31:0] seq_frame_numbers,
-    output logic        [NumFrameSlots-1:0][             1:0] seq_frame_cubes,
-    output logic        [NumFrameSlots-1:0]                   seq_frame_lists,
-    output logic        [NumFrameSlots-1:0]                   frames_input_aborted,
-    input  logic                                              ing_seq_chirp_stored,
-    input  logic        [ FrameIdWidth-1:0]                   ing_seq_chirp_frame,
-    input  logic        [    NumFinish-1:0]                   finish_frames_valid,
-    input  logic        [    NumFinish-1:0][FrameIdWidth-1:0] finish_frames_frame,
-    input  logic        [NumFrameSlots-1:0]                   cw_seq_pending
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  frame_desc_t                                         host_seq_profile,
+    input  logic                                                host_seq_commit_pending,
+    input  logic                                                host_seq_profile_valid,
+    output logic                                                seq_host_commit_taken,
+    output logic                                                seq_host_commit_refused,
+    output logic         [             15:0]                    seq_host_bank_busy,
+    output logic         [             31:0]                    seq_host_frame_number,
+    output logic                                                seq_host_range_active,
+    output logic                                                seq_host_post_active,
+    output logic         [              1:0]                    seq_host_frames_live,
+    output logic                                                frames_host_done,
+    output logic                                                frames_host_aborted,
+    input  logic                                                ing_seq_frame_start,
+    output logic                                                seq_ing_frame_valid,
+    output logic         [ FrameIdWidth-1:0]                    seq_ing_frame_slot,
+    input  logic                                                ing_seq_frame_end,
+    output frame_desc_t  [NumFrameSlots-1:0]                    seq_frames,
+    output logic         [NumFrameSlots-1:0][             31:0] seq_frame_numbers,
+    output logic         [NumFrameSlots-1:0][              1:0] seq_frame_cubes,
+    output logic         [NumFrameSlots-1:0]                    seq_frame_lists,
+    output logic         [NumFrameSlots-1:0]                    frames_input_aborted,
+    input  logic                                                ing_seq_chirp_stored,
+    input  logic         [ FrameIdWidth-1:0]                    ing_seq_chirp_frame,
+    input  logic         [    NumFinish-1:0]                    finish_frames_valid,
+    input  logic         [    NumFinish-1:0][ FrameIdWidth-1:0] finish_frames_frame,
+    input  logic         [     NumIssue-1:0]                    issue_frames_valid,
+    input  logic         [     NumIssue-1:0][ FrameIdWidth-1:0] issue_frames_frame,
+    input  logic         [NumFrameSlots-1:0]                    cw_seq_pending,
+    output frame_phase_t [NumFrameSlots-1:0]                    frames_post_phase,
+    output logic         [NumFrameSlots-1:0]                    frames_post_aborted,
+    output logic         [NumFrameSlots-1:0][NumFrameSlots-1:0] frames_post_older,
+    output logic         [NumFrameSlots-1:0]                    frames_post_work_idle,
+    output logic         [NumFrameSlots-1:0]                    frames_post_pending,
+    output logic                                                frames_post_take,
+    output logic         [ FrameIdWidth-1:0]                    frames_post_take_slot,
+    output logic                                                frames_post_done_busy,
+    input  logic                                                post_frames_advance,
+    input  logic         [ FrameIdWidth-1:0]                    post_frames_advance_slot,
+    input  frame_phase_t                                        post_frames_advance_phase,
+    input  logic                                                post_frames_finish,
+    input  logic         [ FrameIdWidth-1:0]                    post_frames_finish_slot
 );
 
   localparam int unsigned NumberWidth = 32;
@@ -42,6 +58,7 @@ module mrs_sequencer_frames
   localparam int unsigned LiveWidth = 2;
   localparam int unsigned BankBusyWidth = 16;
   localparam int unsigned FinishCountWidth = $clog2(NumFinish + 1);
+  localparam int unsigned IssueCountWidth = $clog2(NumIssue + 1);
   localparam int unsigned RxCountWidth = 5;
 
   // BANK_BUSY field offsets
@@ -140,6 +157,7 @@ module mrs_sequencer_frames
   logic [NumFrameSlots-1:0] oldest;
   logic retire_found;
   logic [FrameIdWidth-1:0] retire_slot;
+  logic retire_done;
   logic free_found;
   logic [FrameIdWidth-1:0] free_slot;
   logic oldest_found;
@@ -186,8 +204,7 @@ module mrs_sequencer_frames
   for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_retire
     assign live[slot] = (phase_q[slot] != FrameIdle);
     assign drained[slot] = end_seen_q[slot] && (outstanding_q[slot] == '0) && !pending_s1[slot];
-    assign retire[slot] = drained[slot] &&
-        ((phase_q[slot] == FrameRange) || (phase_q[slot] == FrameWaitPost && aborted_q[slot]));
+    assign retire[slot] = drained[slot] && phase_q[slot] == FrameRange;
   end
 
   // Handle one slot per cycle, so frame_done pulses once per frame
@@ -202,12 +219,15 @@ module mrs_sequencer_frames
     end
   end
 
+  // Report the end of a range-only frame, a listed frame waits a cycle for it
+  assign retire_done = retire_found && !aborted_q[retire_slot] && !desc_q[retire_slot].post_enable;
+
   // Find a free slot, counting one that is freed in this cycle
   always_comb begin
     for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
       free[slot] = !live[slot] ||
-          (retire_found && retire_slot == FrameIdWidth'(slot) &&
-           (aborted_q[slot] || !desc_q[slot].post_enable));
+          (retire_found && retire_slot == FrameIdWidth'(slot) && !desc_q[slot].post_enable) ||
+          (post_frames_finish && post_frames_finish_slot == FrameIdWidth'(slot));
     end
     free_found = 1'b0;
     free_slot  = '0;
@@ -258,8 +278,7 @@ module mrs_sequencer_frames
       seq_host_commit_taken <= commit_take;
       seq_host_commit_refused <= take_frame && commit_pending_s1 && !commit_valid_s1;
       frames_host_aborted <= abort_frame;
-      frames_host_done <= retire_found && !aborted_q[retire_slot] &&
-          !desc_q[retire_slot].post_enable;
+      frames_host_done <= retire_done || post_frames_finish;
     end
   end
 
@@ -315,11 +334,17 @@ module mrs_sequencer_frames
           aborted_q[slot] <= 1'b1;
         end
         if (retire_found && retire_slot == FrameIdWidth'(slot)) begin
-          if (aborted_q[slot] || !desc_q[slot].post_enable) begin
-            phase_q[slot] <= FrameIdle;
-          end else begin
+          if (desc_q[slot].post_enable) begin
             phase_q[slot] <= FrameWaitPost;
+          end else begin
+            phase_q[slot] <= FrameIdle;
           end
+        end
+        if (post_frames_advance && post_frames_advance_slot == FrameIdWidth'(slot)) begin
+          phase_q[slot] <= post_frames_advance_phase;
+        end
+        if (post_frames_finish && post_frames_finish_slot == FrameIdWidth'(slot)) begin
+          phase_q[slot] <= FrameIdle;
         end
         if (take_frame && free_slot == FrameIdWidth'(slot)) begin
           phase_q[slot] <= FrameRange;
@@ -360,12 +385,14 @@ module mrs_sequencer_frames
   // Count the transforms of stored chirps that have not finished. The ingest
   // offers R jobs per stored chirp, and counting them at the store rather than
   // at the job handshake keeps a frame live while its last half waits to close.
+  // Doppler transforms count from the cycle after an input engine takes them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
         logic [FinishCountWidth-1:0] finished;
+        logic [IssueCountWidth-1:0] issued;
         logic [RxCountWidth-1:0] stored;
         finished = '0;
         for (int unsigned source = 0; source < NumFinish; source++) begin
@@ -373,10 +400,15 @@ module mrs_sequencer_frames
                                                   finish_frames_frame[source] ==
                                                   FrameIdWidth'(slot));
         end
+        issued = '0;
+        for (int unsigned source = 0; source < NumIssue; source++) begin
+          issued = issued + IssueCountWidth'(issue_frames_valid[source] &&
+                                             issue_frames_frame[source] == FrameIdWidth'(slot));
+        end
         stored = (ing_seq_chirp_stored && ing_seq_chirp_frame == FrameIdWidth'(slot)) ?
             desc_q[slot].rx_count : '0;
-        outstanding_q[slot] <= outstanding_q[slot] + OutstandingWidth'(stored) -
-            OutstandingWidth'(finished);
+        outstanding_q[slot] <= outstanding_q[slot] + OutstandingWidth'(stored) +
+            OutstandingWidth'(issued) - OutstandingWidth'(finished);
       end
     end
   end
@@ -392,10 +424,11 @@ module mrs_sequencer_frames
       logic post_left;
       logic doppler_left;
       logic angle_left;
+      // Keep the Doppler window of an aborted pass busy, the reader may still load it
       post_left = live[slot] && desc_q[slot].post_enable && !aborted_q[slot];
-      doppler_left = post_left && (phase_q[slot] == FrameRange ||
-                                   phase_q[slot] == FrameWaitPost ||
-                                   phase_q[slot] == FrameDoppler);
+      doppler_left = (post_left && (phase_q[slot] == FrameRange ||
+                                    phase_q[slot] == FrameWaitPost)) ||
+          phase_q[slot] == FrameDoppler;
       angle_left = post_left && desc_q[slot].angle_enable && phase_q[slot] != FrameList;
       if (phase_q[slot] == FrameRange) begin
         bank_busy[RangeWindowBusy+32'(desc_q[slot].range_window_bank)] = 1'b1;
@@ -448,5 +481,20 @@ module mrs_sequencer_frames
   assign seq_frame_cubes = cube_q;
   assign seq_frame_lists = list_q;
   assign frames_input_aborted = aborted_q;
+
+  // Hand the slots to the post-processing control
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      frames_post_work_idle[slot] = outstanding_q[slot] == '0;
+    end
+  end
+
+  assign frames_post_phase = phase_q;
+  assign frames_post_aborted = aborted_q;
+  assign frames_post_older = older_q;
+  assign frames_post_pending = pending_s1;
+  assign frames_post_take = take_frame;
+  assign frames_post_take_slot = free_slot;
+  assign frames_post_done_busy = retire_done;
 
 endmodule

@@ -21,7 +21,8 @@ module mrs_sink_route #(
     output mrs_pkg::sample_t    route_ang_sample,
     output mrs_pkg::xform_tag_t route_ang_tag,
     output logic                route_seq_done,
-    output mrs_pkg::xform_tag_t route_seq_tag
+    output mrs_pkg::xform_tag_t route_seq_tag,
+    output logic                route_seq_ecc_error
 );
 
   import mrs_pkg::JobRange;
@@ -69,5 +70,8 @@ module mrs_sink_route #(
   // Report the last sample of every transform
   assign route_seq_done = ro_sink_valid && ro_sink_ready && ro_sink_tag.last;
   assign route_seq_tag = ro_sink_tag;
+
+  // Report every sample that carries a double-bit error
+  assign route_seq_ecc_error = ro_sink_valid && ro_sink_ready && ro_sink_tag.ecc_error;
 
 endmodule

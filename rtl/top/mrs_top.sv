@@ -69,6 +69,8 @@ module mrs_top
   localparam int unsigned CubeWidth = 2;
   localparam int unsigned LiveWidth = 2;
   localparam int unsigned InjectWidth = 2;
+  localparam int unsigned NumPipelines = 2;
+  localparam int unsigned DetectionCountWidth = $clog2(MaxDetections + 1);
 
   logic rst_sync_n;
 
@@ -96,9 +98,14 @@ module mrs_top
   logic [WindowIndexWidth-1:0] ing_host_window_index;
   logic [WindowCoefWidth-1:0] host_ing_window_coef;
 
-  // Table reads of the Doppler reader and the angle unit, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic dr_host_window_valid;
+  logic [TableBankWidth-1:0] dr_host_window_bank;
+  logic [DopplerIndexWidth-1:0] dr_host_window_index;
   logic [WindowCoefWidth-1:0] host_dr_window_coef;
+  host_event_t dr_host_event;
+
+  // Table reads of the angle unit, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ApbDataWidth-1:0] host_ang_calibration;
   logic [ApbDataWidth-1:0] host_ang_array_map;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -110,10 +117,7 @@ module mrs_top
   frame_desc_t [NumFrameSlots-1:0] seq_frames;
   logic [NumFrameSlots-1:0][NumberWidth-1:0] seq_frame_numbers;
   logic [NumFrameSlots-1:0][CubeWidth-1:0] seq_frame_cubes;
-  // List bases are read by the header writer, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumFrameSlots-1:0] seq_frame_lists;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic ing_seq_frame_end;
   logic [ChirpPositionWidth-1:0] ing_seq_missing;
   logic ing_seq_chirp_stored;
@@ -179,23 +183,27 @@ module mrs_top
   xform_tag_t route0_cw_tag;
   logic route0_seq_done;
   xform_tag_t route0_seq_tag;
+  logic route0_seq_ecc_error;
   logic route1_cw_valid;
   logic route1_cw_ready;
   sample_t route1_cw_sample;
   xform_tag_t route1_cw_tag;
   logic route1_seq_done;
   xform_tag_t route1_seq_tag;
-  // Router outputs without a consumer until the NCI and the angle unit exist
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic route1_seq_ecc_error;
   logic route0_nci_valid;
+  logic route0_nci_ready;
   sample_t route0_nci_sample;
   xform_tag_t route0_nci_tag;
+  logic route1_nci_valid;
+  logic route1_nci_ready;
+  sample_t route1_nci_sample;
+  xform_tag_t route1_nci_tag;
+  // Router outputs without a consumer until the angle unit exists
+  /* verilator lint_off UNUSEDSIGNAL */
   logic route0_ang_valid;
   sample_t route0_ang_sample;
   xform_tag_t route0_ang_tag;
-  logic route1_nci_valid;
-  sample_t route1_nci_sample;
-  xform_tag_t route1_nci_tag;
   logic route1_ang_valid;
   sample_t route1_ang_sample;
   xform_tag_t route1_ang_tag;
@@ -203,12 +211,55 @@ module mrs_top
   logic [NumFrameSlots-1:0] cw_seq_pending;
   logic cw_seq_error_valid;
   logic [FrameIdWidth-1:0] cw_seq_error_frame;
+  logic seq_cw_header_valid;
+  logic cw_seq_header_ready;
+  logic [AxiDataWidth-1:0] seq_cw_header;
+  logic [FrameIdWidth-1:0] seq_cw_header_frame;
+  logic cw_seq_header_done;
+  logic [FrameIdWidth-1:0] cw_seq_header_done_frame;
 
-  // Read channels, used once the Doppler reader exists
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_axi_read;
-  assign unused_axi_read = ^{axi_arready, axi_rid, axi_rdata, axi_rresp, axi_rlast, axi_rvalid};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Doppler reader and sequencer
+  logic seq_dr_open;
+  logic [FrameIdWidth-1:0] seq_dr_open_frame;
+  logic seq_dr_start;
+  logic [FrameIdWidth-1:0] seq_dr_frame;
+  logic dr_seq0_valid;
+  logic dr_seq0_ready;
+  sample_t dr_seq0_data;
+  logic dr_seq0_first;
+  logic dr_seq0_last;
+  xform_desc_t dr_seq0_desc;
+  logic dr_seq1_valid;
+  logic dr_seq1_ready;
+  sample_t dr_seq1_data;
+  logic dr_seq1_first;
+  logic dr_seq1_last;
+  xform_desc_t dr_seq1_desc;
+  logic dr_seq_done;
+  logic dr_seq_error_valid;
+  logic [FrameIdWidth-1:0] dr_seq_error_frame;
+
+  // Detection map, CFAR and peak grouping
+  logic [NumPipelines-1:0] nci_seq_map_writes;
+  logic [FrameIdWidth-1:0] seq_nci_frame;
+  logic seq_cfar_start;
+  logic [FrameIdWidth-1:0] seq_cfar_frame;
+  logic cfar_seq_done;
+  logic cfar_nci_read_valid;
+  logic [MapKeyWidth-1:0] cfar_nci_read_k;
+  logic [DopplerBinWidth-1:0] cfar_nci_read_d;
+  logic [MapValueWidth-1:0] nci_cfar_read_value;
+  logic cfar_pk_valid;
+  logic cfar_pk_ready;
+  cfar_cell_t cfar_pk_cell;
+  logic [FrameIdWidth-1:0] seq_pk_frame;
+  logic pk_cw_valid;
+  logic pk_cw_ready;
+  logic [AxiDataWidth-1:0] pk_cw_record;
+  logic [FrameIdWidth-1:0] pk_cw_frame;
+  logic pk_seq_done;
+  logic [DetectionCountWidth-1:0] pk_seq_count;
+  logic [NumberWidth-1:0] pk_seq_overflow;
 
   // Synchronize the reset release
   mrs_reset_sync u_reset_sync (
@@ -251,9 +302,9 @@ module mrs_top
       .ing_host_window_bank   (ing_host_window_bank),
       .ing_host_window_index  (ing_host_window_index),
       .host_ing_window_coef   (host_ing_window_coef),
-      .dr_host_window_valid   (1'b0),
-      .dr_host_window_bank    (TableBankWidth'(0)),
-      .dr_host_window_index   (DopplerIndexWidth'(0)),
+      .dr_host_window_valid   (dr_host_window_valid),
+      .dr_host_window_bank    (dr_host_window_bank),
+      .dr_host_window_index   (dr_host_window_index),
       .host_dr_window_coef    (host_dr_window_coef),
       .ang_host_table_valid   (1'b0),
       .ang_host_table_bank    (TableBankWidth'(0)),
@@ -263,7 +314,7 @@ module mrs_top
       .ing_host_event         (ing_host_event),
       .seq_host_event         (seq_host_event),
       .cw_host_event          (cw_host_event),
-      .dr_host_event          ('0),
+      .dr_host_event          (dr_host_event),
       .ro0_host_saturate      (ro0_host_saturate),
       .ro0_host_ecc_single    (ro0_host_ecc_single),
       .ro0_host_ecc_double    (ro0_host_ecc_double),
@@ -323,68 +374,104 @@ module mrs_top
   );
 
   mrs_sequencer u_sequencer (
-      .clk                    (clk),
-      .rst_n                  (rst_sync_n),
-      .host_seq_profile       (host_seq_profile),
-      .host_seq_commit_pending(host_seq_commit_pending),
-      .host_seq_profile_valid (host_seq_profile_valid),
-      .seq_host_commit_taken  (seq_host_commit_taken),
-      .seq_host_commit_refused(seq_host_commit_refused),
-      .seq_host_bank_busy     (seq_host_bank_busy),
-      .seq_host_frame_number  (seq_host_frame_number),
-      .seq_host_range_active  (seq_host_range_active),
-      .seq_host_post_active   (seq_host_post_active),
-      .seq_host_frames_live   (seq_host_frames_live),
-      .seq_host_event         (seq_host_event),
-      .ing_seq_frame_start    (ing_seq_frame_start),
-      .seq_ing_frame_valid    (seq_ing_frame_valid),
-      .seq_ing_frame_slot     (seq_ing_frame_slot),
-      .ing_seq_frame_end      (ing_seq_frame_end),
-      .ing_seq_missing        (ing_seq_missing),
-      .ing_seq_chirp_stored   (ing_seq_chirp_stored),
-      .ing_seq_chirp_frame    (ing_seq_chirp_frame),
-      .ing_seq_chirp_loop     (ing_seq_chirp_loop),
-      .ing_seq_chirp_tx       (ing_seq_chirp_tx),
-      .ing_seq_ecc_double     (ing_seq_ecc_double),
-      .ing_seq_ecc_frame      (ing_seq_ecc_frame),
-      .ing_seq_job_valid      (ing_seq_job_valid),
-      .ing_seq_job            (ing_seq_job),
-      .seq_ing_job_ready      (seq_ing_job_ready),
-      .seq_ing_read0_valid    (seq_ing_read0_valid),
-      .seq_ing_read0_half     (seq_ing_read0_half),
-      .seq_ing_read0_slot     (seq_ing_read0_slot),
-      .ing_seq_read0_ready    (ing_seq_read0_ready),
-      .ing_seq_data0_valid    (ing_seq_data0_valid),
-      .ing_seq_data0          (ing_seq_data0),
-      .ing_seq_data0_last     (ing_seq_data0_last),
-      .seq_ing_data0_ready    (seq_ing_data0_ready),
-      .seq_ing_read1_valid    (seq_ing_read1_valid),
-      .seq_ing_read1_half     (seq_ing_read1_half),
-      .seq_ing_read1_slot     (seq_ing_read1_slot),
-      .ing_seq_read1_ready    (ing_seq_read1_ready),
-      .ing_seq_data1_valid    (ing_seq_data1_valid),
-      .ing_seq_data1          (ing_seq_data1),
-      .ing_seq_data1_last     (ing_seq_data1_last),
-      .seq_ing_data1_ready    (seq_ing_data1_ready),
-      .seq_frames             (seq_frames),
-      .seq_frame_numbers      (seq_frame_numbers),
-      .seq_frame_cubes        (seq_frame_cubes),
-      .seq_frame_lists        (seq_frame_lists),
-      .ro0_fft_advance        (ro0_fft_advance),
-      .seq_fft0_data          (seq_fft0_data),
-      .seq_fft0_tag           (seq_fft0_tag),
-      .seq_fft0_desc          (seq_fft0_desc),
-      .ro1_fft_advance        (ro1_fft_advance),
-      .seq_fft1_data          (seq_fft1_data),
-      .seq_fft1_tag           (seq_fft1_tag),
-      .seq_fft1_desc          (seq_fft1_desc),
-      .route0_seq_done        (route0_seq_done),
-      .route0_seq_tag         (route0_seq_tag),
-      .route1_seq_done        (route1_seq_done),
-      .route1_seq_tag         (route1_seq_tag),
-      .cw_seq_pending         (cw_seq_pending),
-      .cw_seq_error_valid     (cw_seq_error_valid),
-      .cw_seq_error_frame     (cw_seq_error_frame)
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .host_seq_profile        (host_seq_profile),
+      .host_seq_commit_pending (host_seq_commit_pending),
+      .host_seq_profile_valid  (host_seq_profile_valid),
+      .seq_host_commit_taken   (seq_host_commit_taken),
+      .seq_host_commit_refused (seq_host_commit_refused),
+      .seq_host_bank_busy      (seq_host_bank_busy),
+      .seq_host_frame_number   (seq_host_frame_number),
+      .seq_host_range_active   (seq_host_range_active),
+      .seq_host_post_active    (seq_host_post_active),
+      .seq_host_frames_live    (seq_host_frames_live),
+      .seq_host_event          (seq_host_event),
+      .ing_seq_frame_start     (ing_seq_frame_start),
+      .seq_ing_frame_valid     (seq_ing_frame_valid),
+      .seq_ing_frame_slot      (seq_ing_frame_slot),
+      .ing_seq_frame_end       (ing_seq_frame_end),
+      .ing_seq_missing         (ing_seq_missing),
+      .ing_seq_chirp_stored    (ing_seq_chirp_stored),
+      .ing_seq_chirp_frame     (ing_seq_chirp_frame),
+      .ing_seq_chirp_loop      (ing_seq_chirp_loop),
+      .ing_seq_chirp_tx        (ing_seq_chirp_tx),
+      .ing_seq_ecc_double      (ing_seq_ecc_double),
+      .ing_seq_ecc_frame       (ing_seq_ecc_frame),
+      .ing_seq_job_valid       (ing_seq_job_valid),
+      .ing_seq_job             (ing_seq_job),
+      .seq_ing_job_ready       (seq_ing_job_ready),
+      .seq_ing_read0_valid     (seq_ing_read0_valid),
+      .seq_ing_read0_half      (seq_ing_read0_half),
+      .seq_ing_read0_slot      (seq_ing_read0_slot),
+      .ing_seq_read0_ready     (ing_seq_read0_ready),
+      .ing_seq_data0_valid     (ing_seq_data0_valid),
+      .ing_seq_data0           (ing_seq_data0),
+      .ing_seq_data0_last      (ing_seq_data0_last),
+      .seq_ing_data0_ready     (seq_ing_data0_ready),
+      .seq_ing_read1_valid     (seq_ing_read1_valid),
+      .seq_ing_read1_half      (seq_ing_read1_half),
+      .seq_ing_read1_slot      (seq_ing_read1_slot),
+      .ing_seq_read1_ready     (ing_seq_read1_ready),
+      .ing_seq_data1_valid     (ing_seq_data1_valid),
+      .ing_seq_data1           (ing_seq_data1),
+      .ing_seq_data1_last      (ing_seq_data1_last),
+      .seq_ing_data1_ready     (seq_ing_data1_ready),
+      .seq_frames              (seq_frames),
+      .seq_frame_numbers       (seq_frame_numbers),
+      .seq_frame_cubes         (seq_frame_cubes),
+      .seq_frame_lists         (seq_frame_lists),
+      .ro0_fft_advance         (ro0_fft_advance),
+      .seq_fft0_data           (seq_fft0_data),
+      .seq_fft0_tag            (seq_fft0_tag),
+      .seq_fft0_desc           (seq_fft0_desc),
+      .ro1_fft_advance         (ro1_fft_advance),
+      .seq_fft1_data           (seq_fft1_data),
+      .seq_fft1_tag            (seq_fft1_tag),
+      .seq_fft1_desc           (seq_fft1_desc),
+      .route0_seq_done         (route0_seq_done),
+      .route0_seq_tag          (route0_seq_tag),
+      .route0_seq_ecc_error    (route0_seq_ecc_error),
+      .route1_seq_done         (route1_seq_done),
+      .route1_seq_tag          (route1_seq_tag),
+      .route1_seq_ecc_error    (route1_seq_ecc_error),
+      .cw_seq_pending          (cw_seq_pending),
+      .cw_seq_error_valid      (cw_seq_error_valid),
+      .cw_seq_error_frame      (cw_seq_error_frame),
+      .seq_dr_open             (seq_dr_open),
+      .seq_dr_open_frame       (seq_dr_open_frame),
+      .seq_dr_start            (seq_dr_start),
+      .seq_dr_frame            (seq_dr_frame),
+      .dr_seq0_valid           (dr_seq0_valid),
+      .dr_seq0_ready           (dr_seq0_ready),
+      .dr_seq0_data            (dr_seq0_data),
+      .dr_seq0_first           (dr_seq0_first),
+      .dr_seq0_last            (dr_seq0_last),
+      .dr_seq0_desc            (dr_seq0_desc),
+      .dr_seq1_valid           (dr_seq1_valid),
+      .dr_seq1_ready           (dr_seq1_ready),
+      .dr_seq1_data            (dr_seq1_data),
+      .dr_seq1_first           (dr_seq1_first),
+      .dr_seq1_last            (dr_seq1_last),
+      .dr_seq1_desc            (dr_seq1_desc),
+      .dr_seq_done             (dr_seq_done),
+      .dr_seq_error_valid      (dr_seq_error_valid),
+      .dr_seq_error_frame      (dr_seq_error_frame),
+      .nci_seq_map_writes      (nci_seq_map_writes),
+      .seq_nci_frame           (seq_nci_frame),
+      .seq_cfar_start          (seq_cfar_start),
+      .seq_cfar_frame          (seq_cfar_frame),
+      .cfar_seq_done           (cfar_seq_done),
+      .seq_pk_frame            (seq_pk_frame),
+      .pk_seq_done             (pk_seq_done),
+      .pk_seq_count            (pk_seq_count),
+      .pk_seq_overflow         (pk_seq_overflow),
+      .seq_cw_header_valid     (seq_cw_header_valid),
+      .cw_seq_header_ready     (cw_seq_header_ready),
+      .seq_cw_header           (seq_cw_header),
+      .seq_cw_header_frame     (seq_cw_header_frame),
+      .cw_seq_header_done      (cw_seq_header_done),
+      .cw_seq_header_done_frame(cw_seq_header_done_frame)
   );
 
   // Pipeline 0
@@ -417,29 +504,30 @@ module mrs_top
       .ro_host_ecc_double(ro0_host_ecc_double)
   );
 
-  // Only the cube writer consumes outputs until the NCI and the angle unit exist
+  // Send Doppler outputs to the cube writer and the NCI, the angle unit is not built
   mrs_sink_route #(
-      .NciPresent  (1'b0),
+      .NciPresent  (1'b1),
       .AnglePresent(1'b0)
   ) u_route0 (
-      .ro_sink_valid   (ro0_sink_valid),
-      .ro_sink_ready   (ro0_sink_ready),
-      .ro_sink_sample  (ro0_sink_sample),
-      .ro_sink_tag     (ro0_sink_tag),
-      .route_cw_valid  (route0_cw_valid),
-      .route_cw_ready  (route0_cw_ready),
-      .route_cw_sample (route0_cw_sample),
-      .route_cw_tag    (route0_cw_tag),
-      .route_nci_valid (route0_nci_valid),
-      .route_nci_ready (1'b0),
-      .route_nci_sample(route0_nci_sample),
-      .route_nci_tag   (route0_nci_tag),
-      .route_ang_valid (route0_ang_valid),
-      .route_ang_ready (1'b0),
-      .route_ang_sample(route0_ang_sample),
-      .route_ang_tag   (route0_ang_tag),
-      .route_seq_done  (route0_seq_done),
-      .route_seq_tag   (route0_seq_tag)
+      .ro_sink_valid      (ro0_sink_valid),
+      .ro_sink_ready      (ro0_sink_ready),
+      .ro_sink_sample     (ro0_sink_sample),
+      .ro_sink_tag        (ro0_sink_tag),
+      .route_cw_valid     (route0_cw_valid),
+      .route_cw_ready     (route0_cw_ready),
+      .route_cw_sample    (route0_cw_sample),
+      .route_cw_tag       (route0_cw_tag),
+      .route_nci_valid    (route0_nci_valid),
+      .route_nci_ready    (route0_nci_ready),
+      .route_nci_sample   (route0_nci_sample),
+      .route_nci_tag      (route0_nci_tag),
+      .route_ang_valid    (route0_ang_valid),
+      .route_ang_ready    (1'b0),
+      .route_ang_sample   (route0_ang_sample),
+      .route_ang_tag      (route0_ang_tag),
+      .route_seq_done     (route0_seq_done),
+      .route_seq_tag      (route0_seq_tag),
+      .route_seq_ecc_error(route0_seq_ecc_error)
   );
 
   // Pipeline 1
@@ -473,80 +561,184 @@ module mrs_top
   );
 
   mrs_sink_route #(
-      .NciPresent  (1'b0),
+      .NciPresent  (1'b1),
       .AnglePresent(1'b0)
   ) u_route1 (
-      .ro_sink_valid   (ro1_sink_valid),
-      .ro_sink_ready   (ro1_sink_ready),
-      .ro_sink_sample  (ro1_sink_sample),
-      .ro_sink_tag     (ro1_sink_tag),
-      .route_cw_valid  (route1_cw_valid),
-      .route_cw_ready  (route1_cw_ready),
-      .route_cw_sample (route1_cw_sample),
-      .route_cw_tag    (route1_cw_tag),
-      .route_nci_valid (route1_nci_valid),
-      .route_nci_ready (1'b0),
-      .route_nci_sample(route1_nci_sample),
-      .route_nci_tag   (route1_nci_tag),
-      .route_ang_valid (route1_ang_valid),
-      .route_ang_ready (1'b0),
-      .route_ang_sample(route1_ang_sample),
-      .route_ang_tag   (route1_ang_tag),
-      .route_seq_done  (route1_seq_done),
-      .route_seq_tag   (route1_seq_tag)
+      .ro_sink_valid      (ro1_sink_valid),
+      .ro_sink_ready      (ro1_sink_ready),
+      .ro_sink_sample     (ro1_sink_sample),
+      .ro_sink_tag        (ro1_sink_tag),
+      .route_cw_valid     (route1_cw_valid),
+      .route_cw_ready     (route1_cw_ready),
+      .route_cw_sample    (route1_cw_sample),
+      .route_cw_tag       (route1_cw_tag),
+      .route_nci_valid    (route1_nci_valid),
+      .route_nci_ready    (route1_nci_ready),
+      .route_nci_sample   (route1_nci_sample),
+      .route_nci_tag      (route1_nci_tag),
+      .route_ang_valid    (route1_ang_valid),
+      .route_ang_ready    (1'b0),
+      .route_ang_sample   (route1_ang_sample),
+      .route_ang_tag      (route1_ang_tag),
+      .route_seq_done     (route1_seq_done),
+      .route_seq_tag      (route1_seq_tag),
+      .route_seq_ecc_error(route1_seq_ecc_error)
   );
 
   mrs_cube_writer u_cube_writer (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .route0_cw_valid   (route0_cw_valid),
-      .route0_cw_ready   (route0_cw_ready),
-      .route0_cw_sample  (route0_cw_sample),
-      .route0_cw_tag     (route0_cw_tag),
-      .route1_cw_valid   (route1_cw_valid),
-      .route1_cw_ready   (route1_cw_ready),
-      .route1_cw_sample  (route1_cw_sample),
-      .route1_cw_tag     (route1_cw_tag),
-      .seq_frames        (seq_frames),
-      .seq_frame_numbers (seq_frame_numbers),
-      .seq_frame_cubes   (seq_frame_cubes),
-      .axi_awid          (axi_awid),
-      .axi_awaddr        (axi_awaddr),
-      .axi_awlen         (axi_awlen),
-      .axi_awsize        (axi_awsize),
-      .axi_awburst       (axi_awburst),
-      .axi_awlock        (axi_awlock),
-      .axi_awcache       (axi_awcache),
-      .axi_awprot        (axi_awprot),
-      .axi_awqos         (axi_awqos),
-      .axi_awvalid       (axi_awvalid),
-      .axi_awready       (axi_awready),
-      .axi_wdata         (axi_wdata),
-      .axi_wstrb         (axi_wstrb),
-      .axi_wlast         (axi_wlast),
-      .axi_wvalid        (axi_wvalid),
-      .axi_wready        (axi_wready),
-      .axi_bid           (axi_bid),
-      .axi_bresp         (axi_bresp),
-      .axi_bvalid        (axi_bvalid),
-      .axi_bready        (axi_bready),
-      .cw_seq_pending    (cw_seq_pending),
-      .cw_seq_error_valid(cw_seq_error_valid),
-      .cw_seq_error_frame(cw_seq_error_frame),
-      .cw_host_event     (cw_host_event)
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .route0_cw_valid         (route0_cw_valid),
+      .route0_cw_ready         (route0_cw_ready),
+      .route0_cw_sample        (route0_cw_sample),
+      .route0_cw_tag           (route0_cw_tag),
+      .route1_cw_valid         (route1_cw_valid),
+      .route1_cw_ready         (route1_cw_ready),
+      .route1_cw_sample        (route1_cw_sample),
+      .route1_cw_tag           (route1_cw_tag),
+      .seq_frames              (seq_frames),
+      .seq_frame_numbers       (seq_frame_numbers),
+      .seq_frame_cubes         (seq_frame_cubes),
+      .seq_frame_lists         (seq_frame_lists),
+      .pk_cw_valid             (pk_cw_valid),
+      .pk_cw_ready             (pk_cw_ready),
+      .pk_cw_record            (pk_cw_record),
+      .pk_cw_frame             (pk_cw_frame),
+      .seq_cw_header_valid     (seq_cw_header_valid),
+      .cw_seq_header_ready     (cw_seq_header_ready),
+      .seq_cw_header           (seq_cw_header),
+      .seq_cw_header_frame     (seq_cw_header_frame),
+      .cw_seq_header_done      (cw_seq_header_done),
+      .cw_seq_header_done_frame(cw_seq_header_done_frame),
+      .axi_awid                (axi_awid),
+      .axi_awaddr              (axi_awaddr),
+      .axi_awlen               (axi_awlen),
+      .axi_awsize              (axi_awsize),
+      .axi_awburst             (axi_awburst),
+      .axi_awlock              (axi_awlock),
+      .axi_awcache             (axi_awcache),
+      .axi_awprot              (axi_awprot),
+      .axi_awqos               (axi_awqos),
+      .axi_awvalid             (axi_awvalid),
+      .axi_awready             (axi_awready),
+      .axi_wdata               (axi_wdata),
+      .axi_wstrb               (axi_wstrb),
+      .axi_wlast               (axi_wlast),
+      .axi_wvalid              (axi_wvalid),
+      .axi_wready              (axi_wready),
+      .axi_bid                 (axi_bid),
+      .axi_bresp               (axi_bresp),
+      .axi_bvalid              (axi_bvalid),
+      .axi_bready              (axi_bready),
+      .cw_seq_pending          (cw_seq_pending),
+      .cw_seq_error_valid      (cw_seq_error_valid),
+      .cw_seq_error_frame      (cw_seq_error_frame),
+      .cw_host_event           (cw_host_event)
   );
 
-  // No read is issued until the Doppler reader exists
-  assign axi_arid = '0;
-  assign axi_araddr = '0;
-  assign axi_arlen = '0;
-  assign axi_arsize = '0;
-  assign axi_arburst = '0;
-  assign axi_arlock = 1'b0;
-  assign axi_arcache = '0;
-  assign axi_arprot = '0;
-  assign axi_arqos = '0;
-  assign axi_arvalid = 1'b0;
-  assign axi_rready = 1'b0;
+  mrs_doppler_reader u_doppler_reader (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .seq_dr_start        (seq_dr_start),
+      .seq_dr_frame        (seq_dr_frame),
+      .seq_dr_open         (seq_dr_open),
+      .seq_dr_open_frame   (seq_dr_open_frame),
+      .ing_dr_chirp_stored (ing_seq_chirp_stored),
+      .ing_dr_chirp_frame  (ing_seq_chirp_frame),
+      .ing_dr_chirp_loop   (ing_seq_chirp_loop),
+      .ing_dr_chirp_tx     (ing_seq_chirp_tx),
+      .seq_frames          (seq_frames),
+      .seq_frame_cubes     (seq_frame_cubes),
+      .dr_seq0_valid       (dr_seq0_valid),
+      .dr_seq0_ready       (dr_seq0_ready),
+      .dr_seq0_data        (dr_seq0_data),
+      .dr_seq0_first       (dr_seq0_first),
+      .dr_seq0_last        (dr_seq0_last),
+      .dr_seq0_desc        (dr_seq0_desc),
+      .dr_seq1_valid       (dr_seq1_valid),
+      .dr_seq1_ready       (dr_seq1_ready),
+      .dr_seq1_data        (dr_seq1_data),
+      .dr_seq1_first       (dr_seq1_first),
+      .dr_seq1_last        (dr_seq1_last),
+      .dr_seq1_desc        (dr_seq1_desc),
+      .dr_seq_done         (dr_seq_done),
+      .dr_host_window_valid(dr_host_window_valid),
+      .dr_host_window_bank (dr_host_window_bank),
+      .dr_host_window_index(dr_host_window_index),
+      .host_dr_window_coef (host_dr_window_coef),
+      .axi_arid            (axi_arid),
+      .axi_araddr          (axi_araddr),
+      .axi_arlen           (axi_arlen),
+      .axi_arsize          (axi_arsize),
+      .axi_arburst         (axi_arburst),
+      .axi_arlock          (axi_arlock),
+      .axi_arcache         (axi_arcache),
+      .axi_arprot          (axi_arprot),
+      .axi_arqos           (axi_arqos),
+      .axi_arvalid         (axi_arvalid),
+      .axi_arready         (axi_arready),
+      .axi_rid             (axi_rid),
+      .axi_rdata           (axi_rdata),
+      .axi_rresp           (axi_rresp),
+      .axi_rlast           (axi_rlast),
+      .axi_rvalid          (axi_rvalid),
+      .axi_rready          (axi_rready),
+      .dr_seq_error_valid  (dr_seq_error_valid),
+      .dr_seq_error_frame  (dr_seq_error_frame),
+      .dr_host_event       (dr_host_event)
+  );
+
+  mrs_nci u_nci (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .route0_nci_valid   (route0_nci_valid),
+      .route0_nci_ready   (route0_nci_ready),
+      .route0_nci_sample  (route0_nci_sample),
+      .route0_nci_tag     (route0_nci_tag),
+      .route1_nci_valid   (route1_nci_valid),
+      .route1_nci_ready   (route1_nci_ready),
+      .route1_nci_sample  (route1_nci_sample),
+      .route1_nci_tag     (route1_nci_tag),
+      .seq_frames         (seq_frames),
+      .seq_nci_frame      (seq_nci_frame),
+      .cfar_nci_read_valid(cfar_nci_read_valid),
+      .cfar_nci_read_k    (cfar_nci_read_k),
+      .cfar_nci_read_d    (cfar_nci_read_d),
+      .nci_cfar_read_value(nci_cfar_read_value),
+      .nci_seq_map_writes (nci_seq_map_writes)
+  );
+
+  mrs_cfar u_cfar (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .seq_cfar_start     (seq_cfar_start),
+      .seq_cfar_frame     (seq_cfar_frame),
+      .seq_frames         (seq_frames),
+      .cfar_nci_read_valid(cfar_nci_read_valid),
+      .cfar_nci_read_k    (cfar_nci_read_k),
+      .cfar_nci_read_d    (cfar_nci_read_d),
+      .nci_cfar_read_value(nci_cfar_read_value),
+      .cfar_pk_valid      (cfar_pk_valid),
+      .cfar_pk_ready      (cfar_pk_ready),
+      .cfar_pk_cell       (cfar_pk_cell),
+      .cfar_seq_done      (cfar_seq_done)
+  );
+
+  mrs_peak u_peak (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .cfar_pk_valid  (cfar_pk_valid),
+      .cfar_pk_ready  (cfar_pk_ready),
+      .cfar_pk_cell   (cfar_pk_cell),
+      .seq_frames     (seq_frames),
+      .seq_pk_frame   (seq_pk_frame),
+      .pk_cw_valid    (pk_cw_valid),
+      .pk_cw_ready    (pk_cw_ready),
+      .pk_cw_record   (pk_cw_record),
+      .pk_cw_frame    (pk_cw_frame),
+      .pk_seq_done    (pk_seq_done),
+      .pk_seq_count   (pk_seq_count),
+      .pk_seq_overflow(pk_seq_overflow)
+  );
 
 endmodule

@@ -86,11 +86,6 @@ module mrs_detect_tb
   logic [MapKeyWidth-1:0] cfar_nci_read_k;
   logic [DopplerBinWidth-1:0] cfar_nci_read_d;
   logic [MapValueWidth-1:0] nci_cfar_read_value;
-  logic pk_nci_read_valid;
-  logic [MapKeyWidth-1:0] pk_nci_read_k;
-  logic [DopplerBinWidth-1:0] pk_nci_read_d;
-  logic [MapValueWidth-1:0] nci_pk_read_before;
-  logic [MapValueWidth-1:0] nci_pk_read_after;
   logic [1:0] nci_seq_map_writes;
   cfar_cell_t cfar_pk_cell;
   logic [$clog2(MaxDetections+1)-1:0] pk_seq_count;
@@ -159,11 +154,6 @@ module mrs_detect_tb
       .cfar_nci_read_k(cfar_nci_read_k),
       .cfar_nci_read_d(cfar_nci_read_d),
       .nci_cfar_read_value(nci_cfar_read_value),
-      .pk_nci_read_valid(pk_nci_read_valid),
-      .pk_nci_read_k(pk_nci_read_k),
-      .pk_nci_read_d(pk_nci_read_d),
-      .nci_pk_read_before(nci_pk_read_before),
-      .nci_pk_read_after(nci_pk_read_after),
       .nci_seq_map_writes(nci_seq_map_writes)
   );
 
@@ -189,11 +179,6 @@ module mrs_detect_tb
       .cfar_pk_valid(cell_valid),
       .cfar_pk_ready(cell_ready),
       .cfar_pk_cell(cfar_pk_cell),
-      .pk_nci_read_valid(pk_nci_read_valid),
-      .pk_nci_read_k(pk_nci_read_k),
-      .pk_nci_read_d(pk_nci_read_d),
-      .nci_pk_read_before(nci_pk_read_before),
-      .nci_pk_read_after(nci_pk_read_after),
       .seq_frames(seq_frames),
       .seq_pk_frame(post_frame),
       .pk_cw_valid(record_valid),

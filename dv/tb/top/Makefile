@@ -1,4 +1,4 @@
-# Top-level cocotb testbench, range path
+# Top-level cocotb testbench
 
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 TB_DIR := $(REPO_ROOT)/dv/tb/top
@@ -6,10 +6,11 @@ BUILD_DIR ?= $(REPO_ROOT)/build/tb_top
 SEED ?= 7
 
 # Groups run by CI, and the long ones outside it
-GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change
-REVIEW_GROUPS := review_cases mode_change
-RANGE_GROUPS := $(filter-out $(REVIEW_GROUPS),$(GROUPS))
-LONG_GROUPS := accept4k
+GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort
+NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges \
+  frame_scenes frame_abort frame_scenes_long
+RANGE_GROUPS := $(filter-out $(NAMED_GROUPS),$(GROUPS))
+LONG_GROUPS := accept4k frame_scenes_long
 
 .PHONY: all long compile clean $(GROUPS) $(LONG_GROUPS)
 
@@ -22,12 +23,12 @@ long: $(LONG_GROUPS)
 compile:
 	$(MAKE) -f $(TB_DIR)/Makefile GROUP=compile BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) compile_inner
 
-$(RANGE_GROUPS) $(LONG_GROUPS): compile
+$(RANGE_GROUPS) accept4k: compile
 	@mkdir -p $(BUILD_DIR)/$@
 	$(MAKE) -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
 	  COCOTB_TEST_MODULES=test_range_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
 
-$(REVIEW_GROUPS): compile
+$(NAMED_GROUPS): compile
 	@mkdir -p $(BUILD_DIR)/$@
 	$(MAKE) -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
 	  COCOTB_TEST_MODULES=test_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
@@ -39,7 +40,7 @@ else
 
 # Collect sources from the file lists of mrs_top
 TOP_LISTS := mrs_common.f mrs_fft.f mrs_reorder.f mrs_ingest.f mrs_host.f mrs_cube_writer.f mrs_sequencer.f \
-  mrs_top.f mrs_checkers.f
+  mrs_doppler_reader.f mrs_nci.f mrs_cfar.f mrs_peak.f mrs_top.f mrs_checkers.f
 FILE_LISTS := $(addprefix $(REPO_ROOT)/rtl/,$(TOP_LISTS))
 LISTED := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(FILE_LISTS))
 RTL_SOURCES := $(foreach file,$(LISTED),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file)))

@@ -1,0 +1,303 @@
+"""Full-frame memory model"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import detection as det
+from . import fft, reorder
+from . import range_path as rp
+
+BEAT_BYTES = 32
+BEAT_ELEMENTS = BEAT_BYTES // rp.WORD_BYTES
+DOPPLER_GROUP = 8
+READ_BURST_BEATS = 16
+LIST_BASES = 2
+WORD_MASK = 0xFFFF_FFFF
+
+# Register addresses of the post-processing profile
+REG_DOPPLER_SCHEDULE = 0x114
+REG_CFAR_CTRL = 0x128
+REG_CFAR_RANGE_WINDOW = 0x12C
+REG_CFAR_RANGE_OFFSET = 0x130
+REG_CFAR_DOPPLER_WINDOW = 0x134
+REG_CFAR_DOPPLER_OFFSET = 0x138
+REG_DOPPLER_CUBE_BASE = 0x168
+REG_LIST_BASE = (0x170, 0x178)
+REG_AXI_READ_ERRORS = 0x218
+REG_FIRST_READ_ERROR_LO = 0x224
+REG_FIRST_READ_ERROR_HI = 0x228
+REG_FRAMES_DONE = 0x23C
+REG_LIST_OVERFLOWS = 0x248
+
+CFAR_MODE_ORDERED = 1 << 0
+CFAR_DOPPLER_ENABLE = 1 << 1
+
+
+def window_register(window: det.Window) -> int:
+    return window.train | window.guard << 8 | window.rank << 16
+
+
+@dataclass
+class FrameProfile(rp.Profile):
+    """Whole shadowed profile of a frame with post-processing."""
+
+    doppler_schedule: tuple = (0, 0, 0, 0, 0, 0, 0)
+    doppler_out_shift: int = 8
+    doppler_window_bank: int = 0
+    cfar: det.CfarSettings = field(default_factory=det.CfarSettings)
+    doppler_cube_base: int = 0
+    list_bases: tuple = (0, 0)
+
+    def registers(self) -> list[tuple[int, int]]:
+        """Return the shadow register writes that set this profile."""
+        writes = [(address, value) for address, value in super().registers() if address != rp.REG_TABLE_SELECT]
+        schedule = 0
+        for stage, shift in enumerate(self.doppler_schedule):
+            schedule |= shift << (2 * stage)
+        schedule |= self.doppler_out_shift << 16
+        cfar_ctrl = (CFAR_MODE_ORDERED if self.cfar.mode == det.MODE_ORDERED_STATISTIC else 0)
+        cfar_ctrl |= CFAR_DOPPLER_ENABLE if self.cfar.doppler_enable else 0
+        writes += [
+            (rp.REG_TABLE_SELECT, self.range_window_bank | self.doppler_window_bank << 4),
+            (REG_DOPPLER_SCHEDULE, schedule),
+            (REG_CFAR_CTRL, cfar_ctrl),
+            (REG_CFAR_RANGE_WINDOW, window_register(self.cfar.range_window)),
+            (REG_CFAR_RANGE_OFFSET, self.cfar.range_window.offset),
+            (REG_CFAR_DOPPLER_WINDOW, window_register(self.cfar.doppler_window)),
+            (REG_CFAR_DOPPLER_OFFSET, self.cfar.doppler_window.offset),
+        ]
+        for address, base in ((REG_DOPPLER_CUBE_BASE, self.doppler_cube_base), *zip(REG_LIST_BASE, self.list_bases)):
+            writes.append((address, base & 0xFFFF_F000))
+            writes.append((address + 4, base >> 32))
+        return writes
+
+    def violations(self) -> list[str]:
+        problems = super().violations()
+        if 3 in self.doppler_schedule:
+            problems.append("Doppler stage shift 3")
+        if not 0 <= self.doppler_out_shift <= 8:
+            problems.append("Doppler output shift out of range")
+        for window in (self.cfar.range_window, self.cfar.doppler_window):
+            try:
+                window.check()
+            except ValueError as error:
+                problems.append(str(error))
+        return problems
+
+
+# ---------------------------------------------------------------------------
+# Addresses
+
+
+def element_addresses(profile, base) -> np.ndarray:
+    """Return the byte address of every range cube element x[k, v, l]."""
+    k = np.arange(profile.bin_count, dtype=np.int64)[:, None, None]
+    v = np.arange(profile.channels, dtype=np.int64)[None, :, None]
+    loop = np.arange(profile.loops, dtype=np.int64)[None, None, :]
+    tile = (k // rp.TILE_BINS * profile.channels + v) * profile.loops + loop
+    return base + tile * rp.TILE_BYTES + k % rp.TILE_BINS * rp.WORD_BYTES
+
+
+def beat_addresses(profile, base) -> np.ndarray:
+    """Return the address of the read beat that holds each element."""
+    address = element_addresses(profile, base)
+    return address - address % BEAT_BYTES
+
+
+def read_bursts(profile, base) -> list[int]:
+    """Return the burst addresses that the Doppler pass reads, 16 beats each."""
+    span = profile.loops * rp.TILE_BYTES
+    bursts = []
+    for block in range(profile.bin_count // rp.TILE_BINS):
+        for channel in range(profile.channels):
+            start = base + (block * profile.channels + channel) * span
+            bursts += range(start, start + span, READ_BURST_BEATS * BEAT_BYTES)
+    return bursts
+
+
+def doppler_address(profile, base, k, v, d):
+    """Return the byte address of one range-Doppler element."""
+    group = (k * profile.loops // DOPPLER_GROUP + d // DOPPLER_GROUP) * profile.channels + v
+    return base + (group * DOPPLER_GROUP + d % DOPPLER_GROUP) * rp.WORD_BYTES
+
+
+def list_base(profile, number: int) -> int:
+    return profile.list_bases[number % LIST_BASES]
+
+
+# ---------------------------------------------------------------------------
+# Inputs of the Doppler pass
+
+
+def range_cube(profile, base, image):
+    """Read x[k, v, l] as signed I and Q from a memory image of 32-bit words."""
+    words = np.asarray(image, dtype=np.int64)[element_addresses(profile, base) // rp.WORD_BYTES]
+    cube_i = ((words & 0xFFFF) ^ 0x8000) - 0x8000
+    cube_q = ((words >> 16 & 0xFFFF) ^ 0x8000) - 0x8000
+    return cube_i, cube_q
+
+
+def chirp_map(frame: rp.FrameResult) -> np.ndarray:
+    """Return the frame's chirp map, stored[t, l]."""
+    profile = frame.profile
+    stored = np.zeros((profile.tx_slots, profile.loops), dtype=bool)
+    for fate in frame.stored:
+        stored[fate.tx_slot, fate.loop] = True
+    return stored
+
+
+def read_mask(profile, base, error_beats) -> np.ndarray:
+    """Return read_ok[k, v, l], clear where the beat had an error response."""
+    failed = np.array(sorted(error_beats), dtype=np.int64)
+    return ~np.isin(beat_addresses(profile, base), failed)
+
+
+def doppler_output(formed_i, formed_q, schedule, out_shift: int):
+    """Run every Doppler transform, returning outputs by bin d, overflow per transform and clamps."""
+    loops = formed_i.shape[-1]
+    re, im, overflow = fft.transform(formed_i, formed_q, schedule)
+
+    # place stream position m at bin bitrev(m)
+    natural = fft.bitrev(np.arange(loops, dtype=np.int64), loops.bit_length() - 1)
+    bin_re = np.empty_like(re)
+    bin_im = np.empty_like(im)
+    bin_re[..., natural] = re
+    bin_im[..., natural] = im
+    out_i, out_q, clamped = reorder.convert(bin_re, bin_im, out_shift)
+    return np.asarray(out_i, dtype=np.int64), np.asarray(out_q, dtype=np.int64), overflow.any(axis=-1), clamped
+
+
+# ---------------------------------------------------------------------------
+# Frame result
+
+
+@dataclass
+class PostResult:
+    """Expected outputs of the post-processing of one frame."""
+
+    number: int
+    profile: FrameProfile
+    chirps: np.ndarray
+    read_ok: np.ndarray
+    doppler_i: np.ndarray
+    doppler_q: np.ndarray
+    overflow: np.ndarray
+    saturations: int
+    value: np.ndarray
+    detection: det.Detection
+    records: list
+    header: int
+    flags: det.HeaderFlags
+    # byte address of every range-Doppler word, and the 256-bit list beats
+    words: dict = field(default_factory=dict)
+    beats: dict = field(default_factory=dict)
+
+    @property
+    def list_base(self) -> int:
+        return list_base(self.profile, self.number)
+
+    def record_addresses(self) -> list[int]:
+        return [self.list_base + BEAT_BYTES * (1 + index) for index in range(len(self.records))]
+
+    def reported(self) -> list[tuple[int, int]]:
+        """Return (range bin, Doppler bin) of every record."""
+        return [(record & 0xFFFF, record >> 16 & 0xFFFF) for record in self.records]
+
+
+def post_process(frame: rp.FrameResult, image, doppler_tables, error_beats=(), write_error=False,
+                 range_overflow=False) -> PostResult:
+    """Run the Doppler, detection and list phases of a frame on a memory image."""
+    profile = frame.profile
+    if not profile.post_enable:
+        raise ValueError(f"frame {frame.number} is range-only")
+    loops = profile.loops
+
+    # form the Doppler inputs
+    cube_i, cube_q = range_cube(profile, frame.base, image)
+    stored = chirp_map(frame)
+    read_ok = read_mask(profile, frame.base, error_beats)
+    table = doppler_tables.get(profile.doppler_window_bank)
+    if profile.doppler_window_enable and table is None:
+        raise ValueError(f"Doppler window bank {profile.doppler_window_bank} was never loaded")
+    weights = det.doppler_weights(table, loops, profile.doppler_window_enable)
+    formed_i, formed_q = det.doppler_input(cube_i, cube_q, weights, stored, profile.lanes, read_ok)
+
+    # transform and place the range-Doppler cube
+    out_i, out_q, overflow, clamped = doppler_output(formed_i, formed_q, list(profile.doppler_schedule),
+                                                     profile.doppler_out_shift)
+    words = {}
+    for k in range(profile.bin_count):
+        for v in range(profile.channels):
+            for d in range(loops):
+                words[doppler_address(profile, profile.doppler_cube_base, k, v, d)] = rp.pack_word(
+                    int(out_i[k, v, d]), int(out_q[k, v, d]))
+
+    # integrate, detect and list
+    value = det.detection_map(out_i, out_q)
+    found = det.detect(value, profile.cfar)
+    records = det.records(found, profile.bin_start)
+    flags = det.HeaderFlags(
+        write_error=write_error,
+        read_error=not bool(read_ok.all()),
+        dropped_chirps=frame.dropped,
+        fft_overflow=bool(overflow.any()) or range_overflow,
+    )
+    header = det.header(frame.number, len(records), found.overflow, flags)
+    base = list_base(profile, frame.number)
+    beats = {base: header}
+    for index, record in enumerate(records):
+        beats[base + BEAT_BYTES * (1 + index)] = record
+    return PostResult(
+        number=frame.number,
+        profile=profile,
+        chirps=stored,
+        read_ok=read_ok,
+        doppler_i=out_i,
+        doppler_q=out_q,
+        overflow=overflow,
+        saturations=int(clamped.sum()),
+        value=value,
+        detection=found,
+        records=records,
+        header=header,
+        flags=flags,
+        words=words,
+        beats=beats,
+    )
+
+
+def overlay_range(image, frame: rp.FrameResult, error_tiles=()):
+    """Write a frame's range tiles into an image of 32-bit words, skipping failed tiles."""
+    failed = set(error_tiles)
+    for address, word in frame.words.items():
+        tile = address - (address - frame.base) % rp.TILE_BYTES
+        if tile not in failed:
+            image[address // rp.WORD_BYTES] = word
+
+
+def overlay_post(image, result: PostResult):
+    """Write a frame's range-Doppler cube and list into an image of 32-bit words."""
+    for address, word in result.words.items():
+        image[address // rp.WORD_BYTES] = word
+    for address, beat in result.beats.items():
+        for index in range(BEAT_ELEMENTS):
+            image[address // rp.WORD_BYTES + index] = beat >> (32 * index) & WORD_MASK
+
+
+def unpack_header(word: int) -> dict:
+    """Split a list header into its fields."""
+    return {
+        "frame": word & WORD_MASK,
+        "count": word >> 32 & 0x1FFF,
+        "overflow": word >> 48 & 1,
+        "aborted": word >> 49 & 1,
+        "write_error": word >> 50 & 1,
+        "read_error": word >> 51 & 1,
+        "ecc_double": word >> 52 & 1,
+        "dropped": word >> 53 & 1,
+        "fft_overflow": word >> 54 & 1,
+        "dropped_count": word >> 64 & WORD_MASK,
+        "overflow_count": word >> 96 & WORD_MASK,
+        "rest": word >> 128,
+    }
