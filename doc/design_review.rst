@@ -49,7 +49,8 @@ interface. A test named as planned does not exist yet.
      - The sequencer counts each frame's outstanding writes. Doppler waits
        for every range tile's response, angle for every range-Doppler
        response.
-     - Planned: full frame at 1 us latency with long AW and W backpressure.
+     - ``make test``: ``test_frame_exact`` (two frames at up to 1 us read
+       latency, the second with long AW and W backpressure at its end)
    * - A stored per-bin channel count in the NCI, left over by an aborted
        pass or random at power-up, corrupted later sums.
      - high
@@ -92,7 +93,8 @@ interface. A test named as planned does not exist yet.
        and the first pass's result had no storage.
      - medium
      - Two passes of one engine, Doppler then range, with a flag memory.
-     - Planned: CFAR window at each cube edge in both modes.
+     - ``make test``: ``test_frame_edges`` (targets on every cube edge in
+       both modes) and ``test_detect``
    * - Shifts in S0 or S1 raised the mean rounding error to about 0.07 LSB.
      - medium
      - The default schedule shifts nowhere, and any shifts go late.
@@ -117,7 +119,7 @@ interface. A test named as planned does not exist yet.
      - high
      - A chirp map per frame. The Doppler reader uses zero for a missing
        chirp, and the header marks the frame.
-     - Planned: dropped chirp in a frame that reuses a cube with a target.
+     - ``make test``: ``test_frame_drops``
    * - The end of a chirp or frame was undefined for extra or missing valids.
        At G = 1 a chirp's transforms had started before its extra valid came,
        and a short last chirp left its half open for good.

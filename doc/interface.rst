@@ -516,7 +516,7 @@ chooses G as the largest divisor of T x L with G x R x N <= 16,384.
      - refused commits
    * - 0x248
      - ``LIST_OVERFLOWS``
-     - peaks beyond 4,096 in all frames
+     - frames whose list was truncated at 4,096 records
    * - 0x24C
      - ``BUSY_CYCLES_0``
      - cycles in which pipeline 0 took a valid input sample
@@ -692,7 +692,9 @@ Errors
      - PSLVERR, no effect
 
 A frame is aborted when a new frame needs a resource that it still holds: its
-range cube (three frames later) or its descriptor slot. If no slot is free at
+range cube (three frames later) or its descriptor slot. Its list header is
+written with bit 49 set and a count of 0 once its work in flight has drained,
+and FRAME_DONE follows the header's response as for any frame. If no slot is free at
 a frame-start, the oldest frame is aborted, the new frame is not taken and
 its chirps are dropped with cause NO_BUFFER. No new transform of
 an aborted frame is issued, transforms already issued drain normally, and its

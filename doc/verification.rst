@@ -124,21 +124,30 @@ Test plan
        frame completes
      - top-level testbench
      - not built
+   * - Full frame bit-exact: range cube, range-Doppler cube, list and
+       header, 1 us read latency, long AW and W backpressure at the end
+     - ``test_frame_exact``
+     - passing
+   * - Point-target scenes, targets at 18 dB or more found within one bin
+     - ``test_frame_scenes``
+     - passing
    * - Dropped chirp in a frame that reuses a cube with an old target, no
        false detection, header marked
-     - top-level testbench
-     - not built
+     - ``test_frame_drops``
+     - passing
    * - Full frame to the detection list, 200 random scenes
-     - top-level testbench, own make target
-     - not built
+     - ``test_frame_scenes_long``, ``make acceptance``
+     - passing, outside CI
    * - Range load at 85 % for R = 16, 15 and 13 with Doppler and angle jobs
        queued
      - top-level testbench
      - not built
-   * - CFAR window at a cube edge in a full frame, AXI read error while
-       chirps keep coming
-     - top-level testbench
-     - not built
+   * - CFAR window at the cube edges in a full frame, both modes
+     - ``test_frame_edges``
+     - passing
+   * - AXI read error while chirps keep coming
+     - ``test_frame_read_error``
+     - passing
 
 Mutation testing
 ----------------

@@ -25,6 +25,14 @@ sequencer: frame descriptors, job queues, scheduling     host port: APB4, shadow
   transform.
 - Reorder rings of 8,192 entries per pipeline with a run-time range-bin window,
   16-bit output scaling and SECDED.
+- Ping-pong chirp buffer with SECDED, DC removal and a symmetric range window,
+  two lanes per cycle, and every dropped chirp counted with its cause.
+- Range cube in 64-byte tiles, range-Doppler cube, and a detection list of up
+  to 4,096 records per frame, all written over AXI4 with up to 128 write and
+  32 read bursts outstanding.
+- Doppler pass with a banked Doppler window and zeros for missing chirps,
+  non-coherent integration into a Q8.8 log2 map, CFAR in cell-averaging and
+  ordered-statistic modes in both directions, and 3x3 peak grouping.
 - Shadowed per-frame profiles with a commit bit and a limit check, banked
   tables, counters and interrupts on an APB4 port.
 
@@ -52,6 +60,8 @@ cocotbext-apb, NumPy, pytest).
 | `make test` | model tests, unit tests and testbenches |
 | `make mutants` | planted faults of the mutation table against their tests |
 | `bash .ci/run` | installs the Python packages and runs the four targets above |
+| `make acceptance` | the 4,096-point range frame and the 200-scene detection run, outside CI |
+| `make synth BLOCK=<top>` | ORFS synthesis and slow-corner timing of one block, outside CI |
 
 ## Measured results
 
@@ -80,45 +90,41 @@ no placement. The fakeram macros have a single typical-corner timing model.
 
 Features not built yet:
 
-- The post-processing path is not at the top level. The Doppler reader, NCI,
-  CFAR and peak grouping exist as units with lint and elaboration, but the
-  sequencer's post-processing phases and the cube writer's range-Doppler,
-  record and header writes are not built, so a frame with
-  `FRAME_CTRL.POST_ENABLE` set (the reset value) waits in its post phase and
-  never completes. Use range-only frames (`POST_ENABLE` at 0).
-- Angle processing, interference blanking (`BLANK_ENABLE` has no effect) and
-  the limit check of populated array rows times the azimuth size are not
-  built.
-- The Doppler reader has no abort input and no angle gather ports yet.
-
-Failing tests and open faults:
-
-- The NCI still has a map read port for the peak grouping, which is held
-  idle since the peak grouping keeps its own column ring. The port and its
-  read logic should be removed.
-- The mean rounding error with no FFT shift is zero by construction (the sum of
-  the output errors over all bins of a transform is exactly zero), so that
-  figure cannot show a bias. It is also measured with shifts in S5 and S6.
+- Angle processing: detection records carry 0 in their peak fields, and
+  `ANGLE_CTRL`, the calibration and array-map tables and `PHASE_STEP` have no
+  effect. The limit check of populated array rows times the azimuth size is
+  not built either.
+- Interference blanking: `BLANK_ENABLE` has no effect.
 
 Not run or partly run:
 
 - No SymbiYosys proofs of the three invariants, no coverage run, no layout
   (`make pnr`) and no gate-level simulation. The invariants are asserted in
   simulation only.
+- Range load at 85 % (R = 16, 15 and 13 with post-processing queued), the
+  long-frame and short-frame sequence at 40 Msps, and the mode changes with
+  the other tables rewritten every frame are not built.
+- The list-header bits for a write error, a list overflow, a double-bit ECC
+  error and an FFT overflow are not exercised by a full-frame test.
+- ECC injection into the reorder ring is tested only with the ring idle, and
+  not through `ERR_INJECT` at the top level.
 - The RAM delay line of the FFT was checked against a shift register by a
   bounded proof of 16 steps at length 6 only, outside the repository.
-- Range load at 85 % (R = 16, 15 and 13 with post-processing queued), the
-  200-scene acceptance and the long-frame, short-frame sequence are not
-  built.
-- ECC injection into the reorder ring is tested only with the ring idle.
 
 Weaknesses:
 
+- The mean rounding error with no FFT shift is zero by construction (the sum of
+  the output errors over all bins of a transform is exactly zero), so that
+  figure cannot show a bias. It is also measured with shifts in S5 and S6.
 - An APB table read can wait without limit while a unit reads the same bank
   in every cycle.
 - The hold of profile writes after a frame-start is a combinational path from
   `fe_frame_start` to `apb_pready`.
 - The detection map is 16 bits wide and sits in 32-bit macros, so half of its
   macro bits are unused.
+- A pipeline idles for one cycle between two Doppler transforms from the
+  Doppler reader.
 - The per-sample overflow flag at the FFT output is not specified, only its
   OR over a transform.
+- Two mutants of the sequencer's choice between two free pipelines survive and
+  are waived, because that choice is free in the specification.
