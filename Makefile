@@ -206,6 +206,11 @@ test-summary:
 	  else \
 	    status=missing; seconds=0; \
 	  fi; \
+	  case $$job in \
+	    *compile) ;; \
+	    model) grep -q ' passed' $(TEST_DIR)/$$job.log || status=no-result ;; \
+	    *) grep -q 'TESTS=[0-9]* PASS=' $(TEST_DIR)/$$job.log || status=no-result ;; \
+	  esac; \
 	  if [ "$$status" = 0 ]; then result=PASS; else result=FAIL; failed=$$((failed + 1)); fi; \
 	  printf '  %-4s %-24s %5ss  %s\n' $$result $$job $$seconds $(TEST_DIR)/$$job.log; \
 	done; \

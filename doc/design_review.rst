@@ -56,8 +56,8 @@ interface. A test named as planned does not exist yet.
      - high
      - Channel 0 writes, later channels add, the last converts, all from the
        tag. Each range bin stays on one pipeline.
-     - Planned: abort mid Doppler pass, next frame matches the model, from
-       random RAM state.
+     - ``make test``: ``test_abort_mid_doppler`` in ``test_frame_abort``
+       (random initial state in every run)
    * - A frame-start between the host's writes of size, loops and bin count
        latched an impossible profile.
      - high
@@ -76,7 +76,7 @@ interface. A test named as planned does not exist yet.
        map bank in the same cycle.
      - medium
      - Map in 8 banks by (k mod 2, d mod 4).
-     - Planned: Doppler pass with both pipelines started together.
+     - ``make test``: ``test_doppler_lockstep`` in ``test_frame_abort``
    * - About 520 eight-point transforms are in flight with equal latency for
        every size, so a small descriptor FIFO cut 16-point throughput to 6 %.
      - medium

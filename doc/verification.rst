@@ -148,6 +148,10 @@ Test plan
    * - AXI read error while chirps keep coming
      - ``test_frame_read_error``
      - passing
+   * - Abort in mid Doppler pass, the next frames exact; both pipelines
+       ending a Doppler block together, Doppler input within 10 % of ideal
+     - ``test_frame_abort``
+     - passing
 
 Mutation testing
 ----------------

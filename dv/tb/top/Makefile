@@ -25,12 +25,14 @@ compile:
 
 $(RANGE_GROUPS) accept4k: compile
 	@mkdir -p $(BUILD_DIR)/$@
-	$(MAKE) -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
+	rm -f $(BUILD_DIR)/results_$@.xml
+	$(MAKE) -j1 -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
 	  COCOTB_TEST_MODULES=test_range_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
 
 $(NAMED_GROUPS): compile
 	@mkdir -p $(BUILD_DIR)/$@
-	$(MAKE) -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
+	rm -f $(BUILD_DIR)/results_$@.xml
+	$(MAKE) -j1 -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
 	  COCOTB_TEST_MODULES=test_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
 
 clean:

@@ -1,0 +1,384 @@
+"""Frame abort and Doppler pipeline lockstep"""
+
+from collections import Counter, defaultdict
+
+import cocotb
+
+from frame_env import (DOPPLER_CUBE_BASE, LIST_BASES, FrameEnv, check_frames, expected_irq, frame_profile,
+                       post_budget, random_targets, scene_events)
+from mrs_model import detection as det
+from mrs_model import frame as fm
+from mrs_model import range_path as rp
+from top_env import report, seed_for
+
+REG_FRAMES_ABORTED = 0x240
+SNR_DB = (20.0, 28.0)
+TARGETS = 3
+
+# Long frame 0, then three short frames back to back
+LONG = frame_profile()
+SHORT = frame_profile(lane_mask=0x0003)
+HELD_READS = 8
+SETTLE_CYCLES = 30_000
+
+# Eight lanes in two TX slots, so V = 16 and K = 32
+LOCKSTEP = frame_profile(lane_mask=0x0F0F)
+RATE_TOLERANCE = 0.10
+POLLS_PER_DONE_READ = 16
+
+
+def doppler_beats(found):
+    """Return the 256-bit range-Doppler beats of a model result by address."""
+    beats = defaultdict(int)
+    for address, word in found.words.items():
+        beats[address - address % fm.BEAT_BYTES] |= word << (address % fm.BEAT_BYTES * 8)
+    return dict(beats)
+
+
+def hold_reads(bursts, count, state):
+    """Let count read bursts through, then hold arready low until released."""
+    while len(bursts) < count:
+        yield False
+    while state["hold"]:
+        yield True
+    while True:
+        yield False
+
+
+def log_doppler_writes(env):
+    """Keep every beat written to the range-Doppler cube, in order, per address."""
+    writes = defaultdict(list)
+    previous = env.memory.write
+
+    def logged(address, data):
+        if DOPPLER_CUBE_BASE <= address < LIST_BASES[0]:
+            writes[address].append(int.from_bytes(data, "little"))
+        previous(address, data)
+
+    env.memory.write = logged
+    return writes
+
+
+def find_header(env, base, number):
+    for list_base, header, _, records in env.lists:
+        if list_base == base and fm.unpack_header(header)["frame"] == number:
+            return header, records
+    return None, None
+
+
+def check_aborted_header(env, overflow_possible):
+    """Check frame 0's header: aborted, no records, every other field as the model has it."""
+    header, records = find_header(env, LIST_BASES[0], 0)
+    if header is None:
+        return ["frame 0: no list header written"]
+    seen = fm.unpack_header(header)
+    frame = env.model.frames[0]
+    flags = det.HeaderFlags(aborted=True, dropped_chirps=frame.dropped, fft_overflow=0 in env.range_overflow)
+    expected = fm.unpack_header(det.header(0, 0, 0, flags))
+    if overflow_possible:
+        expected["fft_overflow"] = seen["fft_overflow"]
+    env.progress(f"frame 0 header {header:#x}: {seen}")
+    errors = []
+    changed = {name: (expected[name], seen[name]) for name in seen if seen[name] != expected[name]}
+    if changed:
+        errors.append(f"frame 0 header fields (expected, seen) {changed}")
+    if records:
+        errors.append(f"frame 0: {len(records)} records written before its header, first at index {min(records)}")
+    return errors
+
+
+def check_doppler_writes(env, writes, numbers):
+    """Split the range-Doppler writes into frame 0's partial pass and the full passes of the given frames.
+
+    Frames after the abort write every beat of their cube once, so the last writes of a beat belong to them
+    and any write before those to frame 0. A frame-0 write must carry the model's value for that beat.
+    """
+    errors = []
+    aborted = doppler_beats(env.result(0))
+    full = [doppler_beats(env.result(number)) for number in numbers]
+    covered = set().union(*full)
+    partial = {}
+    for address in sorted(set(writes) | covered):
+        values = writes.get(address, [])
+        later = [beats for beats in full if address in beats]
+        early = values[:len(values) - len(later)]
+        if len(values) < len(later) or len(early) > 1:
+            errors.append(f"range-Doppler beat {address:#x} ({env.locate(address)}) written {len(values)} times, "
+                          f"{len(later)} frames after the abort cover it")
+            continue
+        if early:
+            partial[address] = early[0]
+            if address not in aborted:
+                errors.append(f"frame 0 wrote range-Doppler beat {address:#x} outside its cube")
+            elif early[0] != aborted[address]:
+                errors.append(f"frame 0 range-Doppler beat {address:#x}: expected {aborted[address]:#066x}, "
+                              f"seen {early[0]:#066x}")
+        for number, beats, value in zip(numbers, later, values[len(early):]):
+            if value != beats[address]:
+                errors.append(f"frame {number} range-Doppler beat {address:#x} ({env.locate(address)}): expected "
+                              f"{beats[address]:#066x}, seen {value:#066x}")
+        if len(errors) > 12:
+            errors.append("further range-Doppler mismatches not listed")
+            break
+    env.progress(f"range-Doppler writes: {len(partial)} beats of frame 0 (of {len(aborted)}), "
+                 f"{sum(map(len, full))} beats of frames {numbers}")
+    return errors, partial
+
+
+def check_abort_memory(env, partial, numbers):
+    """Compare the whole memory and the write bursts, with frame 0's partial pass taken as seen."""
+    errors = []
+    image = env.fill.copy()
+    for frame in env.model.frames:
+        fm.overlay_range(image, frame)
+    for address, beat in partial.items():
+        for index in range(fm.BEAT_ELEMENTS):
+            image[address // rp.WORD_BYTES + index] = beat >> (32 * index) & fm.WORD_MASK
+    for number in numbers:
+        fm.overlay_post(image, env.result(number))
+    actual = env.memory.words()
+    wrong = [int(index) for index in (image != actual).nonzero()[0]]
+    env.progress(f"comparing {actual.size} memory words, {len(wrong)} differ")
+    for index in wrong[:8]:
+        address = index * rp.WORD_BYTES
+        errors.append(f"word {address:#x} ({env.locate(address)}): expected {int(image[index]):#010x}, "
+                      f"seen {int(actual[index]):#010x}, fill {int(env.fill[index]):#010x}")
+    if len(wrong) > 8:
+        errors.append(f"{len(wrong)} memory words differ in all")
+
+    # Check the burst list, frame 0's partial beats and its header included
+    expected = Counter()
+    for frame in env.model.frames:
+        expected.update((address, 2) for address in frame.tiles)
+    for address in partial:
+        expected[(address, 1)] += 1
+    expected[(LIST_BASES[0], 1)] += 1
+    for number in numbers:
+        found = env.result(number)
+        expected.update((address, 1) for address in found.words if address % fm.BEAT_BYTES == 0)
+        expected.update((address, 1) for address in found.beats)
+    seen = Counter(env.memory.log_entries)
+    env.progress(f"{sum(seen.values())} write bursts seen, {sum(expected.values())} expected")
+    for (address, beats), count in sorted((seen - expected).items())[:6]:
+        errors.append(f"unexpected burst of {beats} beats at {address:#x} ({env.locate(address)}), {count} times")
+    for (address, beats), count in sorted((expected - seen).items())[:6]:
+        errors.append(f"missing burst of {beats} beats at {address:#x} ({env.locate(address)}), {count} times")
+    errors += [f"AXI write rule: {message}" for message in env.memory.violations]
+    errors += [f"AXI read rule: {message}" for message in env.reader.violations]
+    errors += [f"AXI bus: {message}" for message in env.bus.violations]
+    return errors
+
+
+def check_abort_reads(env, numbers):
+    """Every read of the later frames once, and at most one read of each of frame 0's bursts."""
+    expected = Counter()
+    for number in numbers:
+        frame = env.model.frames[number]
+        expected.update((address, fm.READ_BURST_BEATS) for address in fm.read_bursts(frame.profile, frame.base))
+    frame = env.model.frames[0]
+    aborted = {(address, fm.READ_BURST_BEATS) for address in fm.read_bursts(frame.profile, frame.base)}
+    seen = Counter(env.reader.bursts)
+    extra = seen - expected
+    errors = [f"unexpected read burst of {beats} beats at {address:#x}, {count} times"
+              for (address, beats), count in sorted(extra.items()) if (address, beats) not in aborted or count > 1]
+    errors += [f"missing read burst of {beats} beats at {address:#x}, {count} times"
+               for (address, beats), count in sorted((expected - seen).items())[:6]]
+    env.progress(f"{sum(seen.values())} read bursts seen: {sum(extra.values())} of frame 0 (of {len(aborted)}), "
+                 f"{sum(expected.values())} expected for frames {numbers}")
+    if not extra:
+        errors.append("frame 0 read nothing, so its Doppler pass never started")
+    return errors[:12]
+
+
+async def check_abort_counters(env, numbers):
+    """Exact counters from the model, with frame 0's partial Doppler work between none and all of it."""
+    errors = []
+    seen = await env.read_counters()
+    model = env.model.counters
+    for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps",
+                 "config_errors"):
+        if seen[name] != model[name]:
+            errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
+    if seen["frames_done"] != 1 + len(numbers):
+        errors.append(f"frames_done: expected {1 + len(numbers)}, seen {seen['frames_done']}")
+
+    # Bound the counters that frame 0's partial pass adds to
+    aborted = env.result(0)
+    results = [env.result(number) for number in numbers]
+    bounds = {
+        "busy_cycles": (model["busy_cycles"] + sum(found.profile.bin_count * found.profile.channels
+                                                   * found.profile.loops for found in results),
+                        aborted.profile.bin_count * aborted.profile.channels * aborted.profile.loops),
+        "fft_overflows": (model["fft_overflows"] + sum(int(found.overflow.sum()) for found in results),
+                          int(aborted.overflow.sum())),
+        "output_saturations": (model["output_saturations"] + sum(found.saturations for found in results),
+                               aborted.saturations),
+    }
+    for name, (low, span) in bounds.items():
+        if not low <= seen[name] <= low + span:
+            errors.append(f"{name}: expected {low} to {low + span}, seen {seen[name]}")
+    partial = seen["busy_cycles"] - bounds["busy_cycles"][0]
+    if partial <= 0 or partial % LONG.loops:
+        errors.append(f"frame 0 gave {partial} Doppler samples, expected a positive multiple of {LONG.loops}")
+    aborts = await env.read(REG_FRAMES_ABORTED)
+    if aborts != 1:
+        errors.append(f"FRAMES_ABORTED {aborts}, expected 1")
+    env.progress("counters " + ", ".join(f"{name} {value}" for name, value in seen.items())
+                 + f", frames_aborted {aborts}, frame 0 Doppler samples {partial}")
+    return errors
+
+
+@cocotb.test()
+async def test_abort_mid_doppler(dut):
+    """Frame 0 held in its Doppler pass while frames 1 to 3 arrive: frame 0 aborted, frames 1 and 2 exact."""
+    env = FrameEnv(dut, seed_for("frame_abort"))
+    await env.reset()
+    env.start_watchdog(post_budget(LONG, 4) + SETTLE_CYCLES, "abort mid Doppler")
+    writes = log_doppler_writes(env)
+    await env.start_frames(LONG, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
+
+    # Hold AR once frame 0 has issued part of its first range block
+    state = {"hold": True}
+    env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, HELD_READS, state))
+    targets = random_targets(env.rng, LONG, TARGETS, SNR_DB)
+    env.progress(f"frame 0: V {LONG.channels}, reads held after {HELD_READS} bursts, targets "
+                 + ", ".join(f"k {t.k} d {t.d}" for t in targets))
+    await env.run(scene_events(env.rng, LONG, targets))
+
+    # Play frames 1 to 3 back to back, with frame 3 expected to find no slot
+    await env.set_profile(SHORT)
+    events = []
+    for number in (1, 2, 3):
+        targets = random_targets(env.rng, SHORT, TARGETS, SNR_DB)
+        frame_events = scene_events(env.rng, SHORT, targets)
+        if number == 3:
+            for event in frame_events[1:]:
+                event.no_buffer = True
+        events += frame_events
+        env.progress(f"frame {number}: V {SHORT.channels}, targets " + ", ".join(f"k {t.k} d {t.d}" for t in targets))
+    await env.run(events)
+
+    # Release the reads and let frames 1 and 2 finish
+    done = await env.read(fm.REG_FRAMES_DONE)
+    aborts = await env.read(REG_FRAMES_ABORTED)
+    env.progress(f"frame 3 played with {len(env.reader.bursts)} read bursts taken, FRAMES_DONE {done}, "
+                 f"FRAMES_ABORTED {aborts}, releasing AR")
+    errors = []
+    if len(env.reader.bursts) >= len(fm.read_bursts(LONG, env.model.frames[0].base)):
+        errors.append(f"stimulus: frame 0 took all {len(env.reader.bursts)} read bursts before the hold")
+    state["hold"] = False
+    numbers = [1, 2]
+    await env.wait_frames_done(3, 3 * 60_000, "frames 0 to 2")
+
+    # Wait for anything more that the block might still write
+    await env.clock_cycles(SETTLE_CYCLES)
+    done = await env.read(fm.REG_FRAMES_DONE)
+    env.progress(f"after {SETTLE_CYCLES} more cycles: FRAMES_DONE {done}, {len(env.lists)} list headers written")
+    if len(env.lists) != 3:
+        errors.append(f"{len(env.lists)} list headers written, expected 3 (frames 0 to 2): "
+                      + ", ".join(f"{base:#x} frame {fm.unpack_header(header)['frame']}"
+                                  for base, header, _, _ in env.lists))
+
+    # Check frame 0's header and everything written after the abort
+    overflow_possible = bool(env.result(0).overflow.any())
+    errors += check_aborted_header(env, overflow_possible)
+    doppler_errors, partial = check_doppler_writes(env, writes, numbers)
+    errors += doppler_errors
+    errors += check_abort_memory(env, partial, numbers)
+    errors += check_abort_reads(env, numbers)
+    for number in numbers:
+        errors += env.check_captured(number)
+        found = env.result(number)
+        env.progress(f"frame {number}: {len(found.records)} records expected, header {found.header:#x}")
+        if not found.records:
+            errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
+    errors += await check_abort_counters(env, numbers)
+
+    # Check the interrupts
+    status = await env.read(rp.REG_IRQ_STATUS)
+    expected = expected_irq(env, numbers) | rp.IRQ_FRAME_OVERRUN
+    if overflow_possible:
+        status_seen = status & ~rp.IRQ_FFT_OVERFLOW
+        expected &= ~rp.IRQ_FFT_OVERFLOW
+    else:
+        status_seen = status
+    if status_seen != expected:
+        errors.append(f"IRQ_STATUS {status:#x}, expected {expected:#x}")
+    env.progress(f"IRQ_STATUS {status:#x}")
+    env.stop_watchdog()
+    report(errors, "abort mid Doppler")
+
+
+async def poll_busy(env, cycles):
+    """Read BUSY_CYCLES_0 and _1 back to back until FRAMES_DONE is 1 or the cycles run out."""
+    samples = []
+    start = env.cycles()
+    while env.cycles() - start < cycles:
+        for _ in range(POLLS_PER_DONE_READ):
+            first = await env.read(rp.REG_BUSY_CYCLES_0)
+            second = await env.read(rp.REG_BUSY_CYCLES_1)
+            samples.append((env.cycles(), first, second))
+        if await env.read(fm.REG_FRAMES_DONE) >= 1:
+            return samples
+    raise AssertionError(f"FRAMES_DONE still 0 after {cycles} cycles of polling")
+
+
+def doppler_span(env, samples, range_samples, doppler_samples):
+    """Find the polls around the Doppler input, or return an error."""
+    before = [index for index, (_, first, second) in enumerate(samples) if first + second == range_samples]
+    after = [index for index, (_, first, second) in enumerate(samples)
+             if first + second == range_samples + doppler_samples]
+    if not before or not after:
+        sums = sorted({first + second for _, first, second in samples})
+        return None, (f"no poll at {range_samples} or {range_samples + doppler_samples} busy samples, "
+                      f"seen {sums[:3]} to {sums[-3:]}")
+    return (before[-1], after[0]), None
+
+
+@cocotb.test()
+async def test_doppler_lockstep(dut):
+    """Both pipelines end the last channel of every range-bin pair together: map, cube and Doppler rate."""
+    env = FrameEnv(dut, seed_for("frame_lockstep"))
+    await env.reset()
+    env.start_watchdog(post_budget(LOCKSTEP), "Doppler lockstep")
+    await env.start_frames(LOCKSTEP)
+
+    targets = random_targets(env.rng, LOCKSTEP, TARGETS, SNR_DB)
+    env.progress(f"frame 0: K {LOCKSTEP.bin_count}, V {LOCKSTEP.channels}, L {LOCKSTEP.loops}, no backpressure, "
+                 "targets " + ", ".join(f"k {t.k} d {t.d}" for t in targets))
+    await env.run(scene_events(env.rng, LOCKSTEP, targets))
+
+    # Poll the busy counters through the Doppler pass
+    samples = await poll_busy(env, 60_000)
+    await env.wait_frames_done(1, 60_000, "frame 0")
+    errors = await check_frames(env, [0], 0)
+    status = await env.read(rp.REG_IRQ_STATUS)
+    if status != expected_irq(env, [0]):
+        errors.append(f"IRQ_STATUS {status:#x}, expected {expected_irq(env, [0]):#x}")
+
+    # Measure the Doppler input rate between the polls that bracket it
+    range_samples = env.model.counters["busy_cycles"]
+    doppler_samples = LOCKSTEP.bin_count * LOCKSTEP.channels * LOCKSTEP.loops
+    ideal = doppler_samples / 2
+    span, problem = doppler_span(env, samples, range_samples, doppler_samples)
+    if problem:
+        errors.append(f"Doppler time not measured: {problem}")
+    else:
+        first, last = span
+        start, end = samples[first][0], samples[last][0]
+        longest, shortest = end - start, samples[last - 1][0] - samples[first + 1][0]
+        measured = (longest + shortest) / 2
+        per_pipeline = [samples[last][lane] - samples[first][lane] for lane in (1, 2)]
+        irq = [cycle for cycle in env.bus.irq_rises if cycle > start]
+        env.progress(f"Doppler input: {doppler_samples} samples, ideal {ideal:.0f} cycles on two pipelines, "
+                     f"measured {shortest} to {longest} cycles (taken as {measured:.0f}, "
+                     f"{100 * (measured / ideal - 1):+.1f} %), pipelines took {per_pipeline[0]} and "
+                     f"{per_pipeline[1]} samples, {len(samples)} polls")
+        env.progress(f"post-processing from the start of the Doppler input to FRAME_DONE: "
+                     f"{irq[0] - start if irq else 'no irq seen'} cycles (printed only)")
+        if abs(measured - ideal) > RATE_TOLERANCE * ideal:
+            errors.append(f"Doppler input took {measured:.0f} cycles ({shortest} to {longest}), ideal {ideal:.0f}")
+        if per_pipeline != [doppler_samples // 2] * 2:
+            errors.append(f"pipelines took {per_pipeline} Doppler samples, expected {doppler_samples // 2} each")
+    env.stop_watchdog()
+    report(errors, "Doppler lockstep")
