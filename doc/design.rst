@@ -187,6 +187,15 @@ Where the design differs from the plan of record
      - Chirp ends at its Nth valid, extra valids counted
      - At G = 1 the half has closed and its transforms started before the
        extra valid arrives
+   * - Peak grouping reads three map banks per cycle
+     - Peak grouping takes the cells from the CFAR stream and keeps the
+       previous column in its own ring
+     - The CFAR reads ahead into the next Doppler column, so at small K its
+       reads and the neighbour reads fell into one map bank
+   * - Detections in column order (k, then d)
+     - Detections in the order of the CFAR range pass (d, then k)
+     - The range pass walks each Doppler column along k, and the list follows
+       it without a sort
    * - Default schedule with late shifts
      - No shift in any stage
      - Under the noise of the numeric targets no shift is needed, and every

@@ -78,6 +78,11 @@ module mrs_peak_table (
   logic [CountWidth-1:0] issued_q;
   logic [CountWidth-1:0] sent_q;
   logic issue;
+  logic table_en_s0;
+  logic table_we_s0;
+  logic [AddrWidth-1:0] table_addr_s0;
+  entry_t table_wdata_s0;
+  logic read_s0;
   logic read_s1;
   entry_t read_entry_s1;
   logic valid_s2;
@@ -163,7 +168,8 @@ module mrs_peak_table (
     end
   end
 
-  assign out_claimed = out_level + OutLevelWidth'(read_s1) + OutLevelWidth'(valid_s2);
+  assign out_claimed = out_level + OutLevelWidth'(read_s0) + OutLevelWidth'(read_s1) +
+      OutLevelWidth'(valid_s2);
   assign issue = list_q && !done_q && (issued_q != count_q) &&
       (out_claimed < OutLevelWidth'(OutDepth));
 
@@ -177,25 +183,46 @@ module mrs_peak_table (
     end
   end
 
+  // Register the table command, so the address add and select do not run into
+  // the pins of the macros, which are spread over the table's rows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_en_s0 <= 1'b0;
+      table_we_s0 <= 1'b0;
+    end else begin
+      table_en_s0 <= write || issue;
+      table_we_s0 <= write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write || issue) begin
+      table_addr_s0  <= write ? write_addr : list_first + issued_q[AddrWidth-1:0];
+      table_wdata_s0 <= write_entry;
+    end
+  end
+
   mrs_ram_sp #(
       .Depth(MaxDetections),
       .Width($bits(entry_t))
   ) u_table (
       .clk  (clk),
-      .en   (write || issue),
-      .we   (write),
-      .addr (write ? write_addr : list_first + issued_q[AddrWidth-1:0]),
-      .wdata(write_entry),
+      .en   (table_en_s0),
+      .we   (table_we_s0),
+      .addr (table_addr_s0),
+      .wdata(table_wdata_s0),
       .rdata(read_entry_s1)
   );
 
   // Register the read data and form the range bin
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_s0  <= 1'b0;
       read_s1  <= 1'b0;
       valid_s2 <= 1'b0;
     end else begin
-      read_s1  <= issue;
+      read_s0  <= issue;
+      read_s1  <= read_s0;
       valid_s2 <= read_s1;
     end
   end
