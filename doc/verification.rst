@@ -153,6 +153,17 @@ Test plan
      - ``test_frame_abort``
      - passing
 
+Point-target scenes
+-------------------
+
+A scene holds point targets of amplitude A per channel in complex Gaussian
+noise of variance sigma\ :sup:`2` per part, generated with NumPy. The SNR of a
+target is N x L x A\ :sup:`2` / (2 sigma\ :sup:`2`), its power against the
+noise power in one range-Doppler cell of one channel, so the non-coherent
+integration over the channels adds margin on top. A target counts as found
+when a record lies within one bin of it in range and in Doppler. The scene
+tests print every miss.
+
 Mutation testing
 ----------------
 

@@ -82,6 +82,12 @@ cocotbext-apb, NumPy, pytest).
 | Range frame, 4 RX x 3 TX x 16 loops at 256 points, backpressure, 1 us latency, write errors | every kept bin bit-exact | 49,152 and 79,872 words exact | `make test` (`test_range_accept`) |
 | The same at 4,096 points | every kept bin bit-exact | 786,432 words exact, 372 s | `make acceptance` |
 | Chirps dropped at 60 % load with a short last group and no frame gap | none | none, 36,864 tiles exact | `make test` (`test_review_cases`) |
+| Full frames to the detection list, range cube, range-Doppler cube, list and header | bit-exact | 0 words differ, 2 frames with 1 us read latency and long write backpressure | `make test` (`test_frame_exact`) |
+| Point targets at 18 dB post-integration SNR reported within one bin in range and Doppler, 200 scenes | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_frame_scenes_long`, 1,634 s) |
+| Doppler input span with both pipelines ending each block together | within 10 % of the ideal | 4,348 to 4,356 cycles for 8,192 samples, 6.2 % over | `make test` (`test_frame_abort`) |
+| Peak grouping post-synthesis setup slack, slow corner | at least 0 | 446.6 ps | `make synth BLOCK=mrs_peak` |
+| CI run on a clean clone (lint, elab, test, mutants) | about 10 minutes | 822 s on this 8-core machine | `bash .ci/run` |
+| Mutation table, 28 deliberate test bugs | every one killed, at most 2 waived | 26 killed, 2 waived | `make mutants` |
 
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model.
