@@ -130,6 +130,11 @@ Weaknesses:
   macro bits are unused.
 - A pipeline idles for one cycle between two Doppler transforms from the
   Doppler reader.
+- After a frame is aborted in its Doppler pass, the Doppler reader still
+  reads the rest of that frame's range cube and drops the data.
+- A few pieces of logic are repeated where a shared module would serve, for
+  example the final round-and-clamp stage of the complex multiplier and of the
+  W8 rotator, and the address pipelines of the cube writer's tiles and beats.
 - The per-sample overflow flag at the FFT output is not specified, only its
   OR over a transform.
 - Two mutants of the sequencer's choice between two free pipelines survive and
