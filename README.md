@@ -86,6 +86,7 @@ cocotbext-apb, NumPy, pytest).
 | Point targets at 18 dB post-integration SNR reported within one bin in range and Doppler, 200 scenes | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_frame_scenes_long`, 1,634 s) |
 | Doppler input span with both pipelines ending each block together | within 10 % of the ideal | 4,348 to 4,356 cycles for 8,192 samples, 6.2 % over | `make test` (`test_frame_abort`) |
 | Peak grouping post-synthesis setup slack, slow corner | at least 0 | 446.6 ps | `make synth BLOCK=mrs_peak` |
+| Whole block post-synthesis setup slack, slow corner, data pins | at least 0 | 205.4 ps (591,168 cells, 604 macros, 371,393 um2) | `make synth BLOCK=mrs_top` |
 | CI run on a clean clone (lint, elab, test, mutants) | about 10 minutes | 822 s on this 8-core machine | `bash .ci/run` |
 | Mutation table, 28 deliberate test bugs | every one killed, at most 2 waived | 26 killed, 2 waived | `make mutants` |
 
