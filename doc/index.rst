@@ -9,5 +9,7 @@ Mersing-RSP
    units
    ingest
    fft
+   detection
+   angle
    verification
    design_review

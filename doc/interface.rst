@@ -453,7 +453,9 @@ the mask, N = 2\ :sup:`n`, L = 2\ :sup:`LOG_LOOPS`):
 * G x GROUP_COUNT differs from T x L,
 * BIN_START + K > N, or K x L > 65,536,
 * a stage shift field is 3,
-* populated array rows times the azimuth size exceed 4,096.
+* ``POST_ENABLE`` and ``ANGLE_CTRL.ENABLE`` are set and the populated rows
+  of the named array-map bank (the distinct rows of its enabled entries)
+  times the azimuth size exceed 4,096.
 
 G must divide T x L, so no chirp group is shorter than the others. The host
 chooses G as the largest divisor of T x L with G x R x N <= 16,384.
@@ -523,6 +525,9 @@ chooses G as the largest divisor of T x L with G x R x N <= 16,384.
    * - 0x250
      - ``BUSY_CYCLES_1``
      - the same for pipeline 1
+   * - 0x254
+     - ``BLANKED_SAMPLES``
+     - lane samples changed by interference blanking
 
 Counters saturate at 2\ :sup:`32` - 1. A clearing write and an event in the
 same cycle leave the counter at 1. A read returns the value before any event
@@ -553,7 +558,8 @@ of the same cycle.
      - azimuth position [7:0], elevation row [12:8], ENABLE [31]
 
 Addresses of channels 192 to 255 in the calibration and array-map banks are
-unmapped. The windows are symmetric and only their first half is stored: sample n of
+unmapped. After reset every array-map entry reads 0 (disabled) until it is
+written, so the populated rows of a bank are always defined. The windows are symmetric and only their first half is stored: sample n of
 an N-point chirp is multiplied by coefficient ``min(n, N - 1 - n)``. Table
 contents are not reset.
 
@@ -617,11 +623,15 @@ counts frame-starts from 0 after reset and is taken into the descriptor.
      - chirps dropped or missing in the frame
    * - 54
      - FFT overflow in the frame
+   * - 55
+     - interference blanking changed a sample of the frame
    * - 95:64
      - dropped and missing chirps in the frame
    * - 127:96
      - peaks beyond 4,096
-   * - 255:128
+   * - 159:128
+     - lane samples of the frame changed by blanking
+   * - 255:160
      - 0
 
 .. list-table:: Detection record (one 256-bit beat)
@@ -649,12 +659,19 @@ counts frame-starts from 0 after reset and is taken into the descriptor.
      - second peak, elevation bin
    * - 191:160
      - second peak, power
-   * - 255:192
+   * - 192
+     - ``READ_ERROR``, a gather beat of this record had a read error
+   * - 193
+     - ``FIRST_VALID``, the first peak is reported
+   * - 194
+     - ``SECOND_VALID``, the second peak is reported
+   * - 255:195
      - 0
 
 Records are written in the order of the CFAR range pass, by Doppler bin and
-then by range bin.
-Until the angle unit is built, the peak fields are 0. The header is written
+then by range bin. The angle fields and bits 192 to 194 are defined in the
+chapter on angle processing, and they are 0 in a frame without the angle
+pass. The header is written
 after every record of its list has its write response, and
 ``IRQ_STATUS.FRAME_DONE`` follows the header's own response.
 
@@ -674,7 +691,8 @@ Errors
        raised, header bit 50, processing continues, the write not retried
    * - Read response SLVERR or DECERR
      - counted per beat, first burst address captured, AXI_READ_ERROR raised,
-       the beat used as zero, header bit 51, processing continues
+       the beat used as zero, header bit 51, processing continues, and in an
+       angle gather the record's ``READ_ERROR`` bit set
    * - SECDED single-bit error
      - corrected, counted, ECC_SINGLE raised
    * - SECDED double-bit error

@@ -62,6 +62,10 @@ Ingest
    * - ``ing_seq_chirp_map_*``
      - pulse with loop, TX slot
      - a chirp of the frame was stored
+   * - ``ing_seq_blanked``, ``ing_seq_blanked_frame``
+     - count [1:0] and slot
+     - lane samples of the frame changed by blanking in this cycle (0 to 2),
+       for the list header
    * - ``ing_seq_job``
      - stream of ``range_job_t``
      - one range transform per stored chirp and lane of a closed half, in slot
@@ -117,9 +121,14 @@ Sequencer
    * - ``ro0_fft_advance``, ``ro1_fft_advance``
      - level
      - advance enables of the pipelines
-   * - ``dr_seq_*``, ``ang_seq_*``
-     - streams of samples with ``fft_tag_t`` and ``xform_desc_t``
-     - Doppler and angle transform inputs, offered only when complete on chip
+   * - ``dr_seq0_*``, ``dr_seq1_*``, ``ang_seq0_*``, ``ang_seq1_*``
+     - streams (valid, ready, ``sample_t`` data, first, last, ``xform_desc_t``
+       desc)
+     - Doppler and angle transform inputs of pipeline 0 and 1, offered only
+       when the whole transform is on chip, then one sample per cycle while
+       ready. The size and schedule follow from the descriptor's job and
+       frame: L and the Doppler schedule, A and the azimuth schedule, or E and
+       the elevation schedule
    * - ``cw_seq_pending``
      - level [2:0]
      - writes of a frame slot accepted by the cube writer and not yet
@@ -127,6 +136,13 @@ Sequencer
    * - ``seq_dr_*``, ``seq_cfar_*``, ``seq_ang_*``, ``seq_cw_header_*``
      - commands
      - phase starts of the frame in post-processing and the list header
+   * - ``seq_ang_start``, ``seq_ang_frame``, ``seq_ang_abort``
+     - pulse, slot and level
+     - start of the angle pass, its frame, and that frame's abort
+   * - ``ang_seq_done``
+     - pulse
+     - the angle pass has ended: its last record was taken by the cube
+       writer, or after an abort everything in flight has drained
    * - ``seq_host_event``
      - pulses
      - frame events of ``host_event_t``
@@ -151,9 +167,10 @@ Cube writer
    * - ``route0_cw_*``, ``route1_cw_*``
      - streams of ``sample_t`` and ``xform_tag_t``
      - range and Doppler outputs of each pipeline
-   * - ``pk_cw_record``, ``ang_cw_record``
-     - streams of 256-bit records with frame slot
-     - detection records
+   * - ``ang_cw_valid``, ``ang_cw_ready``, ``ang_cw_record``,
+       ``ang_cw_frame``
+     - stream of 256-bit records with frame slot
+     - detection records from the angle unit, in list order
    * - ``seq_cw_header``
      - stream of 256-bit header with frame slot
      - list header, written after every record of the list has its response
@@ -185,9 +202,16 @@ Doppler reader
    * - ``dr_seq_*``
      - stream
      - Doppler transform inputs, range bin k on pipeline k mod 2
-   * - ``ang_dr_gather_*``, ``dr_ang_gather_*``
-     - request and data streams
-     - angle gathers of V contiguous beats
+   * - ``ang_dr_gather_valid``, ``ang_dr_gather_ready``,
+       ``ang_dr_gather``
+     - stream of ``gather_req_t``
+     - angle gather of ``beats`` consecutive beats from ``addr``, element
+       ``lane`` of each
+   * - ``dr_ang_gather_valid``, ``dr_ang_gather``
+     - ``gather_beat_t``, no ready
+     - the gathered elements in request order, at most one per cycle, with
+       the request's tag, ``last`` on the final element and ``error`` for a
+       beat whose response was not OKAY
    * - ``dr_host_window_*``
      - read port
      - Doppler window coefficient
@@ -272,7 +296,8 @@ one bank.
      - level
      - descriptor slots and the slot of the frame in post-processing (K, L and
        BIN_START)
-   * - ``pk_cw_valid``, ``pk_cw_ready``, ``pk_cw_record``, ``pk_cw_frame``
+   * - ``pk_ang_valid``, ``pk_ang_ready``, ``pk_ang_record``,
+       ``pk_ang_frame``
      - stream of 256-bit records with frame slot
      - detection records in table order, sent after the pass
    * - ``pk_seq_done``, ``pk_seq_count``, ``pk_seq_overflow``
@@ -319,6 +344,50 @@ one bank.
    * - ``dr_host_event``
      - pulses
      - read errors of ``host_event_t``
+
+Angle unit
+----------
+
+``mrs_angle`` takes the detection records from the peak grouping and hands
+them to the cube writer. A frame without the angle pass has its records
+passed through unchanged. A frame with the angle pass has its records held
+until ``seq_ang_start``, and then each leaves with its angle fields once its
+transforms are done.
+
+.. list-table:: mrs_angle
+   :header-rows: 1
+
+   * - Ports
+     - Kind
+     - Meaning
+   * - ``seq_frames``
+     - level
+     - descriptor slots
+   * - ``seq_ang_start``, ``seq_ang_frame``, ``seq_ang_abort``,
+       ``ang_seq_done``
+     - see the sequencer
+     - the angle pass
+   * - ``pk_ang_*``, ``pk_seq_done``
+     - stream and pulse
+     - records from the peak grouping, and the end of its list
+   * - ``ang_cw_*``
+     - stream
+     - records to the cube writer
+   * - ``ang_dr_gather_*``, ``dr_ang_gather_*``
+     - see the Doppler reader
+     - gathers
+   * - ``ang_seq0_*``, ``ang_seq1_*``
+     - see the sequencer
+     - azimuth and elevation transform inputs
+   * - ``route0_ang_*``, ``route1_ang_*``
+     - streams of ``sample_t`` and ``xform_tag_t``
+     - azimuth and elevation outputs of each pipeline, ready always 1
+   * - ``ang_host_table_valid``, ``ang_host_table_bank``,
+       ``ang_host_table_channel``, ``host_ang_calibration``,
+       ``host_ang_array_map``
+     - read port
+     - calibration and array-map entries of one bank and channel, both two
+       cycles after the request
 
 Host port
 ---------

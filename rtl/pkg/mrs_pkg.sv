@@ -248,6 +248,7 @@ package mrs_pkg;
     logic frame_aborted;
     logic list_overflow;
     logic [1:0] busy;
+    logic [1:0] blanked;
   } host_event_t;
 
   localparam int unsigned MapKeyWidth = 12;
@@ -262,6 +263,56 @@ package mrs_pkg;
     logic detected;
     logic last;
   } cfar_cell_t;
+
+  // Angle processing
+  localparam int unsigned LogMaxAzimuthSize = 8;
+  localparam int unsigned LogMaxElevationSize = 5;
+  localparam int unsigned MaxAngleCells = 4096;
+  localparam int unsigned AzimuthPosWidth = 8;
+  localparam int unsigned ElevationRowWidth = 5;
+  localparam int unsigned PhaseStepWidth = 24;
+  localparam int unsigned CalibrationFracBits = 14;
+  localparam int unsigned GatherTagWidth = 6;
+  localparam int unsigned RecordWidth = AxiDataWidth;
+  localparam int unsigned PeakPowerWidth = 32;
+
+  // Angle estimate of one peak
+  typedef struct packed {
+    logic [PeakPowerWidth-1:0] power;
+    logic [15:0] elevation;
+    logic [15:0] azimuth;
+  } angle_peak_t;
+
+  // Detection record, one list beat
+  typedef struct packed {
+    logic [60:0] reserved;
+    logic second_valid;
+    logic first_valid;
+    logic read_error;
+    angle_peak_t second;
+    angle_peak_t first;
+    logic [MapValueWidth-1:0] statistic;
+    logic [MapValueWidth-1:0] value;
+    logic [15:0] doppler;
+    logic [15:0] range;
+  } detection_record_t;
+
+  // Angle gather, V consecutive beats of the range-Doppler cube
+  typedef struct packed {
+    logic [AxiAddrWidth-1:0] addr;
+    logic [ChannelWidth-1:0] beats;
+    logic [2:0] lane;
+    logic [FrameIdWidth-1:0] frame;
+    logic [GatherTagWidth-1:0] tag;
+  } gather_req_t;
+
+  // One gathered channel value
+  typedef struct packed {
+    sample_t data;
+    logic error;
+    logic last;
+    logic [GatherTagWidth-1:0] tag;
+  } gather_beat_t;
 
   // Sum of the stage shifts that a transform of the given size applies
   function automatic logic [FftShiftWidth-1:0] fft_shift_total(size_code_t size,
