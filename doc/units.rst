@@ -313,6 +313,10 @@ one bank.
    * - ``seq_dr_start``, ``seq_dr_frame``
      - pulse and slot
      - start the Doppler pass of a frame
+   * - ``seq_dr_abort``
+     - level
+     - the frame of the Doppler pass is aborted, so no further burst of the
+       pass is issued and only the bursts in flight are drained
    * - ``seq_dr_open``, ``seq_dr_open_frame``
      - pulse and slot
      - a new frame took this slot, so its chirp map is cleared
