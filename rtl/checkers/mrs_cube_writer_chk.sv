@@ -14,10 +14,10 @@ module mrs_cube_writer_chk #(
     input logic                 [               NumPipes-1:0]      route_ready,
     input mrs_pkg::sample_t     [               NumPipes-1:0]      route_sample,
     input mrs_pkg::xform_tag_t  [               NumPipes-1:0]      route_tag,
-    input logic                                                    pk_cw_valid,
-    input logic                                                    pk_cw_ready,
-    input logic                 [  mrs_pkg::AxiDataWidth-1:0]      pk_cw_record,
-    input logic                 [  mrs_pkg::FrameIdWidth-1:0]      pk_cw_frame,
+    input logic                                                    ang_cw_valid,
+    input logic                                                    ang_cw_ready,
+    input logic                 [  mrs_pkg::AxiDataWidth-1:0]      ang_cw_record,
+    input logic                 [  mrs_pkg::FrameIdWidth-1:0]      ang_cw_frame,
     input logic                                                    seq_cw_header_valid,
     input logic                                                    cw_seq_header_ready,
     input logic                 [  mrs_pkg::AxiDataWidth-1:0]      seq_cw_header,
@@ -161,7 +161,7 @@ module mrs_cube_writer_chk #(
   assign aw_fire = axi_awvalid && axi_awready;
   assign w_fire = axi_wvalid && axi_wready;
   assign b_fire = axi_bvalid && axi_bready;
-  assign record_fire = pk_cw_valid && pk_cw_ready;
+  assign record_fire = ang_cw_valid && ang_cw_ready;
   assign header_fire = seq_cw_header_valid && cw_seq_header_ready;
   assign route_fire = route_valid & route_ready;
 
@@ -269,9 +269,9 @@ module mrs_cube_writer_chk #(
   end
 
   // Check the record and header streams
-  assert property (@(posedge clk) disable iff (!rst_n || checks_off) pk_cw_valid && !pk_cw_ready |=>
-      pk_cw_valid && $stable(
-      {pk_cw_record, pk_cw_frame}
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) ang_cw_valid && !ang_cw_ready |=>
+      ang_cw_valid && $stable(
+      {ang_cw_record, ang_cw_frame}
   ))
   else $error("mrs_cube_writer_chk: record changed before it was accepted");
 
@@ -324,7 +324,7 @@ module mrs_cube_writer_chk #(
   else $error("mrs_cube_writer_chk: bready low outside reset");
 
   assert property (@(posedge clk) disable iff (checks_off) !rst_n |-> !axi_awvalid && !axi_wvalid && !axi_bready &&
-      !pk_cw_ready && !cw_seq_header_ready && axi_awaddr == '0 && axi_wdata == '0)
+      !ang_cw_ready && !cw_seq_header_ready && axi_awaddr == '0 && axi_wdata == '0)
   else $error("mrs_cube_writer_chk: AXI or stream output set in reset");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) outstanding <= MaxWriteBursts)
@@ -403,7 +403,7 @@ module mrs_cube_writer_chk #(
                 DopplerSampleWeight);
           end
         end
-        if (record_fire && int'(pk_cw_frame) == slot) begin
+        if (record_fire && int'(ang_cw_frame) == slot) begin
           change = change + BurstWeight;
         end
         if (header_fire && int'(seq_cw_header_frame) == slot) begin
@@ -418,7 +418,7 @@ module mrs_cube_writer_chk #(
         samples_inside[slot] <= samples_inside[slot] + change;
         quiet_history[0][slot] <= (samples_inside[slot] + change == 0);
         records_unanswered[slot] <= records_unanswered[slot] +
-            ((record_fire && int'(pk_cw_frame) == slot) ? 1 : 0) - answered;
+            ((record_fire && int'(ang_cw_frame) == slot) ? 1 : 0) - answered;
       end
       for (int age = 1; age < QuietCycles; age++) begin
         quiet_history[age] <= quiet_history[age-1];
@@ -471,7 +471,7 @@ module mrs_cube_writer_chk #(
       end
 
       if (record_fire) begin
-        record_expected.push_back('{addr: '0, slot: pk_cw_frame, data: pk_cw_record});
+        record_expected.push_back('{addr: '0, slot: ang_cw_frame, data: ang_cw_record});
       end
       if (header_fire) begin
         header_expected.push_back('{addr: list_base(seq_cw_header_frame),

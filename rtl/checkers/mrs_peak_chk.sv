@@ -14,10 +14,10 @@ module mrs_peak_chk
     input cfar_cell_t                                cfar_pk_cell,
     input frame_desc_t [          NumFrameSlots-1:0] seq_frames,
     input logic        [           FrameIdWidth-1:0] seq_pk_frame,
-    input logic                                      pk_cw_valid,
-    input logic                                      pk_cw_ready,
-    input logic        [           AxiDataWidth-1:0] pk_cw_record,
-    input logic        [           FrameIdWidth-1:0] pk_cw_frame,
+    input logic                                      pk_ang_valid,
+    input logic                                      pk_ang_ready,
+    input logic        [           AxiDataWidth-1:0] pk_ang_record,
+    input logic        [           FrameIdWidth-1:0] pk_ang_frame,
     input logic                                      pk_seq_done,
     input logic        [$clog2(MaxDetections+1)-1:0] pk_seq_count,
     input logic        [                       31:0] pk_seq_overflow,
@@ -69,7 +69,7 @@ module mrs_peak_chk
   logic first_record_q;
 
   assign accept = cfar_pk_valid && cfar_pk_ready;
-  assign pop = pk_cw_valid && pk_cw_ready;
+  assign pop = pk_ang_valid && pk_ang_ready;
 
   // Check both streams
   mrs_handshake_chk #(
@@ -87,9 +87,9 @@ module mrs_peak_chk
   ) u_record_chk (
       .clk    (clk),
       .rst_n  (rst_n),
-      .valid  (pk_cw_valid),
-      .ready  (pk_cw_ready),
-      .payload({pk_cw_frame, pk_cw_record})
+      .valid  (pk_ang_valid),
+      .ready  (pk_ang_ready),
+      .payload({pk_ang_frame, pk_ang_record})
   );
 
   // Follow the range pass order, d then k
@@ -176,15 +176,15 @@ module mrs_peak_chk
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) out_push |-> out_push_ready)
   else $error("mrs_peak_chk: record FIFO pushed while full");
 
-  assert property (@(posedge clk) disable iff (!rst_n || checks_off) pk_cw_valid |-> list_active)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) pk_ang_valid |-> list_active)
   else $error("mrs_peak_chk: record outside the list phase");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      pk_cw_valid |-> pk_cw_record[AxiDataWidth-1:RecordUsedBits] == '0)
+      pk_ang_valid |-> pk_ang_record[AxiDataWidth-1:RecordUsedBits] == '0)
   else $error("mrs_peak_chk: peak fields of a record are not 0");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      pk_cw_valid |-> pk_cw_frame == seq_pk_frame)
+      pk_ang_valid |-> pk_ang_frame == seq_pk_frame)
   else $error("mrs_peak_chk: record of another frame slot");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) pk_seq_done |=> !pk_seq_done)
@@ -205,7 +205,7 @@ module mrs_peak_chk
   else $error("mrs_peak_chk: done count differs from the records sent");
 
   // Check that records leave in table order, by Doppler bin and then range bin
-  assign order = {pk_cw_record[2*FieldWidth-1:FieldWidth], pk_cw_record[FieldWidth-1:0]};
+  assign order = {pk_ang_record[2*FieldWidth-1:FieldWidth], pk_ang_record[FieldWidth-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,7 +224,7 @@ module mrs_peak_chk
   else $error("mrs_peak_chk: records out of table order");
 
   // Cover a stalled record, a full table and an empty list
-  cover property (@(posedge clk) disable iff (!rst_n || checks_off) pk_cw_valid && !pk_cw_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) pk_ang_valid && !pk_ang_ready);
 
   cover property (@(posedge clk) disable iff (!rst_n || checks_off)
       decide_valid && decide_peak && peaks_q == CountFull);

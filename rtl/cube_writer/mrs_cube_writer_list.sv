@@ -9,10 +9,10 @@ module mrs_cube_writer_list #(
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  logic                                              live,
-    input  logic                                              pk_cw_valid,
-    output logic                                              pk_cw_ready,
-    input  logic                 [ mrs_pkg::AxiDataWidth-1:0] pk_cw_record,
-    input  logic                 [ mrs_pkg::FrameIdWidth-1:0] pk_cw_frame,
+    input  logic                                              ang_cw_valid,
+    output logic                                              ang_cw_ready,
+    input  logic                 [ mrs_pkg::AxiDataWidth-1:0] ang_cw_record,
+    input  logic                 [ mrs_pkg::FrameIdWidth-1:0] ang_cw_frame,
     input  logic                                              seq_cw_header_valid,
     output logic                                              cw_seq_header_ready,
     input  logic                 [ mrs_pkg::AxiDataWidth-1:0] seq_cw_header,
@@ -95,10 +95,10 @@ module mrs_cube_writer_list #(
   end
 
   // Take a record while its data queue has room
-  assign pk_cw_ready = live && data_ready;
-  assign record_fire = pk_cw_valid && pk_cw_ready;
+  assign ang_cw_ready = live && data_ready;
+  assign record_fire = ang_cw_valid && ang_cw_ready;
   assign record_track_start = record_fire;
-  assign record_track_slot = pk_cw_frame;
+  assign record_track_slot = ang_cw_frame;
 
   // Number the records of each slot, record i sits at line 1 + i
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,7 +110,7 @@ module mrs_cube_writer_list #(
       for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
         if (header_issue_fire && (header_slot_q == FrameIdWidth'(slot))) begin
           offset_q[slot] <= FirstRecordOffset;
-        end else if (record_fire && (pk_cw_frame == FrameIdWidth'(slot))) begin
+        end else if (record_fire && (ang_cw_frame == FrameIdWidth'(slot))) begin
           offset_q[slot] <= offset_q[slot] + 1'b1;
         end
       end
@@ -125,7 +125,7 @@ module mrs_cube_writer_list #(
       .rst_n    (rst_n),
       .in_valid (record_fire),
       .in_ready (data_ready),
-      .in_data  (pk_cw_record),
+      .in_data  (ang_cw_record),
       .out_valid(data_valid),
       .out_ready(record_issue_fire),
       .out_data (record_issue_data),
@@ -147,9 +147,9 @@ module mrs_cube_writer_list #(
 
   always_ff @(posedge clk) begin
     if (record_fire) begin
-      base_s1   <= list_base[pk_cw_frame];
-      offset_s1 <= offset_q[pk_cw_frame];
-      slot_s1   <= pk_cw_frame;
+      base_s1   <= list_base[ang_cw_frame];
+      offset_s1 <= offset_q[ang_cw_frame];
+      slot_s1   <= ang_cw_frame;
     end
   end
 

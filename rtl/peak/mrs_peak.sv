@@ -8,10 +8,10 @@ module mrs_peak (
     input  mrs_pkg::cfar_cell_t                                         cfar_pk_cell,
     input  mrs_pkg::frame_desc_t [          mrs_pkg::NumFrameSlots-1:0] seq_frames,
     input  logic                 [           mrs_pkg::FrameIdWidth-1:0] seq_pk_frame,
-    output logic                                                        pk_cw_valid,
-    input  logic                                                        pk_cw_ready,
-    output logic                 [           mrs_pkg::AxiDataWidth-1:0] pk_cw_record,
-    output logic                 [           mrs_pkg::FrameIdWidth-1:0] pk_cw_frame,
+    output logic                                                        pk_ang_valid,
+    input  logic                                                        pk_ang_ready,
+    output logic                 [           mrs_pkg::AxiDataWidth-1:0] pk_ang_record,
+    output logic                 [           mrs_pkg::FrameIdWidth-1:0] pk_ang_frame,
     output logic                                                        pk_seq_done,
     output logic                 [$clog2(mrs_pkg::MaxDetections+1)-1:0] pk_seq_count,
     output logic                 [                                31:0] pk_seq_overflow
@@ -76,7 +76,7 @@ module mrs_peak (
     end
   end
 
-  assign pk_cw_frame = frame_q;
+  assign pk_ang_frame = frame_q;
 
   // Find the peaks
   mrs_peak_window u_window (
@@ -111,9 +111,9 @@ module mrs_peak (
       .window_table_d        (window_table_d),
       .window_table_value    (window_table_value),
       .window_table_statistic(window_table_statistic),
-      .pk_cw_valid           (pk_cw_valid),
-      .pk_cw_ready           (pk_cw_ready),
-      .pk_cw_record          (pk_cw_record),
+      .pk_ang_valid          (pk_ang_valid),
+      .pk_ang_ready          (pk_ang_ready),
+      .pk_ang_record         (pk_ang_record),
       .pk_seq_done           (pk_seq_done),
       .pk_seq_count          (pk_seq_count),
       .pk_seq_overflow       (pk_seq_overflow)

@@ -14,9 +14,9 @@ module mrs_peak_table (
     input  logic [        mrs_pkg::DopplerBinWidth-1:0] window_table_d,
     input  logic [          mrs_pkg::MapValueWidth-1:0] window_table_value,
     input  logic [          mrs_pkg::MapValueWidth-1:0] window_table_statistic,
-    output logic                                        pk_cw_valid,
-    input  logic                                        pk_cw_ready,
-    output logic [           mrs_pkg::AxiDataWidth-1:0] pk_cw_record,
+    output logic                                        pk_ang_valid,
+    input  logic                                        pk_ang_ready,
+    output logic [           mrs_pkg::AxiDataWidth-1:0] pk_ang_record,
     output logic                                        pk_seq_done,
     output logic [$clog2(mrs_pkg::MaxDetections+1)-1:0] pk_seq_count,
     output logic [                                31:0] pk_seq_overflow
@@ -250,13 +250,13 @@ module mrs_peak_table (
       .in_valid (valid_s2),
       .in_ready (out_push_ready),
       .in_data  (beat_s2),
-      .out_valid(pk_cw_valid),
-      .out_ready(pk_cw_ready),
+      .out_valid(pk_ang_valid),
+      .out_ready(pk_ang_ready),
       .out_data (out_beat),
       .level    (out_level)
   );
 
-  assign pop = pk_cw_valid && pk_cw_ready;
+  assign pop = pk_ang_valid && pk_ang_ready;
 
   always_comb begin
     record = '0;
@@ -266,7 +266,7 @@ module mrs_peak_table (
     record.statistic = out_beat.statistic;
   end
 
-  assign pk_cw_record = record;
+  assign pk_ang_record = record;
 
   // Signal the end of the list once every record is taken
   always_ff @(posedge clk or negedge rst_n) begin

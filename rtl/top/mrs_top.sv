@@ -253,13 +253,19 @@ module mrs_top
   logic cfar_pk_ready;
   cfar_cell_t cfar_pk_cell;
   logic [FrameIdWidth-1:0] seq_pk_frame;
-  logic pk_cw_valid;
-  logic pk_cw_ready;
-  logic [AxiDataWidth-1:0] pk_cw_record;
-  logic [FrameIdWidth-1:0] pk_cw_frame;
+  logic pk_ang_valid;
+  logic pk_ang_ready;
+  logic [AxiDataWidth-1:0] pk_ang_record;
+  logic [FrameIdWidth-1:0] pk_ang_frame;
   logic pk_seq_done;
   logic [DetectionCountWidth-1:0] pk_seq_count;
   logic [NumberWidth-1:0] pk_seq_overflow;
+
+  // Angle pass
+  logic ang_cw_valid;
+  logic ang_cw_ready;
+  logic [AxiDataWidth-1:0] ang_cw_record;
+  logic [FrameIdWidth-1:0] ang_cw_frame;
 
   // Synchronize the reset release
   mrs_reset_sync u_reset_sync (
@@ -600,10 +606,10 @@ module mrs_top
       .seq_frame_numbers       (seq_frame_numbers),
       .seq_frame_cubes         (seq_frame_cubes),
       .seq_frame_lists         (seq_frame_lists),
-      .pk_cw_valid             (pk_cw_valid),
-      .pk_cw_ready             (pk_cw_ready),
-      .pk_cw_record            (pk_cw_record),
-      .pk_cw_frame             (pk_cw_frame),
+      .ang_cw_valid            (ang_cw_valid),
+      .ang_cw_ready            (ang_cw_ready),
+      .ang_cw_record           (ang_cw_record),
+      .ang_cw_frame            (ang_cw_frame),
       .seq_cw_header_valid     (seq_cw_header_valid),
       .cw_seq_header_ready     (cw_seq_header_ready),
       .seq_cw_header           (seq_cw_header),
@@ -724,6 +730,12 @@ module mrs_top
       .cfar_seq_done      (cfar_seq_done)
   );
 
+  // Pass the records straight to the cube writer until the angle unit is in place
+  assign ang_cw_valid  = pk_ang_valid;
+  assign pk_ang_ready  = ang_cw_ready;
+  assign ang_cw_record = pk_ang_record;
+  assign ang_cw_frame  = pk_ang_frame;
+
   mrs_peak u_peak (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -732,10 +744,10 @@ module mrs_top
       .cfar_pk_cell   (cfar_pk_cell),
       .seq_frames     (seq_frames),
       .seq_pk_frame   (seq_pk_frame),
-      .pk_cw_valid    (pk_cw_valid),
-      .pk_cw_ready    (pk_cw_ready),
-      .pk_cw_record   (pk_cw_record),
-      .pk_cw_frame    (pk_cw_frame),
+      .pk_ang_valid   (pk_ang_valid),
+      .pk_ang_ready   (pk_ang_ready),
+      .pk_ang_record  (pk_ang_record),
+      .pk_ang_frame   (pk_ang_frame),
       .pk_seq_done    (pk_seq_done),
       .pk_seq_count   (pk_seq_count),
       .pk_seq_overflow(pk_seq_overflow)

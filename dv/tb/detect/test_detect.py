@@ -434,7 +434,7 @@ class DetectEnv:
         if sent != len(scene.records):
             errors.append(f"{sent} records sent by pk_seq_done, expected {len(scene.records)}")
         if frames - {scene.slot}:
-            errors.append(f"pk_cw_frame showed {sorted(frames)}, expected {scene.slot}")
+            errors.append(f"pk_ang_frame showed {sorted(frames)}, expected {scene.slot}")
         self.log.info(
             "%s: CFAR ran %d cycles for %d cells, %d records",
             scene.label,
