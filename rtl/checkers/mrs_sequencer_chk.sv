@@ -40,9 +40,17 @@ module mrs_sequencer_chk
     input logic         [NumFrameSlots-1:0]                       pending,
     input logic         [              1:0]                       issue_valid,
     input logic         [              1:0][    FrameIdWidth-1:0] issue_frame,
-    input logic         [              1:0]                       doppler_promote,
-    input logic         [              1:0][    FrameIdWidth-1:0] doppler_promote_frame,
+    input logic         [              1:0]                       post_start,
+    input logic         [              1:0]                       post_angle,
+    input logic         [              1:0]                       dr_seq_first,
+    input logic         [              1:0]                       ang_seq_first,
+    input logic         [              1:0]                       post_last,
+    input xform_desc_t  [              1:0]                       post_desc,
     input logic         [              1:0]                       active_discard,
+    input logic         [              1:0]                       range_next,
+    input logic         [              1:0]                       active_valid,
+    input logic         [              1:0]                       active_first,
+    input logic         [              1:0]                       data_take,
     input logic                                                   seq_dr_start,
     input logic         [ FrameIdWidth-1:0]                       seq_dr_frame,
     input logic                                                   dr_seq_done,
@@ -51,6 +59,11 @@ module mrs_sequencer_chk
     input logic         [ FrameIdWidth-1:0]                       seq_nci_frame,
     input logic         [ FrameIdWidth-1:0]                       seq_pk_frame,
     input logic                                                   pk_seq_done,
+    input logic                                                   cfar_seq_done,
+    input logic                                                   seq_ang_start,
+    input logic         [ FrameIdWidth-1:0]                       seq_ang_frame,
+    input logic                                                   seq_ang_abort,
+    input logic                                                   ang_seq_done,
     input logic         [             16:0]                       map_count,
     input logic         [             16:0]                       map_target,
     input logic                                                   seq_cw_header_valid,
@@ -84,13 +97,33 @@ module mrs_sequencer_chk
   localparam int unsigned HeaderCountLsb = 32;
   localparam int unsigned HeaderCountMsb = 44;
   localparam int unsigned HeaderAbortedBit = 49;
+  localparam int unsigned HeaderBlankedBit = 55;
+  localparam int unsigned HeaderBlankedLsb = 128;
+  localparam int unsigned HeaderBlankedMsb = 159;
 
   // A ready range job waits at most one 4,096-point transform, the FFT depth and a margin
   localparam int unsigned JobWaitMargin = 64;
   localparam int unsigned JobWaitBound = MaxFftSize + FftLatency + JobWaitMargin;
   localparam int unsigned JobWaitWidth = $clog2(JobWaitBound + 2);
 
+  // A range transform ready on a pipeline is taken within one 4,096-point
+  // transform and the input path, counted in cycles in which that pipeline
+  // advances. The input path covers the read request, the chirp-buffer grant
+  // and read, the decode stage, the prefetch FIFO and its start level.
+  localparam int unsigned InputPathDepth = 16;
+  localparam int unsigned RangeWaitBound = MaxFftSize + InputPathDepth;
+  localparam int unsigned RangeWaitWidth = $clog2(RangeWaitBound + 2);
+
   logic [JobWaitWidth-1:0] job_wait_q;
+  logic [NumPipelines-1:0] post_first;
+  logic [NumPipelines-1:0] range_first;
+  logic [NumPipelines-1:0] range_take;
+  logic [NumPipelines-1:0] range_ready;
+  logic [NumPipelines-1:0] range_ready_q;
+  logic [NumPipelines-1:0] range_take_q;
+  logic [NumPipelines-1:0] range_wait_start;
+  logic [NumPipelines-1:0][RangeWaitWidth-1:0] range_wait_q;
+  bit [NumPipelines-1:0][RangeWaitWidth-1:0] range_wait_longest = '0;
   logic [NumPipelines-1:0] in_xform_q;
   size_code_t [NumPipelines-1:0] xform_size_q;
   fft_schedule_t [NumPipelines-1:0] xform_schedule_q;
@@ -166,11 +199,28 @@ module mrs_sequencer_chk
     // Check that the first sample carries a range descriptor of a live frame
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first &&
-        seq_fft_desc[pipe].job != JobDoppler |->
-        seq_fft_desc[pipe].job == JobRange &&
+        seq_fft_desc[pipe].job == JobRange |->
         phase[seq_fft_desc[pipe].frame] != FrameIdle &&
         seq_fft_tag[pipe].size == seq_frames[seq_fft_desc[pipe].frame].range_size)
     else $error("mrs_sequencer_chk: pipeline %0d took a transform of no live range frame", pipe);
+
+    // Check that an angle transform belongs to the frame in its angle pass
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first &&
+        seq_fft_desc[pipe].job == JobAzimuth |->
+        phase[seq_fft_desc[pipe].frame] == FrameAngle &&
+        seq_fft_tag[pipe].size == seq_frames[seq_fft_desc[pipe].frame].azimuth_size &&
+        seq_fft_tag[pipe].schedule == seq_frames[seq_fft_desc[pipe].frame].azimuth_schedule)
+    else $error("mrs_sequencer_chk: pipeline %0d took an azimuth transform out of its pass", pipe);
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first &&
+        seq_fft_desc[pipe].job == JobElevation |->
+        phase[seq_fft_desc[pipe].frame] == FrameAngle &&
+        seq_fft_tag[pipe].size == seq_frames[seq_fft_desc[pipe].frame].elevation_size &&
+        seq_fft_tag[pipe].schedule == seq_frames[seq_fft_desc[pipe].frame].elevation_schedule)
+    else
+      $error("mrs_sequencer_chk: pipeline %0d took an elevation transform out of its pass", pipe);
 
     // Check that a Doppler transform belongs to the frame in its Doppler pass
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
@@ -182,30 +232,44 @@ module mrs_sequencer_chk
         seq_fft_tag[pipe].schedule == seq_frames[seq_fft_desc[pipe].frame].doppler_schedule)
     else $error("mrs_sequencer_chk: pipeline %0d took a Doppler transform out of its pass", pipe);
 
-    // Check that only range and Doppler transforms come back, no angle unit exists yet
+    // Check that every transform returns during the pass of its job
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         route_seq_done[pipe] |-> route_seq_tag[pipe].job == JobRange ||
         (route_seq_tag[pipe].job == JobDoppler &&
-         phase[route_seq_tag[pipe].frame] == FrameDoppler))
-    else $error("mrs_sequencer_chk: a job with no consumer reached router %0d", pipe);
+         phase[route_seq_tag[pipe].frame] == FrameDoppler) ||
+        (route_seq_tag[pipe].job inside {JobAzimuth, JobElevation} &&
+         phase[route_seq_tag[pipe].frame] == FrameAngle))
+    else $error("mrs_sequencer_chk: a transform reached router %0d outside its pass", pipe);
 
-    // Check that a Doppler transform of an aborted frame is dropped, and only then
-    logic promote_aborted;
-    assign promote_aborted = aborted[doppler_promote_frame[pipe]];
+    // Check that a post-processing transform starts on a first sample and has
+    // more than one
+    assign post_first[pipe] = post_angle[pipe] ? ang_seq_first[pipe] : dr_seq_first[pipe];
 
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-        doppler_promote[pipe] |=> active_discard[pipe] == $past(
-        promote_aborted
+        post_start[pipe] |-> post_desc[pipe].job != JobRange && post_first[pipe] &&
+        !post_last[pipe])
+    else $error("mrs_sequencer_chk: bad post-processing transform on pipeline %0d", pipe);
+
+    // Check that only the Doppler transforms of an aborted frame are dropped
+    logic start_dropped;
+    assign start_dropped = post_desc[pipe].job == JobDoppler && aborted[post_desc[pipe].frame];
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        post_start[pipe] |=> active_discard[pipe] == $past(
+        start_dropped
     ))
     else
-      $error("mrs_sequencer_chk: Doppler transform on pipeline %0d kept or dropped wrongly", pipe);
+      $error(
+          "mrs_sequencer_chk: post-processing transform on pipeline %0d kept or dropped wrongly",
+          pipe
+      );
 
     // Cover a Doppler transform taken and one dropped
     cover property (@(posedge clk) disable iff (!rst_n || checks_off)
         ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first &&
         seq_fft_desc[pipe].job == JobDoppler);
     cover property (@(posedge clk) disable iff (!rst_n || checks_off)
-        doppler_promote[pipe] && promote_aborted);
+        post_start[pipe] && start_dropped);
 
     // Check the busy event
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
@@ -216,6 +280,68 @@ module mrs_sequencer_chk
     cover property (@(posedge clk) disable iff (!rst_n || checks_off)
         ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].last ##1
         ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first);
+
+    // A range transform is ready while the engine holds it and no earlier range
+    // transform of the engine waits for its first sample. It is taken when its
+    // first sample leaves the chirp-buffer read port.
+    assign range_first[pipe] = active_valid[pipe] && active_first[pipe];
+    assign range_take[pipe]  = data_take[pipe] && range_first[pipe];
+    assign range_ready[pipe] = range_next[pipe] || range_first[pipe];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        range_ready_q[pipe] <= 1'b0;
+        range_take_q[pipe]  <= 1'b0;
+      end else begin
+        range_ready_q[pipe] <= range_ready[pipe];
+        range_take_q[pipe]  <= range_take[pipe];
+      end
+    end
+
+    assign range_wait_start[pipe] = range_ready[pipe] && (!range_ready_q[pipe] || range_take_q[pipe]);
+
+    // Check the range wait bound, sequence form
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        range_wait_start[pipe] |->
+        not ((!range_take[pipe]) throughout ro_fft_advance[pipe] [-> RangeWaitBound + 1]))
+    else
+      $error(
+          "mrs_sequencer_chk: ready range transform on pipeline %0d waited more than %0d advancing cycles",
+          pipe,
+          RangeWaitBound
+      );
+
+    // Count the same wait, for a formal run
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        range_wait_q[pipe] <= '0;
+      end else if (!range_ready[pipe] || range_take[pipe]) begin
+        range_wait_q[pipe] <= '0;
+      end else if (ro_fft_advance[pipe] && range_wait_q[pipe] <= RangeWaitWidth'(RangeWaitBound)) begin
+        range_wait_q[pipe] <= range_wait_q[pipe] + 1'b1;
+      end
+    end
+
+    // Check the range wait bound, counter form
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        range_wait_q[pipe] <= RangeWaitWidth'(RangeWaitBound))
+    else
+      $error(
+          "mrs_sequencer_chk: range wait counter of pipeline %0d passed %0d", pipe, RangeWaitBound
+      );
+
+    // Keep the longest wait of the whole run, across resets
+    always @(posedge clk) begin
+      if (rst_n && range_take[pipe] && range_wait_q[pipe] > range_wait_longest[pipe]) begin
+        range_wait_longest[pipe] <= range_wait_q[pipe];
+      end
+    end
+  end
+
+  // Report the longest range waits
+  final begin
+    $display("mrs_sequencer_chk: longest range wait %0d and %0d advancing cycles, bound %0d",
+             range_wait_longest[0], range_wait_longest[1], RangeWaitBound);
   end
 
   // Count the advancing cycles a ready job waits
@@ -250,7 +376,7 @@ module mrs_sequencer_chk
   // Check that one frame at most is in its Doppler or detection pass
   logic [NumFrameSlots-1:0] in_post;
   for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_in_post
-    assign in_post[slot] = phase[slot] inside {FrameDoppler, FrameDetect};
+    assign in_post[slot] = phase[slot] inside {FrameDoppler, FrameDetect, FrameAngle};
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) $onehot0(in_post))
@@ -268,29 +394,54 @@ module mrs_sequencer_chk
   ) == seq_cfar_frame && seq_pk_frame == seq_cfar_frame)
   else $error("mrs_sequencer_chk: CFAR started before the Doppler pass was complete");
 
-  // Keep the reader and peak completions of every slot
+  // Keep the reader, CFAR, peak and angle completions of every slot
   logic [NumFrameSlots-1:0] dr_seen_q;
+  logic [NumFrameSlots-1:0] cfar_seen_q;
   logic [NumFrameSlots-1:0] pk_seen_q;
+  logic [NumFrameSlots-1:0] ang_seen_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dr_seen_q <= '0;
-      pk_seen_q <= '0;
+      dr_seen_q   <= '0;
+      cfar_seen_q <= '0;
+      pk_seen_q   <= '0;
+      ang_seen_q  <= '0;
     end else begin
       for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
         if (phase[slot] == FrameIdle) begin
-          dr_seen_q[slot] <= 1'b0;
-          pk_seen_q[slot] <= 1'b0;
+          dr_seen_q[slot]   <= 1'b0;
+          cfar_seen_q[slot] <= 1'b0;
+          pk_seen_q[slot]   <= 1'b0;
+          ang_seen_q[slot]  <= 1'b0;
         end else begin
           if (dr_seq_done && seq_dr_frame == FrameIdWidth'(slot)) begin
             dr_seen_q[slot] <= 1'b1;
           end
+          if (cfar_seq_done && seq_cfar_frame == FrameIdWidth'(slot)) begin
+            cfar_seen_q[slot] <= 1'b1;
+          end
           if (pk_seq_done && seq_pk_frame == FrameIdWidth'(slot)) begin
             pk_seen_q[slot] <= 1'b1;
+          end
+          if (ang_seq_done && seq_ang_frame == FrameIdWidth'(slot)) begin
+            ang_seen_q[slot] <= 1'b1;
           end
         end
       end
     end
   end
+
+  // Check the start of the angle pass and its abort level
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      seq_ang_start |-> phase[seq_ang_frame] == FrameAngle)
+  else $error("mrs_sequencer_chk: angle pass started for a frame not in its angle phase");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      seq_ang_abort |-> phase[seq_ang_frame] == FrameAngle && aborted[seq_ang_frame])
+  else $error("mrs_sequencer_chk: angle abort without an aborted frame in its angle pass");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      ang_seq_done |-> phase[seq_ang_frame] == FrameAngle)
+  else $error("mrs_sequencer_chk: end of an angle pass that was not started");
 
   logic header_pending;
   assign header_pending = pending[seq_cw_header_frame];
@@ -317,6 +468,12 @@ module mrs_sequencer_chk
       .ready  (cw_seq_header_ready),
       .payload({seq_cw_header, seq_cw_header_frame})
   );
+
+  // Check that the blanking flag follows the blanking count
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      seq_cw_header_valid |->
+      seq_cw_header[HeaderBlankedBit] == (seq_cw_header[HeaderBlankedMsb:HeaderBlankedLsb] != '0))
+  else $error("mrs_sequencer_chk: blanking flag and count of the header disagree");
 
   // Check that the header of an aborted frame reports no detection
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
@@ -407,19 +564,33 @@ module mrs_sequencer_chk
       $error("mrs_sequencer_chk: slot %0d entered detection before its Doppler pass ended", slot);
 
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        phase[slot] == FrameAngle && $past(
+        phase[slot]
+    ) != FrameAngle |-> $past(
+        phase[slot] == FrameDetect && cfar_seen_q[slot] && !pending[slot] &&
+        seq_frames[slot].post_enable && seq_frames[slot].angle_enable
+    ))
+    else $error("mrs_sequencer_chk: slot %0d entered its angle pass before the CFAR ended", slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         phase[slot] == FrameList && $past(
         phase[slot]
     ) != FrameList |-> $past(
-        phase[slot] == FrameDetect && pk_seen_q[slot] ||
+        phase[slot] == FrameDetect && pk_seen_q[slot] && !seq_frames[slot].angle_enable ||
+        phase[slot] == FrameAngle && pk_seen_q[slot] && ang_seen_q[slot] &&
+        outstanding[slot] == '0 ||
         aborted[slot] && phase[slot] inside {FrameWaitPost, FrameDoppler}
     ))
-    else $error("mrs_sequencer_chk: slot %0d listed before its peak pass ended", slot);
+    else $error("mrs_sequencer_chk: slot %0d listed before its peak or angle pass ended", slot);
 
-    // Check that no Doppler transform is taken after the pass of its frame
+    // Check that no post-processing transform is taken after the pass of its frame
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
         issue_valid[0] && issue_frame[0] == slot || issue_valid[1] && issue_frame[1] == slot |->
-        phase[slot] == FrameDoppler)
-    else $error("mrs_sequencer_chk: Doppler transform of slot %0d taken outside its pass", slot);
+        phase[slot] inside {FrameDoppler, FrameAngle})
+    else
+      $error(
+          "mrs_sequencer_chk: post-processing transform of slot %0d taken outside its pass", slot
+      );
   end
 
   // Cover a job held back and a frame overrun

@@ -27,6 +27,8 @@ module mrs_sequencer
     input  logic        [            TxSlotWidth-1:0]       ing_seq_chirp_tx,
     input  logic                                            ing_seq_ecc_double,
     input  logic        [           FrameIdWidth-1:0]       ing_seq_ecc_frame,
+    input  logic        [                        1:0]       ing_seq_blanked,
+    input  logic        [           FrameIdWidth-1:0]       ing_seq_blanked_frame,
     input  logic                                            ing_seq_job_valid,
     input  range_job_t                                      ing_seq_job,
     output logic                                            seq_ing_job_ready,
@@ -100,6 +102,22 @@ module mrs_sequencer
     input  logic                                            pk_seq_done,
     input  logic        [$clog2(MaxDetections+1)-1:0]       pk_seq_count,
     input  logic        [                       31:0]       pk_seq_overflow,
+    output logic                                            seq_ang_start,
+    output logic        [           FrameIdWidth-1:0]       seq_ang_frame,
+    output logic                                            seq_ang_abort,
+    input  logic                                            ang_seq_done,
+    input  logic                                            ang_seq0_valid,
+    output logic                                            ang_seq0_ready,
+    input  sample_t                                         ang_seq0_data,
+    input  logic                                            ang_seq0_first,
+    input  logic                                            ang_seq0_last,
+    input  xform_desc_t                                     ang_seq0_desc,
+    input  logic                                            ang_seq1_valid,
+    output logic                                            ang_seq1_ready,
+    input  sample_t                                         ang_seq1_data,
+    input  logic                                            ang_seq1_first,
+    input  logic                                            ang_seq1_last,
+    input  xform_desc_t                                     ang_seq1_desc,
     output logic                                            seq_cw_header_valid,
     input  logic                                            cw_seq_header_ready,
     output logic        [           AxiDataWidth-1:0]       seq_cw_header,
@@ -133,8 +151,6 @@ module mrs_sequencer
   logic jobs_input_half;
   logic [ChirpSlotWidth-1:0] jobs_input_slot;
   logic [NumFrameSlots-1:0] frames_input_aborted;
-  size_code_t [NumFrameSlots-1:0] frames_input_loops;
-  fft_schedule_t [NumFrameSlots-1:0] frames_input_schedule;
   logic [NumPipelines-1:0] input_frames_issue;
   logic [NumPipelines-1:0][FrameIdWidth-1:0] input_frames_issue_frame;
   frame_phase_t [NumFrameSlots-1:0] frames_post_phase;
@@ -240,6 +256,8 @@ module mrs_sequencer
       .ing_seq_chirp_frame      (ing_seq_chirp_frame),
       .ing_seq_ecc_double       (ing_seq_ecc_double),
       .ing_seq_ecc_frame        (ing_seq_ecc_frame),
+      .ing_seq_blanked          (ing_seq_blanked),
+      .ing_seq_blanked_frame    (ing_seq_blanked_frame),
       .route_post_ecc           (route_ecc_s1),
       .route_post_ecc_frame     (route_ecc_frame_s1),
       .route_post_overflow      (route_done_s1 & route_overflow_s1),
@@ -262,6 +280,10 @@ module mrs_sequencer
       .pk_seq_done              (pk_seq_done),
       .pk_seq_count             (pk_seq_count),
       .pk_seq_overflow          (pk_seq_overflow),
+      .seq_ang_start            (seq_ang_start),
+      .seq_ang_frame            (seq_ang_frame),
+      .seq_ang_abort            (seq_ang_abort),
+      .ang_seq_done             (ang_seq_done),
       .seq_cw_header_valid      (seq_cw_header_valid),
       .cw_seq_header_ready      (cw_seq_header_ready),
       .seq_cw_header            (seq_cw_header),
@@ -270,14 +292,6 @@ module mrs_sequencer
       .cw_seq_header_done_frame (cw_seq_header_done_frame),
       .post_host_list_overflow  (post_host_list_overflow)
   );
-
-  // Give the input engines the Doppler size and schedule of every slot
-  always_comb begin
-    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
-      frames_input_loops[slot] = size_code_t'(seq_frames[slot].log_loops);
-      frames_input_schedule[slot] = seq_frames[slot].doppler_schedule;
-    end
-  end
 
   mrs_sequencer_jobs u_jobs (
       .clk                (clk),
@@ -311,14 +325,19 @@ module mrs_sequencer
       .jobs_input_half           (jobs_input_half),
       .jobs_input_slot           (jobs_input_slot),
       .frames_input_aborted      (frames_input_aborted),
-      .frames_input_loops        (frames_input_loops),
-      .frames_input_schedule     (frames_input_schedule),
+      .seq_frames                (seq_frames),
       .dr_seq_valid              (dr_seq0_valid),
       .dr_seq_ready              (dr_seq0_ready),
       .dr_seq_data               (dr_seq0_data),
       .dr_seq_first              (dr_seq0_first),
       .dr_seq_last               (dr_seq0_last),
       .dr_seq_desc               (dr_seq0_desc),
+      .ang_seq_valid             (ang_seq0_valid),
+      .ang_seq_ready             (ang_seq0_ready),
+      .ang_seq_data              (ang_seq0_data),
+      .ang_seq_first             (ang_seq0_first),
+      .ang_seq_last              (ang_seq0_last),
+      .ang_seq_desc              (ang_seq0_desc),
       .seq_ing_read_valid        (seq_ing_read0_valid),
       .seq_ing_read_half         (seq_ing_read0_half),
       .seq_ing_read_slot         (seq_ing_read0_slot),
@@ -350,14 +369,19 @@ module mrs_sequencer
       .jobs_input_half           (jobs_input_half),
       .jobs_input_slot           (jobs_input_slot),
       .frames_input_aborted      (frames_input_aborted),
-      .frames_input_loops        (frames_input_loops),
-      .frames_input_schedule     (frames_input_schedule),
+      .seq_frames                (seq_frames),
       .dr_seq_valid              (dr_seq1_valid),
       .dr_seq_ready              (dr_seq1_ready),
       .dr_seq_data               (dr_seq1_data),
       .dr_seq_first              (dr_seq1_first),
       .dr_seq_last               (dr_seq1_last),
       .dr_seq_desc               (dr_seq1_desc),
+      .ang_seq_valid             (ang_seq1_valid),
+      .ang_seq_ready             (ang_seq1_ready),
+      .ang_seq_data              (ang_seq1_data),
+      .ang_seq_first             (ang_seq1_first),
+      .ang_seq_last              (ang_seq1_last),
+      .ang_seq_desc              (ang_seq1_desc),
       .seq_ing_read_valid        (seq_ing_read1_valid),
       .seq_ing_read_half         (seq_ing_read1_half),
       .seq_ing_read_slot         (seq_ing_read1_slot),

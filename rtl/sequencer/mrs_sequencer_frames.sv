@@ -429,7 +429,11 @@ module mrs_sequencer_frames
       doppler_left = (post_left && (phase_q[slot] == FrameRange ||
                                     phase_q[slot] == FrameWaitPost)) ||
           phase_q[slot] == FrameDoppler;
-      angle_left = post_left && desc_q[slot].angle_enable && phase_q[slot] != FrameList;
+      // Keep the angle tables of an aborted frame busy once its detection
+      // pass has begun, because it still runs the angle pass to drop its records
+      angle_left = live[slot] && desc_q[slot].post_enable && desc_q[slot].angle_enable &&
+          (phase_q[slot] inside {FrameDetect, FrameAngle} ||
+           (!aborted_q[slot] && phase_q[slot] inside {FrameRange, FrameWaitPost, FrameDoppler}));
       if (phase_q[slot] == FrameRange) begin
         bank_busy[RangeWindowBusy+32'(desc_q[slot].range_window_bank)] = 1'b1;
       end

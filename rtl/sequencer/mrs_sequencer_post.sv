@@ -20,7 +20,7 @@ module mrs_sequencer_post
     output frame_phase_t                                                  post_frames_advance_phase,
     output logic                                                          post_frames_finish,
     output logic         [           FrameIdWidth-1:0]                    post_frames_finish_slot,
-    // Only the chirp count, map size and number of a frame are read here
+    // Only the chirp count, map size, pass enables and number of a frame are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_desc_t  [          NumFrameSlots-1:0]                    seq_frames,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -29,6 +29,8 @@ module mrs_sequencer_post
     input  logic         [           FrameIdWidth-1:0]                    ing_seq_chirp_frame,
     input  logic                                                          ing_seq_ecc_double,
     input  logic         [           FrameIdWidth-1:0]                    ing_seq_ecc_frame,
+    input  logic         [                        1:0]                    ing_seq_blanked,
+    input  logic         [           FrameIdWidth-1:0]                    ing_seq_blanked_frame,
     input  logic         [           NumPipelines-1:0]                    route_post_ecc,
     input  logic         [           NumPipelines-1:0][ FrameIdWidth-1:0] route_post_ecc_frame,
     input  logic         [           NumPipelines-1:0]                    route_post_overflow,
@@ -51,6 +53,10 @@ module mrs_sequencer_post
     input  logic                                                          pk_seq_done,
     input  logic         [$clog2(MaxDetections+1)-1:0]                    pk_seq_count,
     input  logic         [                       31:0]                    pk_seq_overflow,
+    output logic                                                          seq_ang_start,
+    output logic         [           FrameIdWidth-1:0]                    seq_ang_frame,
+    output logic                                                          seq_ang_abort,
+    input  logic                                                          ang_seq_done,
     output logic                                                          seq_cw_header_valid,
     input  logic                                                          cw_seq_header_ready,
     output logic         [           AxiDataWidth-1:0]                    seq_cw_header,
@@ -72,15 +78,17 @@ module mrs_sequencer_post
   localparam int unsigned DrainWidth = $clog2(MapDrainCycles + 1);
 
   // List header beat
-  localparam int unsigned HeaderPadWidth = 128;
-  localparam int unsigned FlagPadWidth = 9;
+  localparam int unsigned HeaderPadWidth = 96;
+  localparam int unsigned FlagPadWidth = 8;
   localparam int unsigned CountPadWidth = 3;
 
   typedef struct packed {
     logic [HeaderPadWidth-1:0] zero;
+    logic [NumberWidth-1:0] blanked_count;
     logic [NumberWidth-1:0] beyond;
     logic [NumberWidth-1:0] missing;
     logic [FlagPadWidth-1:0] reserved_flags;
+    logic blanked;
     logic fft_overflow;
     logic chirps_missing;
     logic ecc_double;
@@ -101,6 +109,10 @@ module mrs_sequencer_post
   logic [NumFrameSlots-1:0][ChirpPositionWidth-1:0] missing_q;
   logic [NumFrameSlots-1:0][CountWidth-1:0] count_q;
   logic [NumFrameSlots-1:0][NumberWidth-1:0] beyond_q;
+  logic [NumFrameSlots-1:0][NumberWidth-1:0] blanked_q;
+  logic blanked_s1;
+  logic [1:0] blanked_count_s1;
+  logic [FrameIdWidth-1:0] blanked_frame_s1;
   logic [NumFrameSlots-1:0] header_sent_q;
   logic [NumFrameSlots-1:0] header_done_q;
   logic take_s1;
@@ -116,6 +128,8 @@ module mrs_sequencer_post
   logic cfar_start_q;
   logic cfar_done_seen_q;
   logic pk_done_seen_q;
+  logic ang_start_q;
+  logic ang_done_seen_q;
   logic list_overflow_q;
 
   // Header stream
@@ -133,6 +147,9 @@ module mrs_sequencer_post
   logic doppler_ready;
   logic doppler_done;
   logic detect_done;
+  logic angle_wanted;
+  logic angle_ready;
+  logic angle_done;
   logic [MapWritesWidth-1:0] map_writes;
   logic [NumFrameSlots-1:0] header_wanted;
   logic header_found;
@@ -148,7 +165,7 @@ module mrs_sequencer_post
     post_busy = 1'b0;
     for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
       waiting[slot] = frames_post_phase[slot] == FrameWaitPost;
-      if (frames_post_phase[slot] inside {FrameDoppler, FrameDetect}) begin
+      if (frames_post_phase[slot] inside {FrameDoppler, FrameDetect, FrameAngle}) begin
         post_busy = 1'b1;
       end
     end
@@ -180,11 +197,23 @@ module mrs_sequencer_post
       (frames_post_aborted[post_slot_q] || map_count_q == map_target_q);
   assign doppler_done = doppler_ready && drain_q == DrainWidth'(MapDrainCycles);
 
-  // End the detection pass when both units report
-  assign detect_done = frames_post_phase[post_slot_q] == FrameDetect && cfar_done_seen_q &&
-      pk_done_seen_q;
+  // A frame with the angle pass leaves detection when the CFAR has ended and
+  // its range-Doppler writes are answered, because the peak grouping holds
+  // its records until the angle unit takes them. An aborted frame still runs
+  // the pass, so the angle unit drops those records.
+  assign angle_wanted = seq_frames[post_slot_q].post_enable && seq_frames[post_slot_q].angle_enable;
+  assign angle_ready = cfar_done_seen_q && !frames_post_pending[post_slot_q];
 
-  // Move one slot to its next phase, the three cases never meet
+  // End the detection pass when both units report, or when the angle pass may start
+  assign detect_done = frames_post_phase[post_slot_q] == FrameDetect &&
+      (angle_wanted ? angle_ready : cfar_done_seen_q && pk_done_seen_q);
+
+  // End the angle pass when the angle unit and the peak grouping are done and
+  // every angle transform has left its router
+  assign angle_done = frames_post_phase[post_slot_q] == FrameAngle && ang_done_seen_q &&
+      pk_done_seen_q && frames_post_work_idle[post_slot_q];
+
+  // Move one slot to its next phase, the four cases never meet
   always_comb begin
     post_frames_advance = 1'b0;
     post_frames_advance_slot = post_slot_q;
@@ -197,6 +226,9 @@ module mrs_sequencer_post
       post_frames_advance = 1'b1;
       post_frames_advance_phase = frames_post_aborted[post_slot_q] ? FrameList : FrameDetect;
     end else if (detect_done) begin
+      post_frames_advance = 1'b1;
+      post_frames_advance_phase = angle_wanted ? FrameAngle : FrameList;
+    end else if (angle_done) begin
       post_frames_advance = 1'b1;
     end
   end
@@ -220,15 +252,19 @@ module mrs_sequencer_post
       cfar_start_q <= 1'b0;
       cfar_done_seen_q <= 1'b0;
       pk_done_seen_q <= 1'b0;
+      ang_start_q <= 1'b0;
+      ang_done_seen_q <= 1'b0;
     end else begin
       dr_start_q   <= start_doppler;
       cfar_start_q <= doppler_done && !frames_post_aborted[post_slot_q];
+      ang_start_q  <= detect_done && angle_wanted;
       if (start_doppler) begin
         post_slot_q <= start_slot;
         dr_done_seen_q <= 1'b0;
         map_count_q <= '0;
         cfar_done_seen_q <= 1'b0;
         pk_done_seen_q <= 1'b0;
+        ang_done_seen_q <= 1'b0;
       end else begin
         if (dr_seq_done) begin
           dr_done_seen_q <= 1'b1;
@@ -241,6 +277,9 @@ module mrs_sequencer_post
         end
         if (pk_seq_done) begin
           pk_done_seen_q <= 1'b1;
+        end
+        if (ang_seq_done) begin
+          ang_done_seen_q <= 1'b1;
         end
       end
       if (!doppler_ready) begin
@@ -298,6 +337,35 @@ module mrs_sequencer_post
             seq_frames[slot].log_loops;
       end else if (ing_seq_chirp_stored && ing_seq_chirp_frame == FrameIdWidth'(slot)) begin
         missing_q[slot] <= missing_q[slot] - 1'b1;
+      end
+    end
+  end
+
+  // Register the blanking counts of the ingest
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blanked_s1 <= 1'b0;
+    end else begin
+      blanked_s1 <= ing_seq_blanked != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_seq_blanked != '0) begin
+      blanked_count_s1 <= ing_seq_blanked;
+      blanked_frame_s1 <= ing_seq_blanked_frame;
+    end
+  end
+
+  // Count the blanked lane samples of every frame, saturating at all ones
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      logic [NumberWidth:0] sum;
+      sum = {1'b0, blanked_q[slot]} + (NumberWidth + 1)'(blanked_count_s1);
+      if (frames_post_take && frames_post_take_slot == FrameIdWidth'(slot)) begin
+        blanked_q[slot] <= '0;
+      end else if (blanked_s1 && blanked_frame_s1 == FrameIdWidth'(slot)) begin
+        blanked_q[slot] <= sum[NumberWidth] ? '1 : sum[NumberWidth-1:0];
       end
     end
   end
@@ -382,6 +450,8 @@ module mrs_sequencer_post
     header_next.fft_overflow = overflow_q[header_slot];
     header_next.missing = NumberWidth'(missing_q[header_slot]);
     header_next.chirps_missing = missing_q[header_slot] != '0;
+    header_next.blanked_count = blanked_q[header_slot];
+    header_next.blanked = blanked_q[header_slot] != '0;
     if (!aborted) begin
       header_next.count = count_q[header_slot];
       header_next.beyond = beyond_q[header_slot];
@@ -434,6 +504,10 @@ module mrs_sequencer_post
   assign seq_cfar_start = cfar_start_q;
   assign seq_cfar_frame = post_slot_q;
   assign seq_pk_frame = post_slot_q;
+  assign seq_ang_start = ang_start_q;
+  assign seq_ang_frame = post_slot_q;
+  assign seq_ang_abort = frames_post_phase[post_slot_q] == FrameAngle &&
+      frames_post_aborted[post_slot_q];
   assign seq_cw_header_valid = header_valid_q;
   assign seq_cw_header = header_q;
   assign seq_cw_header_frame = header_frame_q;

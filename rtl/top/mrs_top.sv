@@ -262,6 +262,14 @@ module mrs_top
   logic [NumberWidth-1:0] pk_seq_overflow;
 
   // Angle pass
+  // The pass commands have no consumer until the angle unit is in place
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seq_ang_start;
+  logic [FrameIdWidth-1:0] seq_ang_frame;
+  logic seq_ang_abort;
+  logic ang_seq0_ready;
+  logic ang_seq1_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ang_cw_valid;
   logic ang_cw_ready;
   logic [AxiDataWidth-1:0] ang_cw_record;
@@ -404,6 +412,9 @@ module mrs_top
       .ing_seq_chirp_tx        (ing_seq_chirp_tx),
       .ing_seq_ecc_double      (ing_seq_ecc_double),
       .ing_seq_ecc_frame       (ing_seq_ecc_frame),
+      // Blanking counts come with the ingest's blanking, none until then
+      .ing_seq_blanked         (2'b00),
+      .ing_seq_blanked_frame   (FrameIdWidth'(0)),
       .ing_seq_job_valid       (ing_seq_job_valid),
       .ing_seq_job             (ing_seq_job),
       .seq_ing_job_ready       (seq_ing_job_ready),
@@ -472,6 +483,23 @@ module mrs_top
       .pk_seq_done             (pk_seq_done),
       .pk_seq_count            (pk_seq_count),
       .pk_seq_overflow         (pk_seq_overflow),
+      .seq_ang_start           (seq_ang_start),
+      .seq_ang_frame           (seq_ang_frame),
+      .seq_ang_abort           (seq_ang_abort),
+      // No angle unit yet, so no angle transform and no end of an angle pass
+      .ang_seq_done            (1'b0),
+      .ang_seq0_valid          (1'b0),
+      .ang_seq0_ready          (ang_seq0_ready),
+      .ang_seq0_data           ('0),
+      .ang_seq0_first          (1'b0),
+      .ang_seq0_last           (1'b0),
+      .ang_seq0_desc           ('0),
+      .ang_seq1_valid          (1'b0),
+      .ang_seq1_ready          (ang_seq1_ready),
+      .ang_seq1_data           ('0),
+      .ang_seq1_first          (1'b0),
+      .ang_seq1_last           (1'b0),
+      .ang_seq1_desc           ('0),
       .seq_cw_header_valid     (seq_cw_header_valid),
       .cw_seq_header_ready     (cw_seq_header_ready),
       .seq_cw_header           (seq_cw_header),
