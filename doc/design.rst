@@ -91,7 +91,8 @@ AXI does not order reads after writes, so the sequencer counts each frame's
 outstanding writes. A frame's Doppler pass starts after the write responses
 of all its range tiles, and its angle pass after those of all its range-Doppler
 writes. The next frame's Doppler pass starts only after the CFAR and peak pass
-has released the detection map.
+has released the detection map and the angle pass, when the frame has one,
+has ended.
 
 Ingest and chirp buffer
 -----------------------
@@ -125,11 +126,26 @@ Jobs are single transforms. Range transforms have hard priority over Doppler
 and angle transforms, and a transform is never preempted. When a pipeline's
 input path finishes a transform it takes the next range transform if one is
 ready, otherwise the next post-processing transform. When both pipelines can
-take a range transform in the same cycle, the choice between them is free. A
-ready range transform waits at most one transform of at most 512 points plus
-the fixed input path,
-which is well inside the guaranteed bound of one 4,096-point transform plus the
-pipeline depth.
+take a range transform in the same cycle, the choice between them is free.
+The first sample of the next transform enters in the cycle after the last
+sample of the previous one whenever it is offered in that cycle, so
+post-processing transforms follow each other without an idle cycle.
+
+Each pipeline's input engine holds one range transform besides the one it
+streams, and takes the next one from the range queue as soon as that place is
+free, so a range transform waits in the queue only behind other range
+transforms. A range transform is ready on a pipeline from the cycle after its
+engine takes it from the queue, or, when an earlier range transform of the
+engine is still waiting for its first sample, from the cycle after that
+sample. It is taken in the cycle its first sample leaves the chirp-buffer read
+port, into the pipeline or dropped for an aborted frame. Counted in cycles in
+which that pipeline advances, a ready range transform is taken within 4,112
+cycles: one 4,096-point transform and an input path of 16 cycles (the read
+request, the chirp-buffer grant and read, the decode stage, the prefetch FIFO
+and its start level of two pairs). A post-processing transform delays a ready
+range transform by at most 512 samples, because a post-processing transform
+starts only while no range transform is held or offered. The sequencer
+checker asserts the bound in every top-level test.
 
 A transform is issued when all its input is on chip and every on-chip consumer
 that cannot stall has reserved room for its whole output (NCI accumulator

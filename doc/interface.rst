@@ -565,9 +565,11 @@ contents are not reset.
 
 A bank is busy while it is named by a live frame whose remaining phases still
 use that table, by the profile that the next frame-start would keep, or by a
-pending committed set. A write to a busy bank returns ``apb_pslverr`` and is
-dropped. Reads are always allowed. The host loads a free bank, names it in
-``TABLE_SELECT`` and commits. ``BANK_BUSY`` shows the busy banks, and after
+pending committed set. A frame that is aborted during its CFAR and peak pass
+still runs its angle pass to drop its records, so its calibration and
+array-map banks stay busy until that pass has drained. A write to a busy bank
+returns ``apb_pslverr`` and is dropped. Reads are always allowed. The host
+loads a free bank, names it in ``TABLE_SELECT`` and commits. ``BANK_BUSY`` shows the busy banks, and after
 reset it reads 0x1111 because the reset profile names bank 0 of every table.
 
 Memory formats
@@ -630,7 +632,8 @@ counts frame-starts from 0 after reset and is taken into the descriptor.
    * - 127:96
      - peaks beyond 4,096
    * - 159:128
-     - lane samples of the frame changed by blanking
+     - lane samples of the frame changed by blanking, saturating at
+       2\ :sup:`32` - 1
    * - 255:160
      - 0
 
