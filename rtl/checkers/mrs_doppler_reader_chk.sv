@@ -11,51 +11,65 @@ module mrs_doppler_reader_chk #(
     parameter int unsigned ReservedWidth = 8,
     parameter int unsigned BufferBursts = 128
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             seq_dr_start,
-    input logic                                             ing_dr_chirp_stored,
-    input logic                 [             NumLanes-1:0] dr_seq_valid,
-    input logic                 [             NumLanes-1:0] dr_seq_ready,
-    input mrs_pkg::sample_t     [             NumLanes-1:0] dr_seq_data,
-    input logic                 [             NumLanes-1:0] dr_seq_first,
-    input logic                 [             NumLanes-1:0] dr_seq_last,
-    input mrs_pkg::xform_desc_t [             NumLanes-1:0] dr_seq_desc,
-    input logic                                             dr_seq_done,
-    input logic                                             dr_host_window_valid,
-    input logic                 [                      7:0] dr_host_window_index,
-    input logic                 [  mrs_pkg::AxiIdWidth-1:0] axi_arid,
-    input logic                 [mrs_pkg::AxiAddrWidth-1:0] axi_araddr,
-    input logic                 [ mrs_pkg::AxiLenWidth-1:0] axi_arlen,
-    input logic                 [                      2:0] axi_arsize,
-    input logic                 [                      1:0] axi_arburst,
-    input logic                                             axi_arlock,
-    input logic                 [                      3:0] axi_arcache,
-    input logic                 [                      2:0] axi_arprot,
-    input logic                 [                      3:0] axi_arqos,
-    input logic                                             axi_arvalid,
-    input logic                                             axi_arready,
-    input logic                 [  mrs_pkg::AxiIdWidth-1:0] axi_rid,
-    input logic                                             axi_rlast,
-    input logic                                             axi_rvalid,
-    input logic                                             axi_rready,
-    input logic                                             dr_seq_error_valid,
-    input mrs_pkg::host_event_t                             dr_host_event,
-    input logic                                             active,
-    input logic                 [            PairWidth-1:0] pair_last,
-    input logic                 [             BurstWidth:0] block_bursts,
-    input logic                 [        ReservedWidth-1:0] reserved,
-    input logic                                             release_block,
-    input logic                 [             NumLanes-1:0] lane_pass_done,
-    input logic                 [             NumLanes-1:0] lane_read,
-    input logic                 [             NumLanes-1:0] lane_write,
-    input logic                 [             NumLanes-1:0] lane_push,
-    input logic                 [             NumLanes-1:0] lane_push_ready,
-    input logic                 [                      1:0] group_load,
-    input logic                 [                      1:0] group_valid,
-    input logic                 [                      1:0] group_write,
-    input logic                                             map_busy,
-    input logic                                             map_lookup
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              seq_dr_start,
+    input logic                                              seq_dr_abort,
+    input logic                                              ing_dr_chirp_stored,
+    input logic                  [             NumLanes-1:0] dr_seq_valid,
+    input logic                  [             NumLanes-1:0] dr_seq_ready,
+    input mrs_pkg::sample_t      [             NumLanes-1:0] dr_seq_data,
+    input logic                  [             NumLanes-1:0] dr_seq_first,
+    input logic                  [             NumLanes-1:0] dr_seq_last,
+    input mrs_pkg::xform_desc_t  [             NumLanes-1:0] dr_seq_desc,
+    input logic                                              dr_seq_done,
+    input logic                                              ang_dr_gather_valid,
+    input logic                                              ang_dr_gather_ready,
+    // Lane, frame and data are checked by the testbench
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mrs_pkg::gather_req_t                              ang_dr_gather,
+    input logic                                              dr_ang_gather_valid,
+    input mrs_pkg::gather_beat_t                             dr_ang_gather,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                              dr_host_window_valid,
+    input logic                  [                      7:0] dr_host_window_index,
+    input logic                  [  mrs_pkg::AxiIdWidth-1:0] axi_arid,
+    input logic                  [mrs_pkg::AxiAddrWidth-1:0] axi_araddr,
+    input logic                  [ mrs_pkg::AxiLenWidth-1:0] axi_arlen,
+    input logic                  [                      2:0] axi_arsize,
+    input logic                  [                      1:0] axi_arburst,
+    input logic                                              axi_arlock,
+    input logic                  [                      3:0] axi_arcache,
+    input logic                  [                      2:0] axi_arprot,
+    input logic                  [                      3:0] axi_arqos,
+    input logic                                              axi_arvalid,
+    input logic                                              axi_arready,
+    input logic                  [  mrs_pkg::AxiIdWidth-1:0] axi_rid,
+    input logic                                              axi_rlast,
+    input logic                                              axi_rvalid,
+    input logic                                              axi_rready,
+    input logic                                              dr_seq_error_valid,
+    input mrs_pkg::host_event_t                              dr_host_event,
+    input logic                                              active,
+    input logic                                              pass_abort,
+    input logic                                              ar_doppler,
+    input logic                                              burst_push,
+    input logic                                              burst_push_ready,
+    input logic                                              burst_head_valid,
+    input logic                  [            PairWidth-1:0] pair_last,
+    input logic                  [             BurstWidth:0] block_bursts,
+    input logic                  [        ReservedWidth-1:0] reserved,
+    input logic                                              release_block,
+    input logic                  [             NumLanes-1:0] lane_pass_done,
+    input logic                  [             NumLanes-1:0] lane_read,
+    input logic                  [             NumLanes-1:0] lane_write,
+    input logic                  [             NumLanes-1:0] lane_push,
+    input logic                  [             NumLanes-1:0] lane_push_ready,
+    input logic                  [                      1:0] group_load,
+    input logic                  [                      1:0] group_valid,
+    input logic                  [                      1:0] group_write,
+    input logic                                              map_busy,
+    input logic                                              map_lookup
 );
 
   // Count the first clock edges
@@ -73,12 +87,18 @@ module mrs_doppler_reader_chk #(
   import mrs_pkg::JobDoppler;
   import mrs_pkg::MaxReadBursts;
 
+  import mrs_pkg::MaxChannels;
+  import mrs_pkg::GatherTagWidth;
+
   localparam int unsigned BurstBeats = 16;
   localparam logic [AxiLenWidth-1:0] BurstLen = AxiLenWidth'(BurstBeats - 1);
   localparam logic [2:0] BeatSize32 = 3'd5;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheBufferable = 4'b0011;
+  localparam int unsigned BeatAddrLow = 5;
   localparam int unsigned BurstAddrLow = 9;
+  localparam int unsigned AbortIssueCycles = 2;
+  localparam int unsigned GatherSlots = 64;
 
   int unsigned outstanding;
   int unsigned burst_beat;
@@ -87,18 +107,48 @@ module mrs_doppler_reader_chk #(
   logic [NumLanes-1:0][BinCountWidth-1:0] sample_count;
   mrs_pkg::host_event_t event_rest;
 
+  // Lengths of the bursts in flight, in issue order
+  logic [AxiLenWidth-1:0] burst_len[MaxReadBursts];
+  int unsigned burst_write;
+  int unsigned burst_read;
+  logic [AxiLenWidth-1:0] head_len;
+
+  // Gathers accepted and not yet delivered, in request order
+  logic [GatherTagWidth-1:0] gather_tag[GatherSlots];
+  logic [mrs_pkg::ChannelWidth-1:0] gather_beats[GatherSlots];
+  int unsigned gather_write;
+  int unsigned gather_read;
+  int unsigned gather_element;
+  logic gather_fire;
+
+  // Abort age and new Doppler bursts on AR
+  int unsigned abort_age;
+  logic ar_waiting;
+  logic doppler_offer;
+
   assign ar_fire = axi_arvalid && axi_arready;
-  assign r_fire  = axi_rvalid && axi_rready;
+  assign r_fire = axi_rvalid && axi_rready;
+  assign head_len = burst_len[burst_read];
+  assign gather_fire = ang_dr_gather_valid && ang_dr_gather_ready;
 
   // Track bursts in flight and the beat of the current burst
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= 0;
       burst_beat  <= 0;
+      burst_write <= 0;
+      burst_read  <= 0;
     end else begin
       outstanding <= outstanding + (ar_fire ? 1 : 0) - ((r_fire && axi_rlast) ? 1 : 0);
+      if (ar_fire) begin
+        burst_len[burst_write] <= axi_arlen;
+        burst_write <= (burst_write + 1) % MaxReadBursts;
+      end
       if (r_fire) begin
         burst_beat <= axi_rlast ? 0 : burst_beat + 1;
+        if (axi_rlast) begin
+          burst_read <= (burst_read + 1) % MaxReadBursts;
+        end
       end
     end
   end
@@ -107,33 +157,124 @@ module mrs_doppler_reader_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_arvalid && !axi_arready
       |=> axi_arvalid && $stable(
       axi_araddr
+  ) && $stable(
+      axi_arlen
   ))
   else $error("mrs_doppler_reader_chk: AR changed before it was accepted");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_arvalid |->
-      axi_arid == '0 && axi_arlen == BurstLen && axi_arsize == BeatSize32 &&
+      axi_arid == '0 && axi_arlen < AxiLenWidth'(BurstBeats) && axi_arsize == BeatSize32 &&
       axi_arburst == BurstIncr && !axi_arlock && axi_arcache == CacheBufferable &&
       axi_arprot == '0 && axi_arqos == '0)
   else $error("mrs_doppler_reader_chk: AR fixed field wrong");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_arvalid |->
-      axi_araddr[BurstAddrLow-1:0] == '0)
-  else $error("mrs_doppler_reader_chk: burst address 0x%0h not on a burst boundary", axi_araddr);
+      axi_araddr[BeatAddrLow-1:0] == '0 &&
+      32'(axi_araddr[BurstAddrLow-1:BeatAddrLow]) + 32'(axi_arlen) < BurstBeats)
+  else
+    $error(
+        "mrs_doppler_reader_chk: burst of %0d beats at 0x%0h crosses 512 bytes",
+        axi_arlen + 1,
+        axi_araddr
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) axi_arvalid && ar_doppler |->
+      axi_araddr[BurstAddrLow-1:0] == '0 && axi_arlen == BurstLen)
+  else $error("mrs_doppler_reader_chk: Doppler burst 0x%0h not a whole block", axi_araddr);
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) outstanding <= MaxReadBursts)
   else $error("mrs_doppler_reader_chk: %0d read bursts outstanding", outstanding);
 
-  // Check the R channel, ready stays up and bursts have 16 beats
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) burst_push |->
+      burst_push_ready)
+  else $error("mrs_doppler_reader_chk: burst queued into a full queue");
+
+  // Check the R channel, ready stays up and every burst has its own length
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) outstanding != 0 |->
       axi_rready)
   else $error("mrs_doppler_reader_chk: rready low with a burst outstanding");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) r_fire |->
-      (axi_rlast == (burst_beat == BurstBeats - 1)) && axi_rid == '0)
+      (axi_rlast == (burst_beat == 32'(head_len))) && axi_rid == '0)
   else $error("mrs_doppler_reader_chk: beat %0d of a burst with rlast %0b", burst_beat, axi_rlast);
 
-  assert property (@(posedge clk) disable iff (!rst_n || checks_off) r_fire |-> outstanding != 0)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) r_fire |->
+      outstanding != 0 && burst_head_valid)
   else $error("mrs_doppler_reader_chk: read beat with no burst outstanding");
+
+  // Check the gathers, elements leave in request order with their tag and last
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gather_write   <= 0;
+      gather_read    <= 0;
+      gather_element <= 0;
+    end else begin
+      if (gather_fire) begin
+        gather_tag[gather_write] <= ang_dr_gather.tag;
+        gather_beats[gather_write] <= ang_dr_gather.beats;
+        gather_write <= (gather_write + 1) % GatherSlots;
+      end
+      if (dr_ang_gather_valid) begin
+        gather_element <= dr_ang_gather.last ? 0 : gather_element + 1;
+        if (dr_ang_gather.last) begin
+          gather_read <= (gather_read + 1) % GatherSlots;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) gather_fire |->
+      ang_dr_gather.beats != '0 && ang_dr_gather.beats <= mrs_pkg::ChannelWidth'(MaxChannels) &&
+      ang_dr_gather.addr[BeatAddrLow-1:0] == '0)
+  else
+    $error(
+        "mrs_doppler_reader_chk: gather of %0d beats at 0x%0h",
+        ang_dr_gather.beats,
+        ang_dr_gather.addr
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !$isunknown(
+      dr_ang_gather_valid
+  ))
+  else $error("mrs_doppler_reader_chk: gather valid unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_ang_gather_valid |->
+      gather_read != gather_write && dr_ang_gather.tag == gather_tag[gather_read] &&
+      dr_ang_gather.last == (gather_element == 32'(gather_beats[gather_read]) - 1))
+  else
+    $error(
+        "mrs_doppler_reader_chk: gather element %0d with tag %0d and last %0b out of order",
+        gather_element,
+        dr_ang_gather.tag,
+        dr_ang_gather.last
+    );
+
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) dr_ang_gather_valid &&
+      dr_ang_gather.error);
+
+  // No burst of an aborted pass is offered later than two cycles after the abort
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_age  <= 0;
+      ar_waiting <= 1'b0;
+    end else begin
+      ar_waiting <= axi_arvalid && !axi_arready;
+      if (seq_dr_start) begin
+        abort_age <= 0;
+      end else if ((seq_dr_abort || abort_age != 0) && abort_age <= AbortIssueCycles) begin
+        abort_age <= abort_age + 1;
+      end
+    end
+  end
+
+  assign doppler_offer = axi_arvalid && ar_doppler && !ar_waiting;
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) doppler_offer |->
+      abort_age <= AbortIssueCycles)
+  else $error("mrs_doppler_reader_chk: Doppler burst 0x%0h offered after the abort", axi_araddr);
+
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) active && seq_dr_abort &&
+      outstanding != 0);
 
   // Check both transform streams
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
@@ -221,7 +362,7 @@ module mrs_doppler_reader_chk #(
   else $error("mrs_doppler_reader_chk: pass started while one runs");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_done |->
-      &lane_pass_done && dr_seq_valid == '0)
+      (&lane_pass_done || pass_abort) && dr_seq_valid == '0)
   else $error("mrs_doppler_reader_chk: done before every transform was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_done |=> !dr_seq_done)

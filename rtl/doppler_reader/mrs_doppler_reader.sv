@@ -1,55 +1,61 @@
 // Doppler reader
 
 module mrs_doppler_reader (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    input  logic                                                     seq_dr_start,
-    input  logic                 [   mrs_pkg::FrameIdWidth-1:0]      seq_dr_frame,
-    input  logic                                                     seq_dr_open,
-    input  logic                 [   mrs_pkg::FrameIdWidth-1:0]      seq_dr_open_frame,
-    input  logic                                                     ing_dr_chirp_stored,
-    input  logic                 [   mrs_pkg::FrameIdWidth-1:0]      ing_dr_chirp_frame,
-    input  logic                 [      mrs_pkg::LoopWidth-1:0]      ing_dr_chirp_loop,
-    input  logic                 [    mrs_pkg::TxSlotWidth-1:0]      ing_dr_chirp_tx,
-    input  mrs_pkg::frame_desc_t [  mrs_pkg::NumFrameSlots-1:0]      seq_frames,
-    input  logic                 [  mrs_pkg::NumFrameSlots-1:0][1:0] seq_frame_cubes,
-    output logic                                                     dr_seq0_valid,
-    input  logic                                                     dr_seq0_ready,
-    output mrs_pkg::sample_t                                         dr_seq0_data,
-    output logic                                                     dr_seq0_first,
-    output logic                                                     dr_seq0_last,
-    output mrs_pkg::xform_desc_t                                     dr_seq0_desc,
-    output logic                                                     dr_seq1_valid,
-    input  logic                                                     dr_seq1_ready,
-    output mrs_pkg::sample_t                                         dr_seq1_data,
-    output logic                                                     dr_seq1_first,
-    output logic                                                     dr_seq1_last,
-    output mrs_pkg::xform_desc_t                                     dr_seq1_desc,
-    output logic                                                     dr_seq_done,
-    output logic                                                     dr_host_window_valid,
-    output logic                 [                         1:0]      dr_host_window_bank,
-    output logic                 [                         7:0]      dr_host_window_index,
-    input  logic                 [mrs_pkg::WindowCoefWidth-1:0]      host_dr_window_coef,
-    output logic                 [     mrs_pkg::AxiIdWidth-1:0]      axi_arid,
-    output logic                 [   mrs_pkg::AxiAddrWidth-1:0]      axi_araddr,
-    output logic                 [    mrs_pkg::AxiLenWidth-1:0]      axi_arlen,
-    output logic                 [                         2:0]      axi_arsize,
-    output logic                 [                         1:0]      axi_arburst,
-    output logic                                                     axi_arlock,
-    output logic                 [                         3:0]      axi_arcache,
-    output logic                 [                         2:0]      axi_arprot,
-    output logic                 [                         3:0]      axi_arqos,
-    output logic                                                     axi_arvalid,
-    input  logic                                                     axi_arready,
-    input  logic                 [     mrs_pkg::AxiIdWidth-1:0]      axi_rid,
-    input  logic                 [   mrs_pkg::AxiDataWidth-1:0]      axi_rdata,
-    input  logic                 [                         1:0]      axi_rresp,
-    input  logic                                                     axi_rlast,
-    input  logic                                                     axi_rvalid,
-    output logic                                                     axi_rready,
-    output logic                                                     dr_seq_error_valid,
-    output logic                 [   mrs_pkg::FrameIdWidth-1:0]      dr_seq_error_frame,
-    output mrs_pkg::host_event_t                                     dr_host_event
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      seq_dr_start,
+    input  logic                  [   mrs_pkg::FrameIdWidth-1:0]      seq_dr_frame,
+    input  logic                                                      seq_dr_abort,
+    input  logic                                                      seq_dr_open,
+    input  logic                  [   mrs_pkg::FrameIdWidth-1:0]      seq_dr_open_frame,
+    input  logic                                                      ing_dr_chirp_stored,
+    input  logic                  [   mrs_pkg::FrameIdWidth-1:0]      ing_dr_chirp_frame,
+    input  logic                  [      mrs_pkg::LoopWidth-1:0]      ing_dr_chirp_loop,
+    input  logic                  [    mrs_pkg::TxSlotWidth-1:0]      ing_dr_chirp_tx,
+    input  mrs_pkg::frame_desc_t  [  mrs_pkg::NumFrameSlots-1:0]      seq_frames,
+    input  logic                  [  mrs_pkg::NumFrameSlots-1:0][1:0] seq_frame_cubes,
+    output logic                                                      dr_seq0_valid,
+    input  logic                                                      dr_seq0_ready,
+    output mrs_pkg::sample_t                                          dr_seq0_data,
+    output logic                                                      dr_seq0_first,
+    output logic                                                      dr_seq0_last,
+    output mrs_pkg::xform_desc_t                                      dr_seq0_desc,
+    output logic                                                      dr_seq1_valid,
+    input  logic                                                      dr_seq1_ready,
+    output mrs_pkg::sample_t                                          dr_seq1_data,
+    output logic                                                      dr_seq1_first,
+    output logic                                                      dr_seq1_last,
+    output mrs_pkg::xform_desc_t                                      dr_seq1_desc,
+    output logic                                                      dr_seq_done,
+    input  logic                                                      ang_dr_gather_valid,
+    output logic                                                      ang_dr_gather_ready,
+    input  mrs_pkg::gather_req_t                                      ang_dr_gather,
+    output logic                                                      dr_ang_gather_valid,
+    output mrs_pkg::gather_beat_t                                     dr_ang_gather,
+    output logic                                                      dr_host_window_valid,
+    output logic                  [                         1:0]      dr_host_window_bank,
+    output logic                  [                         7:0]      dr_host_window_index,
+    input  logic                  [mrs_pkg::WindowCoefWidth-1:0]      host_dr_window_coef,
+    output logic                  [     mrs_pkg::AxiIdWidth-1:0]      axi_arid,
+    output logic                  [   mrs_pkg::AxiAddrWidth-1:0]      axi_araddr,
+    output logic                  [    mrs_pkg::AxiLenWidth-1:0]      axi_arlen,
+    output logic                  [                         2:0]      axi_arsize,
+    output logic                  [                         1:0]      axi_arburst,
+    output logic                                                      axi_arlock,
+    output logic                  [                         3:0]      axi_arcache,
+    output logic                  [                         2:0]      axi_arprot,
+    output logic                  [                         3:0]      axi_arqos,
+    output logic                                                      axi_arvalid,
+    input  logic                                                      axi_arready,
+    input  logic                  [     mrs_pkg::AxiIdWidth-1:0]      axi_rid,
+    input  logic                  [   mrs_pkg::AxiDataWidth-1:0]      axi_rdata,
+    input  logic                  [                         1:0]      axi_rresp,
+    input  logic                                                      axi_rlast,
+    input  logic                                                      axi_rvalid,
+    output logic                                                      axi_rready,
+    output logic                                                      dr_seq_error_valid,
+    output logic                  [   mrs_pkg::FrameIdWidth-1:0]      dr_seq_error_frame,
+    output mrs_pkg::host_event_t                                      dr_host_event
 );
 
   import mrs_pkg::AxiAddrWidth;
@@ -100,6 +106,9 @@ module mrs_doppler_reader (
   // Pass settings, taken at start
   logic start_q;
   logic active_q;
+  logic abort_q;
+  logic pass_abort;
+  logic drained;
   logic [FrameIdWidth-1:0] frame_q;
   logic [PairWidth-1:0] pair_last_q;
   logic [PairWidth-1:0] pair_half_q;
@@ -147,21 +156,44 @@ module mrs_doppler_reader (
   logic [mrs_pkg::TxSlotWidth-1:0] fill_map_tx;
   logic [MapGroupWidth-1:0] fill_map_group;
   logic [(1<<MapBitWidth)-1:0] map_fill_word;
-  logic fill_reader_error;
-  logic [AxiAddrWidth-1:0] fill_reader_error_addr;
+  logic fill_reader_idle;
   logic [NumLanes-1:0] lane_reader_block_done;
   logic [NumLanes-1:0] lane_reader_pass_done;
+  logic [NumLanes-1:0] lane_reader_idle;
   logic [NumLanes-1:0] lane_valid;
   logic [NumLanes-1:0] lane_ready;
   sample_t [NumLanes-1:0] lane_data;
   logic [NumLanes-1:0] lane_first;
   logic [NumLanes-1:0] lane_last;
   xform_desc_t [NumLanes-1:0] lane_desc;
+  logic issue_reader_doppler_idle;
   // Read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic map_reader_busy;
   logic issue_reader_idle;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Gather and return links
+  logic gather_issue_valid;
+  logic issue_gather_take;
+  logic [AxiAddrWidth-1:0] gather_issue_addr;
+  logic [4:0] gather_issue_beats;
+  logic gather_issue_last;
+  logic [2:0] gather_issue_lane;
+  logic [FrameIdWidth-1:0] gather_issue_frame;
+  logic [mrs_pkg::GatherTagWidth-1:0] gather_issue_tag;
+  logic issue_return_push;
+  logic issue_return_doppler;
+  logic issue_return_last;
+  logic [2:0] issue_return_lane;
+  logic [FrameIdWidth-1:0] issue_return_frame;
+  logic [mrs_pkg::GatherTagWidth-1:0] issue_return_tag;
+  logic [AxiAddrWidth-1:0] issue_return_addr;
+  logic return_fill_beat;
+  logic return_issue_doppler_done;
+  logic return_reader_error;
+  logic [FrameIdWidth-1:0] return_reader_error_frame;
+  logic [AxiAddrWidth-1:0] return_reader_error_addr;
 
   // Block release
   logic [NumLanes-1:0][PendingWidth-1:0] pending_q;
@@ -206,6 +238,22 @@ module mrs_doppler_reader (
     end
   end
 
+  // Hold the abort for the rest of the pass, a new start clears it
+  assign pass_abort = seq_dr_abort || abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= seq_dr_abort || (abort_q && !seq_dr_start);
+    end
+  end
+
+  // An aborted pass ends once its bursts, buffer writes, window load and
+  // started transforms have drained
+  assign drained = pass_abort && issue_reader_doppler_idle && fill_reader_idle &&
+      (&lane_reader_idle) && !window_loading_q && (window_wait_q == '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_q  <= 1'b0;
@@ -213,7 +261,7 @@ module mrs_doppler_reader (
       done_q   <= 1'b0;
     end else begin
       start_q <= seq_dr_start;
-      done_q  <= active_q && (&lane_reader_pass_done) && !done_q;
+      done_q  <= active_q && ((&lane_reader_pass_done) || drained) && !done_q;
       if (start_q) begin
         active_q <= 1'b1;
       end else if (done_q) begin
@@ -301,15 +349,33 @@ module mrs_doppler_reader (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .reader_issue_start         (start_q),
+      .reader_issue_abort         (pass_abort),
+      .reader_issue_frame         (frame_q),
       .reader_issue_base          (base_q),
       .reader_issue_burst_last    (burst_last_q),
       .reader_issue_channel_last  (channel_last_q),
       .reader_issue_row_last      (row_last_q),
       .reader_issue_release       (release_block),
       .reader_issue_release_bursts(block_bursts_q),
+      .gather_issue_valid         (gather_issue_valid),
+      .issue_gather_take          (issue_gather_take),
+      .gather_issue_addr          (gather_issue_addr),
+      .gather_issue_beats         (gather_issue_beats),
+      .gather_issue_last          (gather_issue_last),
+      .gather_issue_lane          (gather_issue_lane),
+      .gather_issue_frame         (gather_issue_frame),
+      .gather_issue_tag           (gather_issue_tag),
       .axi_rvalid                 (axi_rvalid),
       .axi_rready                 (axi_rready),
       .axi_rlast                  (axi_rlast),
+      .return_issue_doppler_done  (return_issue_doppler_done),
+      .issue_return_push          (issue_return_push),
+      .issue_return_doppler       (issue_return_doppler),
+      .issue_return_last          (issue_return_last),
+      .issue_return_lane          (issue_return_lane),
+      .issue_return_frame         (issue_return_frame),
+      .issue_return_tag           (issue_return_tag),
+      .issue_return_addr          (issue_return_addr),
       .axi_arid                   (axi_arid),
       .axi_araddr                 (axi_araddr),
       .axi_arlen                  (axi_arlen),
@@ -321,7 +387,50 @@ module mrs_doppler_reader (
       .axi_arqos                  (axi_arqos),
       .axi_arvalid                (axi_arvalid),
       .axi_arready                (axi_arready),
-      .issue_reader_idle          (issue_reader_idle)
+      .issue_reader_idle          (issue_reader_idle),
+      .issue_reader_doppler_idle  (issue_reader_doppler_idle)
+  );
+
+  // Split the angle gathers into bursts
+  mrs_doppler_reader_gather u_gather (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ang_dr_gather_valid(ang_dr_gather_valid),
+      .ang_dr_gather_ready(ang_dr_gather_ready),
+      .ang_dr_gather      (ang_dr_gather),
+      .gather_issue_valid (gather_issue_valid),
+      .issue_gather_take  (issue_gather_take),
+      .gather_issue_addr  (gather_issue_addr),
+      .gather_issue_beats (gather_issue_beats),
+      .gather_issue_last  (gather_issue_last),
+      .gather_issue_lane  (gather_issue_lane),
+      .gather_issue_frame (gather_issue_frame),
+      .gather_issue_tag   (gather_issue_tag)
+  );
+
+  // Sort the returning beats into Doppler fill and gathered elements
+  mrs_doppler_reader_return u_return (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .issue_return_push        (issue_return_push),
+      .issue_return_doppler     (issue_return_doppler),
+      .issue_return_last        (issue_return_last),
+      .issue_return_lane        (issue_return_lane),
+      .issue_return_frame       (issue_return_frame),
+      .issue_return_tag         (issue_return_tag),
+      .issue_return_addr        (issue_return_addr),
+      .axi_rdata                (axi_rdata),
+      .axi_rresp                (axi_rresp),
+      .axi_rlast                (axi_rlast),
+      .axi_rvalid               (axi_rvalid),
+      .axi_rready               (axi_rready),
+      .return_fill_beat         (return_fill_beat),
+      .return_issue_doppler_done(return_issue_doppler_done),
+      .dr_ang_gather_valid      (dr_ang_gather_valid),
+      .dr_ang_gather            (dr_ang_gather),
+      .return_reader_error      (return_reader_error),
+      .return_reader_error_frame(return_reader_error_frame),
+      .return_reader_error_addr (return_reader_error_addr)
   );
 
   // Fill the buffer from the read data
@@ -342,12 +451,9 @@ module mrs_doppler_reader (
       .reader_fill_block_words (block_words_q),
       .reader_fill_channel_last(channel_last_q),
       .reader_fill_rx_last     (rx_last_q),
-      .reader_fill_base        (base_q),
+      .return_fill_beat        (return_fill_beat),
       .axi_rdata               (axi_rdata),
       .axi_rresp               (axi_rresp),
-      .axi_rlast               (axi_rlast),
-      .axi_rvalid              (axi_rvalid),
-      .axi_rready              (axi_rready),
       .fill_map_lookup         (fill_map_lookup),
       .fill_map_tx             (fill_map_tx),
       .fill_map_group          (fill_map_group),
@@ -356,8 +462,7 @@ module mrs_doppler_reader (
       .fill_lane_write_valid   (fill_lane_write_valid),
       .fill_lane_write_addr    (fill_lane_write_addr),
       .fill_lane_write_data    (fill_lane_write_data),
-      .fill_reader_error       (fill_reader_error),
-      .fill_reader_error_addr  (fill_reader_error_addr)
+      .fill_reader_idle        (fill_reader_idle)
   );
 
   // Keep the chirp map of every slot
@@ -399,6 +504,7 @@ module mrs_doppler_reader (
         .rst_n                    (rst_n),
         .reader_lane_start        (start_q),
         .reader_lane_read_slot    (read_slot),
+        .reader_lane_abort        (pass_abort),
         .reader_lane_window_enable(window_enable_q),
         .reader_lane_pair_last    (pair_last_q),
         .reader_lane_pair_half    (pair_half_q),
@@ -422,7 +528,8 @@ module mrs_doppler_reader (
         .dr_seq_last              (lane_last[lane]),
         .dr_seq_desc              (lane_desc[lane]),
         .lane_reader_block_done   (lane_reader_block_done[lane]),
-        .lane_reader_pass_done    (lane_reader_pass_done[lane])
+        .lane_reader_pass_done    (lane_reader_pass_done[lane]),
+        .lane_reader_idle         (lane_reader_idle[lane])
     );
   end
 
@@ -453,14 +560,14 @@ module mrs_doppler_reader (
     end
   end
 
-  // Report read errors against the frame
-  assign dr_seq_error_valid = fill_reader_error;
-  assign dr_seq_error_frame = frame_q;
+  // Report read errors against the frame of their burst
+  assign dr_seq_error_valid = return_reader_error;
+  assign dr_seq_error_frame = return_reader_error_frame;
 
   always_comb begin
     dr_host_event = '0;
-    dr_host_event.axi_read_error = fill_reader_error;
-    dr_host_event.axi_read_error_addr = fill_reader_error_addr;
+    dr_host_event.axi_read_error = return_reader_error;
+    dr_host_event.axi_read_error_addr = return_reader_error_addr;
   end
 
 endmodule

@@ -1,7 +1,7 @@
 // Doppler reader fill from the R channel
 
-// Beats come back in issue order because every burst has ID 0, so the beat
-// count alone gives the loop, half and block of every beat.
+// Doppler beats come back in issue order because every burst has ID 0, so
+// the beat count alone gives the loop, half and block of every beat.
 module mrs_doppler_reader_fill #(
     parameter int unsigned BankDepth = 512,
     parameter int unsigned GroupBanks = 4,
@@ -22,12 +22,9 @@ module mrs_doppler_reader_fill #(
     input logic [BankAddrWidth-1:0] reader_fill_block_words,
     input logic [mrs_pkg::ChannelWidth-1:0] reader_fill_channel_last,
     input logic [4:0] reader_fill_rx_last,
-    input logic [mrs_pkg::AxiAddrWidth-mrs_pkg::BaseAlignBits-1:0] reader_fill_base,
+    input logic return_fill_beat,
     input logic [mrs_pkg::AxiDataWidth-1:0] axi_rdata,
     input logic [1:0] axi_rresp,
-    input logic axi_rlast,
-    input logic axi_rvalid,
-    output logic axi_rready,
     output logic fill_map_lookup,
     output logic [mrs_pkg::TxSlotWidth-1:0] fill_map_tx,
     output logic [MapGroupWidth-1:0] fill_map_group,
@@ -36,13 +33,10 @@ module mrs_doppler_reader_fill #(
     output logic [NumLanes-1:0][1:0] fill_lane_write_valid,
     output logic [NumLanes-1:0][1:0][BankAddrWidth-1:0] fill_lane_write_addr,
     output logic [NumLanes-1:0][1:0][GroupBanks-1:0][WordWidth-1:0] fill_lane_write_data,
-    output logic fill_reader_error,
-    output logic [mrs_pkg::AxiAddrWidth-1:0] fill_reader_error_addr
+    output logic fill_reader_idle
 );
 
-  import mrs_pkg::AxiAddrWidth;
   import mrs_pkg::AxiDataWidth;
-  import mrs_pkg::BaseAlignBits;
   import mrs_pkg::ChannelWidth;
   import mrs_pkg::LoopWidth;
   import mrs_pkg::TxSlotWidth;
@@ -50,13 +44,7 @@ module mrs_doppler_reader_fill #(
   localparam int unsigned NumHalves = 2;
   localparam int unsigned ElementWidth = WordWidth / 2;
   localparam int unsigned BeatElements = AxiDataWidth / ElementWidth;
-  localparam int unsigned BurstAddrLow = 9;
-  localparam int unsigned AddrSplit = 32;
-  localparam int unsigned LowWidth = AddrSplit - BurstAddrLow;
-  localparam int unsigned HighWidth = AxiAddrWidth - AddrSplit;
-  localparam int unsigned BaseLowBits = AddrSplit - BaseAlignBits;
   localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [LowWidth-1:0] LowCarryNext = {{(LowWidth - 1) {1'b1}}, 1'b0};
 
   // Beat position
   logic beat_fire;
@@ -68,11 +56,6 @@ module mrs_doppler_reader_fill #(
   logic block_end;
   logic [LoopWidth-1:0] beat_loop;
 
-  // Burst address for the error report
-  logic [HighWidth-1:0] burst_high_q;
-  logic [LowWidth-1:0] burst_low_q;
-  logic burst_carry_q;
-
   // Beat stages
   logic valid_s1;
   logic [AxiDataWidth-1:0] data_s1;
@@ -82,7 +65,6 @@ module mrs_doppler_reader_fill #(
   logic block_end_s1;
   logic [BankAddrWidth-1:0] block_base_s1;
   logic [TxSlotWidth-1:0] tx_s1;
-  logic [AxiAddrWidth-1:0] burst_addr_s1;
   logic valid_s2;
   logic [AxiDataWidth-1:0] data_s2;
   logic error_s2;
@@ -112,16 +94,7 @@ module mrs_doppler_reader_fill #(
   logic [NumHalves-1:0] group_write;
   logic [BlockCountWidth-1:0] blocks_written_q;
 
-  // Take every beat, space was reserved when its burst was issued
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axi_rready <= 1'b0;
-    end else begin
-      axi_rready <= 1'b1;
-    end
-  end
-
-  assign beat_fire = axi_rvalid && axi_rready;
+  assign beat_fire = return_fill_beat;
   assign block_end = (beat_q == reader_fill_beat_last);
   assign beat_loop = LoopWidth'(beat_q >> 1);
 
@@ -160,23 +133,6 @@ module mrs_doppler_reader_fill #(
     end
   end
 
-  // Step the burst address on every last beat
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      burst_high_q  <= '0;
-      burst_low_q   <= '0;
-      burst_carry_q <= 1'b0;
-    end else if (reader_fill_start) begin
-      burst_high_q  <= reader_fill_base[AxiAddrWidth-BaseAlignBits-1:BaseLowBits];
-      burst_low_q   <= {reader_fill_base[BaseLowBits-1:0], (BaseAlignBits - BurstAddrLow)'(0)};
-      burst_carry_q <= 1'b0;
-    end else if (beat_fire && axi_rlast) begin
-      burst_low_q   <= burst_low_q + 1'b1;
-      burst_high_q  <= burst_high_q + HighWidth'(burst_carry_q);
-      burst_carry_q <= (burst_low_q == LowCarryNext);
-    end
-  end
-
   // Register the beat with its position
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,7 +151,6 @@ module mrs_doppler_reader_fill #(
       block_end_s1 <= block_end;
       block_base_s1 <= block_base_q;
       tx_s1 <= tx_q;
-      burst_addr_s1 <= {burst_high_q, burst_low_q, BurstAddrLow'(0)};
     end
   end
 
@@ -203,21 +158,6 @@ module mrs_doppler_reader_fill #(
   assign fill_map_lookup = valid_s1 && !half_s1 && (loop_s1[MapBitWidth-1:0] == '0);
   assign fill_map_tx = tx_s1;
   assign fill_map_group = MapGroupWidth'(loop_s1 >> MapBitWidth);
-
-  // Report a failing beat with its burst address
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_reader_error <= 1'b0;
-    end else begin
-      fill_reader_error <= valid_s1 && error_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s1 && error_s1) begin
-      fill_reader_error_addr <= burst_addr_s1;
-    end
-  end
 
   // Zero the beat when its chirp is missing or its response failed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -325,6 +265,7 @@ module mrs_doppler_reader_fill #(
   end
 
   assign fill_lane_blocks_written = blocks_written_q;
+  assign fill_reader_idle = !valid_s1 && !valid_s2 && !valid_s3 && (group_valid_q == '0);
 
   // Send even bins to lane 0 and odd bins to lane 1
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane

@@ -21,6 +21,7 @@ module mrs_doppler_reader_lane #(
     input logic rst_n,
     input logic reader_lane_start,
     input logic reader_lane_read_slot,
+    input logic reader_lane_abort,
     input logic reader_lane_window_enable,
     input logic [PairWidth-1:0] reader_lane_pair_last,
     input logic [PairWidth-1:0] reader_lane_pair_half,
@@ -44,7 +45,8 @@ module mrs_doppler_reader_lane #(
     output logic dr_seq_last,
     output mrs_pkg::xform_desc_t dr_seq_desc,
     output logic lane_reader_block_done,
-    output logic lane_reader_pass_done
+    output logic lane_reader_pass_done,
+    output logic lane_reader_idle
 );
 
   import mrs_pkg::AuxWidth;
@@ -137,9 +139,11 @@ module mrs_doppler_reader_lane #(
   logic pass_done_q;
   logic out_end;
 
-  // Read one word pair of one bin in every read slot that has room
+  // Read one word pair of one bin in every read slot that has room. After an
+  // abort no new transform is started, but one already being read is finished
+  // because its first sample may already be offered.
   assign read_go = reader_lane_read_slot && (fill_lane_blocks_written != read_block_q) &&
-      (credit_q >= CreditsPerRead);
+      (credit_q >= CreditsPerRead) && !(reader_lane_abort && read_pair_q == '0);
   assign read_pair_end = (read_pair_q == reader_lane_pair_last);
   assign read_block_end = read_pair_end && (read_bin_q == BankSelectLast);
   assign read_addr = read_base_q + BankAddrWidth'(read_pair_q);
@@ -375,6 +379,8 @@ module mrs_doppler_reader_lane #(
   end
 
   assign lane_reader_pass_done = pass_done_q;
+  assign lane_reader_idle = (read_pair_q == '0) && !read_s1 && !low_s2 && !high_s2 && !valid_s3 &&
+      !valid_s4 && !valid_s5 && !dr_seq_valid;
 
   // Describe the transform at the head of the queue
   always_comb begin
