@@ -41,6 +41,7 @@ module mrs_sequencer_post
     output logic         [           FrameIdWidth-1:0]                    seq_dr_open_frame,
     output logic                                                          seq_dr_start,
     output logic         [           FrameIdWidth-1:0]                    seq_dr_frame,
+    output logic                                                          seq_dr_abort,
     input  logic                                                          dr_seq_done,
     input  logic         [           NumPipelines-1:0]                    nci_seq_map_writes,
     output logic         [           FrameIdWidth-1:0]                    seq_nci_frame,
@@ -109,6 +110,7 @@ module mrs_sequencer_post
   // Pass of the frame in post-processing
   logic [FrameIdWidth-1:0] post_slot_q;
   logic dr_start_q;
+  logic dr_abort_q;
   logic dr_done_seen_q;
   logic [MapCountWidth-1:0] map_count_q;
   logic [MapCountWidth-1:0] map_target_q;
@@ -248,6 +250,15 @@ module mrs_sequencer_post
       end else if (drain_q != DrainWidth'(MapDrainCycles)) begin
         drain_q <= drain_q + 1'b1;
       end
+    end
+  end
+
+  // Tell the reader that the frame in its Doppler pass was aborted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dr_abort_q <= 1'b0;
+    end else begin
+      dr_abort_q <= frames_post_phase[post_slot_q] == FrameDoppler && frames_post_aborted[post_slot_q];
     end
   end
 
@@ -430,6 +441,7 @@ module mrs_sequencer_post
   assign seq_dr_open_frame = take_slot_s1;
   assign seq_dr_start = dr_start_q;
   assign seq_dr_frame = post_slot_q;
+  assign seq_dr_abort = dr_abort_q;
   assign seq_nci_frame = post_slot_q;
   assign seq_cfar_start = cfar_start_q;
   assign seq_cfar_frame = post_slot_q;

@@ -223,6 +223,7 @@ module mrs_top
   logic [FrameIdWidth-1:0] seq_dr_open_frame;
   logic seq_dr_start;
   logic [FrameIdWidth-1:0] seq_dr_frame;
+  logic seq_dr_abort;
   logic dr_seq0_valid;
   logic dr_seq0_ready;
   sample_t dr_seq0_data;
@@ -238,6 +239,15 @@ module mrs_top
   logic dr_seq_done;
   logic dr_seq_error_valid;
   logic [FrameIdWidth-1:0] dr_seq_error_frame;
+
+  // Angle gathers, tied off until the angle unit exists
+  logic ang_dr_gather_valid;
+  gather_req_t ang_dr_gather;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ang_dr_gather_ready;
+  logic dr_ang_gather_valid;
+  gather_beat_t dr_ang_gather;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Detection map, CFAR and peak grouping
   logic [NumPipelines-1:0] nci_seq_map_writes;
@@ -442,6 +452,7 @@ module mrs_top
       .seq_dr_open_frame       (seq_dr_open_frame),
       .seq_dr_start            (seq_dr_start),
       .seq_dr_frame            (seq_dr_frame),
+      .seq_dr_abort            (seq_dr_abort),
       .dr_seq0_valid           (dr_seq0_valid),
       .dr_seq0_ready           (dr_seq0_ready),
       .dr_seq0_data            (dr_seq0_data),
@@ -636,11 +647,15 @@ module mrs_top
       .cw_host_event           (cw_host_event)
   );
 
+  assign ang_dr_gather_valid = 1'b0;
+  assign ang_dr_gather = '0;
+
   mrs_doppler_reader u_doppler_reader (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .seq_dr_start        (seq_dr_start),
       .seq_dr_frame        (seq_dr_frame),
+      .seq_dr_abort        (seq_dr_abort),
       .seq_dr_open         (seq_dr_open),
       .seq_dr_open_frame   (seq_dr_open_frame),
       .ing_dr_chirp_stored (ing_seq_chirp_stored),
@@ -662,6 +677,11 @@ module mrs_top
       .dr_seq1_last        (dr_seq1_last),
       .dr_seq1_desc        (dr_seq1_desc),
       .dr_seq_done         (dr_seq_done),
+      .ang_dr_gather_valid (ang_dr_gather_valid),
+      .ang_dr_gather_ready (ang_dr_gather_ready),
+      .ang_dr_gather       (ang_dr_gather),
+      .dr_ang_gather_valid (dr_ang_gather_valid),
+      .dr_ang_gather       (dr_ang_gather),
       .dr_host_window_valid(dr_host_window_valid),
       .dr_host_window_bank (dr_host_window_bank),
       .dr_host_window_index(dr_host_window_index),
