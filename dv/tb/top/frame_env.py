@@ -150,6 +150,7 @@ class BusMonitor:
         self.aw = []
         self.b = []
         self.ar = 0
+        self.ar_log = []
         self.r_last = 0
         self.max_reads = 0
         self.irq_rises = []
@@ -173,6 +174,7 @@ class BusMonitor:
     async def _run(self):
         dut = self.dut
         irq_before = 0
+        ar_since = None
         while True:
             await FallingEdge(dut.clk)
             cycle = int(dut.cycle_count.value)
@@ -183,8 +185,14 @@ class BusMonitor:
             outstanding = self.ar - self.r_last
             if outstanding and not int(dut.axi_rready.value):
                 self._violation(f"rready low with {outstanding} read bursts outstanding at cycle {cycle}")
-            if int(dut.axi_arvalid.value) and int(dut.axi_arready.value):
-                self.ar += 1
+            # Keep the cycle each read burst was first offered and the cycle it was taken
+            if int(dut.axi_arvalid.value):
+                if ar_since is None:
+                    ar_since = cycle
+                if int(dut.axi_arready.value):
+                    self.ar += 1
+                    self.ar_log.append((ar_since, cycle, int(dut.axi_araddr.value)))
+                    ar_since = None
             if int(dut.axi_rvalid.value) and int(dut.axi_rready.value) and int(dut.axi_rlast.value):
                 self.r_last += 1
             self.max_reads = max(self.max_reads, self.ar - self.r_last)

@@ -4,8 +4,8 @@ from collections import Counter, defaultdict
 
 import cocotb
 
-from frame_env import (DOPPLER_CUBE_BASE, LIST_BASES, FrameEnv, check_frames, expected_irq, frame_profile,
-                       post_budget, random_targets, scene_events)
+from frame_env import (DOPPLER_CUBE_BASE, LIST_BASES, MAX_READ_BURSTS, FrameEnv, check_frames, expected_irq,
+                       frame_profile, post_budget, random_targets, scene_events)
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
@@ -20,6 +20,9 @@ LONG = frame_profile()
 SHORT = frame_profile(lane_mask=0x0003)
 HELD_READS = 8
 SETTLE_CYCLES = 30_000
+
+# Cycles after the abort in which the reader may still offer a burst of the pass
+ABORT_ISSUE_CYCLES = 2
 
 # Eight lanes in two TX slots, so V = 16 and K = 32
 LOCKSTEP = frame_profile(lane_mask=0x0F0F)
@@ -190,6 +193,26 @@ def check_abort_reads(env, numbers):
     return errors[:12]
 
 
+def check_reads_after_abort(env, abort_cycle):
+    """Count frame 0's read bursts taken after the abort, and those first offered later than the abort allows."""
+    frame = env.model.frames[0]
+    aborted = set(fm.read_bursts(frame.profile, frame.base))
+    taken = [(offered, cycle, address) for offered, cycle, address in env.bus.ar_log
+             if address in aborted and cycle > abort_cycle]
+    late = [(offered, address) for offered, _, address in taken if offered > abort_cycle + ABORT_ISSUE_CYCLES]
+    env.progress(f"abort seen on irq at cycle {abort_cycle}: {len(taken)} read bursts of frame 0 taken after it, "
+                 f"{len(late)} of them first offered more than {ABORT_ISSUE_CYCLES} cycles later")
+    errors = []
+    if len(taken) > MAX_READ_BURSTS:
+        errors.append(f"{len(taken)} read bursts of frame 0 taken after the abort, at most {MAX_READ_BURSTS} "
+                      "can be in flight")
+    if late:
+        offered, address = late[0]
+        errors.append(f"{len(late)} read bursts of frame 0 offered after the abort, first at {address:#x} in "
+                      f"cycle {offered}")
+    return errors
+
+
 async def check_abort_counters(env, numbers):
     """Exact counters from the model, with frame 0's partial Doppler work between none and all of it."""
     errors = []
@@ -264,6 +287,9 @@ async def test_abort_mid_doppler(dut):
     env.progress(f"frame 3 played with {len(env.reader.bursts)} read bursts taken, FRAMES_DONE {done}, "
                  f"FRAMES_ABORTED {aborts}, releasing AR")
     errors = []
+    if not env.bus.irq_rises:
+        errors.append("no interrupt at the abort of frame 0")
+    abort_cycle = env.bus.irq_rises[0] if env.bus.irq_rises else env.cycles()
     if len(env.reader.bursts) >= len(fm.read_bursts(LONG, env.model.frames[0].base)):
         errors.append(f"stimulus: frame 0 took all {len(env.reader.bursts)} read bursts before the hold")
     state["hold"] = False
@@ -286,6 +312,7 @@ async def test_abort_mid_doppler(dut):
     errors += doppler_errors
     errors += check_abort_memory(env, partial, numbers)
     errors += check_abort_reads(env, numbers)
+    errors += check_reads_after_abort(env, abort_cycle)
     for number in numbers:
         errors += env.check_captured(number)
         found = env.result(number)
