@@ -40,6 +40,12 @@ descriptor: ``job`` ``JobDoppler``, ``frame`` the slot, ``channel`` v,
 d = 0 to L - 1. Every output sample goes to the cube writer, which writes the
 range-Doppler cube one beat per 8 consecutive Doppler bins, and to the NCI.
 
+When the frame is aborted during its Doppler pass, the reader issues no read
+of the pass later than two cycles after it sees the abort. Only the reads in
+flight are completed, and their data is dropped. No new Doppler
+transform is started, and the pass ends once everything in flight has
+drained, so the next frame's pass gets the whole read port.
+
 Non-coherent integration
 ------------------------
 

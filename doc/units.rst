@@ -190,18 +190,45 @@ Cube writer
 Doppler reader
 --------------
 
+The Doppler reader owns the read channels. It reads the range cube for the
+Doppler pass and the gathers of the angle unit, and both kinds of burst share
+the 32 outstanding read bursts. Every burst has ID 0, so the beats come back
+in issue order and the reader keeps one record per burst in flight to send
+each beat to the Doppler buffer or to the gather output.
+
 .. list-table:: mrs_doppler_reader
    :header-rows: 1
 
    * - Ports
      - Kind
      - Meaning
-   * - ``seq_dr_start``
-     - pulse with frame slot
+   * - ``seq_dr_start``, ``seq_dr_frame``
+     - pulse and slot
      - start the Doppler pass of a frame
-   * - ``dr_seq_*``
-     - stream
-     - Doppler transform inputs, range bin k on pipeline k mod 2
+   * - ``seq_dr_abort``
+     - level
+     - the frame of the Doppler pass is aborted, so no further burst of the
+       pass is issued and only the bursts in flight are drained
+   * - ``seq_dr_open``, ``seq_dr_open_frame``
+     - pulse and slot
+     - a new frame took this slot, so its chirp map is cleared
+   * - ``ing_dr_chirp_stored``, ``ing_dr_chirp_frame``, ``ing_dr_chirp_loop``,
+       ``ing_dr_chirp_tx``
+     - pulse with fields
+     - the ingest's chirp-stored event, kept in the chirp map
+   * - ``seq_frames``, ``seq_frame_cubes``
+     - level
+     - descriptor slots and range cube selects
+   * - ``dr_seq0_*``, ``dr_seq1_*``
+     - streams (valid, ready, ``sample_t`` data, first, last, ``xform_desc_t``
+       desc)
+     - Doppler transform inputs, range bin k on pipeline k mod 2, offered only
+       when the whole transform is in the Doppler buffer, then one sample per
+       cycle while ready
+   * - ``dr_seq_done``
+     - pulse
+     - the last transform of the pass has been taken, or an aborted pass has
+       drained
    * - ``ang_dr_gather_valid``, ``ang_dr_gather_ready``,
        ``ang_dr_gather``
      - stream of ``gather_req_t``
@@ -212,15 +239,45 @@ Doppler reader
      - the gathered elements in request order, at most one per cycle, with
        the request's tag, ``last`` on the final element and ``error`` for a
        beat whose response was not OKAY
-   * - ``dr_host_window_*``
+   * - ``dr_host_window_*``, ``host_dr_window_coef``
      - read port
-     - Doppler window coefficient
+     - Doppler window coefficient, two cycles after the request
    * - ``axi_ar*``, ``axi_r*``
      - AXI
      - read channels of ``mrs_top``
+   * - ``dr_seq_error_valid``, ``dr_seq_error_frame``
+     - pulse and slot
+     - a read of that frame, Doppler or gather, had a response other than
+       OKAY
    * - ``dr_host_event``
      - pulses
-     - read errors of ``host_event_t``
+     - read errors of ``host_event_t``, with the burst address
+
+Each lane offers the transforms of its pipeline in the order bin, channel,
+block of 16 bins. When the last sample of a transform is taken, the next
+transform's first sample is offered with its ``first`` and ``desc`` in the
+following cycle, provided its block has been complete in the buffer for at
+least 8 cycles. The sequencer can therefore take Doppler transforms back to
+back. A lane never pauses inside a transform.
+
+A gather request waits in a queue of two and is split into bursts as the
+angle chapter describes. Requests are accepted while earlier gathers are in
+flight, so the bursts of several gathers fill the 32 outstanding reads and
+hide the read latency. When both a Doppler burst and a gather burst are
+waiting, the two kinds take turns. Each gathered element leaves one cycle
+after its beat. An element whose beat failed has ``error`` set and data 0, and
+the failure is reported on ``dr_seq_error_*`` with the gather's frame and on
+``dr_host_event`` with the burst address, as for a Doppler read.
+
+``seq_dr_abort`` takes effect in the cycle it is seen. From then on no burst
+of the pass is issued. A burst already offered on AR stays there until it is
+taken, as AXI requires, so at most the bursts in flight at the abort are taken
+afterwards. Their data is dropped. No further transform is started, but a
+transform whose samples are already being read from the buffer (at most one
+per pipeline) is offered to the end, because its first sample may already be
+offered. ``dr_seq_done`` follows once every burst of the pass has its last
+beat and the buffer writes, the window load and the started transforms have
+drained. Gathers are not affected by the abort.
 
 Post-processing units
 ---------------------
@@ -303,51 +360,6 @@ one bank.
    * - ``pk_seq_done``, ``pk_seq_count``, ``pk_seq_overflow``
      - pulse with counts (13 and 32 bits)
      - every record has been sent, number of records, peaks beyond 4,096
-
-.. list-table:: mrs_doppler_reader
-   :header-rows: 1
-
-   * - Ports
-     - Kind
-     - Meaning
-   * - ``seq_dr_start``, ``seq_dr_frame``
-     - pulse and slot
-     - start the Doppler pass of a frame
-   * - ``seq_dr_abort``
-     - level
-     - the frame of the Doppler pass is aborted, so no further burst of the
-       pass is issued and only the bursts in flight are drained
-   * - ``seq_dr_open``, ``seq_dr_open_frame``
-     - pulse and slot
-     - a new frame took this slot, so its chirp map is cleared
-   * - ``ing_dr_chirp_stored``, ``ing_dr_chirp_frame``, ``ing_dr_chirp_loop``,
-       ``ing_dr_chirp_tx``
-     - pulse with fields
-     - the ingest's chirp-stored event, kept in the chirp map
-   * - ``seq_frames``, ``seq_frame_cubes``
-     - level
-     - descriptor slots and range cube selects
-   * - ``dr_seq0_*``, ``dr_seq1_*``
-     - streams (valid, ready, ``sample_t`` data, first, last, ``xform_desc_t``
-       desc)
-     - Doppler transform inputs for pipeline 0 and 1, offered only when the
-       whole transform is in the Doppler buffer, then one sample per cycle
-       while ready
-   * - ``dr_seq_done``
-     - pulse
-     - the last transform of the pass has been taken
-   * - ``dr_host_window_*``, ``host_dr_window_coef``
-     - read port
-     - Doppler window coefficient, two cycles after the request
-   * - ``axi_ar*``, ``axi_r*``
-     - AXI
-     - read channels of ``mrs_top``
-   * - ``dr_seq_error_valid``, ``dr_seq_error_frame``
-     - pulse and slot
-     - a read of that frame had a response other than OKAY
-   * - ``dr_host_event``
-     - pulses
-     - read errors of ``host_event_t``
 
 Angle unit
 ----------
