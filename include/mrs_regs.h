@@ -135,6 +135,7 @@
 #define MRS_LIST_OVERFLOWS          0x248u
 #define MRS_BUSY_CYCLES_0           0x24Cu
 #define MRS_BUSY_CYCLES_1           0x250u
+#define MRS_BLANKED_SAMPLES         0x254u
 
 #define MRS_DROP_NO_BUFFER          (1u << 0)
 #define MRS_DROP_SHORT              (1u << 1)
@@ -147,6 +148,44 @@
 #define MRS_DOPPLER_WINDOW(bank, k) (0x8000u + 0x400u * (bank) + 4u * (k))
 #define MRS_CALIBRATION(bank, v)    (0x9000u + 0x400u * (bank) + 4u * (v))
 #define MRS_ARRAY_MAP(bank, v)      (0xA000u + 0x400u * (bank) + 4u * (v))
+#define MRS_ARRAY_MAP_AZIMUTH_SHIFT   0
+#define MRS_ARRAY_MAP_AZIMUTH_MASK    0xFFu
+#define MRS_ARRAY_MAP_ELEVATION_SHIFT 8
+#define MRS_ARRAY_MAP_ELEVATION_MASK  (0x1Fu << 8)
 #define MRS_ARRAY_MAP_ENABLE        (1u << 31)
+
+/* List header, bit positions in the 256-bit beat */
+#define MRS_HEADER_FRAME_NUMBER_BIT     0
+#define MRS_HEADER_COUNT_BIT            32
+#define MRS_HEADER_COUNT_WIDTH          13
+#define MRS_HEADER_OVERFLOW_BIT         48
+#define MRS_HEADER_ABORTED_BIT          49
+#define MRS_HEADER_WRITE_ERROR_BIT      50
+#define MRS_HEADER_READ_ERROR_BIT       51
+#define MRS_HEADER_ECC_DOUBLE_BIT       52
+#define MRS_HEADER_CHIRPS_DROPPED_BIT   53
+#define MRS_HEADER_FFT_OVERFLOW_BIT     54
+#define MRS_HEADER_BLANKED_BIT          55
+#define MRS_HEADER_DROPPED_COUNT_BIT    64
+#define MRS_HEADER_EXTRA_PEAKS_BIT      96
+#define MRS_HEADER_BLANKED_COUNT_BIT    128
+#define MRS_HEADER_BLANKED_COUNT_WIDTH  32
+
+/* Detection record, bit positions in the 256-bit beat */
+#define MRS_RECORD_RANGE_BIN_BIT        0
+#define MRS_RECORD_DOPPLER_BIN_BIT      16
+#define MRS_RECORD_MAP_VALUE_BIT        32
+#define MRS_RECORD_STATISTIC_BIT        48
+#define MRS_RECORD_FIRST_AZIMUTH_BIT    64
+#define MRS_RECORD_FIRST_ELEVATION_BIT  80
+#define MRS_RECORD_FIRST_POWER_BIT      96
+#define MRS_RECORD_SECOND_AZIMUTH_BIT   128
+#define MRS_RECORD_SECOND_ELEVATION_BIT 144
+#define MRS_RECORD_SECOND_POWER_BIT     160
+#define MRS_RECORD_BIN_WIDTH            16
+#define MRS_RECORD_POWER_WIDTH          32
+#define MRS_RECORD_READ_ERROR_BIT       192
+#define MRS_RECORD_FIRST_VALID_BIT      193
+#define MRS_RECORD_SECOND_VALID_BIT     194
 
 #endif
