@@ -198,10 +198,12 @@ Registers are 32 bits wide at word-aligned byte addresses. An access whose
 address is unmapped or not word-aligned, a write to a read-only register and a
 write to a table bank that is busy return ``apb_pslverr`` and change nothing.
 Reads of unused bits return 0. Writes take effect at the end of the access
-cycle. A register access completes in its first access cycle, except a profile
-write that meets a frame-start (see Requests that meet). A table read can
-take wait states while a unit reads the same bank, and a table write never
-waits.
+cycle in which ``apb_pready`` is 1. A register access completes in its first
+access cycle, except a profile write, which is a write to a shadow register or
+to ``COMMIT``. A profile write always takes one wait state and completes in its
+second access cycle, or later when it meets a frame-start (see Requests that
+meet). A table read takes at most one wait state, whatever the units read at
+the time, and a table write never waits.
 
 Access codes: RW read and write, RO read only, WO write only (reads 0), W1C write 1 to clear, W1S write
 1 to set, WC any write clears, SH shadowed (taken by a frame only after a
@@ -726,10 +728,14 @@ Requests that meet
 
    * - Requests in one cycle
      - Outcome
-   * - Frame-start and an APB write to a shadow register or ``COMMIT``
-     - a write in the cycle of ``fe_frame_start`` or in the four cycles after
-       waits with ``apb_pready`` low until the frame has taken its set, so the
-       frame-start sees the registers as they were before the write
+   * - Frame-start and a profile write
+     - the write completes in the first cycle after its first access cycle
+       that has no ``fe_frame_start`` in the four cycles before it. A write
+       whose first access cycle is the cycle of ``fe_frame_start`` or one of
+       the four cycles after therefore waits with ``apb_pready`` low until the
+       frame has taken its set, and the frame-start sees the registers as they
+       were before the write. A write that completes in the cycle of
+       ``fe_frame_start`` reaches that frame
    * - Frame-start and ``END_FRAME``
      - the frame in range processing ends and the new frame starts
    * - W1C write or counter clear and a new event on the same bit

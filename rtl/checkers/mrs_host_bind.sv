@@ -12,7 +12,10 @@ bind mrs_host mrs_host_chk u_host_chk (
     .apb_pready             (apb_pready),
     .apb_pslverr            (apb_pslverr),
     .apb_table_read         (apb_table_read),
+    .apb_read_ready         (apb_read_ready_q),
+    .profile_write          (profile_write),
     .profile_write_hold     (profile_write_hold),
+    .fe_host_frame_start    (fe_host_frame_start),
     .irq                    (irq),
     .host_seq_profile       (host_seq_profile),
     .host_seq_commit_pending(host_seq_commit_pending),
@@ -24,10 +27,13 @@ bind mrs_host mrs_host_chk u_host_chk (
     .commit_pending         (commit_pending_q),
     .table_write            (table_write),
     .table_write_bank       ({apb_decode_q.table_select, apb_decode_q.table_bank}),
+    .seq_host_bank_busy     (seq_host_bank_busy),
     .ing_host_window_valid  (ing_host_window_valid),
     .ing_host_window_bank   (ing_host_window_bank),
     .dr_host_window_valid   (dr_host_window_valid),
     .dr_host_window_bank    (dr_host_window_bank),
+    .dr_host_window_half    (dr_host_window_index[0]),
     .ang_host_table_valid   (ang_host_table_valid),
-    .ang_host_table_bank    (ang_host_table_bank)
+    .ang_host_table_bank    (ang_host_table_bank),
+    .ang_host_table_half    (ang_host_table_channel[0])
 );

@@ -18,7 +18,10 @@ module mrs_host_chk
     input logic                           apb_pready,
     input logic                           apb_pslverr,
     input logic                           apb_table_read,
+    input logic                           apb_read_ready,
+    input logic                           profile_write,
     input logic                           profile_write_hold,
+    input logic                           fe_host_frame_start,
     input logic                           irq,
     input frame_desc_t                    host_seq_profile,
     input logic                           host_seq_commit_pending,
@@ -30,12 +33,15 @@ module mrs_host_chk
     input logic                           commit_pending,
     input logic                           table_write,
     input logic        [             3:0] table_write_bank,
+    input logic        [            15:0] seq_host_bank_busy,
     input logic                           ing_host_window_valid,
     input logic                           ing_host_window_bank,
     input logic                           dr_host_window_valid,
     input logic        [             1:0] dr_host_window_bank,
+    input logic                           dr_host_window_half,
     input logic                           ang_host_table_valid,
-    input logic        [             1:0] ang_host_table_bank
+    input logic        [             1:0] ang_host_table_bank,
+    input logic                           ang_host_table_half
 );
 
   // Count the first clock edges
@@ -53,8 +59,15 @@ module mrs_host_chk
   localparam int unsigned SinceWidth = 3;
   localparam logic [1:0] TableRangeWindow = 2'd0;
   localparam logic [1:0] TableDopplerWindow = 2'd1;
+  localparam logic [1:0] TableArrayMap = 2'd3;
+  localparam int unsigned FrameStartHold = 4;
 
   logic [SinceWidth-1:0] since_write_q;
+  logic [FrameStartHold-1:0] frame_start_q;
+  logic apb_setup_q;
+  logic apb_first_wait_q;
+  logic apb_first_access;
+  logic apb_second_access;
 
   // Count cycles since the shadow set last changed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -66,6 +79,29 @@ module mrs_host_chk
       since_write_q <= since_write_q + 1'b1;
     end
   end
+
+  // Keep the frame-starts of the four cycles before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_start_q <= '0;
+    end else begin
+      frame_start_q <= {frame_start_q[FrameStartHold-2:0], fe_host_frame_start};
+    end
+  end
+
+  // Mark the first and second access cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_setup_q <= 1'b0;
+      apb_first_wait_q <= 1'b0;
+    end else begin
+      apb_setup_q <= apb_psel && !apb_penable;
+      apb_first_wait_q <= apb_first_access && !apb_pready;
+    end
+  end
+
+  assign apb_first_access = apb_psel && apb_penable && apb_setup_q;
+  assign apb_second_access = apb_psel && apb_penable && apb_first_wait_q;
 
   // Check the outputs in reset
   assert property (@(posedge clk) disable iff (checks_off) !rst_n |-> !apb_pready)
@@ -111,6 +147,29 @@ module mrs_host_chk
       apb_psel && !apb_penable ##1 apb_psel && apb_penable && !apb_table_read &&
       !profile_write_hold |-> apb_pready)
   else $error("mrs_host_chk: register access not done in its first access cycle");
+
+  // Check the fixed wait and the frame-start hold of profile writes
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      apb_first_access && profile_write |-> !apb_pready)
+  else $error("mrs_host_chk: profile write done in its first access cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      apb_pready && profile_write |-> frame_start_q == '0)
+  else $error("mrs_host_chk: profile write done within four cycles of a frame-start");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      apb_second_access && profile_write && frame_start_q == '0 |-> apb_pready)
+  else $error("mrs_host_chk: profile write not done in its second access cycle");
+
+  // Check the table read bound of one wait state
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      apb_second_access && apb_table_read |-> apb_pready)
+  else $error("mrs_host_chk: table read waited more than one cycle");
+
+  // Check that an array-map write has read its old entry
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      table_write && table_write_bank[3:2] == TableArrayMap |-> apb_read_ready)
+  else $error("mrs_host_chk: array-map write without its old entry");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       apb_pready && !apb_pwrite && !apb_table_read |-> !$isunknown(
@@ -162,6 +221,39 @@ module mrs_host_chk
       table_write && table_write_bank[3] |->
       !(ang_host_table_valid && ang_host_table_bank == table_write_bank[1:0]))
   else $error("mrs_host_chk: angle table bank written while read");
+
+  // Check that no unit reads one bank half in two cycles running
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      ing_host_window_valid |=> !ing_host_window_valid)
+  else $error("mrs_host_chk: range window read in two cycles running");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      dr_host_window_valid ##1 dr_host_window_valid |->
+      {dr_host_window_bank, dr_host_window_half} != $past(
+      {dr_host_window_bank, dr_host_window_half}
+  ))
+  else $error("mrs_host_chk: Doppler window half read in two cycles running");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      ang_host_table_valid ##1 ang_host_table_valid |->
+      {ang_host_table_bank, ang_host_table_half} != $past(
+      {ang_host_table_bank, ang_host_table_half}
+  ))
+  else $error("mrs_host_chk: angle table half read in two cycles running");
+
+  // Check that units read busy banks only
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      ing_host_window_valid |-> seq_host_bank_busy[{TableRangeWindow, 1'b0, ing_host_window_bank}])
+  else $error("mrs_host_chk: range window read from a free bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      dr_host_window_valid |-> seq_host_bank_busy[{TableDopplerWindow, dr_host_window_bank}])
+  else $error("mrs_host_chk: Doppler window read from a free bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      ang_host_table_valid |-> seq_host_bank_busy[{2'd2, ang_host_table_bank}] &&
+      seq_host_bank_busy[{TableArrayMap, ang_host_table_bank}])
+  else $error("mrs_host_chk: angle tables read from a free bank");
 
   // Cover a table read that waits and a refused commit
   cover property (@(posedge clk) disable iff (!rst_n || checks_off)

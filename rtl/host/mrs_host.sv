@@ -66,6 +66,7 @@ module mrs_host
 
   localparam logic [ApbDataWidth-1:0] BlockId = 32'h4D52_5350;
   localparam logic [ApbDataWidth-1:0] BlockVersion = 32'h0001_0000;
+  localparam logic [1:0] TableArrayMap = 2'd3;
 
   typedef enum logic [2:0] {
     RegionNone = 3'd0,
@@ -80,7 +81,6 @@ module mrs_host
   localparam int unsigned WordVersion = 1;
   localparam int unsigned WordCtrl = 2;
   localparam int unsigned WordCommit = 3;
-  localparam int unsigned FrameStartHold = 4;
   localparam int unsigned WordStatus = 4;
   localparam int unsigned WordIrqStatus = 5;
   localparam int unsigned WordIrqEnable = 6;
@@ -88,7 +88,12 @@ module mrs_host
   localparam int unsigned WordErrInject = 8;
   localparam int unsigned WordFrameNumber = 9;
   localparam int unsigned NumControlWords = 10;
-  localparam int unsigned NumCounterWords = 21;
+  localparam int unsigned NumCounterWords = 22;
+  localparam int unsigned NumMapBanks = 4;
+  localparam int unsigned NumElevationRows = 1 << ElevationRowWidth;
+
+  // Frame-starts before the current cycle that hold a profile write
+  localparam int unsigned FrameStartHold = 4;
 
   // Control fields
   localparam int unsigned CtrlEnableBit = 0;
@@ -207,6 +212,7 @@ module mrs_host
   logic apb_captured_q;
   access_t apb_decode_q;
   logic apb_read_ready_q;
+  logic apb_waited_q;
   logic apb_access;
   logic apb_table_read;
   logic apb_done;
@@ -222,7 +228,9 @@ module mrs_host
 
   logic ctrl_enable_q;
   logic commit_pending_q;
-  logic [FrameStartHold-1:0] frame_start_q;
+  logic [FrameStartHold-2:0] frame_start_q;
+  logic frame_start_hold_q;
+  logic profile_write;
   logic profile_write_hold;
   logic [NumIrqBits-1:0] irq_enable_q;
   logic [NumIrqBits-1:0] irq_status;
@@ -231,6 +239,8 @@ module mrs_host
   logic commit_write;
   logic [NumBankBits-1:0] pending_banks;
   logic [NumBankBits-1:0] bank_busy;
+  logic map_write;
+  logic [NumMapBanks-1:0][NumElevationRows-1:0] rows_populated;
 
   frame_desc_t shadow_profile;
   logic [RxCountWidth-1:0] check_rx_count;
@@ -291,15 +301,20 @@ module mrs_host
     if (!rst_n) begin
       apb_captured_q   <= 1'b0;
       apb_read_ready_q <= 1'b0;
+      apb_waited_q     <= 1'b0;
     end else if (apb_done) begin
       apb_captured_q   <= 1'b0;
       apb_read_ready_q <= 1'b0;
+      apb_waited_q     <= 1'b0;
     end else begin
       if (apb_psel) begin
         apb_captured_q <= 1'b1;
       end
       if (table_read_issued) begin
         apb_read_ready_q <= 1'b1;
+      end
+      if (apb_access) begin
+        apb_waited_q <= 1'b1;
       end
     end
   end
@@ -316,24 +331,29 @@ module mrs_host
     end
   end
 
-  // Read a table bank, a unit read of the same bank goes first
-  assign table_read = apb_psel && !apb_pwrite && decode.region == RegionTable &&
-      !decode.error && !apb_read_ready_q;
+  // Read a table bank, a unit read of the same bank half goes first. An
+  // array-map write reads its old entry here too, for the row counts.
+  assign table_read = apb_psel && decode.region == RegionTable && !decode.error &&
+      !apb_read_ready_q && (!apb_pwrite || decode.table_select == TableArrayMap);
 
-  // Hold profile writes for five cycles from a frame-start. The sequencer
+  // Keep the frame-starts of the last four cycles in flops. The sequencer
   // takes the set two cycles after the pin and answers two cycles later, so a
-  // write completing earlier would reach a frame that started before it.
+  // profile write waits a fixed cycle and then while a frame-start is this
+  // recent, and the pin never reaches apb_pready in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_start_q <= '0;
+      frame_start_hold_q <= 1'b0;
     end else begin
-      frame_start_q <= {frame_start_q[FrameStartHold-2:0], fe_host_frame_start};
+      frame_start_q <= {frame_start_q[FrameStartHold-3:0], fe_host_frame_start};
+      frame_start_hold_q <= fe_host_frame_start || frame_start_q != '0;
     end
   end
 
-  assign profile_write_hold = (fe_host_frame_start || frame_start_q != '0) && apb_pwrite &&
+  assign profile_write = apb_pwrite && !apb_decode_q.error &&
       (apb_decode_q.region == RegionShadow ||
       (apb_decode_q.region == RegionControl && apb_decode_q.word == 5'(WordCommit)));
+  assign profile_write_hold = profile_write && (!apb_waited_q || frame_start_hold_q);
 
   // Complete registers at once and table reads when their data is out
   assign apb_access = apb_psel && apb_penable && apb_captured_q;
@@ -376,6 +396,24 @@ module mrs_host
       .table_apb_read_issued (table_read_issued),
       .table_apb_rdata       (table_rdata)
   );
+
+  // Count the enabled array-map entries of every row, the old entry is on the
+  // table read data in the write cycle
+  mrs_host_rows #(
+      .NumMapBanks     (NumMapBanks),
+      .NumElevationRows(NumElevationRows)
+  ) u_rows (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .apb_map_write    (table_write && apb_decode_q.table_select == TableArrayMap),
+      .apb_map_bank     (apb_decode_q.table_bank),
+      .apb_map_old_entry(table_rdata),
+      .apb_map_new_entry(apb_pwdata),
+      .rows_populated   (rows_populated)
+  );
+
+  assign map_write = table_write && apb_decode_q.table_select == TableArrayMap &&
+      apb_decode_q.table_bank == shadow_profile.array_map_bank;
 
   // Control register writes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -536,12 +574,15 @@ module mrs_host
 
   // Check the set at every change
   mrs_host_check #(
-      .RxCountWidth(RxCountWidth)
+      .RxCountWidth    (RxCountWidth),
+      .NumElevationRows(NumElevationRows)
   ) u_check (
       .clk                (clk),
       .rst_n              (rst_n),
       .shadow_profile     (shadow_profile),
       .shadow_write       (shadow_write),
+      .map_rows_populated (rows_populated[shadow_profile.array_map_bank]),
+      .map_write          (map_write),
       .check_rx_count     (check_rx_count),
       .check_channel_count(check_channel_count),
       .check_valid        (check_valid),

@@ -3,16 +3,19 @@
 module mrs_host_check
   import mrs_pkg::*;
 #(
-    parameter int unsigned RxCountWidth = $clog2(NumLanes + 1)
+    parameter int unsigned RxCountWidth = $clog2(NumLanes + 1),
+    parameter int unsigned NumElevationRows = 1 << ElevationRowWidth
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  frame_desc_t                    shadow_profile,
-    input  logic                           shadow_write,
-    output logic        [RxCountWidth-1:0] check_rx_count,
-    output logic        [ChannelWidth-1:0] check_channel_count,
-    output logic                           check_valid,
-    output logic                           check_settled
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  frame_desc_t                        shadow_profile,
+    input  logic                               shadow_write,
+    input  logic        [NumElevationRows-1:0] map_rows_populated,
+    input  logic                               map_write,
+    output logic        [    RxCountWidth-1:0] check_rx_count,
+    output logic        [    ChannelWidth-1:0] check_channel_count,
+    output logic                               check_valid,
+    output logic                               check_settled
 );
 
   localparam int unsigned Latency = 3;
@@ -47,6 +50,8 @@ module mrs_host_check
   localparam int unsigned GroupRxWidth = GroupChirpsWidth + RxCountWidth;
   localparam int unsigned SamplesWidth = GroupRxWidth + MaxLogShift + 1;
   localparam int unsigned CompareWidth = 32;
+  localparam int unsigned RowCountWidth = $clog2(NumElevationRows + 1);
+  localparam int unsigned LogMaxAngleCells = $clog2(MaxAngleCells);
 
   // Only the limited fields of the set are checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -67,6 +72,9 @@ module mrs_host_check
   logic [GroupChirpsWidth-1:0] group_chirps_s1;
   logic [TxSlotWidth-1:0] tx_slots_s1;
   size_code_t range_size_s1;
+  logic [RowCountWidth-1:0] map_rows_s1;
+  logic angle_check_s1;
+  size_code_t azimuth_size_s1;
 
   logic field_error_s2;
   logic [GroupRxWidth-1:0] group_rx_s2;
@@ -74,7 +82,9 @@ module mrs_host_check
   logic group_error_s2;
   logic bin_error_s2;
   size_code_t range_size_s2;
+  logic map_error_s2;
 
+  logic [RowCountWidth-1:0] map_rows;
   logic [SamplesWidth-1:0] group_samples;
   logic [SettleWidth-1:0] settle_count_q;
 
@@ -131,6 +141,14 @@ module mrs_host_check
 
   assign bins_loops = BinsWidth'(profile.bin_count) << profile.log_loops;
 
+  // Count the populated rows of the named array-map bank
+  always_comb begin
+    map_rows = '0;
+    for (int unsigned row = 0; row < NumElevationRows; row++) begin
+      map_rows += RowCountWidth'(map_rows_populated[row]);
+    end
+  end
+
   // Stage 1, lane count, group product and shifts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,6 +162,9 @@ module mrs_host_check
       group_chirps_s1 <= '0;
       tx_slots_s1 <= '0;
       range_size_s1 <= '0;
+      map_rows_s1 <= '0;
+      angle_check_s1 <= 1'b0;
+      azimuth_size_s1 <= '0;
     end else begin
       field_error_s1 <= field_error || shift_error;
       rx_count_s1 <= rx_count;
@@ -155,6 +176,9 @@ module mrs_host_check
       group_chirps_s1 <= profile.group_chirps;
       tx_slots_s1 <= profile.tx_slots;
       range_size_s1 <= profile.range_size;
+      map_rows_s1 <= map_rows;
+      angle_check_s1 <= profile.post_enable && profile.angle_enable;
+      azimuth_size_s1 <= profile.azimuth_size;
     end
   end
 
@@ -167,6 +191,7 @@ module mrs_host_check
       group_error_s2 <= 1'b0;
       bin_error_s2 <= 1'b0;
       range_size_s2 <= '0;
+      map_error_s2 <= 1'b0;
       check_rx_count <= '0;
       check_channel_count <= '0;
     end else begin
@@ -177,6 +202,9 @@ module mrs_host_check
       group_error_s2 <= group_product_s1 != ProductWidth'(chirps_s1);
       bin_error_s2 <= CompareWidth'(bin_end_s1) > (CompareWidth'(1'b1) << range_size_s1);
       range_size_s2 <= range_size_s1;
+      map_error_s2 <= angle_check_s1 &&
+          ((CompareWidth'(map_rows_s1) << azimuth_size_s1) >
+          (CompareWidth'(1'b1) << LogMaxAngleCells));
       check_rx_count <= rx_count_s1;
       check_channel_count <= ChannelWidth'(tx_slots_s1) * ChannelWidth'(rx_count_s1);
     end
@@ -190,15 +218,16 @@ module mrs_host_check
       check_valid <= 1'b0;
     end else begin
       check_valid <= !(field_error_s2 || rx_error_s2 || group_error_s2 || bin_error_s2 ||
-          (group_samples > SamplesWidth'(1 << LogBufferSamples)));
+          map_error_s2 || (group_samples > SamplesWidth'(1 << LogBufferSamples)));
     end
   end
 
-  // Hold the result unsettled until a changed set has passed every stage
+  // Hold the result unsettled until a changed set or a write to its array-map
+  // bank has passed every stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle_count_q <= SettleWidth'(Latency);
-    end else if (shadow_write) begin
+    end else if (shadow_write || map_write) begin
       settle_count_q <= SettleWidth'(Latency);
     end else if (settle_count_q != '0) begin
       settle_count_q <= settle_count_q - 1'b1;

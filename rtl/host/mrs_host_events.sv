@@ -31,7 +31,7 @@ module mrs_host_events
 
   localparam int unsigned NumSources = 4;
   localparam int unsigned NumPipelines = 2;
-  localparam int unsigned NumWords = 21;
+  localparam int unsigned NumWords = 22;
   localparam int unsigned IncWidth = 16;
   localparam int unsigned NumCauses = 5;
   localparam int unsigned CauseMissing = 4;
@@ -59,6 +59,7 @@ module mrs_host_events
   localparam int unsigned WordListOverflows = 18;
   localparam int unsigned WordBusyCycles0 = 19;
   localparam int unsigned WordBusyCycles1 = 20;
+  localparam int unsigned WordBlankedSamples = 21;
 
   // Interrupt bits
   localparam int unsigned IrqFrameDone = 0;
@@ -125,6 +126,7 @@ module mrs_host_events
       increment[WordListOverflows] += IncWidth'(source_event[source].list_overflow);
       increment[WordBusyCycles0] += IncWidth'(source_event[source].busy[0]);
       increment[WordBusyCycles1] += IncWidth'(source_event[source].busy[1]);
+      increment[WordBlankedSamples] += IncWidth'(source_event[source].blanked);
       for (int unsigned bit_index = 0; bit_index < NumPipelines; bit_index++) begin
         increment[WordEccSingle] += IncWidth'(source_event[source].ecc_single[bit_index]);
         increment[WordEccDouble] += IncWidth'(source_event[source].ecc_double[bit_index]);

@@ -73,7 +73,7 @@ RESET_VALUES = {
     0x140: 0,
     0x144: 0x0000_0001,
     **{address: 0 for address in range(0x150, 0x180, 4)},
-    **{address: 0 for address in range(0x200, 0x254, 4)},
+    **{address: 0 for address in range(0x200, 0x258, 4)},
 }
 
 COUNTER_REGISTERS = {
