@@ -150,7 +150,7 @@ FFT_BUILD := $(BUILD)/tb/fft
 FFT_JOBS := $(addprefix fft-,$(FFT_GROUPS))
 TOP_BUILD := $(BUILD)/tb/top
 TOP_JOBS := $(addprefix top-,$(TOP_GROUPS))
-TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect
+TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect host
 .PHONY: $(addprefix test-job-,$(TEST_JOBS))
 
 # Run one test job, prefix its output and keep its status for the summary
@@ -188,6 +188,9 @@ $(addprefix test-job-,$(FFT_JOBS)): test-job-fft-%: test-job-fft-compile
 
 test-job-detect:
 	$(call run_test,detect,$(MAKE) --no-print-directory -C dv/tb/detect BUILD_DIR=$(BUILD)/tb/detect)
+
+test-job-host:
+	$(call run_test,host,$(MAKE) --no-print-directory -C dv/tb/host BUILD_DIR=$(BUILD)/tb/host)
 
 # Build the top-level testbench once, then its groups share the simulator
 test-job-top-compile:

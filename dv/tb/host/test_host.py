@@ -1,0 +1,530 @@
+"""Host port: table read waits, array-map rows, profile write waits, blanking counter"""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+
+CLOCK_PERIOD_PS = 2500
+RESET_CYCLES = 4
+
+# The longest wait of a table read, in wait states (Host port, Table read bound)
+TABLE_READ_WAIT_BOUND = 1
+
+# Give up on one APB access after this many wait states
+APB_WAIT_LIMIT = 64
+
+REG_COMMIT = 0x00C
+REG_TABLE_SELECT = 0x124
+REG_ANGLE_CTRL = 0x13C
+REG_FRAME_CTRL = 0x144
+REG_RANGE_BINS = 0x108
+REG_IRQ_ENABLE = 0x018
+REG_BLANKED_SAMPLES = 0x254
+
+RANGE_DEPTH = 2048
+DOPPLER_DEPTH = 256
+ANGLE_DEPTH = 192
+COEF_MASK = (1 << 18) - 1
+MAP_MASK = 0x8000_1FFF
+MAP_ENABLE = 1 << 31
+MAX_ANGLE_CELLS = 4096
+
+# Bank busy bits: range [1:0], Doppler [7:4], calibration [11:8], array map [15:12]
+TABLE_RANGE, TABLE_DOPPLER, TABLE_CALIBRATION, TABLE_MAP = range(4)
+
+
+def table_address(table, bank, index):
+    if table == TABLE_RANGE:
+        return 0x4000 + 0x2000 * bank + 4 * index
+    base = {TABLE_DOPPLER: 0x8000, TABLE_CALIBRATION: 0x9000, TABLE_MAP: 0xA000}[table]
+    return base + 0x400 * bank + 4 * index
+
+
+def busy_bit(table, bank):
+    return 1 << (4 * table + bank)
+
+
+class HostEnv:
+    """Clock, reset, cycle count and an APB requester with wait counting."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.log = dut._log
+        self.cycle = 0
+        self.watchdog = None
+        self.clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps")
+
+    def progress(self, message):
+        self.log.info("cycle %d: %s", self.cycle, message)
+
+    def start_watchdog(self, cycles, label):
+        async def expire():
+            await Timer(cycles * CLOCK_PERIOD_PS, unit="ps")
+            raise AssertionError(f"cycle watchdog: {label} still running after {cycles} cycles")
+
+        self.watchdog = cocotb.start_soon(expire())
+
+    def stop_watchdog(self):
+        if self.watchdog is not None:
+            self.watchdog.cancel()
+            self.watchdog = None
+
+    async def count_cycles(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def reset(self):
+        dut = self.dut
+        for name in (
+            "apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata", "commit_taken",
+            "commit_refused", "bank_busy", "fe_frame_start", "ing_window_valid", "ing_window_bank",
+            "ing_window_index", "dr_window_valid", "dr_window_bank", "dr_window_index",
+            "ang_table_valid", "ang_table_bank", "ang_table_channel", "ing_blanked", "seq_blanked",
+            "cw_blanked", "dr_blanked",
+        ):
+            getattr(dut, name).value = 0
+
+        # Start the clock after a falling rst_n edge, so no flop leaves its random state on a clock edge
+        dut.rst_n.value = 1
+        await Timer(CLOCK_PERIOD_PS, unit="ps")
+        dut.rst_n.value = 0
+        await Timer(CLOCK_PERIOD_PS, unit="ps")
+        self.clock.start()
+        cocotb.start_soon(self.count_cycles())
+        for _ in range(RESET_CYCLES):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        self.progress("reset released")
+
+    async def access(self, address, value=None):
+        """Run one APB access from a falling edge, return (data, pslverr, first access cycle, waits)."""
+        dut = self.dut
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = int(value is not None)
+        dut.apb_paddr.value = address
+        dut.apb_pwdata.value = 0 if value is None else value
+        await FallingEdge(dut.clk)
+        dut.apb_penable.value = 1
+        first = self.cycle
+        waits = 0
+        while True:
+            await ReadOnly()
+            if int(dut.apb_pready.value):
+                data = int(dut.apb_prdata.value)
+                slave_error = int(dut.apb_pslverr.value)
+                break
+            if waits >= APB_WAIT_LIMIT:
+                raise AssertionError(f"access of {address:#06x} never completed")
+            await FallingEdge(dut.clk)
+            waits += 1
+        await FallingEdge(dut.clk)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+        return data, slave_error, first, waits
+
+    async def write(self, address, value, error=False):
+        _, slave_error, _, _ = await self.access(address, value)
+        if slave_error != int(error):
+            raise AssertionError(f"write of {address:#06x}: PSLVERR {slave_error}, expected {int(error)}")
+
+    async def read(self, address):
+        data, slave_error, _, _ = await self.access(address)
+        if slave_error:
+            raise AssertionError(f"read of {address:#06x}: PSLVERR")
+        return data
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+
+
+def report(errors, label):
+    if errors:
+        for error in errors[:20]:
+            cocotb.log.error(error)
+        raise AssertionError(f"{label}: {len(errors)} errors, first: {errors[0]}")
+
+
+# ---------------------------------------------------------------------------
+# Unit read ports
+
+
+class UnitPort:
+    """One unit read port that reads in the worst pattern its rule allows and checks its data."""
+
+    def __init__(self, env, name, bank, depth, tables, every_cycle):
+        self.env = env
+        self.name = name
+        self.bank = bank
+        self.depth = depth
+        self.tables = tables
+        self.every_cycle = every_cycle
+        self.running = False
+        self.reads = 0
+        self.errors = []
+
+    def next_index(self, last):
+        if not self.every_cycle:
+            return self.env.rng.randrange(self.depth)
+        # Alternate the index parity, so no half is read in two cycles running
+        parity = 0 if last is None else 1 - (last & 1)
+        return 2 * self.env.rng.randrange(self.depth // 2) + parity
+
+    def drive(self, valid, index):
+        dut = self.env.dut
+        if self.name == "ingest":
+            dut.ing_window_valid.value = valid
+            dut.ing_window_bank.value = self.bank
+            dut.ing_window_index.value = index
+        elif self.name == "doppler":
+            dut.dr_window_valid.value = valid
+            dut.dr_window_bank.value = self.bank
+            dut.dr_window_index.value = index
+        else:
+            dut.ang_table_valid.value = valid
+            dut.ang_table_bank.value = self.bank
+            dut.ang_table_channel.value = index
+
+    def seen(self):
+        dut = self.env.dut
+        if self.name == "ingest":
+            return (int(dut.ing_window_coef.value),)
+        if self.name == "doppler":
+            return (int(dut.dr_window_coef.value),)
+        return (int(dut.ang_calibration.value), int(dut.ang_array_map.value))
+
+    def expected(self, index):
+        return tuple(table[index] for table in self.tables)
+
+    async def run(self):
+        """Request at every falling edge and check the data two cycles after each request."""
+        dut = self.env.dut
+        requests = {}
+        last = None
+        toggle = False
+        self.running = True
+        while self.running or requests:
+            await FallingEdge(dut.clk)
+            cycle = self.env.cycle
+            if cycle - 2 in requests:
+                index = requests.pop(cycle - 2)
+                seen = self.seen()
+                if seen != self.expected(index):
+                    self.errors.append(
+                        f"{self.name} read of index {index} in cycle {cycle - 2}: {seen}, expected {self.expected(index)}"
+                    )
+            requests.pop(cycle - 3, None)
+            toggle = not toggle
+            if self.running and (self.every_cycle or toggle):
+                last = self.next_index(last)
+                requests[cycle] = last
+                self.drive(1, last)
+                self.reads += 1
+            else:
+                self.drive(0, 0)
+
+
+async def load_table(env, table, bank, values):
+    for index, value in enumerate(values):
+        await env.write(table_address(table, bank, index), value)
+
+
+@cocotb.test()
+async def test_table_read_bound(dut):
+    """APB table reads of banks that units read in every cycle wait at most the stated bound."""
+    env = HostEnv(dut, 0x7AB1E)
+    env.start_watchdog(120_000, "table read bound")
+    await env.reset()
+    errors = []
+
+    # Load one bank of every table while the banks are free
+    rng = env.rng
+    range_table = [rng.randrange(1 << 18) for _ in range(RANGE_DEPTH)]
+    doppler_table = [rng.randrange(1 << 18) for _ in range(DOPPLER_DEPTH)]
+    calibration_table = [rng.randrange(1 << 32) for _ in range(ANGLE_DEPTH)]
+    map_table = [rng.randrange(1 << 32) & MAP_MASK for _ in range(ANGLE_DEPTH)]
+    env.progress("loading range bank 1, Doppler bank 2, calibration and array-map bank 1")
+    await load_table(env, TABLE_RANGE, 1, range_table)
+    await load_table(env, TABLE_DOPPLER, 2, doppler_table)
+    await load_table(env, TABLE_CALIBRATION, 1, calibration_table)
+    await load_table(env, TABLE_MAP, 1, map_table)
+
+    # Make the banks busy and start the unit reads
+    dut.bank_busy.value = (
+        busy_bit(TABLE_RANGE, 1) | busy_bit(TABLE_DOPPLER, 2)
+        | busy_bit(TABLE_CALIBRATION, 1) | busy_bit(TABLE_MAP, 1)
+    )
+    ports = [
+        UnitPort(env, "ingest", 1, RANGE_DEPTH, [range_table], every_cycle=False),
+        UnitPort(env, "doppler", 2, DOPPLER_DEPTH, [doppler_table], every_cycle=True),
+        UnitPort(env, "angle", 1, ANGLE_DEPTH, [calibration_table, map_table], every_cycle=True),
+    ]
+    tasks = [cocotb.start_soon(port.run()) for port in ports]
+    await env.idle(4)
+
+    # Read the same banks from the host at random times
+    targets = [
+        (TABLE_RANGE, 1, range_table),
+        (TABLE_DOPPLER, 2, doppler_table),
+        (TABLE_CALIBRATION, 1, calibration_table),
+        (TABLE_MAP, 1, map_table),
+    ]
+    reads = 2000
+    longest = 0
+    waited = 0
+    env.progress(f"{reads} host reads against unit reads in every cycle")
+    for count in range(reads):
+        table, bank, values = rng.choice(targets)
+        index = rng.randrange(len(values))
+        await env.idle(rng.randrange(3))
+        data, slave_error, _, waits = await env.access(table_address(table, bank, index))
+        longest = max(longest, waits)
+        waited += int(waits > 0)
+        if slave_error:
+            errors.append(f"read of table {table} bank {bank} index {index} returned PSLVERR")
+        if data != values[index]:
+            errors.append(f"read of table {table} bank {bank} index {index}: {data:#x}, expected {values[index]:#x}")
+        if waits > TABLE_READ_WAIT_BOUND:
+            errors.append(f"read of table {table} bank {bank} index {index} waited {waits} cycles")
+        if count % 500 == 499:
+            env.progress(f"{count + 1} host reads, longest wait {longest}, {waited} waited")
+
+    for port in ports:
+        port.running = False
+    for task in tasks:
+        await task
+    for port in ports:
+        env.progress(f"{port.name} port made {port.reads} reads, {len(port.errors)} data errors")
+        errors += port.errors
+    env.progress(f"longest table read wait {longest} cycles in {reads} reads, {waited} reads waited")
+    if waited == 0:
+        errors.append("no host read met a unit read, the test did not reach the bound")
+    env.stop_watchdog()
+    report(errors, "table read bound")
+
+
+# ---------------------------------------------------------------------------
+# Array map
+
+
+def populated_rows(entries):
+    return len({(value >> 8) & 0x1F for value in entries if value & MAP_ENABLE})
+
+
+@cocotb.test()
+async def test_array_map_rows(dut):
+    """Array-map entries read 0 after reset and the commit check counts the populated rows."""
+    env = HostEnv(dut, 0xA77A7)
+    env.start_watchdog(60_000, "array map rows")
+    await env.reset()
+    errors = []
+    rng = env.rng
+
+    # Every entry reads 0 on APB and on the angle port
+    env.progress("reading every array-map entry after reset")
+    for bank in range(4):
+        for channel in range(ANGLE_DEPTH):
+            value = await env.read(table_address(TABLE_MAP, bank, channel))
+            if value != 0:
+                errors.append(f"array-map bank {bank} entry {channel} reads {value:#x} after reset")
+    dut.bank_busy.value = busy_bit(TABLE_CALIBRATION, 2) | busy_bit(TABLE_MAP, 2)
+    for channel in range(ANGLE_DEPTH):
+        await FallingEdge(dut.clk)
+        dut.ang_table_valid.value = 1
+        dut.ang_table_bank.value = 2
+        dut.ang_table_channel.value = channel
+        if channel >= 2 and int(dut.ang_array_map.value) != 0:
+            errors.append(f"angle port reads {int(dut.ang_array_map.value):#x} from unwritten entry {channel - 2}")
+    await FallingEdge(dut.clk)
+    dut.ang_table_valid.value = 0
+    dut.bank_busy.value = 0
+
+    # Name bank 1 with the angle pass on, azimuth size 256, so 16 rows fit
+    bank = 1
+    await env.write(REG_TABLE_SELECT, bank << 12)
+    await env.write(REG_FRAME_CTRL, 1)
+    entries = [0] * ANGLE_DEPTH
+    checks = 0
+    for azimuth_log in (8, 7, 8):
+        await env.write(REG_ANGLE_CTRL, 0x300 | azimuth_log << 4 | 1)
+        env.progress(f"random array-map writes with azimuth size {1 << azimuth_log}")
+        for step in range(300):
+            channel = rng.randrange(ANGLE_DEPTH)
+            row = rng.randrange(32) if rng.random() < 0.7 else rng.randrange(16)
+            enable = rng.random() < 0.75
+            value = (MAP_ENABLE if enable else 0) | row << 8 | rng.randrange(256) | rng.randrange(1 << 31) & 0x7FFF_E000
+            await env.write(table_address(TABLE_MAP, bank, channel), value)
+            entries[channel] = value & MAP_MASK
+            if step % 3 == 0:
+                readback = await env.read(table_address(TABLE_MAP, bank, channel))
+                if readback != entries[channel]:
+                    errors.append(f"entry {channel} reads {readback:#x}, expected {entries[channel]:#x}")
+            await env.idle(4)
+            rows = populated_rows(entries)
+            expected = rows << azimuth_log <= MAX_ANGLE_CELLS
+            seen = int(dut.profile_valid.value)
+            checks += 1
+            if seen != int(expected):
+                errors.append(f"{rows} populated rows with azimuth size {1 << azimuth_log}: valid {seen}, expected {int(expected)}")
+        env.progress(f"{populated_rows(entries)} populated rows at the end, {checks} checks so far")
+
+    # Keep the rows over 16 and turn the angle pass or the post pass off
+    for channel in range(17):
+        value = MAP_ENABLE | channel << 8
+        await env.write(table_address(TABLE_MAP, bank, channel), value)
+        entries[channel] = value
+    await env.write(REG_ANGLE_CTRL, 0x381)
+    await env.idle(6)
+    if int(dut.profile_valid.value) != 0:
+        errors.append(f"{populated_rows(entries)} rows of 256 azimuth cells accepted")
+    await env.write(REG_ANGLE_CTRL, 0x380)
+    await env.idle(6)
+    if int(dut.profile_valid.value) != 1:
+        errors.append("row limit applied with the angle pass off")
+    await env.write(REG_ANGLE_CTRL, 0x381)
+    await env.write(REG_FRAME_CTRL, 0)
+    await env.idle(6)
+    if int(dut.profile_valid.value) != 1:
+        errors.append("row limit applied with the post pass off")
+
+    # Another bank named, or other banks written, leave the check alone
+    await env.write(REG_FRAME_CTRL, 1)
+    await env.write(REG_TABLE_SELECT, 3 << 12)
+    await env.idle(6)
+    if int(dut.profile_valid.value) != 1:
+        errors.append("empty bank 3 refused")
+    await env.write(REG_TABLE_SELECT, bank << 12)
+    await env.idle(6)
+    if int(dut.profile_valid.value) != 0:
+        errors.append("bank 1 with 17 rows accepted after naming it again")
+
+    # A pending commit makes the bank busy, so its writes are refused
+    for channel in range(17, ANGLE_DEPTH):
+        entries[channel] = 0
+        await env.write(table_address(TABLE_MAP, bank, channel), 0)
+    await env.write(table_address(TABLE_MAP, bank, 16), 0)
+    entries[16] = 0
+    await env.write(REG_COMMIT, 1)
+    await env.idle(6)
+    if int(dut.commit_pending.value) != 1 or int(dut.profile_valid.value) != 1:
+        errors.append("16 rows of 256 cells not offered as a valid commit")
+    await env.write(table_address(TABLE_MAP, bank, 16), MAP_ENABLE | 16 << 8, error=True)
+    await env.idle(6)
+    if int(dut.profile_valid.value) != 1:
+        errors.append("a refused write to the pending bank changed the check")
+
+    env.progress(f"{checks} row checks done")
+    env.stop_watchdog()
+    report(errors, "array map rows")
+
+
+# ---------------------------------------------------------------------------
+# Profile writes and frame-starts
+
+
+def expected_completion(first, pins):
+    """First cycle after the first access cycle with no frame-start in the four cycles before."""
+    cycle = first + 1
+    while any(cycle - 4 <= pin <= cycle - 1 for pin in pins):
+        cycle += 1
+    return cycle
+
+
+@cocotb.test()
+async def test_profile_write_wait(dut):
+    """Profile writes take one wait state and wait while a frame-start is at most four cycles old."""
+    env = HostEnv(dut, 0x9F0F1)
+    env.start_watchdog(20_000, "profile write wait")
+    await env.reset()
+    errors = []
+    rng = env.rng
+
+    async def pulse(cycle):
+        while env.cycle < cycle:
+            await FallingEdge(dut.clk)
+        dut.fe_frame_start.value = 1
+        await FallingEdge(dut.clk)
+        dut.fe_frame_start.value = 0
+
+    cases = 0
+    for address in (REG_RANGE_BINS, REG_COMMIT, REG_IRQ_ENABLE):
+        profile = address != REG_IRQ_ENABLE
+        for offset in range(-6, 8):
+            await env.idle(8)
+            # Plan the frame-starts, then start the setup cycle at its planned cycle
+            setup = env.cycle + 10
+            first = setup + 1
+            pins = [first + offset]
+            if rng.random() < 0.3:
+                pins.append(first + offset + rng.randrange(1, 6))
+            pulses = [cocotb.start_soon(pulse(pin)) for pin in pins]
+            while env.cycle < setup:
+                await FallingEdge(dut.clk)
+            value = 0x0100_0000 if address == REG_RANGE_BINS else (1 if address == REG_COMMIT else 0)
+            _, slave_error, seen_first, waits = await env.access(address, value)
+            for task in pulses:
+                await task
+            done = seen_first + waits
+            expected = expected_completion(seen_first, pins) if profile else seen_first
+            cases += 1
+            if seen_first != first:
+                errors.append(f"write of {address:#05x}: access began in cycle {seen_first}, planned {first}")
+            if slave_error:
+                errors.append(f"write of {address:#05x} returned PSLVERR")
+            if done != expected:
+                errors.append(
+                    f"write of {address:#05x} with frame-starts at {[pin - first for pin in pins]} "
+                    f"from its first access cycle done after {waits} waits, expected {expected - seen_first}"
+                )
+    # Clear the commit left pending by the COMMIT writes
+    await env.write(REG_RANGE_BINS, 0x0100_0000)
+    env.progress(f"{cases} writes met frame-starts")
+    env.stop_watchdog()
+    report(errors, "profile write wait")
+
+
+# ---------------------------------------------------------------------------
+# Blanking counter
+
+
+@cocotb.test()
+async def test_blanked_samples(dut):
+    """BLANKED_SAMPLES adds 0 to 2 per cycle from every source and clears on a write."""
+    env = HostEnv(dut, 0xB1A4C)
+    env.start_watchdog(20_000, "blanked samples")
+    await env.reset()
+    errors = []
+    rng = env.rng
+    sources = (dut.ing_blanked, dut.seq_blanked, dut.cw_blanked, dut.dr_blanked)
+
+    for burst in range(3):
+        total = 0
+        cycles = rng.randrange(500, 2000)
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            for source in sources:
+                count = rng.choice((0, 0, 1, 2))
+                source.value = count
+                total += count
+        await FallingEdge(dut.clk)
+        for source in sources:
+            source.value = 0
+        await env.idle(4)
+        seen = await env.read(REG_BLANKED_SAMPLES)
+        env.progress(f"burst {burst}: {cycles} cycles, {seen} blanked samples counted, {total} expected")
+        if seen != total:
+            errors.append(f"burst {burst}: BLANKED_SAMPLES reads {seen}, expected {total}")
+        await env.write(REG_BLANKED_SAMPLES, 0)
+        if await env.read(REG_BLANKED_SAMPLES) != 0:
+            errors.append(f"burst {burst}: BLANKED_SAMPLES not cleared by a write")
+    env.stop_watchdog()
+    report(errors, "blanked samples")
