@@ -283,6 +283,32 @@ one bank.
      - the last cell has been sent. The engine takes a new start in any
        later cycle
 
+The engine reads one map cell per cycle into a delay line, and the cell under
+test and its training cells move one position on every read. In
+ordered-statistic mode it keeps a rank-insertion window of up to 2 x 32
+training cells. Every training cell carries its rank among the cells of the
+window. On each shift one cell enters and one leaves on each side. Each
+staying cell adds 1 for every entering cell that orders below it and
+subtracts 1 for every leaving cell below it, and an entering cell takes as its
+rank one more than the number of staying cells below it. The comparisons with
+the entering cells are made and registered one shift ahead, and a leaving
+cell is compared by its rank, so a shift costs one 7-bit update per cell and
+a 64-input count. The statistic is then the value of the one cell whose rank
+matches the wanted rank. It leaves the engine 16 shifts after its cell under
+test, as the cell-averaging sum does.
+
+Cells order by value, and equal values by their position in the stream, so
+the ranks are always a permutation of 1 to 2 x TRAIN. For the truncated range
+window every cell also carries a small tag of its Doppler column, which
+orders before the value. Training cells of earlier columns then rank below
+the column of the cell under test and those of later columns above it, so
+the wanted rank is TRAIN - n\ :sub:`left` + min(RANK, n), with
+n\ :sub:`left` the cells used on the left side, and no rank is recomputed
+when a column ends. Cells already in the delay line at the start of a pass
+count as older than every new cell and are ordered by position only. The
+cyclic Doppler window is read with its wrap-around cells, so all its
+training cells share one tag.
+
 .. list-table:: mrs_peak
    :header-rows: 1
 

@@ -25,6 +25,7 @@ module mrs_cfar
   localparam int unsigned MainLength = MaxTrain + 2 * MaxGuard + 2;
   localparam int unsigned LeftLength = MaxTrain + MaxOffset - 1;
   localparam int unsigned RankWidth = 7;
+  localparam int unsigned TrainWidth = 6;
   localparam int unsigned ReciprocalWidth = 17;
   localparam int unsigned ReachWidth = 7;
   localparam int unsigned FlushWidth = 7;
@@ -87,6 +88,7 @@ module mrs_cfar
   logic [MaxTrain-1:0] right_mask_s0;
   logic [MaxTrain-1:0] left_mask_s0;
   logic [RankWidth-1:0] rank_s0;
+  logic [TrainWidth-1:0] left_count_s0;
   logic [ReciprocalWidth-1:0] reciprocal_s0;
   logic [ValueWidth-1:0] average_statistic;
   logic [ValueWidth-1:0] order_statistic;
@@ -233,6 +235,7 @@ module mrs_cfar
       .window_right_mask_s0(right_mask_s0),
       .window_left_mask_s0 (left_mask_s0),
       .window_rank_s0      (rank_s0),
+      .window_left_count_s0(left_count_s0),
       .window_reciprocal_s0(reciprocal_s0)
   );
 
@@ -249,11 +252,17 @@ module mrs_cfar
 
   mrs_cfar_order u_order (
       .clk                       (clk),
+      .rst_n                     (rst_n),
+      .window_order_start        (launch),
+      .window_order_doppler      (pass_doppler_q),
+      .window_order_key_last     (key_last_q),
+      .window_order_train        (window.train),
+      .window_order_guard        (window.guard),
       .window_order_advance      (shift_s2 && mode_q == CfarOrderedStatistic),
+      .window_order_value        (nci_cfar_read_value),
       .window_order_main_value   (main_value),
       .window_order_left_value   (left_value),
-      .window_order_right_mask_s0(right_mask_s0),
-      .window_order_left_mask_s0 (left_mask_s0),
+      .window_order_left_count_s0(left_count_s0),
       .window_order_rank_s0      (rank_s0),
       .order_statistic           (order_statistic)
   );

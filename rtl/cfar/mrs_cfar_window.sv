@@ -34,6 +34,7 @@ module mrs_cfar_window #(
     output logic [       MaxTrain-1:0]                 window_right_mask_s0,
     output logic [       MaxTrain-1:0]                 window_left_mask_s0,
     output logic [      RankWidth-1:0]                 window_rank_s0,
+    output logic [     TrainWidth-1:0]                 window_left_count_s0,
     output logic [ReciprocalWidth-1:0]                 window_reciprocal_s0
 );
 
@@ -152,6 +153,7 @@ module mrs_cfar_window #(
       window_occupied_s0 <= (cell_count != '0);
       window_rank_s0 <= (cell_count < RankWidth'(scan_window_rank)) ? cell_count :
           RankWidth'(scan_window_rank);
+      window_left_count_s0 <= left_count;
       for (int unsigned slot = 0; slot < MaxTrain; slot++) begin
         window_right_mask_s0[slot] <= (TrainWidth'(slot) < right_count);
         window_left_mask_s0[slot]  <= (TrainWidth'(slot) < left_count);

@@ -34,5 +34,9 @@ bind mrs_cfar mrs_cfar_chk #(
     .left_mask_s0       (left_mask_s0),
     .rank_s0            (rank_s0),
     .occupied_s0        (meta_s0.occupied),
-    .launch             (launch)
+    .launch             (launch),
+    .order_train        (window.train),
+    .order_right_rank   (u_order.right_rank_q),
+    .order_left_rank    (u_order.left_rank_q),
+    .order_target       (u_order.target)
 );

@@ -38,7 +38,11 @@ module mrs_cfar_chk #(
     input logic                [                 MaxTrain-1:0] left_mask_s0,
     input logic                [                RankWidth-1:0] rank_s0,
     input logic                                                occupied_s0,
-    input logic                                                launch
+    input logic                                                launch,
+    input logic                [                            5:0] order_train,
+    input logic                [MaxTrain-1:0][RankWidth-1:0]     order_right_rank,
+    input logic                [MaxTrain-1:0][RankWidth-1:0]     order_left_rank,
+    input logic                [                RankWidth-1:0] order_target
 );
 
   // Count the first clock edges
@@ -56,6 +60,9 @@ module mrs_cfar_chk #(
   logic [mrs_pkg::MapKeyWidth-1:0] expect_k_q;
   logic [mrs_pkg::DopplerBinWidth-1:0] expect_d_q;
   logic [AddrWidth-1:0] map_cells;
+  logic order_ranked_q;
+  logic [2*MaxTrain:0] order_rank_seen;
+  logic [2*MaxTrain:0] order_rank_all;
 
   // Check the output handshake
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) !$isunknown(cfar_pk_valid))
@@ -104,6 +111,36 @@ module mrs_cfar_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       doppler_done |-> flags_cells == map_cells)
   else $error("mrs_cfar_chk: Doppler pass flag count %0d, map has %0d", flags_cells, map_cells);
+
+  // Check that the window's ranks are a permutation of 1 to 2 x TRAIN from
+  // the first start on, outside the start cycle that loads a new TRAIN
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_ranked_q <= 1'b0;
+    end else if (launch) begin
+      order_ranked_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    order_rank_seen = '0;
+    for (int unsigned slot = 0; slot < MaxTrain; slot++) begin
+      if (slot < 32'(order_train)) begin
+        order_rank_seen[order_right_rank[slot]] = 1'b1;
+        order_rank_seen[order_left_rank[slot]]  = 1'b1;
+      end
+    end
+    order_rank_all = ((2 * MaxTrain + 1)'(1) << (2 * 32'(order_train) + 1)) - (2 * MaxTrain + 1)'(2);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      order_ranked_q && !launch |-> order_rank_seen == order_rank_all)
+  else $error("mrs_cfar_chk: window ranks are not a permutation of 1 to 2 x TRAIN");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      order_ranked_q && !launch && valid_s0 && rank_s0 != '0 |->
+      order_target >= 1 && 32'(order_target) <= 2 * 32'(order_train))
+  else $error("mrs_cfar_chk: wanted rank %0d outside the window", order_target);
 
   // Check the window masks of a cell under test, thermometer codes with the
   // rank inside them. The mask flops are not reset and are loaded only by a

@@ -189,6 +189,17 @@ def noise_scene(rng, label, profile, slot, targets=(), plateaus=0, zeros=0):
     return Scene(label, profile, slot, doppler_i, doppler_q)
 
 
+def level_scene(rng, label, profile, slot, levels):
+    """Few distinct map values, so most training cells tie with others, and one strong cell."""
+    bins, channels, loops = profile.bins, profile.channels, profile.loops
+    pick = rng.integers(0, len(levels), (bins, 1, loops))
+    amplitude = np.asarray(levels, dtype=np.int64)[pick]
+    amplitude[bins // 2, 0, loops // 3] = 12000
+    doppler_i = np.broadcast_to(amplitude, (bins, channels, loops)).copy()
+    doppler_q = np.broadcast_to(amplitude // 3, (bins, channels, loops)).copy()
+    return Scene(label, profile, slot, doppler_i, doppler_q)
+
+
 def grid_scene(label, profile, slot):
     """Isolated maxima on every even (k, d), more than the table holds."""
     bins, channels, loops = profile.bins, profile.channels, profile.loops
@@ -568,3 +579,21 @@ async def test_list_overflow(dut):
     scene = grid_scene("list overflow", profile, 1)
     assert scene.result.overflow > 0 and len(scene.records) == det.MAX_DETECTIONS
     await env.run(scene)
+
+
+@cocotb.test()
+async def test_ordered_statistic_ties_and_edges(dut):
+    """Ordered statistic with many equal values, RANK 1 and RANK at the cell count, windows shrinking at both edges."""
+    rng = np.random.default_rng(208)
+    env = DetectEnv(dut, rng)
+    await env.reset()
+    cases = [
+        ("ties RANK 1 and 2 x TRAIN", 32, 16, (5, 1, 1, 0x040), (4, 2, 8, 0x040), (0, 400, 400, 400, 3000)),
+        ("window over the cube", 16, 32, (32, 0, 63, 0x020), (3, 0, 1, 0x020), (200, 200, 900)),
+        ("one value everywhere", 32, 16, (7, 3, 7, 0x000), (1, 8, 2, 0x000), (700,)),
+        ("edges with guard 8", 48, 16, (9, 8, 18, 0x010), (6, 1, 12, 0x010), (0, 0, 50, 2500)),
+    ]
+    for number, (label, bins, loops, range_window, doppler_window, levels) in enumerate(cases):
+        profile = Profile(bins, loops, 2, 1, 3, settings_of(OS, True, range_window, doppler_window))
+        scene = level_scene(rng, label, profile, number % NUM_SLOTS, levels)
+        await env.run(scene, record_ready=0.8)
