@@ -362,6 +362,32 @@ one bank.
      - the last cell has been sent. The engine takes a new start in any
        later cycle
 
+The engine reads one map cell per cycle into a delay line, and the cell under
+test and its training cells move one position on every read. In
+ordered-statistic mode it keeps a rank-insertion window of up to 2 x 32
+training cells. Every training cell carries its rank among the cells of the
+window. On each shift one cell enters and one leaves on each side. Each
+staying cell adds 1 for every entering cell that orders below it and
+subtracts 1 for every leaving cell below it, and an entering cell takes as its
+rank one more than the number of staying cells below it. The comparisons with
+the entering cells are made and registered one shift ahead, and a leaving
+cell is compared by its rank, so a shift costs one 7-bit update per cell and
+a 64-input count. The statistic is then the value of the one cell whose rank
+matches the wanted rank. It leaves the engine 16 shifts after its cell under
+test, as the cell-averaging sum does.
+
+Cells order by value, and equal values by their position in the stream, so
+the ranks are always a permutation of 1 to 2 x TRAIN. For the truncated range
+window every cell also carries a small tag of its Doppler column, which
+orders before the value. Training cells of earlier columns then rank below
+the column of the cell under test and those of later columns above it, so
+the wanted rank is TRAIN - n\ :sub:`left` + min(RANK, n), with
+n\ :sub:`left` the cells used on the left side, and no rank is recomputed
+when a column ends. Cells already in the delay line at the start of a pass
+count as older than every new cell and are ordered by position only. The
+cyclic Doppler window is read with its wrap-around cells, so all its
+training cells share one tag.
+
 .. list-table:: mrs_peak
    :header-rows: 1
 
@@ -453,6 +479,37 @@ Host port
      - pulses
      - counter and interrupt events
 
-Every table bank is a memory of its own. A unit's read of a bank has priority
-over an APB read of the same bank, which then waits with ``apb_pready`` low.
-An APB write never meets a unit's read, because units read only busy banks.
+Every table bank is a memory of its own, and every bank of the Doppler
+window, the calibration and the array map is split into two halves by the
+parity of its index (k or v). A unit's read of a bank half has priority over
+an APB read of the same half, which then waits with ``apb_pready`` low. The
+unit read ports follow these rules, which their checkers assert:
+
+* the ingest never reads the range window in two cycles running, because two
+  valids it keeps are at least 8 cycles apart,
+* the Doppler reader and the angle unit never read the same half of a bank in
+  two cycles running. The Doppler reader reads k = 0 to L / 2 - 1 in
+  consecutive cycles, and the angle unit reads v = 0 to 191 in consecutive
+  cycles at the start of its pass, so the parity alternates,
+* a unit reads only busy banks.
+
+An APB table read is issued in its setup cycle unless a unit reads the same
+bank half in that cycle, and then in its first access cycle, which the rules
+leave free. Its data is out one cycle after the read, so a table read
+completes in its first or second access cycle. The bound holds for any access
+pattern that the rules allow, and every unit read keeps its latency of two
+cycles and is never stalled. An APB write never meets a unit's read, because
+units read only busy banks.
+
+The host keeps, for every array-map bank, the number of enabled entries in
+each of the 32 elevation rows. An array-map write reads the old entry in its
+setup cycle, which is free because the bank is not busy, and moves the entry
+from the count of its old row to that of its new row when it completes. The
+commit check counts the rows whose count is not 0. Entries that have not
+been written since reset read 0 on APB and on ``ang_host_table_*``, from a
+written flag per entry, so the counts start at 0 with the tables.
+
+A write to a shadow register or ``COMMIT`` takes one fixed wait state. Its
+hold after a frame-start comes from a flop that records ``fe_frame_start`` in
+the four cycles before, so no path runs from ``fe_frame_start`` to
+``apb_pready``.
