@@ -1,5 +1,6 @@
 rtl/ingest/mrs_ingest_front.sv
 rtl/ingest/mrs_ingest_lanes.sv
+rtl/ingest/mrs_ingest_blank.sv
 rtl/ingest/mrs_ingest_buffer.sv
 rtl/ingest/mrs_ingest_read.sv
 rtl/ingest/mrs_ingest_jobs.sv

@@ -26,5 +26,17 @@ bind mrs_ingest mrs_ingest_chk u_ingest_chk (
     .queue_push    (u_jobs.record_read_s1),
     .queue_space   (u_jobs.queue_in_ready),
     .event_stored  (ing_host_event.chirp_stored),
-    .event_dropped (ing_host_event.chirp_dropped)
+    .event_dropped (ing_host_event.chirp_dropped),
+    .pass_normal   (u_blank.normal_start),
+    .pass_flush    (u_blank.flush_start),
+    .pass_slot     (u_blank.start_pass.index[1:0]),
+    .engine_active (u_lanes.engine_active_q),
+    .engine_pair   (u_lanes.engine_pair_q),
+    .engine_last   (u_lanes.engine_pair_last_q),
+    .ring_write    (u_blank.take_s2),
+    .write_slot    (u_blank.write_slot_s2),
+    .read_slot     (u_blank.read_slot_q),
+    .flush_load    (u_blank.take_s2 && u_blank.last_s2),
+    .flush_left    (u_blank.flush_left_q),
+    .blanked_count (ing_seq_blanked)
 );

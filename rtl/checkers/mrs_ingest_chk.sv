@@ -30,7 +30,19 @@ module mrs_ingest_chk (
     input logic                                                    queue_push,
     input logic                                                    queue_space,
     input logic                                                    event_stored,
-    input logic                                                    event_dropped
+    input logic                                                    event_dropped,
+    input logic                                                    pass_normal,
+    input logic                                                    pass_flush,
+    input logic                 [1:0]                              pass_slot,
+    input logic                                                    engine_active,
+    input logic                 [2:0]                              engine_pair,
+    input logic                 [2:0]                              engine_last,
+    input logic                                                    ring_write,
+    input logic                 [1:0]                              write_slot,
+    input logic                 [1:0]                              read_slot,
+    input logic                                                    flush_load,
+    input logic                 [1:0]                              flush_left,
+    input logic                 [1:0]                              blanked_count
 );
 
   // Count the first clock edges
@@ -52,6 +64,7 @@ module mrs_ingest_chk (
 
   logic [NumPorts-1:0] progress_q;
   logic [NumPorts-1:0][CountWidth-1:0] count_q;
+  logic engine_busy;
 
   // Check that a half is written only while writing and read only while reading
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
@@ -134,6 +147,37 @@ module mrs_ingest_chk (
   // Check that a chirp has one outcome
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(event_stored && event_dropped))
   else $error("mrs_ingest_chk: chirp both stored and dropped");
+
+  // Check that look-ahead passes never overlap
+  assign engine_busy = engine_active && (engine_pair != engine_last);
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(pass_normal && pass_flush))
+  else $error("mrs_ingest_chk: normal and flush pass start together");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      pass_normal || pass_flush |-> !engine_busy)
+  else $error("mrs_ingest_chk: pass started while the lane engine was busy");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      flush_load |-> flush_left == '0)
+  else $error("mrs_ingest_chk: chirp ended during the flush of the one before");
+
+  // Check that a ring slot is never overwritten while the engine reads it
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      ring_write && (pass_normal || pass_flush) |-> write_slot != pass_slot)
+  else $error("mrs_ingest_chk: pass starts on the ring slot being written");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      ring_write && engine_busy && !(pass_normal || pass_flush) |->
+      write_slot != read_slot)
+  else $error("mrs_ingest_chk: ring slot %0d overwritten during its pass", write_slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) blanked_count != 2'd3)
+  else $error("mrs_ingest_chk: more than two blanked samples in one cycle");
+
+  // Cover a flush pass right after a normal pass and a full pair of blanked lanes
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) pass_normal ##[1:8] pass_flush);
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) blanked_count == 2'd2);
 
   // Cover both ports on one half and the last job of a half
   cover property (@(posedge clk) disable iff (!rst_n || checks_off)

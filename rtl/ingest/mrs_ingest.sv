@@ -27,6 +27,8 @@ module mrs_ingest (
     output logic                  [      mrs_pkg::FrameIdWidth-1:0] ing_seq_chirp_frame,
     output logic                  [         mrs_pkg::LoopWidth-1:0] ing_seq_chirp_loop,
     output logic                  [       mrs_pkg::TxSlotWidth-1:0] ing_seq_chirp_tx,
+    output logic                  [                            1:0] ing_seq_blanked,
+    output logic                  [      mrs_pkg::FrameIdWidth-1:0] ing_seq_blanked_frame,
     output logic                                                    ing_seq_ecc_double,
     output logic                  [      mrs_pkg::FrameIdWidth-1:0] ing_seq_ecc_frame,
     output logic                                                    ing_seq_job_valid,
@@ -51,6 +53,7 @@ module mrs_ingest (
 );
 
   import mrs_pkg::NumLanes;
+  import mrs_pkg::SampleWidth;
   import mrs_pkg::TxSlotWidth;
   import mrs_pkg::FrameIdWidth;
   import mrs_pkg::NumFrameSlots;
@@ -82,14 +85,18 @@ module mrs_ingest (
   logic front_lanes_sample_first;
   logic front_lanes_sample_last;
   logic front_lanes_write_start;
-  logic front_lanes_half;
-  logic [ChirpSlotWidth-1:0] front_lanes_slot;
-  logic [LogMaxFftSize-1:0] front_lanes_index;
   size_code_t front_lanes_log_size;
-  logic [4:0] front_lanes_lane_count;
   logic [NumLanes-1:0] front_lanes_lane_mask;
   logic front_lanes_dc_enable;
-  logic front_lanes_window_enable;
+  logic front_blank_half;
+  logic [ChirpSlotWidth-1:0] front_blank_slot;
+  logic [LogMaxFftSize-1:0] front_blank_index;
+  logic [4:0] front_blank_lane_count;
+  logic [FrameIdWidth-1:0] front_blank_frame;
+  logic front_blank_window_enable;
+  logic front_blank_window_bank;
+  logic front_blank_enable;
+  logic [15:0] front_blank_threshold;
   half_state_t [1:0] jobs_front_state;
   logic front_jobs_acquire;
   logic front_jobs_acquire_half;
@@ -111,6 +118,22 @@ module mrs_ingest (
   logic [ChirpPositionWidth-1:0] front_event_missing;
   logic front_event_extra_sample;
   logic front_event_extra_chirp;
+
+  // Blanking look-ahead and the lane passes
+  logic [NumLanes-1:0][1:0][SampleWidth:0] lanes_blank_diff;
+  logic blank_lanes_start;
+  logic blank_lanes_flush;
+  logic blank_lanes_half;
+  logic [ChirpSlotWidth-1:0] blank_lanes_slot;
+  logic [LogMaxFftSize-1:0] blank_lanes_index;
+  size_code_t blank_lanes_log_size;
+  logic [4:0] blank_lanes_lane_count;
+  logic [FrameIdWidth-1:0] blank_lanes_frame;
+  logic blank_lanes_window_enable;
+  logic [NumLanes-1:0][1:0][SampleWidth:0] blank_lanes_value;
+  logic [NumLanes-1:0][2:0] blank_lanes_level;
+  logic [1:0] lanes_blanked_count;
+  logic [FrameIdWidth-1:0] lanes_blanked_frame;
 
   // Lanes to the chirp buffer
   logic lanes_buffer_write;
@@ -187,21 +210,22 @@ module mrs_ingest (
       .ing_seq_chirp_frame          (ing_seq_chirp_frame),
       .ing_seq_chirp_loop           (ing_seq_chirp_loop),
       .ing_seq_chirp_tx             (ing_seq_chirp_tx),
-      .ing_host_window_valid        (ing_host_window_valid),
-      .ing_host_window_bank         (ing_host_window_bank),
-      .ing_host_window_index        (ing_host_window_index),
       .front_lanes_sample_valid     (front_lanes_sample_valid),
       .front_lanes_sample_first     (front_lanes_sample_first),
       .front_lanes_sample_last      (front_lanes_sample_last),
       .front_lanes_write_start      (front_lanes_write_start),
-      .front_lanes_half             (front_lanes_half),
-      .front_lanes_slot             (front_lanes_slot),
-      .front_lanes_index            (front_lanes_index),
       .front_lanes_log_size         (front_lanes_log_size),
-      .front_lanes_lane_count       (front_lanes_lane_count),
       .front_lanes_lane_mask        (front_lanes_lane_mask),
       .front_lanes_dc_enable        (front_lanes_dc_enable),
-      .front_lanes_window_enable    (front_lanes_window_enable),
+      .front_blank_half             (front_blank_half),
+      .front_blank_slot             (front_blank_slot),
+      .front_blank_index            (front_blank_index),
+      .front_blank_lane_count       (front_blank_lane_count),
+      .front_blank_frame            (front_blank_frame),
+      .front_blank_window_enable    (front_blank_window_enable),
+      .front_blank_window_bank      (front_blank_window_bank),
+      .front_blank_enable           (front_blank_enable),
+      .front_blank_threshold        (front_blank_threshold),
       .jobs_front_state             (jobs_front_state),
       .front_jobs_acquire           (front_jobs_acquire),
       .front_jobs_acquire_half      (front_jobs_acquire_half),
@@ -225,6 +249,39 @@ module mrs_ingest (
       .front_event_extra_chirp      (front_event_extra_chirp)
   );
 
+  mrs_ingest_blank u_blank (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .lanes_blank_diff         (lanes_blank_diff),
+      .front_lanes_write_start  (front_lanes_write_start),
+      .front_lanes_sample_first (front_lanes_sample_first),
+      .front_lanes_sample_last  (front_lanes_sample_last),
+      .front_lanes_log_size     (front_lanes_log_size),
+      .front_blank_half         (front_blank_half),
+      .front_blank_slot         (front_blank_slot),
+      .front_blank_index        (front_blank_index),
+      .front_blank_lane_count   (front_blank_lane_count),
+      .front_blank_frame        (front_blank_frame),
+      .front_blank_window_enable(front_blank_window_enable),
+      .front_blank_window_bank  (front_blank_window_bank),
+      .front_blank_enable       (front_blank_enable),
+      .front_blank_threshold    (front_blank_threshold),
+      .ing_host_window_valid    (ing_host_window_valid),
+      .ing_host_window_bank     (ing_host_window_bank),
+      .ing_host_window_index    (ing_host_window_index),
+      .blank_lanes_start        (blank_lanes_start),
+      .blank_lanes_flush        (blank_lanes_flush),
+      .blank_lanes_half         (blank_lanes_half),
+      .blank_lanes_slot         (blank_lanes_slot),
+      .blank_lanes_index        (blank_lanes_index),
+      .blank_lanes_log_size     (blank_lanes_log_size),
+      .blank_lanes_lane_count   (blank_lanes_lane_count),
+      .blank_lanes_frame        (blank_lanes_frame),
+      .blank_lanes_window_enable(blank_lanes_window_enable),
+      .blank_lanes_value        (blank_lanes_value),
+      .blank_lanes_level        (blank_lanes_level)
+  );
+
   mrs_ingest_lanes u_lanes (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -234,15 +291,24 @@ module mrs_ingest (
       .front_lanes_sample_first (front_lanes_sample_first),
       .front_lanes_sample_last  (front_lanes_sample_last),
       .front_lanes_write_start  (front_lanes_write_start),
-      .front_lanes_half         (front_lanes_half),
-      .front_lanes_slot         (front_lanes_slot),
-      .front_lanes_index        (front_lanes_index),
       .front_lanes_log_size     (front_lanes_log_size),
-      .front_lanes_lane_count   (front_lanes_lane_count),
       .front_lanes_lane_mask    (front_lanes_lane_mask),
       .front_lanes_dc_enable    (front_lanes_dc_enable),
-      .front_lanes_window_enable(front_lanes_window_enable),
+      .lanes_blank_diff         (lanes_blank_diff),
+      .blank_lanes_start        (blank_lanes_start),
+      .blank_lanes_flush        (blank_lanes_flush),
+      .blank_lanes_half         (blank_lanes_half),
+      .blank_lanes_slot         (blank_lanes_slot),
+      .blank_lanes_index        (blank_lanes_index),
+      .blank_lanes_log_size     (blank_lanes_log_size),
+      .blank_lanes_lane_count   (blank_lanes_lane_count),
+      .blank_lanes_frame        (blank_lanes_frame),
+      .blank_lanes_window_enable(blank_lanes_window_enable),
+      .blank_lanes_value        (blank_lanes_value),
+      .blank_lanes_level        (blank_lanes_level),
       .host_ing_window_coef     (host_ing_window_coef),
+      .lanes_blanked_count      (lanes_blanked_count),
+      .lanes_blanked_frame      (lanes_blanked_frame),
       .lanes_buffer_write       (lanes_buffer_write),
       .lanes_buffer_half        (lanes_buffer_half),
       .lanes_buffer_second      (lanes_buffer_second),
@@ -398,9 +464,11 @@ module mrs_ingest (
   end
 
   assign ing_seq_ecc_double = ecc_double_q;
-  assign ing_seq_ecc_frame  = ecc_frame_q;
+  assign ing_seq_blanked = lanes_blanked_count;
+  assign ing_seq_blanked_frame = lanes_blanked_frame;
+  assign ing_seq_ecc_frame = ecc_frame_q;
 
-  // Report the chirp and ECC events, every other field is 0
+  // Report the chirp, ECC and blanking events, every other field is 0
   always_comb begin
     ing_host_event = '0;
     ing_host_event.chirp_stored = front_event_stored;
@@ -411,6 +479,7 @@ module mrs_ingest (
     ing_host_event.extra_chirp = front_event_extra_chirp;
     ing_host_event.ecc_single[0] = ecc_single_q;
     ing_host_event.ecc_double[0] = ecc_double_q;
+    ing_host_event.blanked = lanes_blanked_count;
   end
 
 endmodule

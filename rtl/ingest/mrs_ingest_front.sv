@@ -18,21 +18,22 @@ module mrs_ingest_front (
     output logic                 [      mrs_pkg::FrameIdWidth-1:0] ing_seq_chirp_frame,
     output logic                 [         mrs_pkg::LoopWidth-1:0] ing_seq_chirp_loop,
     output logic                 [       mrs_pkg::TxSlotWidth-1:0] ing_seq_chirp_tx,
-    output logic                                                   ing_host_window_valid,
-    output logic                                                   ing_host_window_bank,
-    output logic                 [                           10:0] ing_host_window_index,
     output logic                                                   front_lanes_sample_valid,
     output logic                                                   front_lanes_sample_first,
     output logic                                                   front_lanes_sample_last,
     output logic                                                   front_lanes_write_start,
-    output logic                                                   front_lanes_half,
-    output logic                 [    mrs_pkg::ChirpSlotWidth-1:0] front_lanes_slot,
-    output logic                 [     mrs_pkg::LogMaxFftSize-1:0] front_lanes_index,
     output mrs_pkg::size_code_t                                    front_lanes_log_size,
-    output logic                 [                            4:0] front_lanes_lane_count,
     output logic                 [          mrs_pkg::NumLanes-1:0] front_lanes_lane_mask,
     output logic                                                   front_lanes_dc_enable,
-    output logic                                                   front_lanes_window_enable,
+    output logic                                                   front_blank_half,
+    output logic                 [    mrs_pkg::ChirpSlotWidth-1:0] front_blank_slot,
+    output logic                 [     mrs_pkg::LogMaxFftSize-1:0] front_blank_index,
+    output logic                 [                            4:0] front_blank_lane_count,
+    output logic                 [      mrs_pkg::FrameIdWidth-1:0] front_blank_frame,
+    output logic                                                   front_blank_window_enable,
+    output logic                                                   front_blank_window_bank,
+    output logic                                                   front_blank_enable,
+    output logic                 [                           15:0] front_blank_threshold,
     input  mrs_pkg::half_state_t [                            1:0] jobs_front_state,
     output logic                                                   front_jobs_acquire,
     output logic                                                   front_jobs_acquire_half,
@@ -69,7 +70,7 @@ module mrs_ingest_front (
   import mrs_pkg::HalfFree;
 
   localparam int unsigned IndexWidth = LogMaxFftSize;
-  localparam int unsigned WindowIndexWidth = LogMaxFftSize - 1;
+  localparam int unsigned ThresholdWidth = 16;
   localparam int unsigned GroupWidth = 12;
   localparam int unsigned CountWidth = 12;
   localparam int unsigned LaneCountWidth = 5;
@@ -103,6 +104,8 @@ module mrs_ingest_front (
   logic dc_enable_q;
   logic window_enable_q;
   logic window_bank_q;
+  logic blank_enable_q;
+  logic [ThresholdWidth-1:0] blank_threshold_q;
   // Only the range fields of the descriptor are read here
   /* verilator lint_off UNUSEDSIGNAL */
   frame_desc_t desc;
@@ -130,7 +133,6 @@ module mrs_ingest_front (
   logic chirp_group_last_q;
   logic chirp_final_q;
   logic [GapWidth-1:0] gap_q;
-  logic [WindowIndexWidth-1:0] window_index_q;
 
   // Decisions of this cycle
   logic frame_cut;
@@ -159,7 +161,6 @@ module mrs_ingest_front (
   logic [CauseWidth-1:0] base_cause;
   logic [CauseWidth-1:0] cause_now;
   logic [ChirpPositionWidth-1:0] missing;
-  logic [IndexWidth-1:0] index_mirror;
 
   // Read the descriptor of the new frame
   assign desc = seq_frames[seq_ing_frame_slot];
@@ -279,6 +280,8 @@ module mrs_ingest_front (
       dc_enable_q <= 1'b0;
       window_enable_q <= 1'b0;
       window_bank_q <= 1'b0;
+      blank_enable_q <= 1'b0;
+      blank_threshold_q <= '0;
     end else if (latch_wait_q == 3'd1) begin
       frame_valid_q <= seq_ing_frame_valid;
       frame_slot_q <= seq_ing_frame_slot;
@@ -292,6 +295,8 @@ module mrs_ingest_front (
       dc_enable_q <= desc.dc_enable;
       window_enable_q <= desc.range_window_enable;
       window_bank_q <= desc.range_window_bank;
+      blank_enable_q <= desc.blank_enable;
+      blank_threshold_q <= desc.blank_threshold;
     end
   end
 
@@ -391,38 +396,23 @@ module mrs_ingest_front (
     end
   end
 
-  // Keep the window index of the next valid ready, a new chirp starts at 0
-  assign index_mirror = index_last_q ^ chirp_index_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_index_q <= '0;
-    end else if (chirp_take && !fe_valid_s1) begin
-      window_index_q <= '0;
-    end else if (chirp_index_q < index_mirror) begin
-      window_index_q <= WindowIndexWidth'(chirp_index_q);
-    end else begin
-      window_index_q <= WindowIndexWidth'(index_mirror);
-    end
-  end
-
-  // Request one coefficient per written valid
-  assign ing_host_window_valid = front_lanes_write_start;
-  assign ing_host_window_bank = window_bank_q;
-  assign ing_host_window_index = chirp_take ? '0 : window_index_q;
-
-  // Drive the lane datapath
+  // Drive the lane datapath and the blanking look-ahead
   assign front_lanes_sample_valid = sample_valid;
   assign front_lanes_sample_first = (sample_index == '0);
   assign front_lanes_sample_last = sample_last;
   assign front_lanes_write_start = sample_valid && (cause_now == '0);
-  assign front_lanes_half = chirp_take ? take_half : group_half_q;
-  assign front_lanes_slot = chirp_take ? slot_base_take : chirp_slot_q;
-  assign front_lanes_index = sample_index;
   assign front_lanes_log_size = log_size_q;
-  assign front_lanes_lane_count = lane_count_q;
   assign front_lanes_lane_mask = lane_mask_q;
   assign front_lanes_dc_enable = dc_enable_q;
-  assign front_lanes_window_enable = window_enable_q;
+  assign front_blank_half = chirp_take ? take_half : group_half_q;
+  assign front_blank_slot = chirp_take ? slot_base_take : chirp_slot_q;
+  assign front_blank_index = sample_index;
+  assign front_blank_lane_count = lane_count_q;
+  assign front_blank_frame = frame_slot_q;
+  assign front_blank_window_enable = window_enable_q;
+  assign front_blank_window_bank = window_bank_q;
+  assign front_blank_enable = blank_enable_q;
+  assign front_blank_threshold = blank_threshold_q;
 
   // Drive the half and record updates
   assign front_jobs_acquire = acquire;

@@ -48,9 +48,9 @@ module mrs_ingest_jobs (
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueLevelWidth = $clog2(QueueDepth + 1);
 
-  // Writes still in the lane pipeline when a group closes land within this
-  // many cycles, so the half waits before its jobs are offered
-  localparam int unsigned DrainCycles = 20;
+  // The blanking flush writes the last samples of a chirp up to 41 cycles after
+  // its Nth valid, so a closed half waits this long before its jobs are offered
+  localparam int unsigned DrainCycles = 47;
   localparam int unsigned DrainWidth = $clog2(DrainCycles + 1);
 
   typedef struct packed {

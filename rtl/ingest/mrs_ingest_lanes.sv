@@ -9,15 +9,24 @@ module mrs_ingest_lanes (
     input logic front_lanes_sample_first,
     input logic front_lanes_sample_last,
     input logic front_lanes_write_start,
-    input logic front_lanes_half,
-    input logic [mrs_pkg::ChirpSlotWidth-1:0] front_lanes_slot,
-    input logic [mrs_pkg::LogMaxFftSize-1:0] front_lanes_index,
     input mrs_pkg::size_code_t front_lanes_log_size,
-    input logic [4:0] front_lanes_lane_count,
     input logic [mrs_pkg::NumLanes-1:0] front_lanes_lane_mask,
     input logic front_lanes_dc_enable,
-    input logic front_lanes_window_enable,
+    output logic [mrs_pkg::NumLanes-1:0][1:0][mrs_pkg::SampleWidth:0] lanes_blank_diff,
+    input logic blank_lanes_start,
+    input logic blank_lanes_flush,
+    input logic blank_lanes_half,
+    input logic [mrs_pkg::ChirpSlotWidth-1:0] blank_lanes_slot,
+    input logic [mrs_pkg::LogMaxFftSize-1:0] blank_lanes_index,
+    input mrs_pkg::size_code_t blank_lanes_log_size,
+    input logic [4:0] blank_lanes_lane_count,
+    input logic [mrs_pkg::FrameIdWidth-1:0] blank_lanes_frame,
+    input logic blank_lanes_window_enable,
+    input logic [mrs_pkg::NumLanes-1:0][1:0][mrs_pkg::SampleWidth:0] blank_lanes_value,
+    input logic [mrs_pkg::NumLanes-1:0][2:0] blank_lanes_level,
     input logic [mrs_pkg::WindowCoefWidth-1:0] host_ing_window_coef,
+    output logic [1:0] lanes_blanked_count,
+    output logic [mrs_pkg::FrameIdWidth-1:0] lanes_blanked_frame,
     output logic lanes_buffer_write,
     output logic lanes_buffer_half,
     output logic lanes_buffer_second,
@@ -30,6 +39,7 @@ module mrs_ingest_lanes (
   import mrs_pkg::SampleWidth;
   import mrs_pkg::ChirpSlotWidth;
   import mrs_pkg::LogMaxFftSize;
+  import mrs_pkg::FrameIdWidth;
   import mrs_pkg::WindowCoefWidth;
   import mrs_pkg::EccWordWidth;
   import mrs_pkg::size_code_t;
@@ -45,16 +55,24 @@ module mrs_ingest_lanes (
   localparam int unsigned BankWidth = 3;
   localparam int unsigned SumWidth = SampleWidth + LogMaxFftSize;
   localparam int unsigned DiffWidth = SampleWidth + 1;
+  localparam int unsigned BiasedWidth = DiffWidth + 1;
+  localparam int unsigned LevelWidth = 3;
   localparam int unsigned ProductWidth = DiffWidth + WindowCoefWidth + 1;
   localparam int unsigned WindowFracBits = 17;
   localparam int unsigned ScaledWidth = ProductWidth - WindowFracBits;
   localparam int unsigned MinLogSize = 3;
+  localparam int unsigned CoefWait = 3;
   localparam logic [WindowCoefWidth-1:0] WindowUnity = WindowCoefWidth'(1 << WindowFracBits);
   localparam sample_word_t SampleMax = {1'b0, {(SampleWidth - 1) {1'b1}}};
   localparam sample_word_t SampleMin = {1'b1, {(SampleWidth - 1) {1'b0}}};
 
+  // Blanking levels, as in the look-ahead
+  localparam logic [LevelWidth-1:0] LevelPass = 3'd0;
+  localparam logic [LevelWidth-1:0] LevelBurst = 3'd4;
+
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [DiffWidth-1:0] diff_t;
+  typedef logic signed [BiasedWidth-1:0] biased_t;
   typedef logic signed [ProductWidth-1:0] product_t;
 
   // Address fields that travel beside a lane pair
@@ -79,6 +97,7 @@ module mrs_ingest_lanes (
   logic [NumLanes-1:0] rank_mask_q;
   logic [NumLanes-1:0][RankWidth-1:0] rank_of_lane_q;
   logic [NumLanes-1:0][RankWidth-1:0] lane_of_rank_q;
+  logic [NumLanes-1:0][RankWidth-1:0] flush_table_q;
 
   // Pair engine
   logic engine_active_q;
@@ -89,9 +108,11 @@ module mrs_ingest_lanes (
   logic [ChirpSlotWidth-1:0] engine_slot_q;
   logic [IndexWidth-1:0] engine_index_q;
   size_code_t engine_log_size_q;
+  logic [FrameIdWidth-1:0] engine_frame_q;
   logic [NumLanes-1:0][RankWidth-1:0] engine_table_q;
   logic engine_window_enable_q;
-  logic [1:0] coef_wait_q;
+  logic [CoefWait-1:0] coef_wait_q;
+  logic [WindowCoefWidth-1:0] coef_s3;
   logic [WindowCoefWidth-1:0] coef_q;
   logic [RankWidth-1:0] rank_first;
   logic [RankWidth-1:0] rank_second;
@@ -103,22 +124,32 @@ module mrs_ingest_lanes (
   logic [ChirpSlotWidth-1:0] slot_p1;
   logic [IndexWidth-1:0] index_p1;
   size_code_t log_size_p1;
+  logic [FrameIdWidth-1:0] frame_p1;
   diff_t diff_p1[PairLanes][NumParts];
+  logic [LevelWidth-1:0] level_p1[PairLanes];
   logic valid_p2;
   place_t place_p2;
-  diff_t diff_p2[PairLanes][NumParts];
+  logic [FrameIdWidth-1:0] frame_p2;
+  biased_t biased_p2[PairLanes][NumParts];
+  logic [LevelWidth-1:0] level_p2[PairLanes];
+  logic [PairLanes-1:0] nonzero_p2;
   logic valid_p3;
   place_t place_p3;
-  product_t product_p3[PairLanes][NumParts];
+  logic [FrameIdWidth-1:0] frame_p3;
+  diff_t blanked_p3[PairLanes][NumParts];
+  logic [PairLanes-1:0] changed_p3;
   logic valid_p4;
   place_t place_p4;
-  product_t biased_p4[PairLanes][NumParts];
+  product_t product_p4[PairLanes][NumParts];
   logic valid_p5;
   place_t place_p5;
-  sample_word_t out_p5[PairLanes][NumParts];
+  product_t biased_p5[PairLanes][NumParts];
   logic valid_p6;
   place_t place_p6;
-  logic [PairLanes-1:0][EccWordWidth-1:0] code_p6;
+  sample_word_t out_p6[PairLanes][NumParts];
+  logic valid_p7;
+  place_t place_p7;
+  logic [PairLanes-1:0][EccWordWidth-1:0] code_p7;
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_raw
     assign raw[lane][0] = fe_i_s1[lane];
@@ -202,6 +233,12 @@ module mrs_ingest_lanes (
     end
   end
 
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_diff
+    for (genvar part = 0; part < NumParts; part++) begin : g_part
+      assign lanes_blank_diff[lane][part] = diff_q[lane][part];
+    end
+  end
+
   // Build the rank tables from the lane mask
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,12 +268,19 @@ module mrs_ingest_lanes (
     end
   end
 
-  // Start the pair engine on every written valid
+  // Keep the lane order of a chirp for its flush passes
+  always_ff @(posedge clk) begin
+    if (front_lanes_write_start && front_lanes_sample_last) begin
+      flush_table_q <= lane_of_rank_q;
+    end
+  end
+
+  // Start the pair engine on every pass of the look-ahead
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_active_q <= 1'b0;
       engine_pair_q   <= '0;
-    end else if (front_lanes_write_start) begin
+    end else if (blank_lanes_start) begin
       engine_active_q <= 1'b1;
       engine_pair_q   <= '0;
     end else if (engine_active_q) begin
@@ -248,30 +292,35 @@ module mrs_ingest_lanes (
   end
 
   always_ff @(posedge clk) begin
-    if (front_lanes_write_start) begin
-      engine_pair_last_q <= PairWidth'((front_lanes_lane_count - 1'b1) >> 1);
-      engine_count_q <= front_lanes_lane_count;
-      engine_half_q <= front_lanes_half;
-      engine_slot_q <= front_lanes_slot;
-      engine_index_q <= front_lanes_index;
-      engine_log_size_q <= front_lanes_log_size;
-      engine_table_q <= lane_of_rank_q;
-      engine_window_enable_q <= front_lanes_window_enable;
+    if (blank_lanes_start) begin
+      engine_pair_last_q <= PairWidth'((blank_lanes_lane_count - 1'b1) >> 1);
+      engine_count_q <= blank_lanes_lane_count;
+      engine_half_q <= blank_lanes_half;
+      engine_slot_q <= blank_lanes_slot;
+      engine_index_q <= blank_lanes_index;
+      engine_log_size_q <= blank_lanes_log_size;
+      engine_frame_q <= blank_lanes_frame;
+      engine_table_q <= blank_lanes_flush ? flush_table_q : lane_of_rank_q;
+      engine_window_enable_q <= blank_lanes_window_enable;
     end
   end
 
-  // Take the coefficient two cycles after its request
+  // Take the coefficient two cycles after its request and hold it one more,
+  // the last pair of a pass multiplies three cycles after the next request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coef_wait_q <= '0;
     end else begin
-      coef_wait_q <= {coef_wait_q[0], front_lanes_write_start};
+      coef_wait_q <= {coef_wait_q[CoefWait-2:0], blank_lanes_start};
     end
   end
 
   always_ff @(posedge clk) begin
     if (coef_wait_q[1]) begin
-      coef_q <= engine_window_enable_q ? host_ing_window_coef : WindowUnity;
+      coef_s3 <= engine_window_enable_q ? host_ing_window_coef : WindowUnity;
+    end
+    if (coef_wait_q[2]) begin
+      coef_q <= coef_s3;
     end
   end
 
@@ -294,14 +343,16 @@ module mrs_ingest_lanes (
       slot_p1 <= engine_slot_q + ChirpSlotWidth'(rank_first);
       index_p1 <= engine_index_q;
       log_size_p1 <= engine_log_size_q;
+      frame_p1 <= engine_frame_q;
+      level_p1[0] <= blank_lanes_level[engine_table_q[rank_first]];
+      level_p1[1] <= blank_lanes_level[engine_table_q[rank_second]];
       for (int unsigned part = 0; part < NumParts; part++) begin
-        diff_p1[0][part] <= diff_q[engine_table_q[rank_first]][part];
-        diff_p1[1][part] <= diff_q[engine_table_q[rank_second]][part];
+        diff_p1[0][part] <= blank_lanes_value[engine_table_q[rank_first]][part];
+        diff_p1[1][part] <= blank_lanes_value[engine_table_q[rank_second]][part];
       end
     end
   end
 
-  // Place both lanes in the chirp buffer, blanking passes the samples through
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_p2 <= 1'b0;
@@ -309,15 +360,18 @@ module mrs_ingest_lanes (
       valid_p4 <= 1'b0;
       valid_p5 <= 1'b0;
       valid_p6 <= 1'b0;
+      valid_p7 <= 1'b0;
     end else begin
       valid_p2 <= valid_p1;
       valid_p3 <= valid_p2;
       valid_p4 <= valid_p3;
       valid_p5 <= valid_p4;
       valid_p6 <= valid_p5;
+      valid_p7 <= valid_p6;
     end
   end
 
+  // Place both lanes in the chirp buffer
   always_ff @(posedge clk) begin
     if (valid_p1) begin
       logic [RowWidth-1:0] row_base;
@@ -330,17 +384,70 @@ module mrs_ingest_lanes (
       place_p2.row[0] <= (slot_p1 << (log_size_p1 - size_code_t'(MinLogSize))) | row_base;
       place_p2.row[1] <= ((slot_p1 << (log_size_p1 - size_code_t'(MinLogSize))) +
           row_step) | row_base;
-      diff_p2 <= diff_p1;
+      frame_p2 <= frame_p1;
+      level_p2 <= level_p1;
+    end
+  end
+
+  // Add the round-half-even bias of the ramp shift
+  always_ff @(posedge clk) begin
+    if (valid_p1) begin
+      for (int unsigned lane = 0; lane < PairLanes; lane++) begin
+        for (int unsigned part = 0; part < NumParts; part++) begin
+          biased_t bias;
+          bias = '0;
+          for (int unsigned shift = 1; shift < LevelBurst; shift++) begin
+            if (level_p1[lane] == LevelWidth'(shift)) begin
+              bias = biased_t'((1 << (shift - 1)) - 1) + biased_t'(diff_p1[lane][part][shift]);
+            end
+          end
+          biased_p2[lane][part] <= biased_t'(diff_p1[lane][part]) + bias;
+        end
+        nonzero_p2[lane] <= (diff_p1[lane][0] != '0) || (diff_p1[lane][1] != '0);
+      end
+    end
+  end
+
+  // Shift the ramp samples and zero the burst, a shift changes every value
+  // but 0, so a lane changes when it is on a ramp and not all zero
+  always_ff @(posedge clk) begin
+    if (valid_p2) begin
+      place_p3 <= place_p2;
+      frame_p3 <= frame_p2;
+      for (int unsigned lane = 0; lane < PairLanes; lane++) begin
+        for (int unsigned part = 0; part < NumParts; part++) begin
+          if (level_p2[lane] == LevelBurst) begin
+            blanked_p3[lane][part] <= '0;
+          end else begin
+            blanked_p3[lane][part] <= diff_t'(biased_p2[lane][part] >>> level_p2[lane]);
+          end
+        end
+        changed_p3[lane] <= (level_p2[lane] != LevelPass) && nonzero_p2[lane];
+      end
+    end
+  end
+
+  // Count the changed lanes of the pair
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lanes_blanked_count <= '0;
+      lanes_blanked_frame <= '0;
+    end else begin
+      lanes_blanked_count <= '0;
+      if (valid_p3) begin
+        lanes_blanked_count <= 2'(changed_p3[0]) + 2'(changed_p3[1] && place_p3.second);
+        lanes_blanked_frame <= frame_p3;
+      end
     end
   end
 
   // Multiply by the window coefficient
   always_ff @(posedge clk) begin
-    if (valid_p2) begin
-      place_p3 <= place_p2;
+    if (valid_p3) begin
+      place_p4 <= place_p3;
       for (int unsigned lane = 0; lane < PairLanes; lane++) begin
         for (int unsigned part = 0; part < NumParts; part++) begin
-          product_p3[lane][part] <= product_t'(diff_p2[lane][part]) * product_t'({1'b0, coef_q});
+          product_p4[lane][part] <= product_t'(blanked_p3[lane][part]) * product_t'({1'b0, coef_q});
         end
       end
     end
@@ -348,13 +455,13 @@ module mrs_ingest_lanes (
 
   // Round half to even by 17 bits
   always_ff @(posedge clk) begin
-    if (valid_p3) begin
-      place_p4 <= place_p3;
+    if (valid_p4) begin
+      place_p5 <= place_p4;
       for (int unsigned lane = 0; lane < PairLanes; lane++) begin
         for (int unsigned part = 0; part < NumParts; part++) begin
-          biased_p4[lane][part] <= product_p3[lane][part] +
+          biased_p5[lane][part] <= product_p4[lane][part] +
               product_t'((1 << (WindowFracBits - 1)) - 1) +
-              product_t'(product_p3[lane][part][WindowFracBits]);
+              product_t'(product_p4[lane][part][WindowFracBits]);
         end
       end
     end
@@ -362,18 +469,18 @@ module mrs_ingest_lanes (
 
   // Saturate to 16 bits
   always_ff @(posedge clk) begin
-    if (valid_p4) begin
-      place_p5 <= place_p4;
+    if (valid_p5) begin
+      place_p6 <= place_p5;
       for (int unsigned lane = 0; lane < PairLanes; lane++) begin
         for (int unsigned part = 0; part < NumParts; part++) begin
           logic signed [ScaledWidth-1:0] scaled;
-          scaled = biased_p4[lane][part][ProductWidth-1:WindowFracBits];
+          scaled = biased_p5[lane][part][ProductWidth-1:WindowFracBits];
           if (scaled > ScaledWidth'(SampleMax)) begin
-            out_p5[lane][part] <= SampleMax;
+            out_p6[lane][part] <= SampleMax;
           end else if (scaled < ScaledWidth'(SampleMin)) begin
-            out_p5[lane][part] <= SampleMin;
+            out_p6[lane][part] <= SampleMin;
           end else begin
-            out_p5[lane][part] <= scaled[SampleWidth-1:0];
+            out_p6[lane][part] <= scaled[SampleWidth-1:0];
           end
         end
       end
@@ -382,31 +489,31 @@ module mrs_ingest_lanes (
 
   // Encode both words
   for (genvar lane = 0; lane < PairLanes; lane++) begin : g_encode
-    logic [EccWordWidth-1:0] code_p5;
+    logic [EccWordWidth-1:0] code_p6;
 
     mrs_secded_enc u_encode (
-        .in_data ({out_p5[lane][1], out_p5[lane][0]}),
-        .out_code(code_p5)
+        .in_data ({out_p6[lane][1], out_p6[lane][0]}),
+        .out_code(code_p6)
     );
 
     always_ff @(posedge clk) begin
-      if (valid_p5) begin
-        code_p6[lane] <= code_p5;
+      if (valid_p6) begin
+        code_p7[lane] <= code_p6;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_p5) begin
-      place_p6 <= place_p5;
+    if (valid_p6) begin
+      place_p7 <= place_p6;
     end
   end
 
-  assign lanes_buffer_write = valid_p6;
-  assign lanes_buffer_half = place_p6.half;
-  assign lanes_buffer_second = place_p6.second;
-  assign lanes_buffer_bank = place_p6.bank;
-  assign lanes_buffer_row = place_p6.row;
-  assign lanes_buffer_code = code_p6;
+  assign lanes_buffer_write = valid_p7;
+  assign lanes_buffer_half = place_p7.half;
+  assign lanes_buffer_second = place_p7.second;
+  assign lanes_buffer_bank = place_p7.bank;
+  assign lanes_buffer_row = place_p7.row;
+  assign lanes_buffer_code = code_p7;
 
 endmodule

@@ -126,6 +126,11 @@ module mrs_top
   logic [TxSlotWidth-1:0] ing_seq_chirp_tx;
   logic ing_seq_ecc_double;
   logic [FrameIdWidth-1:0] ing_seq_ecc_frame;
+  // Blanking counts without a sequencer input yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] ing_seq_blanked;
+  logic [FrameIdWidth-1:0] ing_seq_blanked_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ing_seq_job_valid;
   range_job_t ing_seq_job;
   logic seq_ing_job_ready;
@@ -350,6 +355,8 @@ module mrs_top
       .ing_seq_chirp_frame  (ing_seq_chirp_frame),
       .ing_seq_chirp_loop   (ing_seq_chirp_loop),
       .ing_seq_chirp_tx     (ing_seq_chirp_tx),
+      .ing_seq_blanked      (ing_seq_blanked),
+      .ing_seq_blanked_frame(ing_seq_blanked_frame),
       .ing_seq_ecc_double   (ing_seq_ecc_double),
       .ing_seq_ecc_frame    (ing_seq_ecc_frame),
       .ing_seq_job_valid    (ing_seq_job_valid),
