@@ -71,7 +71,7 @@ help:
 	@echo "Targets:"
 	@echo "  lint           Verilator -Wall and slang on every shipped build, its checkers and the common modules"
 	@echo "  elab           Yosys read_slang elaboration: no latch, loop, undriven or multiply driven net"
-	@echo "  test           model tests, common unit tests and FFT testbench groups, JOBS=$(JOBS) in parallel"
+	@echo "  test           model tests, common and ingest unit tests, FFT and top testbench groups, JOBS=$(JOBS) in parallel"
 	@echo "  mutants        mutation testing of the units in MUTANT_UNITS ($(MUTANT_UNITS))"
 	@echo "  mutants-check  list mutant rows whose line no longer matches"
 	@echo "  acceptance     long top-level acceptance runs, outside CI"
@@ -150,7 +150,7 @@ FFT_BUILD := $(BUILD)/tb/fft
 FFT_JOBS := $(addprefix fft-,$(FFT_GROUPS))
 TOP_BUILD := $(BUILD)/tb/top
 TOP_JOBS := $(addprefix top-,$(TOP_GROUPS))
-TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect
+TEST_JOBS := model common ingest fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect
 .PHONY: $(addprefix test-job-,$(TEST_JOBS))
 
 # Run one test job, prefix its output and keep its status for the summary
@@ -185,6 +185,9 @@ test-job-fft-compile:
 
 $(addprefix test-job-,$(FFT_JOBS)): test-job-fft-%: test-job-fft-compile
 	$(call run_test,fft-$*,$(MAKE) --no-print-directory -C dv/tb/fft $* BUILD_DIR=$(FFT_BUILD))
+
+test-job-ingest:
+	$(call run_test,ingest,$(MAKE) --no-print-directory -C dv/tb/ingest BUILD_DIR=$(BUILD)/tb/ingest)
 
 test-job-detect:
 	$(call run_test,detect,$(MAKE) --no-print-directory -C dv/tb/detect BUILD_DIR=$(BUILD)/tb/detect)

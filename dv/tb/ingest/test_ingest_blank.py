@@ -1,0 +1,422 @@
+"""Interference blanking through the ingest, against the chain written from the specification."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+NUM_LANES = 16
+NUM_SLOTS = 3
+CLOCK_NS = 10
+WINDOW_ONE = 1 << 17
+WINDOW_STEP = 61
+MIN_SPACING = 8
+LOOKAHEAD = 3
+
+# Ramp shift by distance to the nearest burst sample
+RAMP_SHIFT = {1: 3, 2: 2, 3: 1}
+
+
+# ---------------------------------------------------------------------------
+# Reference chain
+
+
+def rhe(value, shift):
+    if shift == 0:
+        return value
+    quotient, remainder = divmod(value, 1 << shift)
+    half = 1 << (shift - 1)
+    if remainder > half or (remainder == half and quotient & 1):
+        quotient += 1
+    return quotient
+
+
+def sat16(value):
+    return max(-32768, min(32767, value))
+
+
+def blank_lane(d_i, d_q, enable, threshold):
+    """Blank one lane of one chirp, return the values and the changed flags."""
+    count = len(d_i)
+    bursts = [n for n in range(count) if enable and max(abs(d_i[n]), abs(d_q[n])) > threshold]
+    out_i = []
+    out_q = []
+    changed = []
+    for n in range(count):
+        distance = min([abs(n - m) for m in bursts] + [LOOKAHEAD + 1])
+        if distance == 0:
+            b_i, b_q = 0, 0
+        elif distance in RAMP_SHIFT:
+            b_i = rhe(d_i[n], RAMP_SHIFT[distance])
+            b_q = rhe(d_q[n], RAMP_SHIFT[distance])
+        else:
+            b_i, b_q = d_i[n], d_q[n]
+        out_i.append(b_i)
+        out_q.append(b_q)
+        changed.append(b_i != d_i[n] or b_q != d_q[n])
+    return out_i, out_q, changed
+
+
+def window_coef(profile, n, size):
+    if not profile["window_enable"]:
+        return WINDOW_ONE
+    return WINDOW_ONE - WINDOW_STEP * min(n, size - 1 - n)
+
+
+class Chain:
+    """DC removal, blanking and window of every lane, with the lane means."""
+
+    def __init__(self):
+        self.mean = [[0, 0] for _ in range(NUM_LANES)]
+
+    def chirp(self, profile, chirp):
+        """Return the stored lane outputs and the blanked count of one chirp."""
+        size = 1 << profile["log_size"]
+        taken = chirp.get("cut", size)
+        lanes = [lane for lane in range(NUM_LANES) if profile["lane_mask"] >> lane & 1]
+        outputs = {}
+        blanked = 0
+        for rank, lane in enumerate(lanes):
+            mean = self.mean[lane] if profile["dc_enable"] else [0, 0]
+            d_i = [chirp["i"][n][lane] - mean[0] for n in range(taken)]
+            d_q = [chirp["q"][n][lane] - mean[1] for n in range(taken)]
+            b_i, b_q, changed = blank_lane(d_i, d_q, profile["blank_enable"], profile["threshold"])
+            if taken == size:
+                written = size
+            else:
+                written = max(0, taken - LOOKAHEAD)
+            blanked += sum(changed[:written])
+            outputs[rank] = [
+                (
+                    sat16(rhe(b_i[n] * window_coef(profile, n, size), 17)),
+                    sat16(rhe(b_q[n] * window_coef(profile, n, size), 17)),
+                )
+                for n in range(taken)
+            ]
+
+        # Every chirp that reaches its Nth valid updates the means
+        if taken == size:
+            for lane in range(NUM_LANES):
+                for part, key in enumerate(("i", "q")):
+                    total = sum(chirp[key][n][lane] for n in range(size))
+                    self.mean[lane][part] = rhe(total, profile["log_size"])
+        return outputs, blanked
+
+
+# ---------------------------------------------------------------------------
+# Stimulus
+
+
+def noise_chirp(rng, size, amplitude, offset):
+    return {
+        "i": [[rng.randint(-amplitude, amplitude) + offset for _ in range(NUM_LANES)] for _ in range(size)],
+        "q": [[rng.randint(-amplitude, amplitude) - offset for _ in range(NUM_LANES)] for _ in range(size)],
+    }
+
+
+def put(chirp, lane, n, value_i, value_q):
+    chirp["i"][n][lane] = value_i
+    chirp["q"][n][lane] = value_q
+
+
+def burst_value(rng):
+    return rng.choice((-1, 1)) * rng.randint(12000, 32767)
+
+
+def burst_chirp(rng, size, threshold):
+    """Quiet lanes with bursts at the edges, close together and at the threshold."""
+    chirp = noise_chirp(rng, size, 1500, 200)
+    put(chirp, 0, 0, burst_value(rng), 0)
+    put(chirp, 1, size - 1, 0, burst_value(rng))
+    for n in (size // 2 - 1, size // 2, size // 2 + 1):
+        put(chirp, 2, n, burst_value(rng), burst_value(rng))
+    put(chirp, 3, 8, burst_value(rng), 10)
+    put(chirp, 3, 12, -10, burst_value(rng))
+    put(chirp, 4, 5, burst_value(rng), 0)
+    put(chirp, 4, 12, burst_value(rng), 0)
+    put(chirp, 5, 1, 0, burst_value(rng))
+    put(chirp, 5, size - 2, burst_value(rng), 0)
+    put(chirp, 6, 4, threshold + 200, 0)
+    put(chirp, 6, 9, 0, -threshold + 150)
+    put(chirp, 7, 6, 32767, -32768)
+    put(chirp, 7, 7, -32768, 32767)
+    for lane in range(8, NUM_LANES):
+        for n in range(size):
+            if rng.random() < 0.06:
+                put(chirp, lane, n, burst_value(rng), burst_value(rng))
+    return chirp
+
+
+# ---------------------------------------------------------------------------
+# Testbench
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.chain = Chain()
+        self.frame_count = 0
+        self.jobs = deque()
+        self.samples = []
+        self.expected = {}
+        self.expected_blanked = [0] * NUM_SLOTS
+        self.seen_blanked = [0] * NUM_SLOTS
+        self.expected_drops = 0
+        self.stored = 0
+        self.dropped = 0
+        self.checked = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        for name in ("fe_valid", "fe_i", "fe_q", "fe_frame_start", "fe_chirp_start", "fe_tx_slot",
+                     "end_frame", "read_valid", "read_half", "read_slot"):
+            getattr(dut, name).value = 0
+        dut.job_ready.value = 1
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 4)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.reader())
+
+    def set_profile(self, profile):
+        dut = self.dut
+        dut.lane_mask.value = profile["lane_mask"]
+        dut.range_size.value = profile["log_size"]
+        dut.tx_slots.value = profile["tx_slots"]
+        dut.log_loops.value = profile["log_loops"]
+        dut.group_chirps.value = profile["group"]
+        dut.dc_enable.value = int(profile["dc_enable"])
+        dut.window_enable.value = int(profile["window_enable"])
+        dut.blank_enable.value = int(profile["blank_enable"])
+        dut.blank_threshold.value = profile["threshold"]
+
+    async def watchdog(self, cycles):
+        await ClockCycles(self.dut.clk, cycles)
+        raise AssertionError(f"watchdog: test still running after {cycles} cycles")
+
+    async def monitor(self):
+        """Collect jobs, read data and blanking counts once per cycle."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            blanked = int(dut.blanked.value)
+            assert int(dut.event_blanked.value) == blanked, "host event and sequencer counts differ"
+            self.seen_blanked[int(dut.blanked_frame.value)] += blanked
+            self.stored += int(dut.event_stored.value)
+            self.dropped += int(dut.event_dropped.value)
+            if int(dut.job_valid.value):
+                self.jobs.append(
+                    (
+                        int(dut.job_half.value),
+                        int(dut.job_slot.value),
+                        (int(dut.job_frame.value), int(dut.job_loop.value), int(dut.job_tx.value),
+                         int(dut.job_rank.value)),
+                    )
+                )
+            if int(dut.data_valid.value):
+                value_i = dut.data_i.value.to_signed()
+                value_q = dut.data_q.value.to_signed()
+                self.samples.append((value_i, value_q, int(dut.data_last.value)))
+
+    async def reader(self):
+        """Read every offered range transform and compare it with the chain."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not self.jobs:
+                continue
+            half, slot, key = self.jobs.popleft()
+            dut.read_valid.value = 1
+            dut.read_half.value = half
+            dut.read_slot.value = slot
+            while True:
+                await ReadOnly()
+                accepted = int(dut.read_ready.value)
+                await RisingEdge(dut.clk)
+                if accepted:
+                    break
+            dut.read_valid.value = 0
+            while not (self.samples and self.samples[-1][2]):
+                await RisingEdge(dut.clk)
+            got = [(value_i, value_q) for value_i, value_q, _ in self.samples]
+            self.samples = []
+            assert key in self.expected, f"job {key} was not expected"
+            want = self.expected.pop(key)
+            assert len(got) == len(want), f"job {key}: {len(got)} samples, expected {len(want)}"
+            for n, (sample, reference) in enumerate(zip(got, want)):
+                assert sample == reference, f"job {key} sample {n}: {sample}, expected {reference}"
+            self.checked += 1
+
+    async def frame(self, profile, chirps, spacing, rng=None, wait=True):
+        """Drive one frame and queue what its range transforms must hold."""
+        dut = self.dut
+        size = 1 << profile["log_size"]
+
+        # The wrapper moves to the next frame slot on every frame-start
+        slot = (self.frame_count + 1) % NUM_SLOTS
+        self.frame_count += 1
+        self.set_profile(profile)
+        dut.fe_frame_start.value = 1
+        await RisingEdge(dut.clk)
+        dut.fe_frame_start.value = 0
+        await ClockCycles(dut.clk, 2 * MIN_SPACING)
+
+        for position, chirp in enumerate(chirps):
+            tx = position % profile["tx_slots"]
+            loop = position // profile["tx_slots"]
+            outputs, blanked = self.chain.chirp(profile, chirp)
+            self.expected_blanked[slot] += blanked
+            if "cut" in chirp:
+                self.expected_drops += 1
+            else:
+                for rank, values in outputs.items():
+                    self.expected[(slot, loop, tx, rank)] = values
+            dut.fe_chirp_start.value = 1
+            dut.fe_tx_slot.value = tx
+            for n in range(chirp.get("cut", size)):
+                if n:
+                    gap = spacing if rng is None else rng.randint(spacing, spacing + 4)
+                    await ClockCycles(dut.clk, gap - 1)
+                    await RisingEdge(dut.clk)
+                dut.fe_valid.value = 1
+                dut.fe_i.value = pack(chirp["i"][n])
+                dut.fe_q.value = pack(chirp["q"][n])
+                await RisingEdge(dut.clk)
+                dut.fe_valid.value = 0
+                dut.fe_chirp_start.value = 0
+            await ClockCycles(dut.clk, spacing - 1)
+        dut._log.info(f"frame in slot {slot}: {len(chirps)} chirps driven")
+        if wait:
+            await self.drain()
+
+    async def drain(self):
+        dut = self.dut
+        while self.expected or self.jobs:
+            await RisingEdge(dut.clk)
+        await ClockCycles(dut.clk, 100)
+        assert self.seen_blanked == self.expected_blanked, (
+            f"blanked counts by frame slot {self.seen_blanked}, expected {self.expected_blanked}"
+        )
+        assert self.dropped == self.expected_drops, f"{self.dropped} drops, expected {self.expected_drops}"
+        dut._log.info(f"{self.checked} transforms checked, blanked counts {self.seen_blanked}")
+
+
+def pack(values):
+    word = 0
+    for lane, value in enumerate(values):
+        word |= (value & 0xFFFF) << (16 * lane)
+    return word
+
+
+def profile_of(**fields):
+    profile = {
+        "lane_mask": 0xFFFF,
+        "log_size": 5,
+        "tx_slots": 2,
+        "log_loops": 1,
+        "group": 2,
+        "dc_enable": True,
+        "window_enable": True,
+        "blank_enable": True,
+        "threshold": 6000,
+    }
+    profile.update(fields)
+    return profile
+
+
+# ---------------------------------------------------------------------------
+# Tests
+
+
+@cocotb.test()
+async def test_bursts_all_lanes(dut):
+    """16 lanes at the minimum valid spacing, bursts at the edges, close and at the threshold."""
+    bench = Bench(dut)
+    await bench.start()
+    cocotb.start_soon(bench.watchdog(40000))
+    rng = random.Random(3)
+    profile = profile_of()
+    chirps = [burst_chirp(rng, 32, profile["threshold"]) for _ in range(4)]
+    await bench.frame(profile, chirps, MIN_SPACING)
+    assert bench.checked == 4 * NUM_LANES
+    assert bench.seen_blanked[1] > 0
+
+
+@cocotb.test()
+async def test_disabled_is_unchanged(dut):
+    """BLANK_ENABLE at 0 leaves every sample as DC removal made it, even at threshold 0."""
+    bench = Bench(dut)
+    await bench.start()
+    cocotb.start_soon(bench.watchdog(40000))
+    rng = random.Random(5)
+    profile = profile_of(blank_enable=False, threshold=0)
+    chirps = [burst_chirp(rng, 32, 6000) for _ in range(4)]
+    await bench.frame(profile, chirps, MIN_SPACING)
+    assert bench.checked == 4 * NUM_LANES
+    assert bench.seen_blanked == [0] * NUM_SLOTS
+
+
+@cocotb.test()
+async def test_odd_lanes_minimum_size(dut):
+    """Five lanes, N of 8 and threshold 0, so every nonzero sample is a burst."""
+    bench = Bench(dut)
+    await bench.start()
+    cocotb.start_soon(bench.watchdog(40000))
+    rng = random.Random(9)
+    profile = profile_of(lane_mask=0xA049, log_size=3, tx_slots=1, log_loops=2, group=4,
+                         dc_enable=False, window_enable=False, threshold=0)
+    chirps = []
+    for _ in range(4):
+        chirp = noise_chirp(rng, 8, 0, 0)
+        for lane in range(NUM_LANES):
+            for n in range(8):
+                if rng.random() < 0.3:
+                    put(chirp, lane, n, rng.randint(-9, 9), rng.randint(-9, 9))
+        chirps.append(chirp)
+    await bench.frame(profile, chirps, MIN_SPACING, rng=rng)
+    assert bench.checked == 4 * 5
+
+
+@cocotb.test()
+async def test_short_chirp_counts(dut):
+    """A chirp cut after m valids counts its samples 0 to m - 4 and no others."""
+    bench = Bench(dut)
+    await bench.start()
+    cocotb.start_soon(bench.watchdog(60000))
+    rng = random.Random(13)
+    profile = profile_of(lane_mask=0x000F, log_size=4, tx_slots=1, log_loops=2, group=2, threshold=100)
+    for cut in (9, 2):
+        chirps = []
+        for position in range(4):
+            chirp = noise_chirp(rng, 16, 60, 20)
+            for lane in range(4):
+                for n in range(16):
+                    if rng.random() < 0.2:
+                        put(chirp, lane, n, burst_value(rng), 0)
+            if position == 1:
+                chirp["cut"] = cut
+            chirps.append(chirp)
+        await bench.frame(profile, chirps, MIN_SPACING)
+    assert bench.checked == 2 * 3 * 4
+
+
+@cocotb.test()
+async def test_flush_into_next_frame(dut):
+    """The last chirp's flush overlaps the next frame, which has other lanes and settings."""
+    bench = Bench(dut)
+    await bench.start()
+    cocotb.start_soon(bench.watchdog(60000))
+    rng = random.Random(17)
+    first = profile_of(log_size=4, tx_slots=1, log_loops=1, group=2, threshold=5000)
+    second = profile_of(lane_mask=0x00F0, log_size=4, tx_slots=1, log_loops=1, group=2,
+                        window_enable=False, blank_enable=False)
+    chirps_first = [burst_chirp(rng, 16, 5000) for _ in range(2)]
+    chirps_second = [burst_chirp(rng, 16, 5000) for _ in range(2)]
+    await bench.frame(first, chirps_first, MIN_SPACING, wait=False)
+    await bench.frame(second, chirps_second, MIN_SPACING)
+    assert bench.checked == 2 * NUM_LANES + 2 * 4
