@@ -65,7 +65,8 @@ Ingest
    * - ``ing_seq_blanked``, ``ing_seq_blanked_frame``
      - count [1:0] and slot
      - lane samples of the frame changed by blanking in this cycle (0 to 2),
-       for the list header
+       for the list header. Every count of a chirp comes before the range
+       jobs of its half.
    * - ``ing_seq_job``
      - stream of ``range_job_t``
      - one range transform per stored chirp and lane of a closed half, in slot

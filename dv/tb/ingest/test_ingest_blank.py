@@ -163,6 +163,8 @@ class Bench:
         self.expected = {}
         self.expected_blanked = [0] * NUM_SLOTS
         self.seen_blanked = [0] * NUM_SLOTS
+        self.expected_jobs = [0] * NUM_SLOTS
+        self.seen_jobs = [0] * NUM_SLOTS
         self.expected_drops = 0
         self.stored = 0
         self.dropped = 0
@@ -210,14 +212,22 @@ class Bench:
             self.stored += int(dut.event_stored.value)
             self.dropped += int(dut.event_dropped.value)
             if int(dut.job_valid.value):
+                frame = int(dut.job_frame.value)
                 self.jobs.append(
                     (
                         int(dut.job_half.value),
                         int(dut.job_slot.value),
-                        (int(dut.job_frame.value), int(dut.job_loop.value), int(dut.job_tx.value),
-                         int(dut.job_rank.value)),
+                        (frame, int(dut.job_loop.value), int(dut.job_tx.value), int(dut.job_rank.value)),
                     )
                 )
+
+                # Every blanked count of a frame comes before its last range job
+                self.seen_jobs[frame] += 1
+                if self.seen_jobs[frame] == self.expected_jobs[frame]:
+                    assert self.seen_blanked[frame] == self.expected_blanked[frame], (
+                        f"frame slot {frame}: {self.seen_blanked[frame]} blanked samples by its last job, "
+                        f"expected {self.expected_blanked[frame]}"
+                    )
             if int(dut.data_valid.value):
                 value_i = dut.data_i.value.to_signed()
                 value_q = dut.data_q.value.to_signed()
@@ -274,8 +284,12 @@ class Bench:
             if "cut" in chirp:
                 self.expected_drops += 1
             else:
+                self.expected_jobs[slot] += len(outputs)
                 for rank, values in outputs.items():
                     self.expected[(slot, loop, tx, rank)] = values
+
+        for position, chirp in enumerate(chirps):
+            tx = position % profile["tx_slots"]
             dut.fe_chirp_start.value = 1
             dut.fe_tx_slot.value = tx
             for n in range(chirp.get("cut", size)):
