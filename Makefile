@@ -19,7 +19,7 @@ JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 1); [ $$n -gt 4 ] && n=4; echo $$
 
 # Shipped builds and their file lists, package first
 TOPS ?= mrs_fft mrs_reorder mrs_ingest mrs_host mrs_cube_writer mrs_sequencer mrs_top \
-  mrs_doppler_reader mrs_nci mrs_cfar mrs_peak
+  mrs_doppler_reader mrs_nci mrs_cfar mrs_peak mrs_angle
 LISTS_mrs_fft := rtl/mrs_common.f rtl/mrs_fft.f
 LISTS_mrs_reorder := rtl/mrs_common.f rtl/mrs_reorder.f
 LISTS_mrs_ingest := rtl/mrs_common.f rtl/mrs_ingest.f
@@ -33,12 +33,13 @@ LISTS_mrs_doppler_reader := rtl/mrs_common.f rtl/mrs_doppler_reader.f
 LISTS_mrs_nci := rtl/mrs_common.f rtl/mrs_nci.f
 LISTS_mrs_cfar := rtl/mrs_common.f rtl/mrs_cfar.f
 LISTS_mrs_peak := rtl/mrs_common.f rtl/mrs_peak.f
+LISTS_mrs_angle := rtl/mrs_common.f rtl/mrs_fft.f rtl/mrs_angle.f
 CHECKER_LIST := rtl/mrs_checkers.f
 ALL_LISTS := $(LISTS_mrs_top) $(CHECKER_LIST)
 
 # Folders whose every file must be in exactly one list
 LISTED_DIRS := rtl/pkg rtl/common rtl/fft rtl/reorder rtl/ingest rtl/host rtl/cube_writer \
-  rtl/sequencer rtl/top rtl/doppler_reader rtl/nci rtl/cfar rtl/peak rtl/checkers
+  rtl/sequencer rtl/top rtl/doppler_reader rtl/nci rtl/cfar rtl/peak rtl/angle rtl/checkers
 
 # Macro simulation models, read as blackboxes by make elab
 MACRO_MODELS := \
