@@ -1,5 +1,5 @@
 """Bit-exact reference model of the Mersing-RSP FFT and reorder."""
 
-from . import fft, fixed, reorder
+from . import angle, fft, fixed, reorder
 
-__all__ = ["fft", "fixed", "reorder"]
+__all__ = ["angle", "fft", "fixed", "reorder"]
