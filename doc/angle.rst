@@ -99,6 +99,8 @@ E = 2\ :sup:`ELEVATION_LOG_SIZE`:
   When several enabled channels name one position, the one with the highest v
   is placed.
 * A position that holds no channel is 0.
+* Only entries 0 to V - 1 are channels of the frame. An enabled entry at or
+  above V populates its row but places nothing.
 
 An array with one populated row is a linear array, and the elevation
 transform then sees one non-zero input. A map with one populated column gives
@@ -173,6 +175,11 @@ fields filled in (see Detection record in the interface chapter): the
 azimuth bin b\ :sub:`p`, the elevation bin and the power of each reported
 peak, the peak valid bits and the read error bit. The fields of a peak that is
 not reported are 0.
+
+The azimuth and elevation transforms count like every other transform. A
+clamp marks the frame's header (bit 54) and counts in ``FFT_OVERFLOWS``, a
+16-bit output clamp counts in ``OUTPUT_SATURATIONS``, and every input sample
+counts in its pipeline's ``BUSY_CYCLES``.
 
 Space and scheduling
 --------------------

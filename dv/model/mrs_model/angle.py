@@ -1,28 +1,4 @@
-"""Angle pass model
-
-Bit-exact model of the angle pass of one frame. Build an ``AngleSetup`` from
-the frame's profile fields and the raw 32-bit words of its calibration and
-array-map banks, then for every record of the detection table:
-
-* ``setup.gather(record)`` gives the beat addresses and bursts that the gather
-  reads and the element (lane) taken from each beat,
-* ``setup.angle_record(record, gathered)`` gives the 256-bit output record,
-  where ``gathered`` holds one ``(i, q, error)`` per channel v = 0 to V - 1,
-* ``setup.detection(record, gathered, index)`` gives every intermediate value
-  (compensated channels, grid, transforms with their descriptors and outputs,
-  row power, peaks) for unit testbenches.
-
-Example::
-
-    setup = AngleSetup(lanes=4, tx_slots=3, log_loops=5, bin_start=0,
-                       bin_count=64, azimuth_log_size=4, elevation_log_size=3,
-                       phase_step=round(2**24 / (3 * 32)),
-                       calibration=cal_words, array_map=map_words,
-                       doppler_cube_base=0x10_0000)
-    gather = setup.gather(record)
-    gathered = [(i, q, False) for i, q in values_of(gather.beats, gather.lane)]
-    word = setup.angle_record(record, gathered)
-"""
+"""Angle pass model"""
 
 from dataclasses import dataclass, field
 
@@ -274,6 +250,31 @@ def strongest_bin(power) -> int:
 @dataclass
 class AngleSetup:
     """Angle fields of one frame's profile and the contents of its named banks.
+
+    Build one per frame, then for every record of the detection table:
+
+    * ``gather(record)`` gives the beat addresses and bursts that the gather
+      reads and the element (lane) taken from each beat,
+    * ``angle_record(record, gathered, index)`` gives the 256-bit output
+      record, where ``gathered`` holds one ``(i, q, error)`` per channel
+      v = 0 to V - 1 and ``index`` is the detection's place in the table,
+    * ``detection(record, gathered, index)`` gives every intermediate value
+      (compensated channels, grid, transforms with descriptors and outputs,
+      row power, peaks) for unit testbenches.
+
+    For example::
+
+        setup = AngleSetup(lanes=4, tx_slots=3, log_loops=5, bin_start=0,
+                           bin_count=64, azimuth_log_size=4,
+                           elevation_log_size=3,
+                           phase_step=phase_step(3, 32),
+                           calibration=cal_words, array_map=map_words,
+                           doppler_cube_base=0x10_0000)
+        gather = setup.gather(record)
+        word = setup.angle_record(record, gathered, index)
+
+    Only entries v below V are channels of the frame. Every enabled entry of
+    the bank, V or above included, populates its row.
 
     ``calibration`` and ``array_map`` are the 192 raw 32-bit words of the
     calibration and array-map banks that the profile names. Schedules are
