@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import fft, reorder
+from . import angle, fft, reorder
 from .fixed import rhe, sat
 
 SAMPLE_WIDTH = 16
@@ -329,14 +329,15 @@ def records(result: Detection, bin_start: int) -> list:
 
 
 def unpack_record(word: int) -> dict:
-    """Split a record into its fields."""
-    return {
+    """Split a record into its fields, the angle fields included."""
+    fields = {
         "range_bin": word & 0xFFFF,
         "doppler_bin": (word >> 16) & 0xFFFF,
         "value": (word >> 32) & 0xFFFF,
         "statistic": (word >> 48) & 0xFFFF,
-        "rest": word >> 64,
     }
+    fields.update(angle.unpack_angle(word))
+    return fields
 
 
 @dataclass

@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import angle
 from . import detection as det
 from . import fft, reorder
 from . import range_path as rp
@@ -17,11 +18,15 @@ WORD_MASK = 0xFFFF_FFFF
 
 # Register addresses of the post-processing profile
 REG_DOPPLER_SCHEDULE = 0x114
+REG_AZIMUTH_SCHEDULE = 0x118
+REG_ELEVATION_SCHEDULE = 0x11C
 REG_CFAR_CTRL = 0x128
 REG_CFAR_RANGE_WINDOW = 0x12C
 REG_CFAR_RANGE_OFFSET = 0x130
 REG_CFAR_DOPPLER_WINDOW = 0x134
 REG_CFAR_DOPPLER_OFFSET = 0x138
+REG_ANGLE_CTRL = 0x13C
+REG_PHASE_STEP = 0x140
 REG_DOPPLER_CUBE_BASE = 0x168
 REG_LIST_BASE = (0x170, 0x178)
 REG_AXI_READ_ERRORS = 0x218
@@ -32,10 +37,26 @@ REG_LIST_OVERFLOWS = 0x248
 
 CFAR_MODE_ORDERED = 1 << 0
 CFAR_DOPPLER_ENABLE = 1 << 1
+ANGLE_ENABLE = 1 << 0
+
+
+def calibration_address(bank: int, channel: int) -> int:
+    return 0x9000 + 0x400 * bank + 4 * channel
+
+
+def array_map_address(bank: int, channel: int) -> int:
+    return 0xA000 + 0x400 * bank + 4 * channel
 
 
 def window_register(window: det.Window) -> int:
     return window.train | window.guard << 8 | window.rank << 16
+
+
+def schedule_register(schedule, out_shift: int) -> int:
+    value = out_shift << 16
+    for stage, shift in enumerate(schedule):
+        value |= shift << (2 * stage)
+    return value
 
 
 @dataclass
@@ -48,6 +69,37 @@ class FrameProfile(rp.Profile):
     cfar: det.CfarSettings = field(default_factory=det.CfarSettings)
     doppler_cube_base: int = 0
     list_bases: tuple = (0, 0)
+    angle_enable: bool = False
+    azimuth_log_size: int = 6
+    elevation_log_size: int = 3
+    phase_step: int = 0
+    azimuth_schedule: tuple = (0, 0, 0, 0, 0, 0, 0)
+    azimuth_out_shift: int = 8
+    elevation_schedule: tuple = (0, 0, 0, 0, 0, 0, 0)
+    elevation_out_shift: int = 8
+    calibration_bank: int = 0
+    array_map_bank: int = 0
+
+    def angle_setup(self, calibration, array_map, frame: int = 0) -> angle.AngleSetup:
+        """Return the angle model of this profile with the words of its named banks."""
+        return angle.AngleSetup(
+            lanes=self.lanes,
+            tx_slots=self.tx_slots,
+            log_loops=self.log_loops,
+            bin_start=self.bin_start,
+            bin_count=self.bin_count,
+            azimuth_log_size=self.azimuth_log_size,
+            elevation_log_size=self.elevation_log_size,
+            phase_step=self.phase_step,
+            calibration=calibration,
+            array_map=array_map,
+            azimuth_schedule=tuple(self.azimuth_schedule),
+            azimuth_out_shift=self.azimuth_out_shift,
+            elevation_schedule=tuple(self.elevation_schedule),
+            elevation_out_shift=self.elevation_out_shift,
+            doppler_cube_base=self.doppler_cube_base,
+            frame=frame,
+        )
 
     def registers(self) -> list[tuple[int, int]]:
         """Return the shadow register writes that set this profile."""
@@ -58,9 +110,16 @@ class FrameProfile(rp.Profile):
         schedule |= self.doppler_out_shift << 16
         cfar_ctrl = (CFAR_MODE_ORDERED if self.cfar.mode == det.MODE_ORDERED_STATISTIC else 0)
         cfar_ctrl |= CFAR_DOPPLER_ENABLE if self.cfar.doppler_enable else 0
+        table_select = (self.range_window_bank | self.doppler_window_bank << 4 | self.calibration_bank << 8
+                        | self.array_map_bank << 12)
+        angle_ctrl = int(self.angle_enable) * ANGLE_ENABLE | self.azimuth_log_size << 4 | self.elevation_log_size << 8
         writes += [
-            (rp.REG_TABLE_SELECT, self.range_window_bank | self.doppler_window_bank << 4),
+            (rp.REG_TABLE_SELECT, table_select),
             (REG_DOPPLER_SCHEDULE, schedule),
+            (REG_AZIMUTH_SCHEDULE, schedule_register(self.azimuth_schedule, self.azimuth_out_shift)),
+            (REG_ELEVATION_SCHEDULE, schedule_register(self.elevation_schedule, self.elevation_out_shift)),
+            (REG_ANGLE_CTRL, angle_ctrl),
+            (REG_PHASE_STEP, self.phase_step),
             (REG_CFAR_CTRL, cfar_ctrl),
             (REG_CFAR_RANGE_WINDOW, window_register(self.cfar.range_window)),
             (REG_CFAR_RANGE_OFFSET, self.cfar.range_window.offset),
@@ -83,6 +142,16 @@ class FrameProfile(rp.Profile):
                 window.check()
             except ValueError as error:
                 problems.append(str(error))
+        if self.azimuth_log_size not in angle.LOG_AZIMUTH_SIZES:
+            problems.append("azimuth size out of range")
+        if self.elevation_log_size not in angle.LOG_ELEVATION_SIZES:
+            problems.append("elevation size out of range")
+        for schedule, out_shift in ((self.azimuth_schedule, self.azimuth_out_shift),
+                                    (self.elevation_schedule, self.elevation_out_shift)):
+            if 3 in schedule:
+                problems.append("angle stage shift 3")
+            if not 0 <= out_shift <= 8:
+                problems.append("angle output shift out of range")
         return problems
 
 
@@ -192,6 +261,13 @@ class PostResult:
     # byte address of every range-Doppler word, and the 256-bit list beats
     words: dict = field(default_factory=dict)
     beats: dict = field(default_factory=dict)
+    # angle pass: per-record results, gather bursts, pipeline figures and read-error beats
+    angle: list = field(default_factory=list)
+    gather_bursts: list = field(default_factory=list)
+    angle_busy: tuple = (0, 0)
+    angle_overflows: int = 0
+    angle_saturations: int = 0
+    angle_read_errors: int = 0
 
     @property
     def list_base(self) -> int:
@@ -205,9 +281,35 @@ class PostResult:
         return [(record & 0xFFFF, record >> 16 & 0xFFFF) for record in self.records]
 
 
+def angle_pass(profile: FrameProfile, records, doppler_i, doppler_q, angle_tables, gather_errors=(),
+               frame_slot: int = 0):
+    """Run the angle pass over the records of a detection table.
+
+    angle_tables maps "calibration" and "array_map" to dicts of bank number to
+    192 words. gather_errors holds beat addresses whose reads fail.
+    Returns the per-record angle results.
+    """
+    calibration = angle_tables.get("calibration", {}).get(profile.calibration_bank)
+    array_map = angle_tables.get("array_map", {}).get(profile.array_map_bank)
+    if calibration is None or array_map is None:
+        raise ValueError(f"calibration bank {profile.calibration_bank} or array-map bank "
+                         f"{profile.array_map_bank} was never loaded")
+    setup = profile.angle_setup(calibration, array_map, frame_slot)
+    results = []
+    for index, word in enumerate(records):
+        gathered = setup.gather_from_cube(word, doppler_i, doppler_q, gather_errors)
+        results.append(setup.detection(word, gathered, index))
+    return setup, results
+
+
 def post_process(frame: rp.FrameResult, image, doppler_tables, error_beats=(), write_error=False,
-                 range_overflow=False) -> PostResult:
-    """Run the Doppler, detection and list phases of a frame on a memory image."""
+                 range_overflow=False, angle_tables=None, gather_errors=()) -> PostResult:
+    """Run the Doppler, detection, angle and list phases of a frame on a memory image.
+
+    The angle pass runs when the profile sets angle_enable, on the tables in
+    angle_tables (see angle_pass), with reads of the beats in gather_errors
+    failing.
+    """
     profile = frame.profile
     if not profile.post_enable:
         raise ValueError(f"frame {frame.number} is range-only")
@@ -237,11 +339,24 @@ def post_process(frame: rp.FrameResult, image, doppler_tables, error_beats=(), w
     value = det.detection_map(out_i, out_q)
     found = det.detect(value, profile.cfar)
     records = det.records(found, profile.bin_start)
+
+    # fill the angle fields
+    angle_results, bursts = [], []
+    busy = [0, 0]
+    if profile.angle_enable:
+        setup, angle_results = angle_pass(profile, records, out_i, out_q, angle_tables or {}, gather_errors)
+        records = [result.word for result in angle_results]
+        for result in angle_results:
+            busy[result.pipeline] += result.busy_samples
+            bursts += setup.gather(result.record).bursts
+    angle_overflows = sum(result.overflows for result in angle_results)
+    angle_read_errors = sum(beat in set(gather_errors) for address, length in bursts
+                            for beat in range(address, address + length * BEAT_BYTES, BEAT_BYTES))
     flags = det.HeaderFlags(
         write_error=write_error,
-        read_error=not bool(read_ok.all()),
+        read_error=not bool(read_ok.all()) or angle_read_errors > 0,
         dropped_chirps=frame.dropped,
-        fft_overflow=bool(overflow.any()) or range_overflow,
+        fft_overflow=bool(overflow.any()) or range_overflow or angle_overflows > 0,
     )
     header = det.header(frame.number, len(records), found.overflow, flags)
     base = list_base(profile, frame.number)
@@ -264,6 +379,12 @@ def post_process(frame: rp.FrameResult, image, doppler_tables, error_beats=(), w
         flags=flags,
         words=words,
         beats=beats,
+        angle=angle_results,
+        gather_bursts=bursts,
+        angle_busy=tuple(busy),
+        angle_overflows=angle_overflows,
+        angle_saturations=sum(result.saturations for result in angle_results),
+        angle_read_errors=angle_read_errors,
     )
 
 

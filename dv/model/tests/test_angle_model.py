@@ -12,6 +12,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from mrs_model import angle, fft, frame, reorder  # noqa: E402
+from mrs_model import detection as det  # noqa: E402
 from mrs_model import range_path as rp  # noqa: E402
 
 UNITY = 1 << angle.CALIBRATION_FRAC_BITS
@@ -470,3 +471,62 @@ def test_full_scale_power_fits_32_bits():
     assert result.peaks == []
     power = 2 * 32768**2
     assert power == 1 << 31
+
+
+# Frame model
+
+
+def test_frame_profile_angle_registers():
+    profile = frame.FrameProfile(angle_enable=True, azimuth_log_size=5, elevation_log_size=4, phase_step=0x12345,
+                                 azimuth_schedule=(0, 0, 0, 0, 1, 2, 1), azimuth_out_shift=3,
+                                 elevation_schedule=(0, 0, 0, 0, 0, 0, 2), elevation_out_shift=0,
+                                 range_window_bank=1, doppler_window_bank=2, calibration_bank=3, array_map_bank=1)
+    writes = dict(profile.registers())
+    assert writes[frame.REG_ANGLE_CTRL] == 0x451
+    assert writes[frame.REG_PHASE_STEP] == 0x12345
+    assert writes[frame.REG_AZIMUTH_SCHEDULE] == 0x3_1900
+    assert writes[frame.REG_ELEVATION_SCHEDULE] == 0x0_2000
+    assert writes[rp.REG_TABLE_SELECT] == 0x1321
+    assert profile.violations() == []
+    assert frame.FrameProfile(azimuth_log_size=9).violations() == ["azimuth size out of range"]
+
+    # the reset profile writes the reset values
+    writes = dict(frame.FrameProfile().registers())
+    assert writes[frame.REG_ANGLE_CTRL] == 0x360
+    assert writes[frame.REG_AZIMUTH_SCHEDULE] == 0x8_0000
+
+
+def test_frame_angle_pass_fills_records():
+    rng = np.random.default_rng(61)
+    profile = frame.FrameProfile(lane_mask=0x00F0, tx_slots=3, log_loops=4, log_size=6, bin_start=8, bin_count=32,
+                                 angle_enable=True, azimuth_log_size=3, elevation_log_size=3,
+                                 phase_step=angle.phase_step(3, 16), calibration_bank=1, array_map_bank=2,
+                                 azimuth_out_shift=1, elevation_out_shift=2, doppler_cube_base=0x20_0000)
+    words = grid_map(2, 8, 4, 3)
+    words[3] = 0
+    words[9] = angle.array_map_word(True, 12, 1)
+    tables = {"calibration": {1: [angle.calibration_word(int(rng.integers(12000, 16384)),
+                                                         int(rng.integers(-4000, 4000))) for _ in range(192)]},
+              "array_map": {2: words}}
+    doppler_i = rng.integers(-9000, 9000, (32, 12, 16))
+    doppler_q = rng.integers(-9000, 9000, (32, 12, 16))
+    records = [det.record(8, k, d, 0x400 + k, 0x300) for k, d in ((0, 0), (5, 9), (5, 10), (31, 15), (12, 3))]
+
+    # fail one beat that records 1 and 2 share
+    setup = profile.angle_setup(tables["calibration"][1], words)
+    shared = setup.gather(records[1]).beats[7]
+    assert shared == setup.gather(records[2]).beats[7]
+    _, results = frame.angle_pass(profile, records, doppler_i, doppler_q, tables, {shared})
+    for index, (word, result) in enumerate(zip(records, results)):
+        k, d = (word & 0xFFFF) - 8, word >> 16 & 0xFFFF
+        gathered = [(int(doppler_i[k, v, d]), int(doppler_q[k, v, d]), index in (1, 2) and v == 7) for v in range(12)]
+        assert result.word == setup.angle_record(word, gathered, index)
+        assert bool(result.word & angle.RECORD_READ_ERROR) == (index in (1, 2))
+        assert result.word & angle.RECORD_BASE_MASK == word
+        assert result.pipeline == index % 2
+    assert any(result.peaks for result in results)
+    fields = det.unpack_record(results[0].word)
+    assert fields["range_bin"] == 8 and fields["first_valid"] == results[0].word >> 193 & 1
+
+    with pytest.raises(ValueError):
+        frame.angle_pass(profile, records, doppler_i, doppler_q, {"calibration": {}, "array_map": {2: words}})
