@@ -28,7 +28,7 @@ LISTS_mrs_cube_writer := rtl/mrs_common.f rtl/mrs_cube_writer.f
 LISTS_mrs_sequencer := rtl/mrs_common.f rtl/mrs_sequencer.f
 LISTS_mrs_top := rtl/mrs_common.f rtl/mrs_fft.f rtl/mrs_reorder.f rtl/mrs_ingest.f \
   rtl/mrs_host.f rtl/mrs_cube_writer.f rtl/mrs_sequencer.f rtl/mrs_doppler_reader.f \
-  rtl/mrs_nci.f rtl/mrs_cfar.f rtl/mrs_peak.f rtl/mrs_top.f
+  rtl/mrs_nci.f rtl/mrs_cfar.f rtl/mrs_peak.f rtl/mrs_angle.f rtl/mrs_top.f
 LISTS_mrs_doppler_reader := rtl/mrs_common.f rtl/mrs_doppler_reader.f
 LISTS_mrs_nci := rtl/mrs_common.f rtl/mrs_nci.f
 LISTS_mrs_cfar := rtl/mrs_common.f rtl/mrs_cfar.f

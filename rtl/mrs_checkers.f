@@ -12,6 +12,7 @@ rtl/checkers/mrs_doppler_reader_chk.sv
 rtl/checkers/mrs_nci_chk.sv
 rtl/checkers/mrs_cfar_chk.sv
 rtl/checkers/mrs_peak_chk.sv
+rtl/checkers/mrs_angle_chk.sv
 rtl/checkers/mrs_common_bind.sv
 rtl/checkers/mrs_fft_bind.sv
 rtl/checkers/mrs_fft_arith_bind.sv
@@ -24,3 +25,4 @@ rtl/checkers/mrs_doppler_reader_bind.sv
 rtl/checkers/mrs_nci_bind.sv
 rtl/checkers/mrs_cfar_bind.sv
 rtl/checkers/mrs_peak_bind.sv
+rtl/checkers/mrs_angle_bind.sv

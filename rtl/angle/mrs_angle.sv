@@ -91,6 +91,7 @@ module mrs_angle
   logic [CountWidth-1:0] sent_q;
   logic [OutstandingWidth:0] outstanding_q;
   logic pass_abort;
+  logic pass_halt;
   logic tables_ready;
   logic calibration_write;
   logic [ChannelWidth-1:0] calibration_channel;
@@ -173,6 +174,7 @@ module mrs_angle
 
   // Run the pass from its start to its end
   assign pass_abort = abort_q || (active_q && seq_ang_abort);
+  assign pass_halt = !active_q || pass_abort;
   assign drained = !request_busy && !intake_busy && outstanding_q == '0 && (&lane_idle) &&
       tables_ready;
   assign pass_end = active_q && list_ended_q && !ang_cw_valid && tables_ready &&
@@ -212,6 +214,7 @@ module mrs_angle
       .pass_calibration_bank (pass_q.calibration_bank),
       .pass_array_map_bank   (pass_q.array_map_bank),
       .pass_log_azimuth      (pass_q.log_azimuth),
+      .pass_channels         (pass_q.channels),
       .ang_host_table_valid  (ang_host_table_valid),
       .ang_host_table_bank   (ang_host_table_bank),
       .ang_host_table_channel(ang_host_table_channel),
@@ -263,7 +266,7 @@ module mrs_angle
       .pass_bin_start     (pass_q.bin_start),
       .pass_cube_base     (pass_q.cube_base),
       .pass_phase_step    (pass_q.phase_step),
-      .pass_abort         (pass_abort),
+      .pass_abort         (pass_halt),
       .in_valid           (take),
       .in_ready           (request_ready),
       .in_range           (pk_ang_record[15:0]),
@@ -319,7 +322,7 @@ module mrs_angle
     logic beat_here;
     logic send_here;
     assign take_here = take && take_lane == lane[0];
-    assign beat_here = intake_valid && !pass_abort &&
+    assign beat_here = intake_valid && !pass_halt &&
         intake_tag[GatherTagWidth-1] == lane[0];
     assign send_here = send && send_lane == lane[0];
 
@@ -328,7 +331,7 @@ module mrs_angle
         .rst_n                   (rst_n),
         .pass_start              (seq_ang_start),
         .pass_active             (active_q),
-        .pass_abort              (pass_abort),
+        .pass_abort              (pass_halt),
         .pass_frame              (pass_q.frame),
         .pass_log_azimuth        (pass_q.log_azimuth),
         .pass_log_elevation      (pass_q.log_elevation),

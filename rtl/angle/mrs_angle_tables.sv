@@ -9,6 +9,7 @@ module mrs_angle_tables
     input  logic              [                                   1:0] pass_calibration_bank,
     input  logic              [                                   1:0] pass_array_map_bank,
     input  size_code_t                                                 pass_log_azimuth,
+    input  logic              [                      ChannelWidth-1:0] pass_channels,
     output logic                                                       ang_host_table_valid,
     output logic              [                                   1:0] ang_host_table_bank,
     output logic              [                      ChannelWidth-1:0] ang_host_table_channel,
@@ -259,7 +260,7 @@ module mrs_angle_tables
     grid_data = '0;
     if (state_q == BuildClear && grid_size != '0) begin
       grid_write = 1'b1;
-    end else if (place_s1 && map_rdata.enable &&
+    end else if (place_s1 && map_rdata.enable && place_channel_s1 < pass_channels &&
                  (AzimuthPosWidth + 1)'(map_rdata.position) < azimuth_size) begin
       grid_write = 1'b1;
       grid_addr = GridAddrWidth'((GridAddrWidth + 1)'(rows_rank[map_rdata.row]) <<

@@ -42,7 +42,7 @@ else
 
 # Collect sources from the file lists of mrs_top
 TOP_LISTS := mrs_common.f mrs_fft.f mrs_reorder.f mrs_ingest.f mrs_host.f mrs_cube_writer.f mrs_sequencer.f \
-  mrs_doppler_reader.f mrs_nci.f mrs_cfar.f mrs_peak.f mrs_top.f mrs_checkers.f
+  mrs_doppler_reader.f mrs_nci.f mrs_cfar.f mrs_peak.f mrs_angle.f mrs_top.f mrs_checkers.f
 FILE_LISTS := $(addprefix $(REPO_ROOT)/rtl/,$(TOP_LISTS))
 LISTED := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(FILE_LISTS))
 RTL_SOURCES := $(foreach file,$(LISTED),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file)))

@@ -1,0 +1,822 @@
+"""Angle unit against the angle pass model"""
+
+import os
+import re
+from collections import deque
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from mrs_model import angle as ang
+from mrs_model import fft, reorder
+
+CLOCK_PERIOD_PS = 2500
+CYCLES_PER_US = 400
+RESET_CYCLES = 4
+TAIL_CYCLES = 64
+
+# Give up when nothing moves for this many cycles
+WATCHDOG_CYCLES = 12000
+
+
+def load_package():
+    """Return the integer localparams of mrs_pkg."""
+    path = os.path.join(os.path.dirname(__file__), "..", "..", "..", "rtl", "pkg", "mrs_pkg.sv")
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    values = {}
+    pattern = re.compile(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);")
+    for name, expression in pattern.findall(text):
+        values[name] = eval(expression.replace("/", "//"), {}, dict(values))
+    return values
+
+
+PKG = load_package()
+NUM_SLOTS = PKG["NumFrameSlots"]
+FFT_LATENCY = PKG["FftLatency"]
+SAMPLE_MASK = (1 << PKG["SampleWidth"]) - 1
+
+# Packed struct layouts, first field at the top as in mrs_pkg
+DESC_FIELDS = [
+    ("job", 2),
+    ("frame", PKG["FrameIdWidth"]),
+    ("channel", PKG["ChannelWidth"]),
+    ("index", PKG["IndexWidth"]),
+    ("aux", PKG["AuxWidth"]),
+    ("fft_shift", PKG["FftShiftWidth"]),
+    ("out_shift", PKG["OutShiftWidth"]),
+    ("bin_start", PKG["BinWidth"]),
+    ("bin_count", PKG["BinCountWidth"]),
+]
+TAG_FIELDS = [
+    ("job", 2),
+    ("frame", PKG["FrameIdWidth"]),
+    ("channel", PKG["ChannelWidth"]),
+    ("index", PKG["IndexWidth"]),
+    ("aux", PKG["AuxWidth"]),
+    ("bin", PKG["BinWidth"]),
+    ("size", PKG["SizeCodeWidth"]),
+    ("shift_total", PKG["ShiftTotalWidth"]),
+    ("overflow", 1),
+    ("ecc_error", 1),
+    ("first", 1),
+    ("last", 1),
+]
+
+
+def unpack(word: int, fields) -> dict:
+    """Split a packed struct into its fields."""
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+def pack(values: dict, fields) -> int:
+    """Join fields into a packed struct."""
+    word = 0
+    for name, width in fields:
+        word = word << width | (int(values.get(name, 0)) & ((1 << width) - 1))
+    return word
+
+
+def schedule_code(schedule) -> int:
+    """Pack a schedule, S0 in the low bits."""
+    code = 0
+    for stage, shift in enumerate(schedule):
+        code |= shift << (2 * stage)
+    return code
+
+
+# ---------------------------------------------------------------------------
+# Scenes
+
+
+@dataclass
+class Scene:
+    """One angle pass: profile, banks, cube and detection table."""
+
+    label: str
+    setup: ang.AngleSetup
+    records: list
+    doppler_i: np.ndarray
+    doppler_q: np.ndarray
+    slot: int = 1
+    calibration_bank: int = 2
+    array_map_bank: int = 1
+    error_cells: set = field(default_factory=set)
+
+    @property
+    def channels(self):
+        return self.setup.channels
+
+    def gathered(self, record):
+        """Return (i, q, error) per channel of a record's cell."""
+        kept = (record & 0xFFFF) - self.setup.bin_start
+        d = record >> 16 & 0xFFFF
+        return [
+            (int(self.doppler_i[kept, v, d]), int(self.doppler_q[kept, v, d]), (kept, d, v) in self.error_cells)
+            for v in range(self.channels)
+        ]
+
+    def expected(self):
+        """Return the model's detection of every record."""
+        return [self.setup.detection(record, self.gathered(record), index) for index, record in enumerate(self.records)]
+
+
+def random_calibration(rng, channels=ang.MAX_CHANNELS):
+    """Calibration words near unit gain with a random phase."""
+    words = []
+    for _ in range(channels):
+        angle = rng.uniform(0, 2 * np.pi)
+        gain = rng.uniform(0.7, 1.3) * (1 << ang.CALIBRATION_FRAC_BITS)
+        words.append(ang.calibration_word(int(round(gain * np.cos(angle))), int(round(gain * np.sin(angle)))))
+    return words
+
+
+def make_scene(
+    rng,
+    label,
+    *,
+    lanes,
+    tx_slots,
+    log_loops,
+    bins,
+    log_azimuth,
+    log_elevation,
+    array_map,
+    detections,
+    bin_start=3,
+    azimuth_schedule=(0, 0, 0, 0, 0, 0, 0),
+    azimuth_out_shift=3,
+    elevation_schedule=(0, 0, 0, 0, 0, 0, 0),
+    elevation_out_shift=2,
+    amplitude=3000,
+    slot=1,
+    error_cells=(),
+    tones=True,
+):
+    """Build a scene with a random cube and a random detection table."""
+    loops = 1 << log_loops
+    channels = lanes * tx_slots
+    setup = ang.AngleSetup(
+        lanes=lanes,
+        tx_slots=tx_slots,
+        log_loops=log_loops,
+        bin_start=bin_start,
+        bin_count=bins,
+        azimuth_log_size=log_azimuth,
+        elevation_log_size=log_elevation,
+        phase_step=ang.phase_step(tx_slots, loops),
+        calibration=random_calibration(rng),
+        array_map=list(array_map),
+        azimuth_schedule=tuple(azimuth_schedule),
+        azimuth_out_shift=azimuth_out_shift,
+        elevation_schedule=tuple(elevation_schedule),
+        elevation_out_shift=elevation_out_shift,
+        doppler_cube_base=0x3_2000_0000 + 0x5000,
+        frame=slot,
+    )
+
+    # noise plus a plane wave per cell, so most cells have clear peaks
+    shape = (bins, channels, loops)
+    doppler_i = rng.normal(0, amplitude / 8, shape)
+    doppler_q = rng.normal(0, amplitude / 8, shape)
+    if tones:
+        phase = rng.uniform(0, 2 * np.pi, (bins, 1, loops)) * np.arange(channels).reshape(1, channels, 1)
+        doppler_i += amplitude * np.cos(phase)
+        doppler_q += amplitude * np.sin(phase)
+    doppler_i = np.clip(np.round(doppler_i), -32768, 32767).astype(np.int64)
+    doppler_q = np.clip(np.round(doppler_q), -32768, 32767).astype(np.int64)
+
+    # detection table records, range and Doppler anywhere in the cube
+    records = []
+    for _ in range(detections):
+        k = int(rng.integers(0, bins))
+        d = int(rng.integers(0, loops))
+        value = int(rng.integers(0, 1 << 16))
+        statistic = int(rng.integers(0, 1 << 16))
+        records.append(statistic << 48 | value << 32 | d << 16 | (bin_start + k))
+    return Scene(
+        label=label,
+        setup=setup,
+        records=records,
+        doppler_i=doppler_i,
+        doppler_q=doppler_q,
+        slot=slot,
+        error_cells=set(error_cells),
+    )
+
+
+def grid_map(channels, rows, columns, *, disabled=(), beyond=(), extra_rows=(), duplicates=()):
+    """Array map that fills rows x columns in channel order, with special entries.
+
+    ``disabled`` channels are off, ``beyond`` channels get a position at or above
+    the azimuth size, ``extra_rows`` are (channel, row) pairs moved to a row of
+    their own, and ``duplicates`` are (channel, other) pairs where channel takes
+    the position of other.
+    """
+    words = [0] * ang.MAX_CHANNELS
+    positions = {}
+    for v in range(channels):
+        row = rows[(v // columns) % len(rows)]
+        positions[v] = (row, v % columns)
+    for v, row in extra_rows:
+        positions[v] = (row, positions[v][1])
+    for v, other in duplicates:
+        positions[v] = positions[other]
+    for v, (row, position) in positions.items():
+        if v in disabled:
+            continue
+        if v in beyond:
+            position = 200 + v % 50
+        words[v] = ang.array_map_word(True, position, row)
+    return words
+
+
+# ---------------------------------------------------------------------------
+# Environment
+
+
+@dataclass
+class Options:
+    """Traffic of one run."""
+
+    gather_latency: int = 400
+    gather_jitter: int = 0
+    gather_ready: float = 1.0
+    record_rate: float = 1.0
+    cw_ready: float = 1.0
+    seq_ready: float = 1.0
+    pipeline_latency: int = FFT_LATENCY
+    route_gap: float = 0.0
+    abort_after_out: int = -1
+    measure: bool = False
+
+
+class AngleEnv:
+    """Clock, reset, banks and the per-cycle loop of mrs_angle_tb."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = rng
+        self.calibration_banks = [[0] * ang.MAX_CHANNELS for _ in range(4)]
+        self.array_map_banks = [[0] * ang.MAX_CHANNELS for _ in range(4)]
+
+    async def reset(self):
+        dut = self.dut
+        self.idle_inputs()
+        dut.rst_n.value = 1
+        await Timer(CLOCK_PERIOD_PS, unit="ps")
+        dut.rst_n.value = 0
+        await Timer(CLOCK_PERIOD_PS, unit="ps")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
+        for _ in range(RESET_CYCLES):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        self.log.info("reset released")
+
+    def idle_inputs(self):
+        dut = self.dut
+        for name in (
+            "seq_ang_start", "seq_ang_frame", "seq_ang_abort", "pk_ang_valid", "pk_ang_record", "pk_ang_frame",
+            "pk_seq_done", "ang_cw_ready", "gather_ready", "beat_valid", "beat_i", "beat_q", "beat_error",
+            "beat_last", "beat_tag", "seq_ready", "route_valid", "route0_i", "route0_q", "route1_i", "route1_q",
+            "route0_tag", "route1_tag", "table_calibration", "table_array_map", "frame_post_enable",
+            "frame_angle_enable",
+        ):
+            getattr(dut, name).value = 0
+
+    def load_profile(self, scene: Scene, angle_slots):
+        """Write the scene's profile, banks and the slot enables."""
+        dut = self.dut
+        setup = scene.setup
+        self.calibration_banks[scene.calibration_bank] = list(setup.calibration)
+        self.array_map_banks[scene.array_map_bank] = list(setup.array_map)
+        dut.frame_post_enable.value = (1 << NUM_SLOTS) - 1
+        dut.frame_angle_enable.value = sum(1 << slot for slot in angle_slots)
+        dut.prof_log_loops.value = setup.log_loops
+        dut.prof_rx_count.value = setup.lanes
+        dut.prof_tx_slots.value = setup.tx_slots
+        dut.prof_channels.value = setup.channels
+        dut.prof_bin_start.value = setup.bin_start
+        dut.prof_bin_count.value = setup.bin_count
+        dut.prof_cube_base.value = setup.doppler_cube_base >> 12
+        dut.prof_phase_step.value = setup.phase_step
+        dut.prof_log_azimuth.value = setup.azimuth_log_size
+        dut.prof_log_elevation.value = setup.elevation_log_size
+        dut.prof_azimuth_schedule.value = schedule_code(setup.azimuth_schedule)
+        dut.prof_elevation_schedule.value = schedule_code(setup.elevation_schedule)
+        dut.prof_azimuth_out_shift.value = setup.azimuth_out_shift
+        dut.prof_elevation_out_shift.value = setup.elevation_out_shift
+        dut.prof_calibration_bank.value = scene.calibration_bank
+        dut.prof_array_map_bank.value = scene.array_map_bank
+
+    async def run(self, scene: Scene, options: Options = Options(), angle=True):
+        """Run one pass (or pass one list through) and check every record."""
+        dut = self.dut
+        rng = self.rng
+        setup = scene.setup
+        expected = scene.expected() if angle else None
+        count = len(scene.records)
+        self.log.info(
+            "%s: V %d (R %d, T %d), L %d, A %d, E %d, rows %s, %d detections, gather latency %d, angle %s",
+            scene.label, setup.channels, setup.lanes, setup.tx_slots, setup.loops, setup.azimuth_size,
+            setup.elevation_size, setup.rows, count, options.gather_latency, "on" if angle else "off",
+        )
+        self.load_profile(scene, [scene.slot] if angle else [])
+
+        # expected transform inputs by (index, job, channel)
+        transforms = {}
+        if angle:
+            for detection in expected:
+                for xform in detection.transforms:
+                    transforms[(detection.index, xform.desc.job, xform.desc.channel)] = xform
+
+        errors = []
+        outputs = []
+        out_cycles = []
+        cycle = 0
+        idle = 0
+        record_next = 0
+        record_shown = False
+        list_done_cycle = None
+        start_cycle = 2 if angle else None
+        done_cycle = None
+        first_take_cycle = None
+        abort_cycle = None
+        table_pipe = deque([None, None])
+        gathers = deque()
+        gather_free = 0
+        beat_queue = deque()
+        gather_count = 0
+        gathers_after_abort = 0
+        lanes_in = [[] for _ in range(2)]
+        lanes_out = [deque() for _ in range(2)]
+        lane_free = [0, 0]
+        lane_samples = [0, 0]
+        transform_count = 0
+        seen_transforms = set()
+        starts_after_abort = 0
+        records_after_abort = 0
+        held_record = None
+        last_progress = 0
+
+        while True:
+            moved = False
+
+            # pass start and the list end
+            dut.seq_ang_start.value = int(cycle == start_cycle)
+            dut.seq_ang_frame.value = scene.slot
+            dut.pk_seq_done.value = int(list_done_cycle is not None and cycle == list_done_cycle)
+            dut.seq_ang_abort.value = int(abort_cycle is not None and cycle >= abort_cycle)
+
+            # detection table
+            if record_next < count and (record_shown or rng.random() < options.record_rate):
+                dut.pk_ang_valid.value = 1
+                dut.pk_ang_record.value = scene.records[record_next]
+                dut.pk_ang_frame.value = scene.slot
+                record_shown = True
+            else:
+                dut.pk_ang_valid.value = 0
+
+            # table read port, data two cycles after the request
+            request = table_pipe.popleft()
+            if request is not None:
+                bank, channel = request
+                dut.table_calibration.value = self.calibration_banks[bank][channel]
+                dut.table_array_map.value = self.array_map_banks[bank][channel]
+
+            # gathered beats, one per cycle in request order
+            if not beat_queue and gathers and gathers[0][0] <= cycle:
+                beat_queue.extend(gathers.popleft()[1])
+            if beat_queue:
+                i_value, q_value, error, last, tag = beat_queue.popleft()
+                dut.beat_valid.value = 1
+                dut.beat_i.value = i_value & SAMPLE_MASK
+                dut.beat_q.value = q_value & SAMPLE_MASK
+                dut.beat_error.value = int(error)
+                dut.beat_last.value = int(last)
+                dut.beat_tag.value = tag
+                moved = True
+            else:
+                dut.beat_valid.value = 0
+
+            # pipeline outputs
+            route_valid = 0
+            for lane in (0, 1):
+                queue = lanes_out[lane]
+                if queue and queue[0][0] <= cycle:
+                    _, sample = queue.popleft()
+                    getattr(dut, f"route{lane}_i").value = sample.i & SAMPLE_MASK
+                    getattr(dut, f"route{lane}_q").value = sample.q & SAMPLE_MASK
+                    getattr(dut, f"route{lane}_tag").value = pack(sample.__dict__, TAG_FIELDS)
+                    route_valid |= 1 << lane
+                    moved = True
+            dut.route_valid.value = route_valid
+
+            gather_ready = int(rng.random() < options.gather_ready)
+            dut.gather_ready.value = gather_ready
+            seq_ready = sum(int(rng.random() < options.seq_ready) << lane for lane in (0, 1))
+            dut.seq_ready.value = seq_ready
+            cw_ready = int(rng.random() < options.cw_ready)
+            dut.ang_cw_ready.value = cw_ready
+
+            await ReadOnly()
+
+            # records taken from the table
+            if record_shown and int(dut.pk_ang_ready.value):
+                record_shown = False
+                record_next += 1
+                moved = True
+                if first_take_cycle is None:
+                    first_take_cycle = cycle
+                if record_next == count:
+                    list_done_cycle = cycle + 3
+            if count == 0 and list_done_cycle is None and cycle > (start_cycle or 0) + 20:
+                list_done_cycle = cycle + 1
+
+            # table reads
+            if int(dut.table_valid.value):
+                table_pipe.append((int(dut.table_bank.value), int(dut.table_channel.value)))
+            else:
+                table_pipe.append(None)
+
+            # gather requests
+            if int(dut.gather_valid.value) and gather_ready:
+                moved = True
+                gather_count += 1
+                if abort_cycle is not None and cycle > abort_cycle + 1:
+                    gathers_after_abort += 1
+                address = dut.gather_addr.value.to_unsigned()
+                beats = int(dut.gather_beats.value)
+                lane = int(dut.gather_lane.value)
+                frame = int(dut.gather_frame.value)
+                tag = int(dut.gather_tag.value)
+                if beats != setup.channels or frame != scene.slot:
+                    errors.append(f"gather at cycle {cycle}: {beats} beats of frame {frame}")
+                row_bytes = setup.channels * ang.BEAT_BYTES
+                offset = address - setup.doppler_cube_base
+                if offset < 0 or offset % row_bytes:
+                    errors.append(f"gather address {address:#x} is not on a cube row")
+                    offset = 0
+                row = offset // row_bytes
+                kept = row // (setup.loops // 8)
+                d = (row % (setup.loops // 8)) * 8 + lane
+                if kept >= setup.bin_count:
+                    errors.append(f"gather address {address:#x} beyond the cube")
+                    kept = 0
+                data = []
+                for v in range(setup.channels):
+                    error = (kept, d, v) in scene.error_cells
+                    if error:
+                        i_value, q_value = int(rng.integers(-32768, 32768)), int(rng.integers(-32768, 32768))
+                    else:
+                        i_value, q_value = int(scene.doppler_i[kept, v, d]), int(scene.doppler_q[kept, v, d])
+                    data.append((i_value, q_value, error, v == setup.channels - 1, tag))
+                delay = options.gather_latency - int(rng.integers(0, options.gather_jitter + 1))
+                start = max(cycle + max(delay, 2), gather_free)
+                gather_free = start + setup.channels
+                gathers.append((start, data))
+
+            # transform inputs
+            for lane in (0, 1):
+                if not (int(dut.seq_valid.value) >> lane & 1 and seq_ready >> lane & 1):
+                    continue
+                moved = True
+                lane_samples[lane] += 1
+                sample_i = getattr(dut, f"seq{lane}_i").value.to_signed()
+                sample_q = getattr(dut, f"seq{lane}_q").value.to_signed()
+                first = int(dut.seq_first.value) >> lane & 1
+                last = int(dut.seq_last.value) >> lane & 1
+                desc = unpack(getattr(dut, f"seq{lane}_desc").value.to_unsigned(), DESC_FIELDS)
+                if first:
+                    if lanes_in[lane]:
+                        errors.append(f"pipeline {lane}: first sample inside a transform at cycle {cycle}")
+                    lanes_in[lane] = []
+                    if abort_cycle is not None and cycle > abort_cycle + 1:
+                        starts_after_abort += 1
+                lanes_in[lane].append((sample_i, sample_q, desc))
+                if last:
+                    transform_count += 1
+                    errors += self.finish_transform(scene, lane, lanes_in[lane], transforms, seen_transforms,
+                                                    lanes_out, lane_free, cycle, options, abort_cycle)
+                    lanes_in[lane] = []
+
+            # route ready must be 1
+            if int(dut.route_ready.value) != 3:
+                errors.append(f"route ready {int(dut.route_ready.value)} at cycle {cycle}")
+
+            # records to the cube writer, which must hold while not taken
+            if int(dut.ang_cw_valid.value):
+                word = dut.ang_cw_record.value.to_unsigned()
+                if held_record is not None and word != held_record:
+                    errors.append(f"record changed while held at cycle {cycle}")
+                if cw_ready:
+                    outputs.append((word, int(dut.ang_cw_frame.value)))
+                    out_cycles.append(cycle)
+                    held_record = None
+                    moved = True
+                    if abort_cycle is not None and cycle > abort_cycle + 1:
+                        records_after_abort += 1
+                    if options.abort_after_out >= 0 and len(outputs) == options.abort_after_out and \
+                            abort_cycle is None:
+                        abort_cycle = cycle + 1
+                        self.log.info("%s: abort at cycle %d after %d records", scene.label, abort_cycle,
+                                      len(outputs))
+                else:
+                    held_record = word
+            elif held_record is not None:
+                errors.append(f"record valid dropped while held at cycle {cycle}")
+                held_record = None
+
+            # end of the pass
+            if int(dut.ang_seq_done.value):
+                if done_cycle is not None:
+                    errors.append(f"second ang_seq_done at cycle {cycle}")
+                done_cycle = cycle
+                moved = True
+                self.log.info("%s: ang_seq_done at cycle %d, %d records out", scene.label, cycle, len(outputs))
+
+            await RisingEdge(dut.clk)
+            cycle += 1
+            if moved:
+                last_progress = cycle
+            if cycle - last_progress > WATCHDOG_CYCLES and not gathers and not any(lanes_out):
+                raise AssertionError(
+                    f"{scene.label}: watchdog, nothing moved for {WATCHDOG_CYCLES} cycles at cycle {cycle}: "
+                    f"{record_next} of {count} records taken, {len(outputs)} out, {gather_count} gathers, "
+                    f"{transform_count} transforms, done {done_cycle}"
+                )
+            if cycle % 20000 == 0:
+                self.log.info("%s: cycle %d, %d of %d records taken, %d out, %d gathers, %d transforms",
+                              scene.label, cycle, record_next, count, len(outputs), gather_count, transform_count)
+            if not angle and record_next == count and len(outputs) == count and list_done_cycle is not None \
+                    and cycle > list_done_cycle + TAIL_CYCLES:
+                break
+            if done_cycle is not None and cycle > done_cycle + TAIL_CYCLES and not any(lanes_out):
+                break
+
+        dut.pk_ang_valid.value = 0
+        dut.seq_ang_abort.value = 0
+        dut.route_valid.value = 0
+        dut.beat_valid.value = 0
+
+        # results
+        if not angle:
+            for index, (word, frame) in enumerate(outputs):
+                if word != scene.records[index] or frame != scene.slot:
+                    errors.append(f"record {index} passed as {word:#x} frame {frame}")
+            if len(outputs) != count:
+                errors.append(f"{len(outputs)} records passed, expected {count}")
+            if done_cycle is not None:
+                errors.append("ang_seq_done without an angle pass")
+        else:
+            if abort_cycle is None:
+                if len(outputs) != count:
+                    errors.append(f"{len(outputs)} records out, expected {count}")
+                if gather_count != count:
+                    errors.append(f"{gather_count} gathers, expected {count}")
+                want = sum(len(detection.transforms) for detection in expected)
+                if transform_count != want:
+                    errors.append(f"{transform_count} transforms, expected {want}")
+                busy = [sum(d.busy_samples for d in expected if d.pipeline == lane) for lane in (0, 1)]
+                if lane_samples != busy:
+                    errors.append(f"pipeline samples {lane_samples}, expected {busy}")
+            else:
+                if records_after_abort > 1:
+                    errors.append(f"{records_after_abort} records after the abort")
+                if gathers_after_abort or starts_after_abort:
+                    errors.append(f"{gathers_after_abort} gathers and {starts_after_abort} transforms started "
+                                  f"after the abort")
+            for index, (word, frame) in enumerate(outputs):
+                if frame != scene.slot:
+                    errors.append(f"record {index} of frame {frame}")
+                if index < count and word != expected[index].word:
+                    errors.append(f"record {index}: {word:#066x}, expected {expected[index].word:#066x} "
+                                  f"({ang.unpack_angle(word)} vs {ang.unpack_angle(expected[index].word)})")
+            if done_cycle is None:
+                errors.append("no ang_seq_done")
+
+        if errors:
+            for line in errors[:20]:
+                self.log.error("%s: %s", scene.label, line)
+            raise AssertionError(f"{scene.label}: {len(errors)} mismatches, first: {errors[0]}")
+
+        result = {"cycles": cycle, "outputs": len(outputs), "done": done_cycle, "first_take": first_take_cycle}
+        if angle and count and done_cycle is not None and abort_cycle is None:
+            span = done_cycle - first_take_cycle
+            rate = count / (span / CYCLES_PER_US)
+            result["rate"] = rate
+            peaks = sum(len(detection.peaks) for detection in expected)
+            self.log.info(
+                "%s: %d records match the model, %d peaks, %d transforms, %d cycles from the first record to "
+                "ang_seq_done, %.2f detections per microsecond",
+                scene.label, len(outputs), peaks, transform_count, span, rate,
+            )
+
+            # steady state, between the records a quarter and three quarters into the list
+            quarter = count // 4
+            third = 3 * count // 4
+            if count >= 8 and out_cycles[third] > out_cycles[quarter]:
+                steady = (third - quarter) / ((out_cycles[third] - out_cycles[quarter]) / CYCLES_PER_US)
+                result["steady"] = steady
+                self.log.info("%s: steady state %.2f detections per microsecond (records %d to %d)",
+                              scene.label, steady, quarter, third)
+        else:
+            self.log.info("%s: %d records checked", scene.label, len(outputs))
+        return result
+
+    def finish_transform(self, scene, lane, samples, transforms, seen, lanes_out, lane_free, cycle, options,
+                         abort_cycle):
+        """Check one transform's input and queue its output on the pipeline."""
+        errors = []
+        setup = scene.setup
+        desc = samples[0][2]
+        if any(sample[2] != desc for sample in samples):
+            errors.append(f"pipeline {lane}: descriptor changed inside a transform at cycle {cycle}")
+        job = desc["job"]
+        if job not in (reorder.JOB_AZIMUTH, reorder.JOB_ELEVATION):
+            return errors + [f"pipeline {lane}: job {job} at cycle {cycle}"]
+        azimuth = job == reorder.JOB_AZIMUTH
+        size = setup.azimuth_size if azimuth else setup.elevation_size
+        schedule = list(setup.azimuth_schedule if azimuth else setup.elevation_schedule)
+        out_shift = setup.azimuth_out_shift if azimuth else setup.elevation_out_shift
+        n = size.bit_length() - 1
+        if len(samples) != size:
+            errors.append(f"pipeline {lane}: {len(samples)} samples, expected {size}")
+        if desc["frame"] != scene.slot or desc["out_shift"] != out_shift or desc["bin_start"] != 0 or \
+                desc["bin_count"] != size or desc["fft_shift"] != fft.fft_shift_total(n, schedule):
+            errors.append(f"pipeline {lane}: descriptor {desc} at cycle {cycle}")
+        if desc["index"] % 2 != lane:
+            errors.append(f"pipeline {lane}: detection {desc['index']} on the wrong pipeline")
+        key = (desc["index"], job, desc["channel"])
+        if key in seen:
+            errors.append(f"pipeline {lane}: transform {key} issued twice")
+        seen.add(key)
+        reference = transforms.get(key)
+        re_in = [sample[0] for sample in samples][:size] + [0] * max(0, size - len(samples))
+        im_in = [sample[1] for sample in samples][:size] + [0] * max(0, size - len(samples))
+        if reference is None:
+            errors.append(f"pipeline {lane}: unexpected transform {key}")
+        elif abort_cycle is None and (re_in != list(reference.input_i) or im_in != list(reference.input_q)):
+            errors.append(f"pipeline {lane}: input of transform {key} differs from the model")
+
+        # the pipeline's own output, tagged as the reorder tags it
+        out, _ = reorder.transform_output(
+            re_in, im_in, schedule,
+            reorder.Descriptor(job=job, frame=desc["frame"], channel=desc["channel"], index=desc["index"],
+                               aux=desc["aux"], out_shift=desc["out_shift"], bin_start=0, bin_count=size),
+        )
+        start = max(cycle + options.pipeline_latency, lane_free[lane])
+        if options.route_gap and self.rng.random() < options.route_gap:
+            start += int(self.rng.integers(1, 6))
+        for position, sample in enumerate(out):
+            lanes_out[lane].append((start + position, sample))
+        lane_free[lane] = start + len(out)
+        return errors
+
+
+def make_env(dut, seed):
+    rng = np.random.default_rng(seed)
+    return AngleEnv(dut, rng), rng
+
+
+# ---------------------------------------------------------------------------
+# Tests
+
+
+@cocotb.test()
+async def test_rows_and_unused_channels(dut):
+    """Four rows with a row at or above E, disabled channels, positions at or above A, duplicates, entries beyond V."""
+    env, rng = make_env(dut, 301)
+    await env.reset()
+    array_map = grid_map(12, rows=[0, 2, 3, 9], columns=3, disabled={4}, beyond={7},
+                         duplicates=[(10, 9)])
+    array_map[100] = ang.array_map_word(True, 5, 6)
+    scene = make_scene(rng, "rows", lanes=4, tx_slots=3, log_loops=5, bins=24, log_azimuth=4, log_elevation=3,
+                       array_map=array_map, detections=40)
+    await env.run(scene, Options(gather_latency=120, gather_jitter=100, pipeline_latency=300, route_gap=0.3))
+
+
+@cocotb.test()
+async def test_single_row(dut):
+    """A linear array: one populated row, the elevation input has one non-zero sample."""
+    env, rng = make_env(dut, 302)
+    await env.reset()
+    array_map = grid_map(8, rows=[1], columns=8)
+    scene = make_scene(rng, "single row", lanes=8, tx_slots=1, log_loops=4, bins=16, log_azimuth=3,
+                       log_elevation=3, array_map=array_map, detections=24, azimuth_out_shift=2)
+    await env.run(scene, Options(gather_latency=200, pipeline_latency=250))
+
+
+@cocotb.test()
+async def test_single_column(dut):
+    """One populated column: every azimuth spectrum is flat, so no peak is reported."""
+    env, rng = make_env(dut, 303)
+    await env.reset()
+    array_map = [0] * ang.MAX_CHANNELS
+    for v in range(6):
+        array_map[v] = ang.array_map_word(True, 0, v)
+    scene = make_scene(rng, "single column", lanes=2, tx_slots=3, log_loops=4, bins=16, log_azimuth=4,
+                       log_elevation=3, array_map=array_map, detections=12)
+    await env.run(scene, Options(gather_latency=60, pipeline_latency=200))
+
+
+@cocotb.test()
+async def test_zero_detections(dut):
+    """A pass with an empty detection table still ends."""
+    env, rng = make_env(dut, 304)
+    await env.reset()
+    scene = make_scene(rng, "empty", lanes=4, tx_slots=2, log_loops=4, bins=16, log_azimuth=3, log_elevation=3,
+                       array_map=grid_map(8, rows=[0, 1], columns=4), detections=0)
+    await env.run(scene)
+
+
+@cocotb.test()
+async def test_read_errors(dut):
+    """Beats with read errors count as zero and set READ_ERROR."""
+    env, rng = make_env(dut, 305)
+    await env.reset()
+    array_map = grid_map(12, rows=[0, 1, 2], columns=4)
+    scene = make_scene(rng, "read errors", lanes=4, tx_slots=3, log_loops=4, bins=16, log_azimuth=3,
+                       log_elevation=3, array_map=array_map, detections=20)
+    for record in scene.records[::3]:
+        kept = (record & 0xFFFF) - scene.setup.bin_start
+        d = record >> 16 & 0xFFFF
+        scene.error_cells.add((kept, d, int(rng.integers(0, 12))))
+    scene.error_cells.add((0, 0, 0))
+    await env.run(scene, Options(gather_latency=100, gather_jitter=90, pipeline_latency=150))
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    """Slow cube writer, slow pipelines and a slow read port."""
+    env, rng = make_env(dut, 306)
+    await env.reset()
+    array_map = grid_map(16, rows=[0, 1, 4, 5], columns=4)
+    scene = make_scene(rng, "backpressure", lanes=4, tx_slots=4, log_loops=5, bins=16, log_azimuth=3,
+                       log_elevation=3, array_map=array_map, detections=48)
+    await env.run(scene, Options(gather_latency=150, gather_ready=0.4, record_rate=0.7, cw_ready=0.2,
+                                 seq_ready=0.6, pipeline_latency=200, route_gap=0.5))
+
+
+@cocotb.test()
+async def test_abort_mid_pass(dut):
+    """An abort in mid-pass drains and writes no further record, and the next pass runs clean."""
+    env, rng = make_env(dut, 307)
+    await env.reset()
+    array_map = grid_map(12, rows=[0, 1, 2, 3], columns=3)
+    scene = make_scene(rng, "abort", lanes=4, tx_slots=3, log_loops=5, bins=16, log_azimuth=4,
+                       log_elevation=3, array_map=array_map, detections=60)
+    await env.run(scene, Options(gather_latency=300, pipeline_latency=600, abort_after_out=6))
+    scene = make_scene(rng, "after abort", lanes=4, tx_slots=3, log_loops=5, bins=16, log_azimuth=4,
+                       log_elevation=3, array_map=array_map, detections=16, slot=2)
+    await env.run(scene, Options(gather_latency=300, pipeline_latency=600))
+
+
+@cocotb.test()
+async def test_pass_through(dut):
+    """Records of a frame without the angle pass leave unchanged, then an angle frame runs."""
+    env, rng = make_env(dut, 308)
+    await env.reset()
+    array_map = grid_map(8, rows=[0, 1], columns=4)
+    scene = make_scene(rng, "pass through", lanes=4, tx_slots=2, log_loops=4, bins=16, log_azimuth=3,
+                       log_elevation=3, array_map=array_map, detections=10, slot=0)
+    await env.run(scene, Options(cw_ready=0.5), angle=False)
+    scene = make_scene(rng, "angle after pass through", lanes=4, tx_slots=2, log_loops=4, bins=16,
+                       log_azimuth=3, log_elevation=3, array_map=array_map, detections=10, slot=0)
+    await env.run(scene, Options(gather_latency=80, pipeline_latency=120))
+
+
+@cocotb.test()
+async def test_throughput_small_array(dut):
+    """Both pipelines busy: V 12, A 16, 4 rows, E 8, 1 us read latency."""
+    env, rng = make_env(dut, 309)
+    await env.reset()
+    array_map = grid_map(12, rows=[0, 1, 2, 3], columns=3)
+    scene = make_scene(rng, "throughput V12 A16", lanes=4, tx_slots=3, log_loops=5, bins=32, log_azimuth=4,
+                       log_elevation=3, array_map=array_map, detections=256)
+    result = await env.run(scene, Options(gather_latency=CYCLES_PER_US))
+    env.log.info("throughput V 12, A 16, 4 rows, E 8: %.2f detections per microsecond end to end, %.2f in steady "
+                 "state", result["rate"], result["steady"])
+
+
+@cocotb.test()
+async def test_throughput_large_array(dut):
+    """Both pipelines busy: V 192, A 64, 3 rows, E 8, 1 us read latency."""
+    env, rng = make_env(dut, 310)
+    await env.reset()
+    array_map = grid_map(192, rows=[0, 1, 2], columns=64)
+    scene = make_scene(rng, "throughput V192 A64", lanes=16, tx_slots=12, log_loops=5, bins=8, log_azimuth=6,
+                       log_elevation=3, array_map=array_map, detections=96, azimuth_out_shift=5)
+    result = await env.run(scene, Options(gather_latency=CYCLES_PER_US))
+    env.log.info("throughput V 192, A 64, 3 rows, E 8: %.2f detections per microsecond end to end, %.2f in steady "
+                 "state", result["rate"], result["steady"])
