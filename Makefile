@@ -151,7 +151,7 @@ FFT_BUILD := $(BUILD)/tb/fft
 FFT_JOBS := $(addprefix fft-,$(FFT_GROUPS))
 TOP_BUILD := $(BUILD)/tb/top
 TOP_JOBS := $(addprefix top-,$(TOP_GROUPS))
-TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect
+TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect angle
 .PHONY: $(addprefix test-job-,$(TEST_JOBS))
 
 # Run one test job, prefix its output and keep its status for the summary
@@ -189,6 +189,9 @@ $(addprefix test-job-,$(FFT_JOBS)): test-job-fft-%: test-job-fft-compile
 
 test-job-detect:
 	$(call run_test,detect,$(MAKE) --no-print-directory -C dv/tb/detect BUILD_DIR=$(BUILD)/tb/detect)
+
+test-job-angle:
+	$(call run_test,angle,$(MAKE) --no-print-directory -C dv/tb/angle BUILD_DIR=$(BUILD)/tb/angle)
 
 # Build the top-level testbench once, then its groups share the simulator
 test-job-top-compile:

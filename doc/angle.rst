@@ -17,12 +17,17 @@ Pass order
 ----------
 
 A frame runs its angle pass when ``FRAME_CTRL.POST_ENABLE`` and
-``ANGLE_CTRL.ENABLE`` are both set in its profile. The pass starts when the
-frame's CFAR and peak pass has ended and every range-Doppler write of the frame
+``ANGLE_CTRL.ENABLE`` are both set in its profile. The sequencer starts the
+pass (``seq_ang_start``) in the same cycle as the frame's CFAR and peak pass,
+once the Doppler pass has ended. Every range-Doppler write of the frame then
 has its write response, so no gather can read a cell that is still in the
-write path. The next frame's Doppler pass starts only after the angle pass
-has ended, so the Doppler reads and the angle gathers never share the read
-engine.
+write path. The angle unit builds its tables while the CFAR pass runs and
+takes the records as the peak grouping sends them after that pass. The list
+ends with the peak grouping's ``pk_seq_done``, which therefore always follows
+the start of the pass. A ``pk_seq_done`` outside an angle pass ends the list
+of a frame without the pass and is ignored. The next frame's Doppler pass
+starts only after the angle pass has ended, so the Doppler reads and the
+angle gathers never share the read engine.
 
 At the start of the pass the angle unit copies the frame's calibration bank
 and array-map bank (192 entries each) into tables of its own, and builds from
@@ -33,7 +38,9 @@ The detections are taken from the detection table in table order. Detection i
 (0 to the detection count minus 1) runs every step on pipeline i mod 2, so
 each pipeline serves every other detection. Up to 32 detections per pipeline
 are in flight at once, each at its own step, which hides the read latency and
-the pipeline latency. The records leave in the order of i.
+the pipeline latency. Up to 8 of them per pipeline hold their channel values
+on chip, from their gather until their azimuth transforms have read them. The
+records leave in the order of i.
 
 A frame with ``ANGLE_CTRL.ENABLE`` at 0 writes its records with zero in every
 angle field, as they come from the detection table.
@@ -186,11 +193,13 @@ Space and scheduling
 
 Every transform of the angle pass is issued only when its whole input is on
 chip and room for its whole output is reserved, so the angle unit takes every
-output sample in the cycle it is offered and never holds a pipeline. An
-azimuth transform reserves its row's entries of the detection's spectra
-region, 8,192 entries per pipeline, and the detection's row-power line. The
-spectra region is freed when the detection's last elevation transform has
-read it. The angle transforms take their pipeline's input only when no range
+output sample in the cycle it is offered and never holds a pipeline. Before
+its first azimuth transform, a detection reserves a spectra region of rows x A
+entries in its pipeline's pool of 8,192 entries. The azimuth transforms of one
+detection are issued back to back, so one row-power line per pipeline holds
+the sums of the detection whose spectra are arriving. The spectra region is
+freed when the detection's last elevation transform has read it, and a
+detection without a reported peak frees it at once. The angle transforms take their pipeline's input only when no range
 transform is ready, so range transforms keep their priority and their wait
 bound, which an angle transform of at most 256 points cannot break.
 
@@ -211,6 +220,21 @@ Abort
 When the frame in its angle pass is aborted, the angle unit issues no new
 gather and no new transform. It still takes the remaining records from the
 detection table and drops them, drops the data of gathers in flight and the
-outputs of its transforms in flight, and writes no record. It reports the end
-of the pass once every gather and transform of the frame has drained, and the
-frame's header is then written with bit 49 set and a count of 0.
+outputs of its transforms in flight, and writes no further record. It reports
+the end of the pass once the list has ended, every gather of the frame has
+delivered its last beat and every transform of the frame has been taken by
+the sequencer to its last input sample, and the frame's header is then
+written with bit 49 set and a count of 0.
+
+Handshakes that are already under way complete, because a stream never
+withdraws an offer:
+
+* A gather request already offered to the Doppler reader is still taken, and
+  the reader delivers every beat of a gather that it has taken.
+* A transform whose first sample has been taken is sent to its last sample.
+* A record already offered to the cube writer is still written. The header's
+  count of 0 makes it invisible to the host.
+
+Outputs of the frame's transforms that arrive after the end of the pass carry
+the frame's slot and are dropped, like every angle output of a slot that is
+not in a running pass.

@@ -41,7 +41,9 @@ module mrs_angle_spectra
     output logic              [               PeakPowerWidth-1:0] elevation_power
 );
 
-  localparam int unsigned LineDepth = (1 << LogMaxAzimuthSize) / 2;
+  localparam int unsigned LineBankBits = 2;
+  localparam int unsigned LineBanks = 1 << LineBankBits;
+  localparam int unsigned LineDepth = (1 << LogMaxAzimuthSize) / LineBanks;
   localparam int unsigned SquareWidth = 2 * SampleWidth;
 
   // Output sample fields that follow the power
@@ -70,14 +72,21 @@ module mrs_angle_spectra
   logic [PeakPowerWidth-1:0] power_s3;
   logic line_read;
   logic line_write;
-  logic [PowerWidth-1:0] line_rdata[2];
-  // The line stage needs no elevation fields
+  logic [PowerWidth-1:0] line_rdata[LineBanks];
+  // The line stages need no elevation fields
   /* verilator lint_off UNUSEDSIGNAL */
   spectrum_info_t line_info_s4;
+  spectrum_info_t line_info_s5;
+  spectrum_info_t pick_info_s6;
   /* verilator lint_on UNUSEDSIGNAL */
   logic line_valid_s4;
+  logic line_valid_s5;
+  logic pick_valid_s6;
   logic [PeakPowerWidth-1:0] line_power_s4;
-  logic [PowerWidth-1:0] line_sum_s4;
+  logic [PeakPowerWidth-1:0] line_power_s5;
+  logic [PowerWidth-1:0] line_rdata_s5;
+  logic [PowerWidth-1:0] line_sum_s5;
+  logic [PowerWidth-1:0] pick_power_s6;
   logic [PeakPowerWidth-1:0] max_power_q;
   logic [ElevationRowWidth-1:0] max_bin_q;
   logic beats_max;
@@ -139,16 +148,21 @@ module mrs_angle_spectra
     end
   end
 
-  // Add the row into the power line, split by bin parity so that the read of
-  // one bin and the write of the bin before it never share a bank
+  // Add the row into the power line. The line is split in four banks by the
+  // low bin bits, because the read of one bin meets the write of the bin one
+  // or two samples before it, and those never share their low two bits.
   assign line_read = valid_s3 && info_s3.azimuth && !info_s3.row_first;
   assign line_write = valid_s3 && info_s3.azimuth;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_valid_s4 <= 1'b0;
+      line_valid_s5 <= 1'b0;
+      pick_valid_s6 <= 1'b0;
     end else begin
       line_valid_s4 <= line_write;
+      line_valid_s5 <= line_valid_s4;
+      pick_valid_s6 <= line_valid_s5 && line_info_s5.row_last;
     end
   end
 
@@ -157,16 +171,20 @@ module mrs_angle_spectra
       line_info_s4  <= info_s3;
       line_power_s4 <= power_s3;
     end
+    if (line_valid_s4) begin
+      line_info_s5  <= line_info_s4;
+      line_power_s5 <= line_power_s4;
+      line_rdata_s5 <= line_rdata[line_info_s4.bin[LineBankBits-1:0]];
+    end
   end
 
-  assign line_sum_s4 = (line_info_s4.row_first ? '0 : line_rdata[line_info_s4.bin[0]]) +
-      PowerWidth'(line_power_s4);
+  assign line_sum_s5 = (line_info_s5.row_first ? '0 : line_rdata_s5) + PowerWidth'(line_power_s5);
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_line
+  for (genvar bank = 0; bank < LineBanks; bank++) begin : g_line
     logic read_here;
     logic write_here;
-    assign read_here = line_read && info_s3.bin[0] == bank[0];
-    assign write_here = line_valid_s4 && line_info_s4.bin[0] == bank[0];
+    assign read_here = line_read && info_s3.bin[LineBankBits-1:0] == LineBankBits'(bank);
+    assign write_here = line_valid_s5 && line_info_s5.bin[LineBankBits-1:0] == LineBankBits'(bank);
     mrs_ram_sp #(
         .Depth(LineDepth),
         .Width(PowerWidth)
@@ -174,23 +192,30 @@ module mrs_angle_spectra
         .clk  (clk),
         .en   (read_here || write_here),
         .we   (write_here),
-        .addr (write_here ? line_info_s4.bin[AzimuthPosWidth-1:1] :
-            info_s3.bin[AzimuthPosWidth-1:1]),
-        .wdata(line_sum_s4),
+        .addr (write_here ? line_info_s5.bin[AzimuthPosWidth-1:LineBankBits] :
+            info_s3.bin[AzimuthPosWidth-1:LineBankBits]),
+        .wdata(line_sum_s5),
         .rdata(line_rdata[bank])
     );
   end
 
   // Pick the peaks from the last row
+  always_ff @(posedge clk) begin
+    if (line_valid_s5 && line_info_s5.row_last) begin
+      pick_power_s6 <= line_sum_s5;
+      pick_info_s6  <= line_info_s5;
+    end
+  end
+
   mrs_angle_pick u_pick (
       .clk             (clk),
       .rst_n           (rst_n),
       .pass_start      (pass_start),
-      .in_valid        (line_valid_s4 && line_info_s4.row_last),
-      .in_power        (line_sum_s4),
-      .in_bin          (line_info_s4.bin),
-      .in_last         (line_info_s4.last),
-      .in_context      (line_info_s4.context_id),
+      .in_valid        (pick_valid_s6),
+      .in_power        (pick_power_s6),
+      .in_bin          (pick_info_s6.bin),
+      .in_last         (pick_info_s6.last),
+      .in_context      (pick_info_s6.context_id),
       .out_valid       (pick_valid),
       .out_context     (pick_context),
       .out_first_bin   (pick_first_bin),

@@ -43,10 +43,12 @@ bind mrs_angle mrs_angle_chk u_angle_chk (
           g_lane[0].u_lane.u_issue.fetch_info_f1.context_id[2:0]
     }),
     .line_collision     ({
-      g_lane[1].u_lane.u_spectra.line_read && g_lane[1].u_lane.u_spectra.line_valid_s4 &&
-          g_lane[1].u_lane.u_spectra.info_s3.bin[0] == g_lane[1].u_lane.u_spectra.line_info_s4.bin[0],
-      g_lane[0].u_lane.u_spectra.line_read && g_lane[0].u_lane.u_spectra.line_valid_s4 &&
-          g_lane[0].u_lane.u_spectra.info_s3.bin[0] == g_lane[0].u_lane.u_spectra.line_info_s4.bin[0]
+      g_lane[1].u_lane.u_spectra.line_read && g_lane[1].u_lane.u_spectra.line_valid_s5 &&
+          g_lane[1].u_lane.u_spectra.info_s3.bin[1:0] ==
+          g_lane[1].u_lane.u_spectra.line_info_s5.bin[1:0],
+      g_lane[0].u_lane.u_spectra.line_read && g_lane[0].u_lane.u_spectra.line_valid_s5 &&
+          g_lane[0].u_lane.u_spectra.info_s3.bin[1:0] ==
+          g_lane[0].u_lane.u_spectra.line_info_s5.bin[1:0]
     }),
     .pool_collision     ({
       g_lane[1].u_lane.pool_read_grant && g_lane[1].u_lane.pool_write &&
