@@ -3,52 +3,52 @@
 module mrs_angle
   import mrs_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  frame_desc_t [          NumFrameSlots-1:0] seq_frames,
-    input  logic                                      seq_ang_start,
-    input  logic        [           FrameIdWidth-1:0] seq_ang_frame,
-    input  logic                                      seq_ang_abort,
-    output logic                                      ang_seq_done,
-    input  logic                                      pk_ang_valid,
-    output logic                                      pk_ang_ready,
-    input  logic        [            RecordWidth-1:0] pk_ang_record,
-    input  logic        [           FrameIdWidth-1:0] pk_ang_frame,
-    input  logic                                      pk_seq_done,
-    output logic                                      ang_cw_valid,
-    input  logic                                      ang_cw_ready,
-    output logic        [            RecordWidth-1:0] ang_cw_record,
-    output logic        [           FrameIdWidth-1:0] ang_cw_frame,
-    output logic                                      ang_dr_gather_valid,
-    input  logic                                      ang_dr_gather_ready,
-    output gather_req_t                               ang_dr_gather,
-    input  logic                                      dr_ang_gather_valid,
-    input  gather_beat_t                              dr_ang_gather,
-    output logic                                      ang_seq0_valid,
-    input  logic                                      ang_seq0_ready,
-    output sample_t                                   ang_seq0_data,
-    output logic                                      ang_seq0_first,
-    output logic                                      ang_seq0_last,
-    output xform_desc_t                               ang_seq0_desc,
-    output logic                                      ang_seq1_valid,
-    input  logic                                      ang_seq1_ready,
-    output sample_t                                   ang_seq1_data,
-    output logic                                      ang_seq1_first,
-    output logic                                      ang_seq1_last,
-    output xform_desc_t                               ang_seq1_desc,
-    input  logic                                      route0_ang_valid,
-    output logic                                      route0_ang_ready,
-    input  sample_t                                   route0_ang_sample,
-    input  xform_tag_t                                route0_ang_tag,
-    input  logic                                      route1_ang_valid,
-    output logic                                      route1_ang_ready,
-    input  sample_t                                   route1_ang_sample,
-    input  xform_tag_t                                route1_ang_tag,
-    output logic                                      ang_host_table_valid,
-    output logic        [                        1:0] ang_host_table_bank,
-    output logic        [           ChannelWidth-1:0] ang_host_table_channel,
-    input  logic        [           ApbDataWidth-1:0] host_ang_calibration,
-    input  logic        [           ApbDataWidth-1:0] host_ang_array_map
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  frame_desc_t  [NumFrameSlots-1:0] seq_frames,
+    input  logic                             seq_ang_start,
+    input  logic         [ FrameIdWidth-1:0] seq_ang_frame,
+    input  logic                             seq_ang_abort,
+    output logic                             ang_seq_done,
+    input  logic                             pk_ang_valid,
+    output logic                             pk_ang_ready,
+    input  logic         [  RecordWidth-1:0] pk_ang_record,
+    input  logic         [ FrameIdWidth-1:0] pk_ang_frame,
+    input  logic                             pk_seq_done,
+    output logic                             ang_cw_valid,
+    input  logic                             ang_cw_ready,
+    output logic         [  RecordWidth-1:0] ang_cw_record,
+    output logic         [ FrameIdWidth-1:0] ang_cw_frame,
+    output logic                             ang_dr_gather_valid,
+    input  logic                             ang_dr_gather_ready,
+    output gather_req_t                      ang_dr_gather,
+    input  logic                             dr_ang_gather_valid,
+    input  gather_beat_t                     dr_ang_gather,
+    output logic                             ang_seq0_valid,
+    input  logic                             ang_seq0_ready,
+    output sample_t                          ang_seq0_data,
+    output logic                             ang_seq0_first,
+    output logic                             ang_seq0_last,
+    output xform_desc_t                      ang_seq0_desc,
+    output logic                             ang_seq1_valid,
+    input  logic                             ang_seq1_ready,
+    output sample_t                          ang_seq1_data,
+    output logic                             ang_seq1_first,
+    output logic                             ang_seq1_last,
+    output xform_desc_t                      ang_seq1_desc,
+    input  logic                             route0_ang_valid,
+    output logic                             route0_ang_ready,
+    input  sample_t                          route0_ang_sample,
+    input  xform_tag_t                       route0_ang_tag,
+    input  logic                             route1_ang_valid,
+    output logic                             route1_ang_ready,
+    input  sample_t                          route1_ang_sample,
+    input  xform_tag_t                       route1_ang_tag,
+    output logic                             ang_host_table_valid,
+    output logic         [              1:0] ang_host_table_bank,
+    output logic         [ ChannelWidth-1:0] ang_host_table_channel,
+    input  logic         [ ApbDataWidth-1:0] host_ang_calibration,
+    input  logic         [ ApbDataWidth-1:0] host_ang_array_map
 );
 
   localparam int unsigned NumPipelines = 2;
@@ -160,10 +160,12 @@ module mrs_angle
           phase_step: start_desc.phase_step,
           log_azimuth: start_desc.azimuth_size,
           log_elevation: start_desc.elevation_size,
-          azimuth_fft_shift: fft_shift_total(start_desc.azimuth_size,
-                                             start_desc.azimuth_schedule),
-          elevation_fft_shift: fft_shift_total(start_desc.elevation_size,
-                                               start_desc.elevation_schedule),
+          azimuth_fft_shift: fft_shift_total(start_desc.azimuth_size, start_desc.azimuth_schedule),
+          elevation_fft_shift:
+          fft_shift_total
+          (
+              start_desc.elevation_size, start_desc.elevation_schedule
+          ),
           azimuth_out_shift: start_desc.azimuth_out_shift,
           elevation_out_shift: start_desc.elevation_out_shift,
           calibration_bank: start_desc.calibration_bank,
@@ -194,7 +196,7 @@ module mrs_angle
         list_ended_q <= 1'b0;
       end else if (pass_end) begin
         active_q <= 1'b0;
-        abort_q <= 1'b0;
+        abort_q  <= 1'b0;
       end else if (active_q) begin
         if (seq_ang_abort) begin
           abort_q <= 1'b1;
@@ -322,8 +324,7 @@ module mrs_angle
     logic beat_here;
     logic send_here;
     assign take_here = take && take_lane == lane[0];
-    assign beat_here = intake_valid && !pass_halt &&
-        intake_tag[GatherTagWidth-1] == lane[0];
+    assign beat_here = intake_valid && !pass_halt && intake_tag[GatherTagWidth-1] == lane[0];
     assign send_here = send && send_lane == lane[0];
 
     mrs_angle_lane u_lane (

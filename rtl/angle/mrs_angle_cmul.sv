@@ -4,14 +4,14 @@ module mrs_angle_cmul #(
     parameter int unsigned CoefWidth = 19,
     parameter int unsigned Shift = 17
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        in_valid,
-    input  mrs_pkg::sample_t            in_sample,
-    input  logic signed [CoefWidth-1:0] in_coef_re,
-    input  logic signed [CoefWidth-1:0] in_coef_im,
-    output logic                        out_valid,
-    output mrs_pkg::sample_t            out_sample
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             in_valid,
+    input  mrs_pkg::sample_t                 in_sample,
+    input  logic signed      [CoefWidth-1:0] in_coef_re,
+    input  logic signed      [CoefWidth-1:0] in_coef_im,
+    output logic                             out_valid,
+    output mrs_pkg::sample_t                 out_sample
 );
 
   import mrs_pkg::SampleWidth;

@@ -3,25 +3,25 @@
 module mrs_angle_intake
   import mrs_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             pass_start,
-    input  logic        [               4:0] pass_rx_count,
-    input  logic                             delta_write,
-    input  logic        [GatherTagWidth-1:0] delta_tag,
-    input  logic        [PhaseStepWidth-1:0] delta,
-    input  logic                             table_write,
-    input  logic        [  ChannelWidth-1:0] table_channel,
-    input  sample_t                          table_calibration,
-    input  logic                             dr_ang_gather_valid,
-    input  gather_beat_t                     dr_ang_gather,
-    output logic                             out_valid,
-    output logic        [GatherTagWidth-1:0] out_tag,
-    output logic        [  ChannelWidth-1:0] out_channel,
-    output sample_t                          out_sample,
-    output logic                             out_error,
-    output logic                             out_last,
-    output logic                             out_busy
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              pass_start,
+    input  logic         [               4:0] pass_rx_count,
+    input  logic                              delta_write,
+    input  logic         [GatherTagWidth-1:0] delta_tag,
+    input  logic         [PhaseStepWidth-1:0] delta,
+    input  logic                              table_write,
+    input  logic         [  ChannelWidth-1:0] table_channel,
+    input  sample_t                           table_calibration,
+    input  logic                              dr_ang_gather_valid,
+    input  gather_beat_t                      dr_ang_gather,
+    output logic                              out_valid,
+    output logic         [GatherTagWidth-1:0] out_tag,
+    output logic         [  ChannelWidth-1:0] out_channel,
+    output sample_t                           out_sample,
+    output logic                              out_error,
+    output logic                              out_last,
+    output logic                              out_busy
 );
 
   localparam int unsigned NumSlots = 16;

@@ -9,56 +9,56 @@ module mrs_angle_issue
     localparam int unsigned NumRows = 1 << ElevationRowWidth,
     localparam int unsigned GridAddrWidth = ReorderAddrWidth - 1
 ) (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-    input  logic                                                   pass_start,
-    input  logic                                                   pass_abort,
-    input  logic              [                  FrameIdWidth-1:0] pass_frame,
-    input  size_code_t                                             pass_log_azimuth,
-    input  size_code_t                                             pass_log_elevation,
-    input  logic              [                 FftShiftWidth-1:0] pass_azimuth_fft_shift,
-    input  logic              [                 FftShiftWidth-1:0] pass_elevation_fft_shift,
-    input  logic              [                 OutShiftWidth-1:0] pass_azimuth_out_shift,
-    input  logic              [                 OutShiftWidth-1:0] pass_elevation_out_shift,
-    input  logic              [                       NumRows-1:0] rows_populated,
-    input  logic              [             ElevationRowWidth:0] rows_count,
-    input  logic [NumRows-1:0][           ElevationRowWidth-1:0] rows_number,
-    input  logic                                                   grid_write,
-    input  logic              [                 GridAddrWidth-1:0] grid_addr,
-    input  logic              [                  ChannelWidth:0] grid_data,
-    input  logic                                                   channel_write,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      pass_start,
+    input  logic                                                      pass_abort,
+    input  logic        [    FrameIdWidth-1:0]                        pass_frame,
+    input  size_code_t                                                pass_log_azimuth,
+    input  size_code_t                                                pass_log_elevation,
+    input  logic        [   FftShiftWidth-1:0]                        pass_azimuth_fft_shift,
+    input  logic        [   FftShiftWidth-1:0]                        pass_elevation_fft_shift,
+    input  logic        [   OutShiftWidth-1:0]                        pass_azimuth_out_shift,
+    input  logic        [   OutShiftWidth-1:0]                        pass_elevation_out_shift,
+    input  logic        [         NumRows-1:0]                        rows_populated,
+    input  logic        [ ElevationRowWidth:0]                        rows_count,
+    input  logic        [         NumRows-1:0][ElevationRowWidth-1:0] rows_number,
+    input  logic                                                      grid_write,
+    input  logic        [   GridAddrWidth-1:0]                        grid_addr,
+    input  logic        [      ChannelWidth:0]                        grid_data,
+    input  logic                                                      channel_write,
     // Only the slot bits of the context pick a channel buffer
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic              [                  ContextWidth-1:0] channel_context,
+    input  logic        [    ContextWidth-1:0]                        channel_context,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic              [                  ChannelWidth-1:0] channel_number,
-    input  sample_t                                                channel_sample,
-    input  logic              [                      SeqWidth-1:0] intake_seq,
-    input  logic              [                   NumContexts-1:0] context_gathered,
-    input  logic              [                   NumContexts-1:0] context_picked,
-    input  logic [NumContexts-1:0][              IndexWidth-1:0] context_index,
-    input  logic [NumContexts-1:0][           AzimuthPosWidth-1:0] context_first_bin,
-    input  logic [NumContexts-1:0][           AzimuthPosWidth-1:0] context_second_bin,
-    input  logic              [                   NumContexts-1:0] context_first_valid,
-    input  logic              [                   NumContexts-1:0] context_second_valid,
-    output logic              [                      SeqWidth-1:0] fetch_seq,
-    output logic [NumContexts-1:0][          ReorderAddrWidth-1:0] context_pool_base,
-    output logic                                                   empty_valid,
-    output logic              [                  ContextWidth-1:0] empty_context,
-    output logic                                                   unpicked_valid,
-    output logic              [                  ContextWidth-1:0] unpicked_context,
-    output logic                                                   pool_read,
-    output logic              [              ReorderAddrWidth-1:0] pool_read_addr,
-    input  logic                                                   pool_read_grant,
-    input  sample_t                                                pool_rdata,
-    output logic                                                   ang_seq_valid,
-    input  logic                                                   ang_seq_ready,
-    output sample_t                                                ang_seq_data,
-    output logic                                                   ang_seq_first,
-    output logic                                                   ang_seq_last,
-    output xform_desc_t                                            ang_seq_desc,
-    output logic              [              ReorderAddrWidth:0] pool_reserved,
-    output logic                                                   issue_idle
+    input  logic        [    ChannelWidth-1:0]                        channel_number,
+    input  sample_t                                                   channel_sample,
+    input  logic        [        SeqWidth-1:0]                        intake_seq,
+    input  logic        [     NumContexts-1:0]                        context_gathered,
+    input  logic        [     NumContexts-1:0]                        context_picked,
+    input  logic        [     NumContexts-1:0][       IndexWidth-1:0] context_index,
+    input  logic        [     NumContexts-1:0][  AzimuthPosWidth-1:0] context_first_bin,
+    input  logic        [     NumContexts-1:0][  AzimuthPosWidth-1:0] context_second_bin,
+    input  logic        [     NumContexts-1:0]                        context_first_valid,
+    input  logic        [     NumContexts-1:0]                        context_second_valid,
+    output logic        [        SeqWidth-1:0]                        fetch_seq,
+    output logic        [     NumContexts-1:0][ ReorderAddrWidth-1:0] context_pool_base,
+    output logic                                                      empty_valid,
+    output logic        [    ContextWidth-1:0]                        empty_context,
+    output logic                                                      unpicked_valid,
+    output logic        [    ContextWidth-1:0]                        unpicked_context,
+    output logic                                                      pool_read,
+    output logic        [ReorderAddrWidth-1:0]                        pool_read_addr,
+    input  logic                                                      pool_read_grant,
+    input  sample_t                                                   pool_rdata,
+    output logic                                                      ang_seq_valid,
+    input  logic                                                      ang_seq_ready,
+    output sample_t                                                   ang_seq_data,
+    output logic                                                      ang_seq_first,
+    output logic                                                      ang_seq_last,
+    output xform_desc_t                                               ang_seq_desc,
+    output logic        [  ReorderAddrWidth:0]                        pool_reserved,
+    output logic                                                      issue_idle
 );
 
   localparam int unsigned NumSlots = 8;
@@ -76,9 +76,9 @@ module mrs_angle_issue
   } grant_t;
 
   typedef enum logic [1:0] {
-    ElevationIdle = 2'd0,
-    ElevationFill = 2'd1,
-    ElevationFull = 2'd2,
+    ElevationIdle   = 2'd0,
+    ElevationFill   = 2'd1,
+    ElevationFull   = 2'd2,
     ElevationStream = 2'd3
   } elevation_state_t;
 
@@ -248,7 +248,7 @@ module mrs_angle_issue
           end
           if (fetch_last) begin
             fetch_open_q <= 1'b0;
-            fetch_seq_q <= fetch_seq_q + 1'b1;
+            fetch_seq_q  <= fetch_seq_q + 1'b1;
           end else if (fetch_row_last && pass_abort) begin
             fetch_open_q <= 1'b0;
           end
@@ -443,11 +443,10 @@ module mrs_angle_issue
   // Queue the samples for the sequencer
   always_comb begin
     stream_push = 1'b0;
-    stream_in = '0;
+    stream_in   = '0;
     if (fetch_valid_f2) begin
       stream_push = 1'b1;
-      stream_in.data = grid_placed_f2 ? channel_rdata[fetch_info_f2.context_id[SlotWidth-1:0]] :
-          '0;
+      stream_in.data = grid_placed_f2 ? channel_rdata[fetch_info_f2.context_id[SlotWidth-1:0]] : '0;
       stream_in.first = fetch_info_f2.first;
       stream_in.last = fetch_info_f2.last;
       stream_in.desc = azimuth_desc;

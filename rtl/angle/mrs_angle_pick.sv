@@ -3,23 +3,23 @@
 module mrs_angle_pick
   import mrs_pkg::*;
 #(
-    localparam int unsigned PowerWidth = 37,
+    localparam int unsigned PowerWidth   = 37,
     localparam int unsigned ContextWidth = 5
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          pass_start,
-    input  logic                          in_valid,
-    input  logic [        PowerWidth-1:0] in_power,
-    input  logic [   AzimuthPosWidth-1:0] in_bin,
-    input  logic                          in_last,
-    input  logic [      ContextWidth-1:0] in_context,
-    output logic                          out_valid,
-    output logic [      ContextWidth-1:0] out_context,
-    output logic [   AzimuthPosWidth-1:0] out_first_bin,
-    output logic [   AzimuthPosWidth-1:0] out_second_bin,
-    output logic                          out_first_valid,
-    output logic                          out_second_valid
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       pass_start,
+    input  logic                       in_valid,
+    input  logic [     PowerWidth-1:0] in_power,
+    input  logic [AzimuthPosWidth-1:0] in_bin,
+    input  logic                       in_last,
+    input  logic [   ContextWidth-1:0] in_context,
+    output logic                       out_valid,
+    output logic [   ContextWidth-1:0] out_context,
+    output logic [AzimuthPosWidth-1:0] out_first_bin,
+    output logic [AzimuthPosWidth-1:0] out_second_bin,
+    output logic                       out_first_valid,
+    output logic                       out_second_valid
 );
 
   // Candidate bin with its two cyclic neighbours
@@ -66,7 +66,7 @@ module mrs_angle_pick
   always_ff @(posedge clk) begin
     if (in_valid) begin
       previous_q <= in_power;
-      before_q <= previous_q;
+      before_q   <= previous_q;
       if (in_bin == '0) begin
         bin0_q <= in_power;
       end
@@ -161,17 +161,17 @@ module mrs_angle_pick
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      best_valid_q <= 1'b0;
+      best_valid_q   <= 1'b0;
       second_valid_q <= 1'b0;
     end else if (decide_s1) begin
       if (peak_s1 && beats_best) begin
-        best_valid_q <= 1'b1;
+        best_valid_q   <= 1'b1;
         second_valid_q <= best_valid;
       end else if (peak_s1 && beats_second) begin
-        best_valid_q <= best_valid;
+        best_valid_q   <= best_valid;
         second_valid_q <= 1'b1;
       end else begin
-        best_valid_q <= best_valid;
+        best_valid_q   <= best_valid;
         second_valid_q <= second_valid;
       end
     end
@@ -186,7 +186,7 @@ module mrs_angle_pick
         second_bin_q <= best_bin_q;
       end else if (beats_second) begin
         second_power_q <= candidate_s1.power;
-        second_bin_q <= candidate_s1.bin;
+        second_bin_q   <= candidate_s1.bin;
       end
     end
   end

@@ -3,30 +3,30 @@
 module mrs_angle_request
   import mrs_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic        [          FrameIdWidth-1:0] pass_frame,
-    input  logic        [                       3:0] pass_log_loops,
-    input  logic        [          ChannelWidth-1:0] pass_channels,
-    input  logic        [              BinWidth-1:0] pass_bin_start,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic        [              FrameIdWidth-1:0] pass_frame,
+    input  logic        [                           3:0] pass_log_loops,
+    input  logic        [              ChannelWidth-1:0] pass_channels,
+    input  logic        [                  BinWidth-1:0] pass_bin_start,
     input  logic        [AxiAddrWidth-BaseAlignBits-1:0] pass_cube_base,
-    input  logic        [        PhaseStepWidth-1:0] pass_phase_step,
-    input  logic                                     pass_abort,
-    input  logic                                     in_valid,
-    output logic                                     in_ready,
+    input  logic        [            PhaseStepWidth-1:0] pass_phase_step,
+    input  logic                                         pass_abort,
+    input  logic                                         in_valid,
+    output logic                                         in_ready,
     // The record fields are wider than the bins they hold
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [                      15:0] in_range,
-    input  logic        [                      15:0] in_doppler,
+    input  logic        [                          15:0] in_range,
+    input  logic        [                          15:0] in_doppler,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [        GatherTagWidth-1:0] in_tag,
-    output logic                                     ang_dr_gather_valid,
-    input  logic                                     ang_dr_gather_ready,
-    output gather_req_t                              ang_dr_gather,
-    output logic                                     out_delta_write,
-    output logic        [        GatherTagWidth-1:0] out_delta_tag,
-    output logic        [        PhaseStepWidth-1:0] out_delta,
-    output logic                                     out_busy
+    input  logic        [            GatherTagWidth-1:0] in_tag,
+    output logic                                         ang_dr_gather_valid,
+    input  logic                                         ang_dr_gather_ready,
+    output gather_req_t                                  ang_dr_gather,
+    output logic                                         out_delta_write,
+    output logic        [            GatherTagWidth-1:0] out_delta_tag,
+    output logic        [            PhaseStepWidth-1:0] out_delta,
+    output logic                                         out_busy
 );
 
   localparam int unsigned RowWidth = 13;
@@ -92,7 +92,7 @@ module mrs_angle_request
   always_ff @(posedge clk) begin
     if (take) begin
       info_s1 <= '{tag: in_tag, lane: doppler[2:0]};
-      row_s1 <= row;
+      row_s1  <= row;
       if (doppler < (loops >> 1)) begin
         doppler_signed_s1 <= SignedBinWidth'(doppler);
       end else begin

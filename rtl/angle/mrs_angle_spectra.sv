@@ -8,37 +8,37 @@ module mrs_angle_spectra
     localparam int unsigned NumRows = 1 << ElevationRowWidth,
     localparam int unsigned PowerWidth = 37
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  logic                                                  pass_start,
-    input  logic                                                  pass_active,
-    input  logic                                                  pass_abort,
-    input  logic              [                 FrameIdWidth-1:0] pass_frame,
-    input  size_code_t                                            pass_log_azimuth,
-    input  logic              [            ElevationRowWidth-1:0] rows_first,
-    input  logic              [            ElevationRowWidth-1:0] rows_last,
-    input  logic [NumRows-1:0][            ElevationRowWidth-1:0] rows_rank,
-    input  logic [NumContexts-1:0][         ReorderAddrWidth-1:0] context_pool_base,
-    input  logic                                                  route_ang_valid,
-    input  sample_t                                               route_ang_sample,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      pass_start,
+    input  logic                                                      pass_active,
+    input  logic                                                      pass_abort,
+    input  logic       [     FrameIdWidth-1:0]                        pass_frame,
+    input  size_code_t                                                pass_log_azimuth,
+    input  logic       [ElevationRowWidth-1:0]                        rows_first,
+    input  logic       [ElevationRowWidth-1:0]                        rows_last,
+    input  logic       [          NumRows-1:0][ElevationRowWidth-1:0] rows_rank,
+    input  logic       [      NumContexts-1:0][ ReorderAddrWidth-1:0] context_pool_base,
+    input  logic                                                      route_ang_valid,
+    input  sample_t                                                   route_ang_sample,
     // Only the job, frame, context, row, bin and ends of a sample are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  xform_tag_t                                            route_ang_tag,
+    input  xform_tag_t                                                route_ang_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                                  pool_write,
-    output logic              [             ReorderAddrWidth-1:0] pool_write_addr,
-    output sample_t                                               pool_write_data,
-    output logic                                                  pick_valid,
-    output logic              [                 ContextWidth-1:0] pick_context,
-    output logic              [              AzimuthPosWidth-1:0] pick_first_bin,
-    output logic              [              AzimuthPosWidth-1:0] pick_second_bin,
-    output logic                                                  pick_first_valid,
-    output logic                                                  pick_second_valid,
-    output logic                                                  elevation_valid,
-    output logic              [                 ContextWidth-1:0] elevation_context,
-    output logic                                                  elevation_second,
-    output logic              [            ElevationRowWidth-1:0] elevation_bin,
-    output logic              [               PeakPowerWidth-1:0] elevation_power
+    output logic                                                      pool_write,
+    output logic       [ ReorderAddrWidth-1:0]                        pool_write_addr,
+    output sample_t                                                   pool_write_data,
+    output logic                                                      pick_valid,
+    output logic       [     ContextWidth-1:0]                        pick_context,
+    output logic       [  AzimuthPosWidth-1:0]                        pick_first_bin,
+    output logic       [  AzimuthPosWidth-1:0]                        pick_second_bin,
+    output logic                                                      pick_first_valid,
+    output logic                                                      pick_second_valid,
+    output logic                                                      elevation_valid,
+    output logic       [     ContextWidth-1:0]                        elevation_context,
+    output logic                                                      elevation_second,
+    output logic       [ElevationRowWidth-1:0]                        elevation_bin,
+    output logic       [   PeakPowerWidth-1:0]                        elevation_power
 );
 
   localparam int unsigned LineBankBits = 2;
@@ -143,7 +143,7 @@ module mrs_angle_spectra
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      info_s3 <= info_s2;
+      info_s3  <= info_s2;
       power_s3 <= $unsigned(real_square_s2) + $unsigned(imag_square_s2);
     end
   end
@@ -151,7 +151,7 @@ module mrs_angle_spectra
   // Add the row into the power line. The line is split in four banks by the
   // low bin bits, because the read of one bin meets the write of the bin one
   // or two samples before it, and those never share their low two bits.
-  assign line_read = valid_s3 && info_s3.azimuth && !info_s3.row_first;
+  assign line_read  = valid_s3 && info_s3.azimuth && !info_s3.row_first;
   assign line_write = valid_s3 && info_s3.azimuth;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,15 +183,15 @@ module mrs_angle_spectra
   for (genvar bank = 0; bank < LineBanks; bank++) begin : g_line
     logic read_here;
     logic write_here;
-    assign read_here = line_read && info_s3.bin[LineBankBits-1:0] == LineBankBits'(bank);
+    assign read_here  = line_read && info_s3.bin[LineBankBits-1:0] == LineBankBits'(bank);
     assign write_here = line_valid_s5 && line_info_s5.bin[LineBankBits-1:0] == LineBankBits'(bank);
     mrs_ram_sp #(
         .Depth(LineDepth),
         .Width(PowerWidth)
     ) u_line (
-        .clk  (clk),
-        .en   (read_here || write_here),
-        .we   (write_here),
+        .clk(clk),
+        .en(read_here || write_here),
+        .we(write_here),
         .addr (write_here ? line_info_s5.bin[AzimuthPosWidth-1:LineBankBits] :
             info_s3.bin[AzimuthPosWidth-1:LineBankBits]),
         .wdata(line_sum_s5),

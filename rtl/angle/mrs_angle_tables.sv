@@ -3,31 +3,31 @@
 module mrs_angle_tables
   import mrs_pkg::*;
 (
-    input  logic                                                       clk,
-    input  logic                                                       rst_n,
-    input  logic                                                       pass_start,
-    input  logic              [                                   1:0] pass_calibration_bank,
-    input  logic              [                                   1:0] pass_array_map_bank,
-    input  size_code_t                                                 pass_log_azimuth,
-    input  logic              [                      ChannelWidth-1:0] pass_channels,
-    output logic                                                       ang_host_table_valid,
-    output logic              [                                   1:0] ang_host_table_bank,
-    output logic              [                      ChannelWidth-1:0] ang_host_table_channel,
-    input  logic              [                      ApbDataWidth-1:0] host_ang_calibration,
-    input  logic              [                      ApbDataWidth-1:0] host_ang_array_map,
-    output logic                                                       calibration_write,
-    output logic              [                      ChannelWidth-1:0] calibration_channel,
-    output sample_t                                                    calibration_value,
-    output logic                                                       grid_write,
-    output logic              [                  ReorderAddrWidth-2:0] grid_addr,
-    output logic              [                        ChannelWidth:0] grid_data,
-    output logic              [           (1<<ElevationRowWidth)-1:0] rows_populated,
-    output logic              [                   ElevationRowWidth:0] rows_count,
-    output logic              [                 ElevationRowWidth-1:0] rows_first,
-    output logic              [                 ElevationRowWidth-1:0] rows_last,
-    output logic [(1<<ElevationRowWidth)-1:0][ElevationRowWidth-1:0] rows_rank,
-    output logic [(1<<ElevationRowWidth)-1:0][ElevationRowWidth-1:0] rows_number,
-    output logic                                                       tables_ready
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
+    input  logic                                                           pass_start,
+    input  logic       [                       1:0]                        pass_calibration_bank,
+    input  logic       [                       1:0]                        pass_array_map_bank,
+    input  size_code_t                                                     pass_log_azimuth,
+    input  logic       [          ChannelWidth-1:0]                        pass_channels,
+    output logic                                                           ang_host_table_valid,
+    output logic       [                       1:0]                        ang_host_table_bank,
+    output logic       [          ChannelWidth-1:0]                        ang_host_table_channel,
+    input  logic       [          ApbDataWidth-1:0]                        host_ang_calibration,
+    input  logic       [          ApbDataWidth-1:0]                        host_ang_array_map,
+    output logic                                                           calibration_write,
+    output logic       [          ChannelWidth-1:0]                        calibration_channel,
+    output sample_t                                                        calibration_value,
+    output logic                                                           grid_write,
+    output logic       [      ReorderAddrWidth-2:0]                        grid_addr,
+    output logic       [            ChannelWidth:0]                        grid_data,
+    output logic       [(1<<ElevationRowWidth)-1:0]                        rows_populated,
+    output logic       [       ElevationRowWidth:0]                        rows_count,
+    output logic       [     ElevationRowWidth-1:0]                        rows_first,
+    output logic       [     ElevationRowWidth-1:0]                        rows_last,
+    output logic       [(1<<ElevationRowWidth)-1:0][ElevationRowWidth-1:0] rows_rank,
+    output logic       [(1<<ElevationRowWidth)-1:0][ElevationRowWidth-1:0] rows_number,
+    output logic                                                           tables_ready
 );
 
   localparam int unsigned NumRows = 1 << ElevationRowWidth;
@@ -106,10 +106,10 @@ module mrs_angle_tables
         BuildMap: begin
           if (!issued_q) begin
             channel_q <= channel_q + 1'b1;
-            issued_q <= channel_q == ChannelLast;
+            issued_q  <= channel_q == ChannelLast;
           end
           if (read_s2 && map_s2 && last_s2) begin
-            state_q <= BuildRank;
+            state_q  <= BuildRank;
             issued_q <= 1'b0;
           end
         end
@@ -122,14 +122,14 @@ module mrs_angle_tables
         BuildClear: begin
           clear_q <= clear_q + 1'b1;
           if (clear_q + 1'b1 >= grid_size) begin
-            state_q <= BuildPlace;
+            state_q   <= BuildPlace;
             channel_q <= '0;
           end
         end
         BuildPlace: begin
           if (!issued_q) begin
             channel_q <= channel_q + 1'b1;
-            issued_q <= channel_q == ChannelLast;
+            issued_q  <= channel_q == ChannelLast;
           end
           if (place_s1 && place_last_s1) begin
             state_q <= BuildReady;
@@ -143,8 +143,7 @@ module mrs_angle_tables
   assign tables_ready = state_q == BuildReady;
 
   // Read the host banks, calibration first and then the array map
-  assign ang_host_table_valid = state_q == BuildCalibration ||
-      (state_q == BuildMap && !issued_q);
+  assign ang_host_table_valid = state_q == BuildCalibration || (state_q == BuildMap && !issued_q);
   assign ang_host_table_bank = (state_q == BuildCalibration) ? pass_calibration_bank :
       pass_array_map_bank;
   assign ang_host_table_channel = channel_q;
@@ -195,8 +194,8 @@ module mrs_angle_tables
   end
 
   assign map_write = read_s2 && map_s2;
-  assign map_read = state_q == BuildPlace && !issued_q;
-  assign map_addr = map_write ? channel_s2 : channel_q;
+  assign map_read  = state_q == BuildPlace && !issued_q;
+  assign map_addr  = map_write ? channel_s2 : channel_q;
 
   mrs_ram_sp #(
       .Depth(MaxChannels),
@@ -215,14 +214,14 @@ module mrs_angle_tables
     if (!rst_n) begin
       rows_count <= '0;
       rows_first <= '0;
-      rows_last <= '0;
+      rows_last  <= '0;
     end else if (pass_start) begin
       rows_count <= '0;
       rows_first <= '0;
-      rows_last <= '0;
+      rows_last  <= '0;
     end else if (state_q == BuildRank && rows_populated[rank_q[ElevationRowWidth-1:0]]) begin
       rows_count <= rows_count + 1'b1;
-      rows_last <= rank_q[ElevationRowWidth-1:0];
+      rows_last  <= rank_q[ElevationRowWidth-1:0];
       if (rows_count == '0) begin
         rows_first <= rank_q[ElevationRowWidth-1:0];
       end
@@ -256,8 +255,8 @@ module mrs_angle_tables
 
   always_comb begin
     grid_write = 1'b0;
-    grid_addr = clear_q[GridAddrWidth-1:0];
-    grid_data = '0;
+    grid_addr  = clear_q[GridAddrWidth-1:0];
+    grid_data  = '0;
     if (state_q == BuildClear && grid_size != '0) begin
       grid_write = 1'b1;
     end else if (place_s1 && map_rdata.enable && place_channel_s1 < pass_channels &&

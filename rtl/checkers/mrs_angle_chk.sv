@@ -10,43 +10,43 @@ module mrs_angle_chk
     localparam int unsigned NumPipelines = 2,
     localparam int unsigned PoolWidth = ReorderAddrWidth
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic                                            seq_ang_start,
-    input logic                                            ang_seq_done,
-    input logic                                            pk_ang_valid,
-    input logic                                            pk_ang_ready,
-    input logic              [             RecordWidth-1:0] pk_ang_record,
-    input logic              [            FrameIdWidth-1:0] pk_ang_frame,
-    input logic                                            ang_cw_valid,
-    input logic                                            ang_cw_ready,
-    input logic              [             RecordWidth-1:0] ang_cw_record,
-    input logic              [            FrameIdWidth-1:0] ang_cw_frame,
-    input logic                                            ang_dr_gather_valid,
-    input logic                                            ang_dr_gather_ready,
-    input gather_req_t                                     ang_dr_gather,
-    input logic                                            dr_ang_gather_valid,
+    input logic                                                                clk,
+    input logic                                                                rst_n,
+    input logic                                                                seq_ang_start,
+    input logic                                                                ang_seq_done,
+    input logic                                                                pk_ang_valid,
+    input logic                                                                pk_ang_ready,
+    input logic         [                        RecordWidth-1:0]              pk_ang_record,
+    input logic         [                       FrameIdWidth-1:0]              pk_ang_frame,
+    input logic                                                                ang_cw_valid,
+    input logic                                                                ang_cw_ready,
+    input logic         [                        RecordWidth-1:0]              ang_cw_record,
+    input logic         [                       FrameIdWidth-1:0]              ang_cw_frame,
+    input logic                                                                ang_dr_gather_valid,
+    input logic                                                                ang_dr_gather_ready,
+    input gather_req_t                                                         ang_dr_gather,
+    input logic                                                                dr_ang_gather_valid,
     // The beat data is checked by the testbench
     /* verilator lint_off UNUSEDSIGNAL */
-    input gather_beat_t                                    dr_ang_gather,
+    input gather_beat_t                                                        dr_ang_gather,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic              [            NumPipelines-1:0] ang_seq_valid,
-    input logic              [            NumPipelines-1:0] ang_seq_ready,
-    input logic              [$bits(sample_t)+$bits(xform_desc_t)+1:0] ang_seq0_payload,
-    input logic              [$bits(sample_t)+$bits(xform_desc_t)+1:0] ang_seq1_payload,
-    input logic              [            NumPipelines-1:0] ang_seq_azimuth,
-    input logic              [            NumPipelines-1:0] route_ang_ready,
-    input logic                                            pass_active,
-    input logic                                            record_take,
-    input logic                                            record_send,
-    input logic                                            record_through,
-    input logic [NumPipelines-1:0][              PoolWidth:0] pool_reserved,
-    input logic              [                PoolWidth:0] pool_region,
-    input logic              [            NumPipelines-1:0] azimuth_start,
-    input logic              [            NumPipelines-1:0] channel_collision,
-    input logic              [            NumPipelines-1:0] line_collision,
-    input logic              [            NumPipelines-1:0] pool_collision,
-    input logic              [                         5:0] gathers_outstanding
+    input logic         [                       NumPipelines-1:0]              ang_seq_valid,
+    input logic         [                       NumPipelines-1:0]              ang_seq_ready,
+    input logic         [$bits(sample_t)+$bits(xform_desc_t)+1:0]              ang_seq0_payload,
+    input logic         [$bits(sample_t)+$bits(xform_desc_t)+1:0]              ang_seq1_payload,
+    input logic         [                       NumPipelines-1:0]              ang_seq_azimuth,
+    input logic         [                       NumPipelines-1:0]              route_ang_ready,
+    input logic                                                                pass_active,
+    input logic                                                                record_take,
+    input logic                                                                record_send,
+    input logic                                                                record_through,
+    input logic         [                       NumPipelines-1:0][PoolWidth:0] pool_reserved,
+    input logic         [                            PoolWidth:0]              pool_region,
+    input logic         [                       NumPipelines-1:0]              azimuth_start,
+    input logic         [                       NumPipelines-1:0]              channel_collision,
+    input logic         [                       NumPipelines-1:0]              line_collision,
+    input logic         [                       NumPipelines-1:0]              pool_collision,
+    input logic         [                                    5:0]              gathers_outstanding
 );
 
   localparam int unsigned CountWidth = $clog2(MaxDetections + 1);
@@ -168,8 +168,9 @@ module mrs_angle_chk
       ang_cw_record[BaseWidth-1:0] == base_q[sent_q[CountWidth-2:0]])
   else $error("mrs_angle_chk: record %0d out of order", sent_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      ang_seq_done |-> $past(pass_active) && !pass_active)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) ang_seq_done |-> $past(
+      pass_active
+  ) && !pass_active)
   else $error("mrs_angle_chk: done outside the end of a pass");
 
   // Check the spectra pools and that every transform has its reservation
