@@ -104,11 +104,11 @@ module mrs_top
   logic [WindowCoefWidth-1:0] host_dr_window_coef;
   host_event_t dr_host_event;
 
-  // Table reads of the angle unit, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic ang_host_table_valid;
+  logic [TableBankWidth-1:0] ang_host_table_bank;
+  logic [ChannelWidth-1:0] ang_host_table_channel;
   logic [ApbDataWidth-1:0] host_ang_calibration;
   logic [ApbDataWidth-1:0] host_ang_array_map;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Ingest and sequencer
   logic ing_seq_frame_start;
@@ -204,15 +204,14 @@ module mrs_top
   logic route1_nci_ready;
   sample_t route1_nci_sample;
   xform_tag_t route1_nci_tag;
-  // Router outputs without a consumer until the angle unit exists
-  /* verilator lint_off UNUSEDSIGNAL */
   logic route0_ang_valid;
+  logic route0_ang_ready;
   sample_t route0_ang_sample;
   xform_tag_t route0_ang_tag;
   logic route1_ang_valid;
+  logic route1_ang_ready;
   sample_t route1_ang_sample;
   xform_tag_t route1_ang_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumFrameSlots-1:0] cw_seq_pending;
   logic cw_seq_error_valid;
   logic [FrameIdWidth-1:0] cw_seq_error_frame;
@@ -245,14 +244,12 @@ module mrs_top
   logic dr_seq_error_valid;
   logic [FrameIdWidth-1:0] dr_seq_error_frame;
 
-  // Angle gathers, tied off until the angle unit exists
+  // Angle gathers
   logic ang_dr_gather_valid;
   gather_req_t ang_dr_gather;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic ang_dr_gather_ready;
   logic dr_ang_gather_valid;
   gather_beat_t dr_ang_gather;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Detection map, CFAR and peak grouping
   logic [NumPipelines-1:0] nci_seq_map_writes;
@@ -277,14 +274,22 @@ module mrs_top
   logic [NumberWidth-1:0] pk_seq_overflow;
 
   // Angle pass
-  // The pass commands have no consumer until the angle unit is in place
-  /* verilator lint_off UNUSEDSIGNAL */
   logic seq_ang_start;
   logic [FrameIdWidth-1:0] seq_ang_frame;
   logic seq_ang_abort;
+  logic ang_seq_done;
+  logic ang_seq0_valid;
   logic ang_seq0_ready;
+  sample_t ang_seq0_data;
+  logic ang_seq0_first;
+  logic ang_seq0_last;
+  xform_desc_t ang_seq0_desc;
+  logic ang_seq1_valid;
   logic ang_seq1_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  sample_t ang_seq1_data;
+  logic ang_seq1_first;
+  logic ang_seq1_last;
+  xform_desc_t ang_seq1_desc;
   logic ang_cw_valid;
   logic ang_cw_ready;
   logic [AxiDataWidth-1:0] ang_cw_record;
@@ -335,9 +340,9 @@ module mrs_top
       .dr_host_window_bank    (dr_host_window_bank),
       .dr_host_window_index   (dr_host_window_index),
       .host_dr_window_coef    (host_dr_window_coef),
-      .ang_host_table_valid   (1'b0),
-      .ang_host_table_bank    (TableBankWidth'(0)),
-      .ang_host_table_channel (ChannelWidth'(0)),
+      .ang_host_table_valid   (ang_host_table_valid),
+      .ang_host_table_bank    (ang_host_table_bank),
+      .ang_host_table_channel (ang_host_table_channel),
       .host_ang_calibration   (host_ang_calibration),
       .host_ang_array_map     (host_ang_array_map),
       .ing_host_event         (ing_host_event),
@@ -430,8 +435,8 @@ module mrs_top
       .ing_seq_ecc_double      (ing_seq_ecc_double),
       .ing_seq_ecc_frame       (ing_seq_ecc_frame),
       // Blanking counts come with the ingest's blanking, none until then
-      .ing_seq_blanked         (2'b00),
-      .ing_seq_blanked_frame   (FrameIdWidth'(0)),
+      .ing_seq_blanked         (ing_seq_blanked),
+      .ing_seq_blanked_frame   (ing_seq_blanked_frame),
       .ing_seq_job_valid       (ing_seq_job_valid),
       .ing_seq_job             (ing_seq_job),
       .seq_ing_job_ready       (seq_ing_job_ready),
@@ -504,20 +509,19 @@ module mrs_top
       .seq_ang_start           (seq_ang_start),
       .seq_ang_frame           (seq_ang_frame),
       .seq_ang_abort           (seq_ang_abort),
-      // No angle unit yet, so no angle transform and no end of an angle pass
-      .ang_seq_done            (1'b0),
-      .ang_seq0_valid          (1'b0),
+      .ang_seq_done            (ang_seq_done),
+      .ang_seq0_valid          (ang_seq0_valid),
       .ang_seq0_ready          (ang_seq0_ready),
-      .ang_seq0_data           ('0),
-      .ang_seq0_first          (1'b0),
-      .ang_seq0_last           (1'b0),
-      .ang_seq0_desc           ('0),
-      .ang_seq1_valid          (1'b0),
+      .ang_seq0_data           (ang_seq0_data),
+      .ang_seq0_first          (ang_seq0_first),
+      .ang_seq0_last           (ang_seq0_last),
+      .ang_seq0_desc           (ang_seq0_desc),
+      .ang_seq1_valid          (ang_seq1_valid),
       .ang_seq1_ready          (ang_seq1_ready),
-      .ang_seq1_data           ('0),
-      .ang_seq1_first          (1'b0),
-      .ang_seq1_last           (1'b0),
-      .ang_seq1_desc           ('0),
+      .ang_seq1_data           (ang_seq1_data),
+      .ang_seq1_first          (ang_seq1_first),
+      .ang_seq1_last           (ang_seq1_last),
+      .ang_seq1_desc           (ang_seq1_desc),
       .seq_cw_header_valid     (seq_cw_header_valid),
       .cw_seq_header_ready     (cw_seq_header_ready),
       .seq_cw_header           (seq_cw_header),
@@ -556,10 +560,10 @@ module mrs_top
       .ro_host_ecc_double(ro0_host_ecc_double)
   );
 
-  // Send Doppler outputs to the cube writer and the NCI, the angle unit is not built
+  // Route outputs to the cube writer, the NCI and the angle unit
   mrs_sink_route #(
       .NciPresent  (1'b1),
-      .AnglePresent(1'b0)
+      .AnglePresent(1'b1)
   ) u_route0 (
       .ro_sink_valid      (ro0_sink_valid),
       .ro_sink_ready      (ro0_sink_ready),
@@ -574,7 +578,7 @@ module mrs_top
       .route_nci_sample   (route0_nci_sample),
       .route_nci_tag      (route0_nci_tag),
       .route_ang_valid    (route0_ang_valid),
-      .route_ang_ready    (1'b0),
+      .route_ang_ready    (route0_ang_ready),
       .route_ang_sample   (route0_ang_sample),
       .route_ang_tag      (route0_ang_tag),
       .route_seq_done     (route0_seq_done),
@@ -614,7 +618,7 @@ module mrs_top
 
   mrs_sink_route #(
       .NciPresent  (1'b1),
-      .AnglePresent(1'b0)
+      .AnglePresent(1'b1)
   ) u_route1 (
       .ro_sink_valid      (ro1_sink_valid),
       .ro_sink_ready      (ro1_sink_ready),
@@ -629,7 +633,7 @@ module mrs_top
       .route_nci_sample   (route1_nci_sample),
       .route_nci_tag      (route1_nci_tag),
       .route_ang_valid    (route1_ang_valid),
-      .route_ang_ready    (1'b0),
+      .route_ang_ready    (route1_ang_ready),
       .route_ang_sample   (route1_ang_sample),
       .route_ang_tag      (route1_ang_tag),
       .route_seq_done     (route1_seq_done),
@@ -688,8 +692,6 @@ module mrs_top
       .cw_host_event           (cw_host_event)
   );
 
-  assign ang_dr_gather_valid = 1'b0;
-  assign ang_dr_gather = '0;
 
   mrs_doppler_reader u_doppler_reader (
       .clk                 (clk),
@@ -785,11 +787,6 @@ module mrs_top
       .cfar_seq_done      (cfar_seq_done)
   );
 
-  // Pass the records straight to the cube writer until the angle unit is in place
-  assign ang_cw_valid  = pk_ang_valid;
-  assign pk_ang_ready  = ang_cw_ready;
-  assign ang_cw_record = pk_ang_record;
-  assign ang_cw_frame  = pk_ang_frame;
 
   mrs_peak u_peak (
       .clk            (clk),
@@ -806,6 +803,55 @@ module mrs_top
       .pk_seq_done    (pk_seq_done),
       .pk_seq_count   (pk_seq_count),
       .pk_seq_overflow(pk_seq_overflow)
+  );
+
+  mrs_angle u_angle (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .seq_frames            (seq_frames),
+      .seq_ang_start         (seq_ang_start),
+      .seq_ang_frame         (seq_ang_frame),
+      .seq_ang_abort         (seq_ang_abort),
+      .ang_seq_done          (ang_seq_done),
+      .pk_ang_valid          (pk_ang_valid),
+      .pk_ang_ready          (pk_ang_ready),
+      .pk_ang_record         (pk_ang_record),
+      .pk_ang_frame          (pk_ang_frame),
+      .pk_seq_done           (pk_seq_done),
+      .ang_cw_valid          (ang_cw_valid),
+      .ang_cw_ready          (ang_cw_ready),
+      .ang_cw_record         (ang_cw_record),
+      .ang_cw_frame          (ang_cw_frame),
+      .ang_dr_gather_valid   (ang_dr_gather_valid),
+      .ang_dr_gather_ready   (ang_dr_gather_ready),
+      .ang_dr_gather         (ang_dr_gather),
+      .dr_ang_gather_valid   (dr_ang_gather_valid),
+      .dr_ang_gather         (dr_ang_gather),
+      .ang_seq0_valid        (ang_seq0_valid),
+      .ang_seq0_ready        (ang_seq0_ready),
+      .ang_seq0_data         (ang_seq0_data),
+      .ang_seq0_first        (ang_seq0_first),
+      .ang_seq0_last         (ang_seq0_last),
+      .ang_seq0_desc         (ang_seq0_desc),
+      .ang_seq1_valid        (ang_seq1_valid),
+      .ang_seq1_ready        (ang_seq1_ready),
+      .ang_seq1_data         (ang_seq1_data),
+      .ang_seq1_first        (ang_seq1_first),
+      .ang_seq1_last         (ang_seq1_last),
+      .ang_seq1_desc         (ang_seq1_desc),
+      .route0_ang_valid      (route0_ang_valid),
+      .route0_ang_ready      (route0_ang_ready),
+      .route0_ang_sample     (route0_ang_sample),
+      .route0_ang_tag        (route0_ang_tag),
+      .route1_ang_valid      (route1_ang_valid),
+      .route1_ang_ready      (route1_ang_ready),
+      .route1_ang_sample     (route1_ang_sample),
+      .route1_ang_tag        (route1_ang_tag),
+      .ang_host_table_valid  (ang_host_table_valid),
+      .ang_host_table_bank   (ang_host_table_bank),
+      .ang_host_table_channel(ang_host_table_channel),
+      .host_ang_calibration  (host_ang_calibration),
+      .host_ang_array_map    (host_ang_array_map)
   );
 
 endmodule
