@@ -6,11 +6,12 @@ BUILD_DIR ?= $(REPO_ROOT)/build/tb_top
 SEED ?= 7
 
 # Groups run by CI, and the long ones outside it
-GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort
+GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort angle_exact angle_load angle_read_error angle_abort angle_scenes
 NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges \
-  frame_scenes frame_abort frame_scenes_long
+  frame_scenes frame_abort frame_scenes_long angle_exact angle_load angle_read_error angle_abort angle_scenes \
+  angle_load_long angle_scenes_long
 RANGE_GROUPS := $(filter-out $(NAMED_GROUPS),$(GROUPS))
-LONG_GROUPS := accept4k frame_scenes_long
+LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long
 
 .PHONY: all long compile clean $(GROUPS) $(LONG_GROUPS)
 

@@ -10,6 +10,7 @@ import cocotb
 from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 from cocotbext.axi.constants import AxiBurstType, AxiResp
 
+from mrs_model import angle as angle_model
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import ingest
@@ -206,31 +207,85 @@ class BusMonitor:
 
 @dataclass
 class Target:
-    """Point target at kept range bin k and Doppler bin d."""
+    """Point target at kept range bin k, Doppler bin d and, with an array, azimuth bin a."""
 
     k: int
     d: int
     snr_db: float
     range_offset: float = 0.0
     doppler_offset: float = 0.0
+    azimuth: int | None = None
+    azimuth_offset: float = 0.0
+    elevation: float = 0.0
 
 
-def target_amplitude(profile, snr_db, noise):
-    """Return the tone amplitude of a post-integration SNR.
+def window_weights(table, size):
+    """Return the window of a size as floats, or ones when there is no table."""
+    if table is None:
+        return np.ones(size)
+    index = np.arange(size)
+    return np.asarray(table, dtype=float)[np.minimum(index, size - 1 - index)] / ingest.WINDOW_UNITY
 
-    The SNR is the ratio of the target's power to the mean noise power in the
-    map cell, which the NCI leaves unchanged, so it is N x L x A^2 over the
-    complex noise power 2 x noise^2.
+
+def window_gain(weights, offset):
+    """Return the power gain of a tone offset from its bin, over the noise gain of the window."""
+    n = np.arange(len(weights))
+    coherent = abs(np.sum(weights * np.exp(2j * np.pi * offset * n / len(weights)))) ** 2
+    return coherent / np.sum(weights**2)
+
+
+def target_amplitude(profile, snr_db, noise, target=None, range_table=None, doppler_table=None):
+    """Return the tone amplitude per channel of a post-integration SNR.
+
+    The SNR is the target's power in its detection-map cell (k, d) over the
+    mean noise power in that cell, both per channel, so the NCI leaves it
+    unchanged. It includes the windows and the loss of a tone offset from
+    the centre of its cell, and is A^2 Gr Gd / (2 noise^2), where
+    G = |sum w[n] exp(j 2 pi delta n / M)|^2 / sum w[n]^2 in each direction.
+    Without windows and offsets it is N x L x A^2 / (2 noise^2).
     """
-    return float(np.sqrt(10 ** (snr_db / 10) * 2 * noise**2 / (profile.points * profile.loops)))
+    range_offset = target.range_offset if target is not None else 0.0
+    doppler_offset = target.doppler_offset if target is not None else 0.0
+    gain = window_gain(window_weights(range_table, profile.points), range_offset)
+    gain *= window_gain(window_weights(doppler_table, profile.loops), doppler_offset)
+    return float(np.sqrt(10 ** (snr_db / 10) * 2 * noise**2 / gain))
 
 
-def scene_chirps(rng, profile, targets, noise=300.0, dc=2000):
-    """Return the chirps of every position of a frame with point targets, TX slots in turn."""
+def array_positions(array_map, channels):
+    """Return (azimuth position, row) of each channel, (0, 0) where the entry is disabled."""
+    positions = []
+    for word in list(array_map)[:channels]:
+        enable, azimuth, row = angle_model.array_map_entry(word)
+        positions.append((azimuth, row) if enable else (0, 0))
+    return positions
+
+
+def steering(profile, target, positions):
+    """Return the phase of each channel of a target that lies at a continuous azimuth and elevation bin."""
+    azimuth = (target.azimuth + target.azimuth_offset) / (1 << profile.azimuth_log_size)
+    elevation = target.elevation / (1 << profile.elevation_log_size)
+    return np.array([2 * np.pi * (azimuth * column + elevation * row) for column, row in positions])
+
+
+def scene_chirps(rng, profile, targets, noise=300.0, dc=2000, array_map=None, range_table=None,
+                 doppler_table=None):
+    """Return the chirps of every position of a frame with point targets, TX slots in turn.
+
+    With an array map every target has one phase plus its steering phase per
+    channel, and its Doppler phase advances with the chirp position, so each
+    TX slot carries the TDM phase that the angle pass removes. Without one
+    every channel has a random phase and the phase advances per loop.
+    """
     points, lanes = profile.points, ingest.NUM_LANES
     ranks = ingest.lane_ranks(profile.lane_mask)
     lane_dc = rng.integers(-dc, dc + 1, (2, lanes))
     phases = rng.uniform(0, 2 * np.pi, (len(targets), profile.channels))
+    if array_map is not None:
+        positions = array_positions(array_map, profile.channels)
+        phases = np.array([phases[index, 0] + steering(profile, target, positions)
+                           for index, target in enumerate(targets)]).reshape(len(targets), profile.channels)
+    amplitudes = [target_amplitude(profile, target.snr_db, noise, target, range_table, doppler_table)
+                  for target in targets]
     n = np.arange(points)
     chirps = []
     for position in range(profile.positions):
@@ -238,11 +293,15 @@ def scene_chirps(rng, profile, targets, noise=300.0, dc=2000):
         signal = rng.normal(0, noise, (lanes, points)) + 1j * rng.normal(0, noise, (lanes, points))
         signal += lane_dc[0][:, None] + 1j * lane_dc[1][:, None]
         for index, target in enumerate(targets):
-            amplitude = target_amplitude(profile, target.snr_db, noise)
+            amplitude = amplitudes[index]
             cycles = (profile.bin_start + target.k + target.range_offset) / points
-            doppler = (target.d + target.doppler_offset) / profile.loops
+            if array_map is None:
+                doppler = (target.d + target.doppler_offset) / profile.loops * loop
+            else:
+                signed = target.d if target.d < profile.loops // 2 else target.d - profile.loops
+                doppler = (signed + target.doppler_offset) * position / profile.positions
             for rank, lane in enumerate(ranks):
-                phase = 2 * np.pi * (cycles * n + doppler * loop) + phases[index, slot * profile.lanes + rank]
+                phase = 2 * np.pi * (cycles * n + doppler) + phases[index, slot * profile.lanes + rank]
                 signal[lane] += amplitude * np.exp(1j * phase)
         parts = [np.clip(np.rint(part), -30000, 30000).astype(np.int64) for part in (signal.real, signal.imag)]
         gaps = np.concatenate([[rng.integers(2, 6)], rng.integers(SPACING, SPACING + 4, points - 1)])
@@ -250,15 +309,22 @@ def scene_chirps(rng, profile, targets, noise=300.0, dc=2000):
     return chirps
 
 
-def scene_events(rng, profile, targets, noise=300.0, chirp_gap=(20, 60), first_delay=64):
+def scene_events(rng, profile, targets, noise=300.0, chirp_gap=(20, 60), first_delay=64, array_map=None,
+                 range_table=None, doppler_table=None):
     events = [FrameStart(first_delay)]
-    for chirp in scene_chirps(rng, profile, targets, noise):
+    for chirp in scene_chirps(rng, profile, targets, noise, array_map=array_map, range_table=range_table,
+                              doppler_table=doppler_table):
         events.append(ChirpStart(chirp, int(rng.integers(*chirp_gap))))
     return events
 
 
-def random_targets(rng, profile, count, snr_db=(18.0, 24.0), margin=2, spacing=3, offset=0.25):
-    """Pick targets apart by more than one bin in range or Doppler, away from the range edges."""
+def random_targets(rng, profile, count, snr_db=(18.0, 24.0), margin=2, spacing=3, offset=0.5):
+    """Pick targets apart by more than one bin in range or Doppler, away from the range edges.
+
+    Offsets from the bin centres are uniform up to half a bin. A profile with
+    the angle pass also gives every target an azimuth bin with its offset and
+    a continuous elevation bin.
+    """
     targets = []
     while len(targets) < count:
         k = int(rng.integers(margin, profile.bin_count - margin))
@@ -266,8 +332,13 @@ def random_targets(rng, profile, count, snr_db=(18.0, 24.0), margin=2, spacing=3
         if any(abs(k - other.k) < spacing and doppler_distance(d, other.d, profile.loops) < spacing
                for other in targets):
             continue
-        targets.append(Target(k, d, float(rng.uniform(*snr_db)), float(rng.uniform(-offset, offset)),
-                              float(rng.uniform(-offset, offset))))
+        target = Target(k, d, float(rng.uniform(*snr_db)), float(rng.uniform(-offset, offset)),
+                        float(rng.uniform(-offset, offset)))
+        if getattr(profile, "angle_enable", False):
+            target.azimuth = int(rng.integers(0, 1 << profile.azimuth_log_size))
+            target.azimuth_offset = float(rng.uniform(-offset, offset))
+            target.elevation = float(rng.uniform(0, 1 << profile.elevation_log_size))
+        targets.append(target)
     return targets
 
 
@@ -276,22 +347,52 @@ def doppler_distance(first, second, loops):
     return min(step, loops - step)
 
 
-def match_targets(profile, targets, reported):
-    """Split targets into found and missed, and list the records near none of them."""
-    def near(target, cell):
-        range_bin, doppler_bin = cell
-        return (abs(range_bin - profile.bin_start - target.k) <= 1
-                and doppler_distance(doppler_bin, target.d, profile.loops) <= 1)
+def record_azimuths(record):
+    """Return the azimuth bins of the reported peaks of a record."""
+    fields = det.unpack_record(record)
+    azimuths = []
+    if fields["first_valid"]:
+        azimuths.append(fields["first_azimuth"])
+    if fields["second_valid"]:
+        azimuths.append(fields["second_azimuth"])
+    return azimuths
 
-    found = [target for target in targets if any(near(target, cell) for cell in reported)]
+
+def match_targets(profile, targets, reported):
+    """Split targets into found and missed, and list the records near none of them.
+
+    reported holds 256-bit records or (range bin, Doppler bin) cells. A
+    target is found when a record lies within one bin of it in range and
+    Doppler and, for a target with an azimuth, one of the record's reported
+    peaks lies within one azimuth bin.
+    """
+    def cell(record):
+        return tuple(record) if isinstance(record, tuple) else (record & 0xFFFF, record >> 16 & 0xFFFF)
+
+    def near(target, record):
+        range_bin, doppler_bin = cell(record)
+        if abs(range_bin - profile.bin_start - target.k) > 1:
+            return False
+        if doppler_distance(doppler_bin, target.d, profile.loops) > 1:
+            return False
+        if target.azimuth is None:
+            return True
+        size = 1 << profile.azimuth_log_size
+        azimuths = [] if isinstance(record, tuple) else record_azimuths(record)
+        return any(doppler_distance(azimuth, target.azimuth, size) <= 1 for azimuth in azimuths)
+
+    found = [target for target in targets if any(near(target, record) for record in reported)]
     missed = [target for target in targets if target not in found]
-    false = [cell for cell in reported if not any(near(target, cell) for target in targets)]
+    false = [cell(record) for record in reported if not any(near(target, record) for target in targets)]
     return found, missed, false
 
 
 def describe(target):
-    return (f"k {target.k} d {target.d} at {target.snr_db:.1f} dB "
-            f"(offsets {target.range_offset:+.2f}, {target.doppler_offset:+.2f})")
+    text = (f"k {target.k} d {target.d} at {target.snr_db:.1f} dB "
+            f"(offsets {target.range_offset:+.2f}, {target.doppler_offset:+.2f}")
+    if target.azimuth is not None:
+        text += f", azimuth {target.azimuth} {target.azimuth_offset:+.2f}, elevation {target.elevation:.2f}"
+    return text + ")"
 
 
 def frame_profile(**fields):
@@ -335,6 +436,8 @@ class FrameEnv(TopEnv):
         self.reader.__class__ = LatencyRead
         self.reader.adopt(random.Random(seed + 1), dut.cycle_count)
         self.doppler_tables = {}
+        self.angle_tables = {"calibration": {}, "array_map": {}}
+        self.gather_errors = {}
         self.bus = BusMonitor(dut)
         self.error_beats = {}
         self.results = {}
@@ -399,8 +502,28 @@ class FrameEnv(TopEnv):
             await self.write(doppler_window_address(bank, index), value)
         self.doppler_tables[bank] = list(table)
 
-    async def start_frames(self, profile, irq_enable=rp.IRQ_FRAME_DONE):
-        """Load the enabled windows, commit a profile and enable the block."""
+    async def load_angle_tables(self, bank, calibration, array_map):
+        """Write a calibration bank and an array-map bank, 192 entries each."""
+        self.progress(f"loading calibration and array-map bank {bank}")
+        for channel, word in enumerate(calibration):
+            await self.write(fm.calibration_address(bank, channel), word)
+        for channel, word in enumerate(array_map):
+            await self.write(fm.array_map_address(bank, channel), word)
+        self.angle_tables["calibration"][bank] = list(calibration)
+        self.angle_tables["array_map"][bank] = list(array_map)
+
+    async def start_frames(self, profile, irq_enable=rp.IRQ_FRAME_DONE, calibration=None, array_map=None):
+        """Load the enabled windows and the angle tables, commit a profile and enable the block.
+
+        The calibration and array-map words go to the banks that the profile
+        names, and default to unity calibration and an empty map.
+        """
+        if profile.angle_enable:
+            calibration = calibration or [angle_model.calibration_word(1 << angle_model.CALIBRATION_FRAC_BITS, 0)] * 192
+            array_map = array_map or [0] * 192
+            if profile.calibration_bank != profile.array_map_bank:
+                raise ValueError("start_frames loads one bank number for both angle tables")
+            await self.load_angle_tables(profile.calibration_bank, calibration, array_map)
         if profile.range_window_enable:
             await self.load_window(profile.range_window_bank, window_table(self.rng, profile.points))
         if profile.doppler_window_enable:
@@ -436,7 +559,9 @@ class FrameEnv(TopEnv):
             frame = self.model.frames[number]
             self.results[number] = fm.post_process(frame, self.range_image(number), self.doppler_tables,
                                                    self.error_beats.get(number, ()),
-                                                   range_overflow=number in self.range_overflow)
+                                                   range_overflow=number in self.range_overflow,
+                                                   angle_tables=self.angle_tables,
+                                                   gather_errors=self.gather_errors.get(number, ()))
             found = self.results[number]
             self.progress(f"model frame {number}: {len(found.records)} records, "
                           f"{int(found.value.max())} largest map value, {frame.dropped} chirps dropped")
@@ -514,6 +639,7 @@ class FrameEnv(TopEnv):
         for number in numbers:
             frame = self.model.frames[number]
             expected.update((address, fm.READ_BURST_BEATS) for address in fm.read_bursts(frame.profile, frame.base))
+            expected.update(self.result(number).gather_bursts)
         seen = Counter(self.reader.bursts)
         errors = []
         for (address, beats), count in sorted((seen - expected).items())[:6]:
@@ -620,6 +746,14 @@ class FrameEnv(TopEnv):
                                      f"{len(self.lists)} list headers seen)")
             await self.clock_cycles(POLL_CYCLES)
 
+    def captured_records(self, number):
+        """Return every record that the block wrote for a frame, or None."""
+        base = self.result(number).list_base
+        for list_base_seen, header, records, _ in self.lists:
+            if list_base_seen == base and fm.unpack_header(header)["frame"] == number:
+                return [record for record in records if record is not None]
+        return None
+
     def captured_cells(self, number):
         """Return (range bin, Doppler bin) of every record that the block wrote for a frame, or None."""
         base = self.result(number).list_base
@@ -632,13 +766,17 @@ class FrameEnv(TopEnv):
         """Match the records that the block wrote with the targets and print the misses."""
         found = self.result(number)
         profile = found.profile
-        reported = self.captured_cells(number)
+        reported = self.captured_records(number)
         if reported is None:
             log(f"frame {number}: no list written, every target counts as missed")
             reported = []
         hits, missed, false = match_targets(profile, targets, reported)
         for target in missed:
-            log(f"frame {number} miss: {describe(target)}, map value {int(found.value[target.k, target.d])}")
+            near = [(record & 0xFFFF, record >> 16 & 0xFFFF, record_azimuths(record)) for record in reported
+                    if abs((record & 0xFFFF) - profile.bin_start - target.k) <= 1
+                    and doppler_distance(record >> 16 & 0xFFFF, target.d, profile.loops) <= 1]
+            log(f"frame {number} miss: {describe(target)}, map value {int(found.value[target.k, target.d])}, "
+                f"records in range and Doppler (bin, bin, azimuths) {near}")
         if false:
             log(f"frame {number}: {len(false)} records near no target, first {false[:4]}")
         return len(hits), missed, false
@@ -655,7 +793,7 @@ def post_numbers(env):
 def expected_irq(env, numbers, read_error=False):
     """Return IRQ_STATUS after the given frames, on top of the range model's bits."""
     status = env.model.irq_status | rp.IRQ_FRAME_DONE
-    if any(env.result(number).overflow.any() for number in numbers):
+    if any(env.result(number).overflow.any() or env.result(number).angle_overflows for number in numbers):
         status |= rp.IRQ_FFT_OVERFLOW
     if read_error:
         status |= rp.IRQ_AXI_READ_ERROR
@@ -683,9 +821,12 @@ async def check_frames(env, numbers, since_cycle, irq_numbers=None):
     extra = {
         "frames_done": len(env.model.frames),
         "busy_cycles": env.model.counters["busy_cycles"]
-        + sum(found.profile.bin_count * found.profile.channels * found.profile.loops for found in results),
-        "fft_overflows": env.model.counters["fft_overflows"] + sum(int(found.overflow.sum()) for found in results),
-        "output_saturations": env.model.counters["output_saturations"] + sum(found.saturations for found in results),
+        + sum(found.profile.bin_count * found.profile.channels * found.profile.loops + sum(found.angle_busy)
+              for found in results),
+        "fft_overflows": env.model.counters["fft_overflows"]
+        + sum(int(found.overflow.sum()) + found.angle_overflows for found in results),
+        "output_saturations": env.model.counters["output_saturations"]
+        + sum(found.saturations + found.angle_saturations for found in results),
     }
     errors += await env.check_counters(extra)
     return errors
@@ -695,18 +836,23 @@ async def check_frames(env, numbers, since_cycle, irq_numbers=None):
 # Scene runs
 
 
-async def run_scenes(env, profile, scenes, batch, snr_db=(18.0, 24.0), max_targets=3):
+async def run_scenes(env, profile, scenes, batch, snr_db=(18.0, 24.0), max_targets=3, array_map=None):
     """Play scenes back to back in batches and check every list against the model.
 
-    Returns the bit-exact mismatches, the number of targets and the missed targets.
+    A profile with the angle pass needs the array map that its bank holds,
+    which places the targets' channels. Returns the bit-exact mismatches, the
+    number of targets and the missed targets.
     """
     errors, total, misses, false = [], 0, [], 0
+    range_table = env.tables.get(profile.range_window_bank) if profile.range_window_enable else None
+    doppler_table = env.doppler_tables.get(profile.doppler_window_bank) if profile.doppler_window_enable else None
     for first in range(0, scenes, batch):
         numbers = list(range(first, min(first + batch, scenes)))
         events, targets = [], {}
         for number in numbers:
             targets[number] = random_targets(env.rng, profile, int(env.rng.integers(1, max_targets + 1)), snr_db)
-            events += scene_events(env.rng, profile, targets[number])
+            events += scene_events(env.rng, profile, targets[number], array_map=array_map, range_table=range_table,
+                                   doppler_table=doppler_table)
         env.progress(f"scenes {numbers[0]} to {numbers[-1]}: {sum(map(len, targets.values()))} targets")
         await env.run(events)
         await env.wait_frames_done(numbers[-1] + 1, len(numbers) * POST_CYCLES, f"scenes to {numbers[-1]}")

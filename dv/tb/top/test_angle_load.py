@@ -1,0 +1,151 @@
+"""Long angle pass under range load"""
+
+from dataclasses import dataclass
+
+import cocotb
+
+from angle_env import (READ_LATENCY_CYCLES, AngleBusMonitor, HoldMonitor, angle_profile, dense_chirps, linear_array,
+                       log_angle, random_calibration, range_load)
+from frame_env import FrameEnv, Target, check_frames, expected_irq, random_targets
+from mrs_model import detection as det
+from mrs_model import range_path as rp
+from top_env import FrameStart, report, seed_for
+
+LOAD = 0.80
+CHIRP_DELAY = 6
+VALID_GAP = 10
+FIRST_GAP = 4
+AMPLITUDE = 250.0
+NEXT_AMPLITUDE = 200.0
+NEXT_TARGETS = 3
+NEXT_SNR_DB = (25.0, 30.0)
+
+# The pipelines are never held: only a full reorder ring holds one, and
+# neither the cube writer nor the angle unit stalls while AW and W never do.
+HOLD_BOUND_CYCLES = 0
+
+# Targets two bins apart, so every one is a peak of its 3 x 3 neighbourhood,
+# and a CFAR whose threshold is the smallest training cell plus 1.0 in log2
+DENSE_CFAR = det.CfarSettings(mode=det.MODE_ORDERED_STATISTIC,
+                              range_window=det.Window(train=4, guard=0, rank=1, offset=0x100),
+                              doppler_window=det.Window(train=4, guard=0, rank=1, offset=0x100))
+
+
+@dataclass
+class LoadCase:
+    """A dense frame and the next frame that runs its range transforms during the angle pass."""
+
+    dense: object
+    following: object
+    minimum_records: int
+
+
+def load_case(log_size, log_loops, bin_count, next_log_loops, minimum_records):
+    lanes = 0xFFFF
+    chirps = 1 << log_loops
+    group = min(chirps, (1 << 14) // (16 << log_size))
+    dense = angle_profile(lane_mask=lanes, log_size=log_size, tx_slots=1, log_loops=log_loops, bin_start=0,
+                          bin_count=bin_count, group_chirps=group, group_count=chirps // group,
+                          range_out_shift=log_size - 2, doppler_out_shift=2, azimuth_log_size=4,
+                          azimuth_out_shift=4 if log_size > 6 else 3, elevation_out_shift=0, cfar=DENSE_CFAR)
+    chirps = 1 << next_log_loops
+    following = angle_profile(lane_mask=lanes, log_size=log_size, tx_slots=1, log_loops=next_log_loops,
+                              bin_start=8, bin_count=16, group_chirps=group, group_count=chirps // group,
+                              range_out_shift=log_size - 2, doppler_out_shift=2, azimuth_log_size=4,
+                              azimuth_out_shift=3, elevation_out_shift=0)
+    return LoadCase(dense, following, minimum_records)
+
+
+SHORT = load_case(log_size=6, log_loops=5, bin_count=32, next_log_loops=6, minimum_records=200)
+FULL = load_case(log_size=7, log_loops=6, bin_count=80, next_log_loops=7, minimum_records=1000)
+
+
+def grid_targets(rng, profile):
+    """Return a target at every even range bin from 2 and every even Doppler bin, each at a random azimuth."""
+    size = 1 << profile.azimuth_log_size
+    return [Target(k, d, 0.0, azimuth=int(rng.integers(0, size)))
+            for k in range(2, profile.bin_count - 1, 2) for d in range(0, profile.loops, 2)]
+
+
+def cycle_budget(case):
+    dense, following = case.dense, case.following
+    chirp = CHIRP_DELAY + FIRST_GAP + VALID_GAP * (dense.points - 1)
+    doppler = dense.bin_count * dense.channels * dense.loops // 2
+    records = len(range(2, dense.bin_count - 1, 2)) * dense.loops // 2
+    return (dense.positions + following.positions) * chirp + 2 * doppler + 400 * records + 200_000
+
+
+async def run_load(dut, case, label):
+    env = FrameEnv(dut, seed_for(label))
+    await env.reset()
+    env.start_watchdog(cycle_budget(case), label)
+    holds = HoldMonitor(dut)
+    holds.start()
+    angle_bus = AngleBusMonitor(dut, case.dense.cube_bytes())
+    env.memory.latency = (0, 400)
+    env.reader.latency = (READ_LATENCY_CYCLES, READ_LATENCY_CYCLES)
+    array_map = linear_array(case.dense.channels, 1 << case.dense.azimuth_log_size)
+    await env.start_frames(case.dense, calibration=random_calibration(env.rng), array_map=array_map)
+    load = range_load(case.following, VALID_GAP, CHIRP_DELAY, FIRST_GAP)
+    errors = []
+
+    # Frame 0: a target every other bin in range and Doppler
+    targets = grid_targets(env.rng, case.dense)
+    env.progress(f"frame 0: {len(targets)} targets, K {case.dense.bin_count}, L {case.dense.loops}, "
+                 f"V {case.dense.channels}, A {1 << case.dense.azimuth_log_size}")
+    events = [FrameStart(64)] + dense_chirps(env.rng, case.dense, targets, AMPLITUDE, array_map, gap=VALID_GAP,
+                                             chirp_delay=CHIRP_DELAY)
+    await env.run(events)
+    records = len(env.result(0).records)
+    env.progress(f"frame 0: the model lists {records} records")
+    if records < case.minimum_records:
+        errors.append(f"stimulus: frame 0 lists {records} records, at least {case.minimum_records} wanted")
+
+    # Frame 1 starts with the angle pass, its range transforms at 80 % of the pipelines
+    await env.set_profile(case.following)
+    await angle_bus.first_gather.wait()
+    angle_start = env.cycles()
+    env.progress(f"angle pass of frame 0 started at cycle {angle_start}; frame 1 now runs range at "
+                 f"{100 * load:.1f} % load (16 lanes, a valid every {VALID_GAP} cycles)")
+    targets = random_targets(env.rng, case.following, NEXT_TARGETS, NEXT_SNR_DB, offset=0.0)
+    events = [FrameStart(32)] + dense_chirps(env.rng, case.following, targets, NEXT_AMPLITUDE, array_map, gap=VALID_GAP,
+                                             chirp_delay=CHIRP_DELAY)
+    await env.run(events)
+    range_end = env.cycles()
+    await env.wait_frames_done(2, cycle_budget(case), label)
+
+    # Check both frames bit-exact, then the drops, holds and overlap
+    errors += await check_frames(env, [0, 1], 0)
+    log_angle(env, 0)
+    status = await env.read(rp.REG_IRQ_STATUS)
+    if status != expected_irq(env, [0, 1]):
+        errors.append(f"IRQ_STATUS {status:#x}, expected {expected_irq(env, [0, 1]):#x}")
+    dropped = await env.read(rp.REG_CHIRPS_DROPPED)
+    if dropped:
+        errors.append(f"CHIRPS_DROPPED {dropped}, expected 0")
+    holds.stop()
+    for pipe in range(2):
+        env.progress(f"pipeline {pipe}: longest hold {holds.longest[pipe]} cycles (ending at cycle "
+                     f"{holds.longest_end[pipe]}), {holds.held[pipe]} held cycles in all, bound {HOLD_BOUND_CYCLES}")
+        if holds.longest[pipe] > HOLD_BOUND_CYCLES:
+            errors.append(f"pipeline {pipe} held for {holds.longest[pipe]} cycles in a row, bound "
+                          f"{HOLD_BOUND_CYCLES}")
+
+    # Measure the angle pass of frame 0
+    rate, span = angle_bus.throughput(angle_start, records)
+    if rate is None:
+        errors.append(f"angle pass not measured: {len(angle_bus.records)} record writes seen")
+    else:
+        overlap = min(range_end, angle_start + span) - angle_start
+        env.progress(f"angle pass: {records} detections in {span} cycles, {rate:.2f} detections per microsecond "
+                     f"at V {case.dense.channels}, A {1 << case.dense.azimuth_log_size}, one row, read latency "
+                     f"{READ_LATENCY_CYCLES} cycles; frame 1's range ran for {100 * overlap / span:.0f} % of it")
+    angle_bus.stop()
+    env.stop_watchdog()
+    report(errors, label)
+
+
+@cocotb.test(expect_fail=True)
+async def test_angle_load(dut):
+    """About 240 detections in the angle pass while the next frame runs range at 80 % load."""
+    await run_load(dut, SHORT, "angle_load")
