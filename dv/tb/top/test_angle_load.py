@@ -3,13 +3,14 @@
 from dataclasses import dataclass
 
 import cocotb
+from cocotb.triggers import First, Timer
 
 from angle_env import (READ_LATENCY_CYCLES, AngleBusMonitor, HoldMonitor, angle_profile, dense_chirps, linear_array,
                        log_angle, random_calibration, range_load)
 from frame_env import FrameEnv, Target, check_frames, expected_irq, random_targets
 from mrs_model import detection as det
 from mrs_model import range_path as rp
-from top_env import FrameStart, report, seed_for
+from top_env import CLOCK_PERIOD_PS, FrameStart, report, seed_for
 
 LOAD = 0.80
 CHIRP_DELAY = 6
@@ -103,7 +104,10 @@ async def run_load(dut, case, label):
 
     # Frame 1 starts with the angle pass, its range transforms at 80 % of the pipelines
     await env.set_profile(case.following)
-    await angle_bus.first_gather.wait()
+    limit = case.dense.bin_count * case.dense.channels * case.dense.loops + 40_000
+    await First(angle_bus.first_gather.wait(), Timer(limit * CLOCK_PERIOD_PS, unit="ps"))
+    if not angle_bus.first_gather.is_set():
+        raise AssertionError(f"no angle gather within {limit} cycles of frame 0's last chirp")
     angle_start = env.cycles()
     env.progress(f"angle pass of frame 0 started at cycle {angle_start}; frame 1 now runs range at "
                  f"{100 * load:.1f} % load (16 lanes, a valid every {VALID_GAP} cycles)")

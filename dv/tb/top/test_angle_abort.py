@@ -1,0 +1,242 @@
+"""Frame aborted in its angle pass"""
+
+from collections import Counter
+
+import cocotb
+
+from angle_env import READ_LATENCY_CYCLES, angle_profile, linear_array, log_angle
+from frame_env import LIST_BASES, FrameEnv, expected_irq, post_budget, random_targets, scene_events
+from mrs_model import detection as det
+from mrs_model import frame as fm
+from mrs_model import range_path as rp
+from top_env import CUBE_BASES, report, seed_for
+
+REG_FRAMES_ABORTED = 0x240
+SNR_DB = (22.0, 28.0)
+TARGETS = 4
+HELD_GATHERS = 2
+SETTLE_CYCLES = 30_000
+ANGLE_CYCLES = 40_000
+
+# Frame 0 as usual, then three short frames of one TX slot and 16 loops
+LONG = angle_profile()
+SHORT = angle_profile(lane_mask=0x0003, log_size=5, tx_slots=1, bin_start=4, bin_count=16, group_chirps=16,
+                      group_count=1)
+
+
+def hold_gathers(bursts, count, state):
+    """Let the Doppler reads and count gather bursts through, then hold arready low until released."""
+    while len(bursts) < count:
+        yield False
+    while state["hold"]:
+        yield True
+    while True:
+        yield False
+
+
+def find_header(env, base, number):
+    for list_base, header, _, records in env.lists:
+        if list_base == base and fm.unpack_header(header)["frame"] == number:
+            return header, records
+    return None, None
+
+
+def check_aborted_header(env):
+    """Frame 0's header: aborted, no records, its Doppler pass complete."""
+    header, records = find_header(env, LIST_BASES[0], 0)
+    if header is None:
+        return ["frame 0: no list header written"], False
+    seen = fm.unpack_header(header)
+    found = env.result(0)
+    overflow = 0 in env.range_overflow or bool(found.overflow.any())
+    flags = det.HeaderFlags(aborted=True, dropped_chirps=env.model.frames[0].dropped, fft_overflow=overflow)
+    expected = fm.unpack_header(det.header(0, 0, 0, flags))
+
+    # angle transforms that ran before the abort may have clamped
+    partial_overflow = not overflow and found.angle_overflows > 0
+    if partial_overflow:
+        expected["fft_overflow"] = seen["fft_overflow"]
+    env.progress(f"frame 0 header {header:#x}: {seen}")
+    errors = []
+    changed = {name: (expected[name], seen[name]) for name in seen if seen[name] != expected[name]}
+    if changed:
+        errors.append(f"frame 0 header fields (expected, seen) {changed}")
+    if records:
+        errors.append(f"frame 0: {len(records)} records written before its header, first at index {min(records)}")
+    return errors, partial_overflow
+
+
+def check_memory(env, numbers):
+    """Whole memory and write bursts: frame 0's range-Doppler cube and header, then frames 1 and 2 in full."""
+    errors = []
+    image = env.fill.copy()
+    for frame in env.model.frames:
+        fm.overlay_range(image, frame)
+    aborted = env.result(0)
+    for address, word in aborted.words.items():
+        image[address // rp.WORD_BYTES] = word
+    for number in numbers:
+        fm.overlay_post(image, env.result(number))
+    actual = env.memory.words()
+    wrong = [int(index) for index in (image != actual).nonzero()[0]]
+    env.progress(f"comparing {actual.size} memory words, {len(wrong)} differ")
+    for index in wrong[:8]:
+        address = index * rp.WORD_BYTES
+        errors.append(f"word {address:#x} ({env.locate(address)}): expected {int(image[index]):#010x}, "
+                      f"seen {int(actual[index]):#010x}, fill {int(env.fill[index]):#010x}")
+    if len(wrong) > 8:
+        errors.append(f"{len(wrong)} memory words differ in all")
+
+    expected = Counter()
+    for frame in env.model.frames:
+        expected.update((address, 2) for address in frame.tiles)
+    expected.update((address, 1) for address in aborted.words if address % fm.BEAT_BYTES == 0)
+    expected[(LIST_BASES[0], 1)] += 1
+    for number in numbers:
+        found = env.result(number)
+        expected.update((address, 1) for address in found.words if address % fm.BEAT_BYTES == 0)
+        expected.update((address, 1) for address in found.beats)
+    seen = Counter(env.memory.log_entries)
+    env.progress(f"{sum(seen.values())} write bursts seen, {sum(expected.values())} expected")
+    for (address, beats), count in sorted((seen - expected).items())[:6]:
+        errors.append(f"unexpected burst of {beats} beats at {address:#x} ({env.locate(address)}), {count} times")
+    for (address, beats), count in sorted((expected - seen).items())[:6]:
+        errors.append(f"missing burst of {beats} beats at {address:#x} ({env.locate(address)}), {count} times")
+    errors += [f"AXI write rule: {message}" for message in env.memory.violations]
+    errors += [f"AXI read rule: {message}" for message in env.reader.violations]
+    errors += [f"AXI bus: {message}" for message in env.bus.violations]
+    return errors
+
+
+def check_reads(env, numbers):
+    """Every read of frames 1 and 2 once, frame 0's Doppler reads once and only some of its gathers."""
+    expected = Counter()
+    for number in [0] + numbers:
+        frame = env.model.frames[number]
+        expected.update((address, fm.READ_BURST_BEATS) for address in fm.read_bursts(frame.profile, frame.base))
+    for number in numbers:
+        expected.update(env.result(number).gather_bursts)
+    gathers = Counter(env.result(0).gather_bursts)
+    seen = Counter(env.reader.bursts)
+    extra = seen - expected
+    errors = [f"unexpected read burst of {beats} beats at {address:#x}, {count} times"
+              for (address, beats), count in sorted(extra.items()) if count > gathers[(address, beats)]]
+    errors += [f"missing read burst of {beats} beats at {address:#x}, {count} times"
+               for (address, beats), count in sorted((expected - seen).items())[:6]]
+    env.progress(f"{sum(seen.values())} read bursts seen: {sum(extra.values())} gathers of frame 0 (of "
+                 f"{sum(gathers.values())}), {sum(expected.values())} expected for the Doppler passes and frames "
+                 f"{numbers}")
+    if not extra:
+        errors.append("frame 0 issued no gather, so its angle pass never started")
+    return errors[:12], sum(extra.values())
+
+
+async def check_counters(env, numbers, partial_overflow):
+    """Exact counters, with frame 0's angle work between none and all of it."""
+    errors = []
+    seen = await env.read_counters()
+    model = env.model.counters
+    for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps", "config_errors"):
+        if seen[name] != model[name]:
+            errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
+    if seen["frames_done"] != 1 + len(numbers):
+        errors.append(f"frames_done: expected {1 + len(numbers)}, seen {seen['frames_done']}")
+    aborted = env.result(0)
+    results = [env.result(number) for number in numbers]
+
+    def doppler_samples(found):
+        return found.profile.bin_count * found.profile.channels * found.profile.loops
+
+    bounds = {
+        "busy_cycles": (model["busy_cycles"] + doppler_samples(aborted)
+                        + sum(doppler_samples(found) + sum(found.angle_busy) for found in results),
+                        sum(aborted.angle_busy)),
+        "fft_overflows": (model["fft_overflows"] + int(aborted.overflow.sum())
+                          + sum(int(found.overflow.sum()) + found.angle_overflows for found in results),
+                          aborted.angle_overflows),
+        "output_saturations": (model["output_saturations"] + aborted.saturations
+                               + sum(found.saturations + found.angle_saturations for found in results),
+                               aborted.angle_saturations),
+    }
+    for name, (low, span) in bounds.items():
+        if not low <= seen[name] <= low + span:
+            errors.append(f"{name}: expected {low} to {low + span}, seen {seen[name]}")
+    aborts = await env.read(REG_FRAMES_ABORTED)
+    if aborts != 1:
+        errors.append(f"FRAMES_ABORTED {aborts}, expected 1")
+    env.progress("counters " + ", ".join(f"{name} {value}" for name, value in seen.items())
+                 + f", frames_aborted {aborts}, frame 0 angle samples "
+                 f"{seen['busy_cycles'] - bounds['busy_cycles'][0]} of {sum(aborted.angle_busy)}")
+    return errors
+
+
+@cocotb.test(expect_fail=True)
+async def test_angle_abort(dut):
+    """Frame 0 held in its angle pass while frames 1 to 3 arrive: frame 0 aborted, frames 1 and 2 exact."""
+    env = FrameEnv(dut, seed_for("angle_abort"))
+    await env.reset()
+    env.start_watchdog(post_budget(LONG, 4) + 3 * ANGLE_CYCLES + SETTLE_CYCLES, "angle abort")
+    env.reader.latency = (READ_LATENCY_CYCLES, READ_LATENCY_CYCLES)
+    array_map = linear_array(LONG.channels, 1 << LONG.azimuth_log_size)
+    await env.start_frames(LONG, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN, array_map=array_map)
+
+    # Hold AR once frame 0's Doppler reads and its first gathers are through
+    doppler_reads = len(fm.read_bursts(LONG, CUBE_BASES[0]))
+    state = {"hold": True}
+    env.reader.ar_channel.set_pause_generator(hold_gathers(env.reader.bursts, doppler_reads + HELD_GATHERS, state))
+    targets = random_targets(env.rng, LONG, TARGETS, SNR_DB)
+    env.progress(f"frame 0: AR held after {doppler_reads} Doppler reads and {HELD_GATHERS} gathers")
+    await env.run(scene_events(env.rng, LONG, targets, array_map=array_map))
+
+    # Play frames 1 to 3 back to back, frame 3 finds no slot
+    await env.set_profile(SHORT)
+    events = []
+    for number in (1, 2, 3):
+        frame_events = scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, 2, SNR_DB), array_map=array_map)
+        if number == 3:
+            for event in frame_events[1:]:
+                event.no_buffer = True
+        events += frame_events
+    await env.run(events)
+    errors = []
+    found = env.result(0)
+    log_angle(env, 0)
+    taken = len(env.reader.bursts)
+    aborts = await env.read(REG_FRAMES_ABORTED)
+    env.progress(f"frames 1 to 3 played: {taken} read bursts taken, FRAMES_ABORTED {aborts}, releasing AR")
+    if taken != doppler_reads + HELD_GATHERS:
+        errors.append(f"stimulus: {taken} read bursts before the release, expected {doppler_reads + HELD_GATHERS}")
+    if len(found.gather_bursts) <= HELD_GATHERS:
+        errors.append(f"stimulus: frame 0 has only {len(found.gather_bursts)} gather bursts")
+    state["hold"] = False
+    numbers = [1, 2]
+    await env.wait_frames_done(3, 3 * 60_000 + 2 * ANGLE_CYCLES, "frames 0 to 2")
+
+    # Wait for anything more that the block might still write
+    await env.clock_cycles(SETTLE_CYCLES)
+    if len(env.lists) != 3:
+        errors.append(f"{len(env.lists)} list headers written, expected 3 (frames 0 to 2): "
+                      + ", ".join(f"{base:#x} frame {fm.unpack_header(header)['frame']}"
+                                  for base, header, _, _ in env.lists))
+    header_errors, partial_overflow = check_aborted_header(env)
+    errors += header_errors
+    errors += check_memory(env, numbers)
+    read_errors, _ = check_reads(env, numbers)
+    errors += read_errors
+    for number in numbers:
+        errors += env.check_captured(number)
+        log_angle(env, number)
+        if not env.result(number).records:
+            errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
+    errors += await check_counters(env, numbers, partial_overflow)
+
+    status = await env.read(rp.REG_IRQ_STATUS)
+    expected = expected_irq(env, numbers) | rp.IRQ_FRAME_OVERRUN
+    if found.overflow.any():
+        expected |= rp.IRQ_FFT_OVERFLOW
+    mask = ~rp.IRQ_FFT_OVERFLOW if partial_overflow else ~0
+    if status & mask != expected & mask:
+        errors.append(f"IRQ_STATUS {status:#x}, expected {expected:#x}")
+    env.progress(f"IRQ_STATUS {status:#x}")
+    env.stop_watchdog()
+    report(errors, "angle abort")
