@@ -135,6 +135,7 @@
 #define MRS_LIST_OVERFLOWS          0x248u
 #define MRS_BUSY_CYCLES_0           0x24Cu
 #define MRS_BUSY_CYCLES_1           0x250u
+#define MRS_BLANKED_SAMPLES         0x254u
 
 #define MRS_DROP_NO_BUFFER          (1u << 0)
 #define MRS_DROP_SHORT              (1u << 1)
