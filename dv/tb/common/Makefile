@@ -1,7 +1,7 @@
 # Common-module unit tests
 
 BUILD_DIR ?= $(abspath ../../../build/tb/common)
-UNITS := secded fifo fifo_ram ram_1r1w
+UNITS := secded fifo fifo_ram ram_1r1w host_counter
 
 .PHONY: all macros clean $(UNITS)
 

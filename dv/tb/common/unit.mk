@@ -39,6 +39,13 @@ else ifeq ($(UNIT),ram_1r1w)
   COCOTB_TEST_MODULES = test_ram_1r1w
   UNIT_WIDTH = 16
   UNIT_DEPTH = 64
+else ifeq ($(UNIT),host_counter)
+  COCOTB_TOPLEVEL = mrs_host_counter
+  COCOTB_TEST_MODULES = test_host_counter
+  VERILOG_SOURCES += $(RTL)/host/mrs_host_counter.sv
+  COMPILE_ARGS += -GWidth=8 -GIncWidth=3
+  export COUNTER_WIDTH = 8
+  export COUNTER_INC_WIDTH = 3
 else
   $(error unknown UNIT '$(UNIT)')
 endif
