@@ -24,14 +24,99 @@ I and for Q. Sample n (0 to N - 1) of the chirp with raw value x gives::
   ``fe_chirp_start`` do not update it. After reset the
   mean is 0. With ``DC_ENABLE`` at 0, ``mean`` is taken as 0 but is still
   updated.
-* ``blank`` passes d unchanged while ``BLANK_ENABLE`` is 0. Blanking is
-  described with its own unit.
+* ``blank`` is interference blanking, described in the next section. It
+  passes d unchanged while ``BLANK_ENABLE`` is 0.
 * ``w[n]`` is coefficient ``min(n, N - 1 - n)`` of the frame's range window
   bank, an 18-bit unsigned value with 1.0 at 2\ :sup:`17`. With
   ``RANGE_WINDOW_ENABLE`` at 0, w[n] is 2\ :sup:`17`.
 
 ``rhe`` and ``sat16`` are as in the FFT chapter. The 16-bit result y is the
 sample that the range transform receives, sign-extended to 24 bits.
+
+Interference blanking
+---------------------
+
+Blanking removes short bursts of interference, such as another radar sweeping
+through the band, before they spread over every range bin. It zeroes the
+samples of a burst and tapers a few samples on each side of it. It works on
+each stored lane of a chirp on its own, on the DC-removed values d of samples
+0 to N - 1 of that chirp, and it treats I and Q of a sample together.
+
+You turn blanking on with ``INGEST_CTRL.BLANK_ENABLE`` and set its threshold T
+(0 to 65,535) with ``INGEST_CTRL.BLANK_THRESHOLD``. Both are part of the
+frame's profile, like the other ``INGEST_CTRL`` fields, so they are constant
+during a frame.
+
+Sample n of a lane is a burst sample when::
+
+    max(|dI[n]|, |dQ[n]|) > T
+
+The comparison is strict. Because |d| is at most 65,535, a threshold of 65,535
+never finds a burst.
+
+The distance of sample n is the smallest |n - m| over the burst samples m of
+the same chirp and lane. When that chirp and lane have no burst sample, the
+distance of every sample is taken as 4. Each part of the sample is then
+replaced as follows, with ``rhe`` as in the FFT chapter:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Distance
+     - Blanked value b
+     - Gain
+   * - 0
+     - 0
+     - 0
+   * - 1
+     - ``rhe(d, 3)``
+     - 1/8
+   * - 2
+     - ``rhe(d, 2)``
+     - 1/4
+   * - 3
+     - ``rhe(d, 1)``
+     - 1/2
+   * - 4 or more
+     - d
+     - 1
+
+A burst therefore becomes a run of zeros with a ramp of three samples on each
+side. Samples of other chirps and lanes never take part, so a burst at the
+start or the end of a chirp has a ramp only on the side inside the chirp.
+Because only the nearest burst sample counts, the ramps of two bursts that are
+closer than seven samples overlap, and each sample takes the smaller of the two
+gains. With ``BLANK_ENABLE`` at 0, b equals d for every sample.
+
+The blanked value b then goes through the range window as described above.
+
+Blanked samples
+~~~~~~~~~~~~~~~
+
+A lane sample is blanked when blanking changed its value, that is when b
+differs from d in I, in Q or in both. It counts once. Since ``rhe(d, s)``
+differs from d for every d other than 0, a sample at a distance of 3 or less is
+blanked unless dI and dQ are both 0. Every burst sample is blanked.
+
+Blanked samples are counted when they are written to the chirp buffer. A
+stored chirp writes all N samples of each stored lane. A chirp dropped with
+cause NO_BUFFER or TX_SLOT writes none. A chirp dropped with cause SHORT or
+SPACING after m valids had been taken for it (the valids before the cut or
+before the valid that broke the spacing) writes its samples 0 to m - 4, with
+the values that the complete chirp would have given them, and no others.
+
+The count of blanked samples is added to ``BLANKED_SAMPLES`` and to the list
+header of the frame that the chirp belongs to (bits 159:128). Header bit 55 is
+set when that count is not 0.
+
+Latency
+~~~~~~~
+
+Blanking looks three valids ahead, so a sample is written to the chirp buffer
+after the third valid that follows it. The last three samples of a chirp are
+written after its Nth valid without any further valid, so a chirp still ends
+at its Nth valid and its half closes as before. The extra delay does not
+depend on ``BLANK_ENABLE``.
 
 Chirp buffer and groups
 -----------------------
