@@ -349,6 +349,7 @@ class HeaderFlags:
     ecc_double: bool = False
     dropped_chirps: int = 0
     fft_overflow: bool = False
+    blanked: int = 0
 
 
 def header(frame_number: int, count: int, overflow: int, flags: HeaderFlags = None) -> int:
@@ -365,8 +366,10 @@ def header(frame_number: int, count: int, overflow: int, flags: HeaderFlags = No
     word |= int(flags.ecc_double) << 52
     word |= int(flags.dropped_chirps > 0) << 53
     word |= int(flags.fft_overflow) << 54
+    word |= int(flags.blanked > 0) << 55
     word |= (flags.dropped_chirps & 0xFFFFFFFF) << 64
     word |= (overflow & 0xFFFFFFFF) << 96
+    word |= (flags.blanked & 0xFFFFFFFF) << 128
     return word
 
 

@@ -242,6 +242,7 @@ def post_process(frame: rp.FrameResult, image, doppler_tables, error_beats=(), w
         read_error=not bool(read_ok.all()),
         dropped_chirps=frame.dropped,
         fft_overflow=bool(overflow.any()) or range_overflow,
+        blanked=frame.blanked,
     )
     header = det.header(frame.number, len(records), found.overflow, flags)
     base = list_base(profile, frame.number)
@@ -297,7 +298,9 @@ def unpack_header(word: int) -> dict:
         "ecc_double": word >> 52 & 1,
         "dropped": word >> 53 & 1,
         "fft_overflow": word >> 54 & 1,
+        "blanked": word >> 55 & 1,
         "dropped_count": word >> 64 & WORD_MASK,
         "overflow_count": word >> 96 & WORD_MASK,
-        "rest": word >> 128,
+        "blanked_count": word >> 128 & WORD_MASK,
+        "rest": word >> 160,
     }

@@ -12,6 +12,12 @@ WINDOW_FRAC_BITS = 17
 WINDOW_UNITY = 1 << WINDOW_FRAC_BITS
 WINDOW_ENTRIES = 2048
 MIN_VALID_SPACING = 8
+BLANK_RAMP = 3
+BLANK_FAR = BLANK_RAMP + 1
+BLANK_LOOKAHEAD = 3
+
+# Shift of rhe(d, s) by distance to the nearest burst sample, None for zero
+BLANK_SHIFTS = {1: 3, 2: 2, 3: 1}
 
 # Drop causes, bit positions of DROP_CAUSE
 CAUSE_NO_BUFFER = 0
@@ -51,6 +57,7 @@ class ChirpFate:
     stored: bool
     causes: set = field(default_factory=set)
     extra_samples: int = 0
+    blanked: int = 0
     # conditioned 16-bit samples per stored lane, in rank order
     y_i: np.ndarray | None = None
     y_q: np.ndarray | None = None
@@ -81,14 +88,59 @@ def chirp_mean(raw: np.ndarray, log_size: int) -> np.ndarray:
     return rhe(total, log_size)
 
 
+def window(difference, weights) -> np.ndarray:
+    """Range window and saturation of one part."""
+    weighted = rhe(np.asarray(difference, dtype=np.int64) * weights, WINDOW_FRAC_BITS)
+    value, _ = sat(weighted, SAMPLE_WIDTH)
+    return value
+
+
 def condition(raw, mean, weights) -> np.ndarray:
     """DC removal, pass-through blanking and window of one part."""
     raw = np.asarray(raw, dtype=np.int64)
     mean = np.asarray(mean, dtype=np.int64)
-    difference = raw - mean[..., None]
-    weighted = rhe(difference * weights, WINDOW_FRAC_BITS)
-    value, _ = sat(weighted, SAMPLE_WIDTH)
-    return value
+    return window(raw - mean[..., None], weights)
+
+
+def burst_distance(burst) -> np.ndarray:
+    """Return the distance of every sample to the nearest burst sample of its row, at most BLANK_FAR."""
+    burst = np.asarray(burst, dtype=bool)
+    distance = np.full(burst.shape, BLANK_FAR, dtype=np.int64)
+    points = burst.shape[-1]
+    for step in range(BLANK_RAMP, -1, -1):
+        near = np.zeros(burst.shape, dtype=bool)
+        near[..., :points - step] |= burst[..., step:]
+        near[..., step:] |= burst[..., :points - step]
+        distance[near] = step
+    return distance
+
+
+def blank(d_i, d_q, threshold: int):
+    """Interference blanking of DC-removed parts, rows of one chirp and lane.
+
+    Returns the blanked I and Q and the mask of samples whose value changed.
+    """
+    d_i = np.asarray(d_i, dtype=np.int64)
+    d_q = np.asarray(d_q, dtype=np.int64)
+    burst = np.maximum(np.abs(d_i), np.abs(d_q)) > threshold
+    distance = burst_distance(burst)
+    b_i = d_i.copy()
+    b_q = d_q.copy()
+    b_i[distance == 0] = 0
+    b_q[distance == 0] = 0
+    for step, shift in BLANK_SHIFTS.items():
+        ramp = distance == step
+        b_i[ramp] = rhe(d_i[ramp], shift)
+        b_q[ramp] = rhe(d_q[ramp], shift)
+    changed = (b_i != d_i) | (b_q != d_q)
+    return b_i, b_q, changed
+
+
+def first_close_valid(chirp: "Chirp", n_points: int) -> int | None:
+    """Return the index of the first of the N valids that came too soon, or None."""
+    counted = chirp.gaps[1:n_points]
+    close = np.flatnonzero(counted < MIN_VALID_SPACING)
+    return int(close[0]) + 1 if close.size else None
 
 
 def min_gap(chirp: Chirp, n_points: int) -> int:
@@ -123,20 +175,32 @@ class IngestModel:
             stored=False,
         )
 
+        zero = np.zeros(NUM_LANES, dtype=np.int64)
+        mean_i = self.mean_i if profile.dc_enable else zero
+        mean_q = self.mean_q if profile.dc_enable else zero
+        ranks = lane_ranks(profile.lane_mask)
+        taken = min(chirp.valids, n_points)
+        d_i = chirp.i[:, :taken].astype(np.int64) - mean_i[:, None]
+        d_q = chirp.q[:, :taken].astype(np.int64) - mean_q[:, None]
+        if profile.blank_enable:
+            b_i, b_q, changed = blank(d_i, d_q, profile.blank_threshold)
+        else:
+            b_i, b_q, changed = d_i, d_q, np.zeros(d_i.shape, dtype=bool)
+        no_write = no_buffer or chirp.tx_slot >= profile.tx_slots
+
         # Leave the means alone for a chirp cut off before its Nth valid
         if chirp.valids < n_points:
             fate.causes.add(CAUSE_SHORT)
+            if not no_write:
+                fate.blanked = partial_blanked(changed[ranks], chirp.valids)
             return fate
 
         # Condition with the old means, then update them
         raw_i = chirp.i[:, :n_points].astype(np.int64)
         raw_q = chirp.q[:, :n_points].astype(np.int64)
-        zero = np.zeros(NUM_LANES, dtype=np.int64)
-        mean_i = self.mean_i if profile.dc_enable else zero
-        mean_q = self.mean_q if profile.dc_enable else zero
         weights = window_weights(table, n_points, profile.range_window_enable)
-        y_i = condition(raw_i, mean_i, weights)
-        y_q = condition(raw_q, mean_q, weights)
+        y_i = window(b_i, weights)
+        y_q = window(b_q, weights)
         self.mean_i = chirp_mean(raw_i, profile.log_size)
         self.mean_q = chirp_mean(raw_q, profile.log_size)
 
@@ -145,17 +209,26 @@ class IngestModel:
             fate.causes.add(CAUSE_NO_BUFFER)
         if chirp.tx_slot >= profile.tx_slots:
             fate.causes.add(CAUSE_TX_SLOT)
-        if min_gap(chirp, n_points) < MIN_VALID_SPACING:
+        close = first_close_valid(chirp, n_points)
+        if close is not None:
             fate.causes.add(CAUSE_SPACING)
         fate.extra_samples = chirp.valids - n_points
         if fate.causes:
+            if not no_write:
+                fate.blanked = partial_blanked(changed[ranks], close)
             return fate
 
-        ranks = lane_ranks(profile.lane_mask)
         fate.stored = True
+        fate.blanked = int(changed[ranks].sum())
         fate.y_i = y_i[ranks]
         fate.y_q = y_q[ranks]
         return fate
+
+
+def partial_blanked(changed, taken: int) -> int:
+    """Count the changed samples 0 to taken - 4 that a cut chirp still writes."""
+    written = max(0, taken - BLANK_LOOKAHEAD)
+    return int(np.asarray(changed)[:, :written].sum())
 
 
 def groups(positions: int, group_chirps: int) -> list[range]:

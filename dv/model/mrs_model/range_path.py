@@ -49,6 +49,7 @@ REG_FRAMES_DONE = 0x23C
 REG_CONFIG_ERRORS = 0x244
 REG_BUSY_CYCLES_0 = 0x24C
 REG_BUSY_CYCLES_1 = 0x250
+REG_BLANKED_SAMPLES = 0x254
 
 CTRL_ENABLE = 1 << 0
 CTRL_END_FRAME = 1 << 8
@@ -85,6 +86,7 @@ class Profile:
     range_window_enable: bool = True
     doppler_window_enable: bool = True
     blank_enable: bool = False
+    blank_threshold: int = 0
     range_window_bank: int = 0
     post_enable: bool = True
     range_cube_bases: tuple = (0, 0, 0)
@@ -124,6 +126,7 @@ class Profile:
             | int(self.range_window_enable) << 1
             | int(self.doppler_window_enable) << 2
             | int(self.blank_enable) << 3
+            | self.blank_threshold << 16
         )
         writes = [
             (REG_LANE_MASK, self.lane_mask),
@@ -154,6 +157,8 @@ class Profile:
             problems.append("loops out of range")
         if not 16 <= self.bin_count <= 4096 or self.bin_count % 16:
             problems.append("bin count out of range")
+        if not 0 <= self.blank_threshold <= 0xFFFF:
+            problems.append("blank threshold out of range")
         if not 0 <= self.range_out_shift <= 8:
             problems.append("output shift out of range")
         if lanes * points > CHIRP_HALF_SAMPLES:
@@ -199,6 +204,7 @@ class FrameResult:
     base: int
     fates: list = field(default_factory=list)
     missing: int = 0
+    blanked: int = 0
     # byte address of every 32-bit word written, and the tiles in write order
     words: dict = field(default_factory=dict)
     tiles: list = field(default_factory=list)
@@ -244,6 +250,7 @@ class RangePathModel:
             "config_errors": 0,
             "frames_done": 0,
             "busy_cycles": 0,
+            "blanked_samples": 0,
         }
 
     # shadow set
@@ -267,8 +274,6 @@ class RangePathModel:
             else:
                 self.profile = self.pending
             self.pending = None
-        if self.profile.blank_enable:
-            raise NotImplementedError("interference blanking is not modelled")
         number = self.frame_count
         self.frame_count += 1
         base = self.profile.range_cube_bases[number % CUBE_BASES]
@@ -292,6 +297,8 @@ class RangePathModel:
         fate = self.ingest.take(chirp, self.position, profile, table, no_buffer)
         self.position += 1
         frame.fates.append(fate)
+        frame.blanked += fate.blanked
+        self.counters["blanked_samples"] += fate.blanked
 
         if fate.extra_samples > 0:
             self.counters["extra_samples"] += fate.extra_samples
