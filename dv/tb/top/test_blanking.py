@@ -28,7 +28,7 @@ RANGE = rp.Profile(lane_mask=0x0C03, log_size=6, tx_slots=2, log_loops=4, bin_st
                    group_chirps=32, group_count=1, range_out_shift=2, range_window_enable=True,
                    range_window_bank=1, blank_enable=True, blank_threshold=THRESHOLD, post_enable=False,
                    range_cube_bases=CUBE_BASES)
-POST = frame_profile(blank_enable=True, blank_threshold=4000)
+POST = frame_profile(blank_enable=True, blank_threshold=THRESHOLD)
 
 
 def add_burst(chirp, lanes, start, length, part="i", level=BURST_LEVEL, sign=1):
@@ -78,8 +78,11 @@ def burst_plan(rng, profile, chirps):
             add_burst(chirp, every_lane, points - 3, 3, sign=-1)
             cases.append("every lane, at both ends")
         else:
-            add_burst(chirp, [lane], 40, 1, level=THRESHOLD + 1 + int(rng.integers(0, 3)))
-            cases.append(f"lane {lane}, one sample just above the threshold")
+            # One part exactly at the threshold, then one just above it, from the previous chirp's mean
+            mean = ingest.chirp_mean(chirps[index - 1].i[:, :points], profile.log_size)[lane]
+            chirp.i[lane, 40] = mean + profile.blank_threshold
+            chirp.i[lane, 50] = mean - profile.blank_threshold - 1
+            cases.append(f"lane {lane}, a part at the threshold and one just above it")
     return cases
 
 
@@ -138,13 +141,13 @@ async def test_blank_threshold_shadow(dut):
     await start_range(env, RANGE)
     errors = []
     lower = replace(RANGE, blank_threshold=THRESHOLD // 3)
-    plans = ((None, "first threshold"), (lower, "lower threshold, committed"),
-             (replace(RANGE, blank_threshold=0xFFFF), "no-burst threshold written without a commit"))
-    for number, (profile, label) in enumerate(plans):
-        if profile is not None:
-            await env.set_profile(profile, commit=profile is lower)
+    plans = ((None, RANGE, "first threshold"), (lower, lower, "lower threshold, committed"),
+             (replace(RANGE, blank_threshold=0xFFFF), lower, "no-burst threshold written without a commit"))
+    for number, (written, in_effect, label) in enumerate(plans):
+        if written is not None:
+            await env.set_profile(written, commit=written is lower)
         before = env.model.counters["blanked_samples"]
-        events, _ = range_frame(env.rng, RANGE)
+        events, _ = range_frame(env.rng, in_effect)
         await env.run(events)
         await env.wait_irq(rp.IRQ_FRAME_DONE, 60_000, f"frame {number}")
         await env.write(rp.REG_IRQ_STATUS, rp.IRQ_FRAME_DONE)
@@ -188,9 +191,10 @@ async def test_blank_header(dut):
     first, second = (fm.unpack_header(env.result(number).header) for number in (0, 1))
     env.progress(f"model header counts: frame 0 {first['blanked_count']}, frame 1 {second['blanked_count']}")
     fates = env.model.frames[0].fates
-    if not (first["blanked"] and first["blanked_count"]) or fates[7].blanked == 0 or fates[11].blanked:
-        errors.append(f"stimulus does not give the intended counts: {first}, drops {fates[7].blanked}, "
-                      f"{fates[11].blanked}")
+    if (not (first["blanked"] and first["blanked_count"]) or second["blanked"] or fates[7].blanked == 0
+            or fates[11].blanked):
+        errors.append(f"stimulus does not give the intended counts: {first}, {second}, drops "
+                      f"{fates[7].blanked}, {fates[11].blanked}")
     await check_blanked(env, errors, "frames 0 and 1")
     env.stop_watchdog()
     report(errors, "blank header")
