@@ -99,6 +99,23 @@ def check_header(registers) -> list:
     array_map = next(bank_table for bank_table in spec.table_windows() if bank_table.name == "virtual-array map")
     if defines.get("MRS_ARRAY_MAP_ENABLE", 0) & array_map.mask != 1 << 31:
         errors.append("header MRS_ARRAY_MAP_ENABLE is not bit 31")
+    # Bit positions of the list header and record beats, where the header names them
+    tables = spec.list_tables()
+    for prefix, title in (("MRS_HEADER_", "List header"), ("MRS_RECORD_", "Detection record")):
+        spans = {}
+        for bits, _ in spec.table(tables, title).rows:
+            high, _, low = bits.partition(":")
+            spans[int(low or high)] = int(high) - int(low or high) + 1
+        for name, value in defines.items():
+            if not name.startswith(prefix):
+                continue
+            checked += 1
+            if name.endswith("_BIT") and value not in spans:
+                errors.append(f"header {name} is bit {value}, which starts no field of the {title.lower()} table")
+            width_of = name[:-len("_WIDTH")] + "_BIT"
+            if name.endswith("_WIDTH") and width_of in defines and spans.get(defines[width_of]) != value:
+                errors.append(f"header {name} is {value}, the field at bit {defines[width_of]} is "
+                              f"{spans.get(defines[width_of])} bits wide")
     cocotb.log.info(f"header: {len(expected)} register words, {checked} fields, interrupt bits and table macros compared")
     return errors
 
