@@ -270,9 +270,9 @@ the failure is reported on ``dr_seq_error_*`` with the gather's frame and on
 ``dr_host_event`` with the burst address, as for a Doppler read.
 
 ``seq_dr_abort`` takes effect in the cycle it is seen. From then on no burst
-of the pass is issued. A burst already offered on AR stays there until it is
-taken, as AXI requires, so at most the bursts in flight at the abort are taken
-afterwards. Their data is dropped. No further transform is started, but a
+of the pass is issued, except that a burst already offered on AR stays there
+until it is taken, as AXI requires. The bursts in flight complete and their
+data is dropped. No further transform is started, but a
 transform whose samples are already being read from the buffer (at most one
 per pipeline) is offered to the end, because its first sample may already be
 offered. ``dr_seq_done`` follows once every burst of the pass has its last
