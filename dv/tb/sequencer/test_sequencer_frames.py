@@ -1,0 +1,399 @@
+"""Sequencer frame flow with the angle pass: pass order, abort, busy banks and list header"""
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
+
+CLOCK_NS = 10
+LOOPS = 8
+BINS = 2
+AZIMUTH = 8
+ELEVATION = 4
+DETECTIONS = 3
+JOB_AZIMUTH, JOB_ELEVATION = 2, 3
+CALIBRATION_BUSY = 8
+ARRAY_MAP_BUSY = 12
+WATCHDOG_CYCLES = 40_000
+
+
+def field(word, low, width):
+    return word >> low & ((1 << width) - 1)
+
+
+def decode_header(word):
+    return {
+        "number": field(word, 0, 32),
+        "count": field(word, 32, 13),
+        "aborted": field(word, 49, 1),
+        "blanked": field(word, 55, 1),
+        "blanked_count": field(word, 128, 32),
+    }
+
+
+class Partners:
+    """Stand-ins for the ingest, the Doppler reader, CFAR, peak grouping, angle unit and cube writer."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.angle_frames = set()
+        self.headers = []
+        self.events = []
+        self.done_count = 0
+        self.aborted_count = 0
+        self.angle_taken = 0
+        self.hold_cfar = False
+        self.hold_pending = {}
+        self.hold_angle_done = 0
+        self.next_chirp_slot = 0
+
+    def log(self, message):
+        self.dut._log.info(f"[cycle {self.cycle}] {message}")
+
+    def mark(self, name, **fields):
+        self.events.append((self.cycle, name, fields))
+        self.log(name + " " + " ".join(f"{key} {value}" for key, value in fields.items()))
+
+    def first(self, name, **fields):
+        for cycle, event, values in self.events:
+            if event == name and all(values.get(key) == value for key, value in fields.items()):
+                return cycle
+        return None
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        dut.rst_n.value = 0
+        for name in ("profile_post_enable", "profile_angle_enable", "profile_calibration_bank",
+                     "profile_array_map_bank", "commit_pending", "frame_start", "frame_end", "chirp_stored",
+                     "chirp_frame", "blanked", "blanked_frame", "job_valid", "job_frame", "job_slot", "job_loop",
+                     "cw_pending", "dr_valid", "dr_first", "dr_last", "dr_desc_frame", "dr_desc_channel",
+                     "dr_desc_index", "dr_done", "map_writes", "cfar_done", "pk_done", "pk_count", "ang_done",
+                     "ang_valid", "ang_first", "ang_last", "ang_desc_job", "ang_desc_frame", "ang_desc_index",
+                     "header_done", "header_done_frame"):
+            getattr(dut, name).value = 0
+        dut.header_ready.value = 1
+        await ClockCycles(dut.clk, 3)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        for task in (self.clock_count, self.monitor, self.doppler_reader, self.cfar_and_peak, self.angle_unit,
+                     self.cube_writer, self.pending):
+            cocotb.start_soon(task())
+
+    async def clock_count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await ReadOnly()
+            if int(dut.frame_done.value):
+                self.done_count += 1
+                self.mark("frame done")
+            if int(dut.frame_aborted.value):
+                self.aborted_count += 1
+                self.mark("frame aborted")
+            taken = int(dut.angle_taken.value)
+            self.angle_taken += bin(taken).count("1")
+            await RisingEdge(dut.clk)
+
+    async def pulse(self, signal, value=1):
+        signal.value = value
+        await RisingEdge(self.dut.clk)
+        signal.value = 0
+
+    # Ingest: a frame-start, the chirps with their range jobs, blanking and the frame end
+    async def frame(self, post, angle, calibration_bank, array_map_bank, blanked=()):
+        dut = self.dut
+        dut.profile_post_enable.value = post
+        dut.profile_angle_enable.value = angle
+        dut.profile_calibration_bank.value = calibration_bank
+        dut.profile_array_map_bank.value = array_map_bank
+        dut.commit_pending.value = 1
+        await self.pulse(dut.frame_start)
+        for _ in range(6):
+            await RisingEdge(dut.clk)
+        dut.commit_pending.value = 0
+        await ReadOnly()
+        if not int(dut.frame_valid.value):
+            self.mark("frame not taken")
+            await RisingEdge(dut.clk)
+            return None
+        slot = int(dut.frame_slot.value)
+        self.mark("frame taken", slot=slot)
+        if angle:
+            self.angle_frames.add(slot)
+        await RisingEdge(dut.clk)
+        for count in blanked:
+            dut.blanked.value = count
+            dut.blanked_frame.value = slot
+            await RisingEdge(dut.clk)
+        dut.blanked.value = 0
+        for loop in range(LOOPS):
+            dut.chirp_frame.value = slot
+            await self.pulse(dut.chirp_stored)
+            dut.job_valid.value = 1
+            dut.job_frame.value = slot
+            dut.job_slot.value = self.next_chirp_slot
+            dut.job_loop.value = loop
+            self.next_chirp_slot = (self.next_chirp_slot + 1) % 2048
+            while True:
+                await ReadOnly()
+                ready = int(dut.job_ready.value)
+                await RisingEdge(dut.clk)
+                if ready:
+                    break
+            dut.job_valid.value = 0
+        await self.pulse(dut.frame_end)
+        return slot
+
+    # Doppler reader: K x V transforms of L samples, bin k on pipeline k mod 2, then the map writes
+    async def doppler_reader(self):
+        dut = self.dut
+        while True:
+            await ReadOnly()
+            if not int(dut.dr_start.value):
+                await RisingEdge(dut.clk)
+                continue
+            frame = int(dut.dr_frame.value)
+            self.mark("Doppler start", slot=frame)
+            await RisingEdge(dut.clk)
+            for k in range(BINS):
+                pipe = k % 2
+                dut.dr_desc_frame.value = frame
+                dut.dr_desc_channel.value = 0
+                dut.dr_desc_index.value = k
+                position = 0
+                while position < LOOPS:
+                    dut.dr_valid.value = 1 << pipe
+                    dut.dr_first.value = (position == 0) << pipe
+                    dut.dr_last.value = (position == LOOPS - 1) << pipe
+                    await ReadOnly()
+                    taken = int(dut.dr_ready.value) >> pipe & 1
+                    await RisingEdge(dut.clk)
+                    position += taken
+                dut.dr_valid.value = 0
+            await self.pulse(dut.dr_done)
+            for cell in range(BINS * LOOPS):
+                await self.pulse(dut.map_writes, 1 << (cell % 2))
+
+    # CFAR, and the peak grouping for frames without the angle pass
+    async def cfar_and_peak(self):
+        dut = self.dut
+        while True:
+            await ReadOnly()
+            if not int(dut.cfar_start.value):
+                await RisingEdge(dut.clk)
+                continue
+            frame = int(dut.cfar_frame.value)
+            self.mark("CFAR start", slot=frame)
+            await ClockCycles(dut.clk, 20)
+            while self.hold_cfar:
+                await RisingEdge(dut.clk)
+            await self.pulse(dut.cfar_done)
+            self.mark("CFAR done", slot=frame)
+            if frame not in self.angle_frames:
+                await ClockCycles(dut.clk, 5)
+                dut.pk_count.value = DETECTIONS
+                await self.pulse(dut.pk_done)
+
+    # Angle unit: one azimuth and one elevation transform per detection, or drop everything after an abort
+    async def angle_unit(self):
+        dut = self.dut
+        while True:
+            await ReadOnly()
+            if not int(dut.ang_start.value):
+                await RisingEdge(dut.clk)
+                continue
+            frame = int(dut.ang_frame.value)
+            aborted = int(dut.ang_abort.value)
+            busy = int(dut.bank_busy.value)
+            self.mark("angle start", slot=frame, abort=aborted, bank_busy=hex(busy))
+            await RisingEdge(dut.clk)
+            if not aborted:
+                for detection in range(DETECTIONS):
+                    for job, size in ((JOB_AZIMUTH, AZIMUTH), (JOB_ELEVATION, ELEVATION)):
+                        await self.angle_transform(detection % 2, job, frame, detection, size)
+            dut.pk_count.value = DETECTIONS
+            await self.pulse(dut.pk_done)
+            await ClockCycles(dut.clk, 40 + self.hold_angle_done)
+            busy = int(dut.bank_busy.value)
+            self.mark("angle done", slot=frame, bank_busy=hex(busy))
+            await self.pulse(dut.ang_done)
+
+    async def angle_transform(self, pipe, job, frame, index, size):
+        dut = self.dut
+        dut.ang_desc_job.value = job
+        dut.ang_desc_frame.value = frame
+        dut.ang_desc_index.value = index
+        position = 0
+        while position < size:
+            dut.ang_valid.value = 1 << pipe
+            dut.ang_first.value = (position == 0) << pipe
+            dut.ang_last.value = (position == size - 1) << pipe
+            await ReadOnly()
+            taken = int(dut.ang_ready.value) >> pipe & 1
+            await RisingEdge(dut.clk)
+            position += taken
+        dut.ang_valid.value = 0
+
+    # Cube writer: take every header and answer it
+    async def cube_writer(self):
+        dut = self.dut
+        while True:
+            await ReadOnly()
+            if not (int(dut.header_valid.value) and int(dut.header_ready.value)):
+                await RisingEdge(dut.clk)
+                continue
+            word = int(dut.header.value)
+            frame = int(dut.header_frame.value)
+            header = decode_header(word)
+            self.headers.append((frame, header))
+            self.mark("header", slot=frame, **header)
+            await ClockCycles(dut.clk, 10)
+            dut.header_done_frame.value = frame
+            await self.pulse(dut.header_done)
+
+    # Range-Doppler writes of a slot held open for a while after its CFAR ends
+    async def pending(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            level = 0
+            for slot, until in list(self.hold_pending.items()):
+                if self.cycle < until:
+                    level |= 1 << slot
+                else:
+                    del self.hold_pending[slot]
+                    self.mark("pending released", slot=slot)
+            dut.cw_pending.value = level
+
+    async def wait_for(self, condition, cycles, what):
+        for _ in range(cycles):
+            if condition():
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"{what} not seen within {cycles} cycles")
+
+
+def busy_bit(word, offset, bank):
+    return int(word, 16) >> (offset + bank) & 1
+
+
+@cocotb.test()
+async def test_angle_pass_order(dut):
+    """A frame with the angle pass: start after the CFAR and the writes, next Doppler pass after it."""
+    partners = Partners(dut)
+    await partners.start()
+    errors = []
+
+    async def body():
+        # Frame 0 with the angle pass, calibration bank 2 and array-map bank 3, some blanking
+        slot0 = await partners.frame(post=1, angle=1, calibration_bank=2, array_map_bank=3,
+                                     blanked=(1, 2, 2, 1, 2))
+        partners.hold_angle_done = 300
+        # Frame 1 without it, waiting behind frame 0
+        slot1 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        # Hold a range-Doppler write of frame 0 open across the end of its CFAR pass
+        await partners.wait_for(lambda: partners.first("CFAR start", slot=slot0) is not None, 5000, "CFAR start")
+        partners.hold_pending[slot0] = partners.cycle + 120
+        await partners.wait_for(lambda: len(partners.headers) == 2, 20000, "both headers")
+        await partners.wait_for(lambda: partners.done_count == 2, 2000, "two frame_done events")
+        return slot0, slot1
+
+    slot0, slot1 = await with_timeout(body(), WATCHDOG_CYCLES * CLOCK_NS, "ns")
+
+    cfar_done = partners.first("CFAR done", slot=slot0)
+    released = partners.first("pending released", slot=slot0)
+    angle_start = partners.first("angle start", slot=slot0)
+    angle_done = partners.first("angle done", slot=slot0)
+    doppler1 = partners.first("Doppler start", slot=slot1)
+    partners.log(f"CFAR done {cfar_done}, writes answered {released}, angle start {angle_start}, angle done "
+                 f"{angle_done}, next Doppler pass {doppler1}")
+    if cfar_done is None or released is None or released <= cfar_done:
+        errors.append(f"writes answered at {released}, not after the CFAR ended at {cfar_done}")
+    if angle_start is None or released is None or angle_start <= released:
+        errors.append(f"angle pass started at {angle_start}, before the writes were answered at {released}")
+    if doppler1 is None or angle_done is None or doppler1 <= angle_done:
+        errors.append(f"next Doppler pass at {doppler1}, angle pass of the frame before ended at {angle_done}")
+    if partners.first("angle start", slot=slot1) is not None:
+        errors.append("frame without the angle pass got seq_ang_start")
+    if partners.angle_taken != 2 * DETECTIONS:
+        errors.append(f"{partners.angle_taken} angle transforms entered the pipelines, expected {2 * DETECTIONS}")
+
+    # Angle tables busy through the pass, free once the frame is done
+    events = {name: fields for _, name, fields in partners.events if fields.get("slot") == slot0}
+    for name in ("angle start", "angle done"):
+        busy = events[name]["bank_busy"]
+        if not (busy_bit(busy, CALIBRATION_BUSY, 2) and busy_bit(busy, ARRAY_MAP_BUSY, 3)):
+            errors.append(f"BANK_BUSY {busy} at {name}, calibration bank 2 or array-map bank 3 not busy")
+    final = hex(int(dut.bank_busy.value))
+    if busy_bit(final, CALIBRATION_BUSY, 2) or busy_bit(final, ARRAY_MAP_BUSY, 3):
+        errors.append(f"BANK_BUSY {final} after the frame ended, its angle tables still busy")
+
+    # List headers
+    headers = dict(partners.headers)
+    expected = {
+        slot0: {"number": 0, "count": DETECTIONS, "aborted": 0, "blanked": 1, "blanked_count": 8},
+        slot1: {"number": 1, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0},
+    }
+    for slot, want in expected.items():
+        if headers.get(slot) != want:
+            errors.append(f"header of slot {slot} is {headers.get(slot)}, expected {want}")
+    for error in errors:
+        dut._log.error(error)
+    assert not errors, f"angle pass order: {len(errors)} errors"
+    partners.log("angle pass order: passed")
+
+
+@cocotb.test()
+async def test_angle_abort(dut):
+    """A frame aborted in its CFAR pass still runs the angle pass, drops its records and keeps its tables busy."""
+    partners = Partners(dut)
+    await partners.start()
+    errors = []
+
+    async def body():
+        partners.hold_cfar = True
+        slot0 = await partners.frame(post=1, angle=1, calibration_bank=2, array_map_bank=3)
+        await partners.wait_for(lambda: partners.first("CFAR start", slot=slot0) is not None, 5000, "CFAR start")
+        # Two more frames wait for post-processing, a fourth frame-start finds no slot
+        await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await ClockCycles(dut.clk, 50)
+        taken = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        if taken is not None:
+            errors.append(f"fourth frame took slot {taken} while three were live")
+        await partners.wait_for(lambda: partners.aborted_count == 1, 200, "frame_aborted event")
+        partners.hold_cfar = False
+        await partners.wait_for(lambda: len(partners.headers) == 3, 20000, "three headers")
+        await partners.wait_for(lambda: partners.done_count == 3, 2000, "three frame_done events")
+        return slot0
+
+    slot0 = await with_timeout(body(), WATCHDOG_CYCLES * CLOCK_NS, "ns")
+
+    events = {name: fields for _, name, fields in partners.events if fields.get("slot") == slot0}
+    start = events.get("angle start")
+    if start is None or start["abort"] != 1:
+        errors.append(f"aborted frame's angle pass started as {start}, expected seq_ang_abort high")
+    else:
+        for name in ("angle start", "angle done"):
+            busy = events[name]["bank_busy"]
+            if not (busy_bit(busy, CALIBRATION_BUSY, 2) and busy_bit(busy, ARRAY_MAP_BUSY, 3)):
+                errors.append(f"BANK_BUSY {busy} at {name} of the aborted frame, its angle tables not busy")
+    if partners.angle_taken != 0:
+        errors.append(f"{partners.angle_taken} angle transforms of the aborted frame entered the pipelines")
+    headers = partners.headers
+    first = headers[0] if headers else None
+    want = (slot0, {"number": 0, "count": 0, "aborted": 1, "blanked": 0, "blanked_count": 0})
+    if first != want:
+        errors.append(f"first header {first}, expected {want}")
+    for frame, header in headers[1:]:
+        if header["aborted"] or header["count"] != DETECTIONS:
+            errors.append(f"header of slot {frame} is {header}, expected a whole frame")
+    for error in errors:
+        dut._log.error(error)
+    assert not errors, f"angle abort: {len(errors)} errors"
+    partners.log("angle abort: passed")
