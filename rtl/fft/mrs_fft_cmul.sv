@@ -18,7 +18,6 @@ module mrs_fft_cmul #(
   import mrs_pkg::FftWidth;
   import mrs_pkg::TwiddleMagWidth;
   import mrs_pkg::TwiddleFracBits;
-  import mrs_pkg::fft_word_t;
 
   localparam int unsigned QuadrantWidth = 2;
   localparam int unsigned OffsetWidth = LogResolution - QuadrantWidth;
@@ -29,10 +28,7 @@ module mrs_fft_cmul #(
   localparam int unsigned HighMagWidth = TwiddleMagWidth - LowMagWidth;
   localparam int unsigned PartialWidth = OperandWidth + HighMagWidth + 1;
   localparam int unsigned SumWidth = OperandWidth + TwiddleMagWidth + 1;
-  localparam int unsigned RoundedWidth = SumWidth - TwiddleFracBits;
   localparam logic signed [SumWidth-1:0] RoundHalf = SumWidth'(1) <<< (TwiddleFracBits - 1);
-  localparam fft_word_t WordMax = {1'b0, {(FftWidth - 1) {1'b1}}};
-  localparam fft_word_t WordMin = {1'b1, {(FftWidth - 1) {1'b0}}};
 
   // Products of one operand with the low and high halves of a magnitude
   typedef struct packed {
@@ -72,11 +68,6 @@ module mrs_fft_cmul #(
   logic signed [SumWidth-1:0] real_sum_s3;
   logic signed [SumWidth-1:0] imag_sum_s3;
   logic [SideWidth-1:0] side_s3;
-
-  fft_word_t real_word_s3;
-  fft_word_t imag_word_s3;
-  logic real_clamped_s3;
-  logic imag_clamped_s3;
 
   if (LogResolution != 12 && LogResolution != 11 && LogResolution != 9 && LogResolution != 7 &&
       LogResolution != 5) begin : g_resolution_check
@@ -213,40 +204,16 @@ module mrs_fft_cmul #(
   end
 
   // Finish the rounding and clamp to 24 bits
-  function automatic logic [FftWidth:0] round_clamp(logic signed [SumWidth-1:0] sum);
-    logic signed [RoundedWidth-1:0] rounded;
-    logic [RoundedWidth-FftWidth:0] top;
-    logic clamped;
-    fft_word_t word;
-    rounded = sum[SumWidth-1:TwiddleFracBits];
-
-    // A tie leaves the low bits zero after adding the half, so step back to even
-    if (sum[TwiddleFracBits-1:0] == '0) begin
-      rounded[0] = 1'b0;
-    end
-
-    top = rounded[RoundedWidth-1:FftWidth-1];
-    clamped = (top != '0) && (top != '1);
-    if (!clamped) begin
-      word = rounded[FftWidth-1:0];
-    end else if (rounded[RoundedWidth-1]) begin
-      word = WordMin;
-    end else begin
-      word = WordMax;
-    end
-    return {clamped, word};
-  endfunction
-
-  assign {real_clamped_s3, real_word_s3} = round_clamp(real_sum_s3);
-  assign {imag_clamped_s3, imag_word_s3} = round_clamp(imag_sum_s3);
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      out_data.re  <= real_word_s3;
-      out_data.im  <= imag_word_s3;
-      out_overflow <= real_clamped_s3 | imag_clamped_s3;
-    end
-  end
+  mrs_fft_product_round #(
+      .SumWidth(SumWidth)
+  ) u_round (
+      .clk         (clk),
+      .advance     (advance),
+      .in_real_sum (real_sum_s3),
+      .in_imag_sum (imag_sum_s3),
+      .out_data    (out_data),
+      .out_overflow(out_overflow)
+  );
 
   // Delay the side band with the data
   always_ff @(posedge clk or negedge rst_n) begin

@@ -17,7 +17,6 @@ module mrs_fft_w8 #(
   import mrs_pkg::FftWidth;
   import mrs_pkg::TwiddleMagWidth;
   import mrs_pkg::TwiddleFracBits;
-  import mrs_pkg::fft_word_t;
 
   typedef enum logic [1:0] {
     TurnNone = 2'd0,
@@ -31,10 +30,7 @@ module mrs_fft_w8 #(
 
   localparam int unsigned OperandWidth = FftWidth + 2;
   localparam int unsigned SumWidth = OperandWidth + TwiddleMagWidth;
-  localparam int unsigned RoundedWidth = SumWidth - TwiddleFracBits;
   localparam logic signed [SumWidth-1:0] RoundHalf = SumWidth'(1) <<< (TwiddleFracBits - 1);
-  localparam fft_word_t WordMax = {1'b0, {(FftWidth - 1) {1'b1}}};
-  localparam fft_word_t WordMin = {1'b1, {(FftWidth - 1) {1'b0}}};
 
   logic signed [OperandWidth-1:0] data_re_s0;
   logic signed [OperandWidth-1:0] data_im_s0;
@@ -49,11 +45,6 @@ module mrs_fft_w8 #(
   logic signed [SumWidth-1:0] real_sum_s2;
   logic signed [SumWidth-1:0] imag_sum_s2;
   logic [SideWidth-1:0] side_s2;
-
-  fft_word_t real_word_s2;
-  fft_word_t imag_word_s2;
-  logic real_clamped_s2;
-  logic imag_clamped_s2;
 
   // Pick the operands of each turn
   assign data_re_s0 = OperandWidth'(in_data.re);
@@ -113,40 +104,16 @@ module mrs_fft_w8 #(
   end
 
   // Finish the rounding and clamp to 24 bits
-  function automatic logic [FftWidth:0] round_clamp(logic signed [SumWidth-1:0] sum);
-    logic signed [RoundedWidth-1:0] rounded;
-    logic [RoundedWidth-FftWidth:0] top;
-    logic clamped;
-    fft_word_t word;
-    rounded = sum[SumWidth-1:TwiddleFracBits];
-
-    // A tie leaves the low bits zero after adding the half, so step back to even
-    if (sum[TwiddleFracBits-1:0] == '0) begin
-      rounded[0] = 1'b0;
-    end
-
-    top = rounded[RoundedWidth-1:FftWidth-1];
-    clamped = (top != '0) && (top != '1);
-    if (!clamped) begin
-      word = rounded[FftWidth-1:0];
-    end else if (rounded[RoundedWidth-1]) begin
-      word = WordMin;
-    end else begin
-      word = WordMax;
-    end
-    return {clamped, word};
-  endfunction
-
-  assign {real_clamped_s2, real_word_s2} = round_clamp(real_sum_s2);
-  assign {imag_clamped_s2, imag_word_s2} = round_clamp(imag_sum_s2);
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      out_data.re  <= real_word_s2;
-      out_data.im  <= imag_word_s2;
-      out_overflow <= real_clamped_s2 | imag_clamped_s2;
-    end
-  end
+  mrs_fft_product_round #(
+      .SumWidth(SumWidth)
+  ) u_round (
+      .clk         (clk),
+      .advance     (advance),
+      .in_real_sum (real_sum_s2),
+      .in_imag_sum (imag_sum_s2),
+      .out_data    (out_data),
+      .out_overflow(out_overflow)
+  );
 
   // Delay the side band with the data
   always_ff @(posedge clk or negedge rst_n) begin
