@@ -1,3 +1,4 @@
+rtl/cube_writer/mrs_cube_writer_address.sv
 rtl/cube_writer/mrs_cube_writer_tile.sv
 rtl/cube_writer/mrs_cube_writer_beat.sv
 rtl/cube_writer/mrs_cube_writer_list.sv

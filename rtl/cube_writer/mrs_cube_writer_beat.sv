@@ -43,10 +43,6 @@ module mrs_cube_writer_beat #(
   localparam int unsigned RowWidth = 13;
   localparam int unsigned BeatNumberWidth = RowWidth + ChannelWidth;
   localparam int unsigned BeatBytesLog = 5;
-  localparam int unsigned BaseWidth = AxiAddrWidth - BaseAlignBits;
-  localparam int unsigned PageBitsInBeat = BaseAlignBits - BeatBytesLog;
-  localparam int unsigned BaseLowWidth = 20;
-  localparam int unsigned BaseHighWidth = BaseWidth - BaseLowWidth;
   localparam int unsigned EntryWidth = FrameIdWidth + AxiAddrWidth + AxiDataWidth;
   localparam int unsigned ShiftWidth = 3;
 
@@ -73,24 +69,12 @@ module mrs_cube_writer_beat #(
   logic [ColumnWidth-1:0] column_s1;
   logic [ChannelWidth-1:0] channel_s1;
   logic [FrameIdWidth-1:0] slot_s1;
+  logic [ShiftWidth-1:0] column_shift_s1;
   logic valid_s2;
   logic [RowWidth-1:0] row_s2;
   logic [ChannelWidth-1:0] channel_s2;
   logic [FrameIdWidth-1:0] slot_s2;
-  logic valid_s3;
-  logic [BeatNumberWidth-1:0] product_s3;
-  logic [ChannelWidth-1:0] channel_s3;
-  logic [FrameIdWidth-1:0] slot_s3;
-  logic valid_s4;
-  logic [BeatNumberWidth-1:0] beat_number_s4;
-  logic [FrameIdWidth-1:0] slot_s4;
-  logic valid_s5;
-  logic [BaseLowWidth:0] base_low_s5;
-  logic [BaseHighWidth-1:0] base_high_s5;
-  logic [PageBitsInBeat-1:0] line_s5;
-  logic [FrameIdWidth-1:0] slot_s5;
-  logic [ShiftWidth-1:0] column_shift_s1;
-  logic [BaseWidth-1:0] base_s4;
+  logic address_pending;
   logic [AxiAddrWidth-1:0] addr_q;
   logic [FrameIdWidth-1:0] slot_q;
 
@@ -127,15 +111,9 @@ module mrs_cube_writer_beat #(
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
     end else begin
       valid_s1 <= beat_track_start;
       valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
     end
   end
 
@@ -160,51 +138,29 @@ module mrs_cube_writer_beat #(
     end
   end
 
-  // Multiply by the channel count
-  always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      product_s3 <= row_s2 * seq_frames[slot_s2].channel_count;
-      channel_s3 <= channel_s2;
-      slot_s3 <= slot_s2;
-    end
-  end
-
-  // Add the channel
-  always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      beat_number_s4 <= product_s3 + BeatNumberWidth'(channel_s3);
-      slot_s4 <= slot_s3;
-    end
-  end
-
-  // Add the page number to the low part of the base
-  assign base_s4 = seq_frames[slot_s4].doppler_cube_base;
-
-  always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      base_low_s5 <= (BaseLowWidth + 1)'(base_s4[BaseLowWidth-1:0]) +
-          (BaseLowWidth + 1)'(beat_number_s4[BeatNumberWidth-1:PageBitsInBeat]);
-      base_high_s5 <= base_s4[BaseWidth-1:BaseLowWidth];
-      line_s5 <= beat_number_s4[PageBitsInBeat-1:0];
-      slot_s5 <= slot_s4;
-    end
-  end
-
-  // Carry into the high part
-  always_ff @(posedge clk) begin
-    if (valid_s5) begin
-      addr_q <= {
-        base_high_s5 + BaseHighWidth'(base_low_s5[BaseLowWidth]),
-        base_low_s5[BaseLowWidth-1:0],
-        line_s5,
-        BeatBytesLog'(0)
-      };
-      slot_q <= slot_s5;
-    end
-  end
+  // Beat number (row x channel count) + channel
+  mrs_cube_writer_address #(
+      .FactorWidth (RowWidth),
+      .NumberWidth (BeatNumberWidth),
+      .ShiftWidth  (1),
+      .UnitBytesLog(BeatBytesLog)
+  ) u_address (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_s2),
+      .in_factor(row_s2),
+      .in_scale (seq_frames[slot_s2].channel_count),
+      .in_shift (1'b0),
+      .in_offset(BeatNumberWidth'(channel_s2)),
+      .in_base  (seq_frames[slot_s2].doppler_cube_base),
+      .in_slot  (slot_s2),
+      .out_busy (address_pending),
+      .out_addr (addr_q),
+      .out_slot (slot_q)
+  );
 
   // Queue the finished beat, the address settled before its last element
-  assign address_busy = valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5;
+  assign address_busy = valid_s1 || valid_s2 || address_pending;
   assign push_valid   = doppler_fire && beat_last;
   assign push_entry   = {slot_q, addr_q, route_cw_sample, held_q};
 

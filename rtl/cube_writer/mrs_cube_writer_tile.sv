@@ -44,9 +44,7 @@ module mrs_cube_writer_tile #(
   localparam int unsigned TileNumberWidth = RowWidth + LoopWidth;
   localparam int unsigned TileBytesLog = 6;
   localparam int unsigned BaseWidth = AxiAddrWidth - BaseAlignBits;
-  localparam int unsigned PageBitsInTile = BaseAlignBits - TileBytesLog;
-  localparam int unsigned BaseLowWidth = 20;
-  localparam int unsigned BaseHighWidth = BaseWidth - BaseLowWidth;
+  localparam int unsigned LogLoopsWidth = 4;
   localparam int unsigned EntryWidth = FrameIdWidth + AxiAddrWidth + TileBits;
 
   logic range_fire;
@@ -75,29 +73,14 @@ module mrs_cube_writer_tile #(
   logic [ChannelWidth-1:0] channel_s1;
   logic [LoopWidth-1:0] loop_s1;
   logic [FrameIdWidth-1:0] slot_s1;
+  logic [1:0] cube_s1;
   logic valid_s2;
-  logic [RowWidth-1:0] product_s2;
-  logic [ChannelWidth-1:0] channel_s2;
-  logic [LoopWidth-1:0] loop_s2;
-  logic [3:0] log_loops_s2;
+  logic [TileIndexWidth-1:0] tile_index_s2;
+  logic [LogLoopsWidth-1:0] log_loops_s2;
+  logic [TileNumberWidth-1:0] offset_s2;
   logic [BaseWidth-1:0] base_s2;
   logic [FrameIdWidth-1:0] slot_s2;
-  logic [1:0] cube_s1;
-  logic valid_s3;
-  logic [RowWidth-1:0] row_s3;
-  logic [LoopWidth-1:0] loop_s3;
-  logic [3:0] log_loops_s3;
-  logic [BaseWidth-1:0] base_s3;
-  logic [FrameIdWidth-1:0] slot_s3;
-  logic valid_s4;
-  logic [TileNumberWidth-1:0] tile_number_s4;
-  logic [BaseWidth-1:0] base_s4;
-  logic [FrameIdWidth-1:0] slot_s4;
-  logic valid_s5;
-  logic [BaseLowWidth:0] base_low_s5;
-  logic [BaseHighWidth-1:0] base_high_s5;
-  logic [PageBitsInTile-1:0] line_s5;
-  logic [FrameIdWidth-1:0] slot_s5;
+  logic address_pending;
   logic [AxiAddrWidth-1:0] addr_q;
   logic [FrameIdWidth-1:0] slot_q;
 
@@ -137,15 +120,9 @@ module mrs_cube_writer_tile #(
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
     end else begin
       valid_s1 <= tile_track_start;
       valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
     end
   end
 
@@ -158,15 +135,15 @@ module mrs_cube_writer_tile #(
     end
   end
 
-  // Multiply the tile index by the channel count and pick the cube base
+  // Place the loop below the channel and pick the cube base
   assign cube_s1 = seq_frame_cubes[slot_s1];
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      product_s2 <= tile_index_s1 * seq_frames[slot_s1].channel_count;
-      channel_s2 <= channel_s1;
-      loop_s2 <= loop_s1;
+      tile_index_s2 <= tile_index_s1;
       log_loops_s2 <= seq_frames[slot_s1].log_loops;
+      offset_s2 <= (TileNumberWidth'(channel_s1) << seq_frames[slot_s1].log_loops) |
+          TileNumberWidth'(loop_s1);
       slot_s2 <= slot_s1;
       case (cube_s1)
         2'd0: base_s2 <= seq_frames[slot_s1].range_cube_base_0;
@@ -176,52 +153,29 @@ module mrs_cube_writer_tile #(
     end
   end
 
-  // Add the channel
-  always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      row_s3 <= product_s2 + RowWidth'(channel_s2);
-      loop_s3 <= loop_s2;
-      log_loops_s3 <= log_loops_s2;
-      base_s3 <= base_s2;
-      slot_s3 <= slot_s2;
-    end
-  end
-
-  // Scale by the loop count, the loop fills the low bits
-  always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      tile_number_s4 <= (TileNumberWidth'(row_s3) << log_loops_s3) | TileNumberWidth'(loop_s3);
-      base_s4 <= base_s3;
-      slot_s4 <= slot_s3;
-    end
-  end
-
-  // Add the page number to the low part of the base
-  always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      base_low_s5 <= (BaseLowWidth + 1)'(base_s4[BaseLowWidth-1:0]) +
-          (BaseLowWidth + 1)'(tile_number_s4[TileNumberWidth-1:PageBitsInTile]);
-      base_high_s5 <= base_s4[BaseWidth-1:BaseLowWidth];
-      line_s5 <= tile_number_s4[PageBitsInTile-1:0];
-      slot_s5 <= slot_s4;
-    end
-  end
-
-  // Carry into the high part
-  always_ff @(posedge clk) begin
-    if (valid_s5) begin
-      addr_q <= {
-        base_high_s5 + BaseHighWidth'(base_low_s5[BaseLowWidth]),
-        base_low_s5[BaseLowWidth-1:0],
-        line_s5,
-        TileBytesLog'(0)
-      };
-      slot_q <= slot_s5;
-    end
-  end
+  // Tile number (tile index x channel count) x L + channel x L + loop
+  mrs_cube_writer_address #(
+      .FactorWidth (TileIndexWidth),
+      .NumberWidth (TileNumberWidth),
+      .ShiftWidth  (LogLoopsWidth),
+      .UnitBytesLog(TileBytesLog)
+  ) u_address (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_s2),
+      .in_factor(tile_index_s2),
+      .in_scale (seq_frames[slot_s2].channel_count),
+      .in_shift (log_loops_s2),
+      .in_offset(offset_s2),
+      .in_base  (base_s2),
+      .in_slot  (slot_s2),
+      .out_busy (address_pending),
+      .out_addr (addr_q),
+      .out_slot (slot_q)
+  );
 
   // Queue the finished tile, the address settled long before its last element
-  assign address_busy = valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5;
+  assign address_busy = valid_s1 || valid_s2 || address_pending;
   assign push_valid   = range_fire && tile_last;
   assign push_entry   = {slot_q, addr_q, route_cw_sample, held_q};
 
