@@ -55,8 +55,8 @@ module mrs_ingest_blank (
   localparam int unsigned FlushCountWidth = 2;
   localparam int unsigned WaitWidth = 3;
 
-  // A flush pass starts this many cycles after the pass before it, the time
-  // the lane engine needs for 16 lanes
+  // Start flush passes 8 cycles apart, the time the lane engine needs for 16
+  // lanes
   localparam logic [WaitWidth-1:0] PassWait = WaitWidth'(mrs_pkg::MinValidSpacing - 1);
 
   // Levels: 0 passes the sample, 1 to 3 shift it right by that many bits,

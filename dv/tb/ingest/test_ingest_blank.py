@@ -169,6 +169,9 @@ class Bench:
         self.stored = 0
         self.dropped = 0
         self.checked = 0
+        self.cycle = 0
+        self.last_valid_cycle = 0
+        self.last_write_cycle = 0
 
     async def start(self):
         dut = self.dut
@@ -206,6 +209,11 @@ class Bench:
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
+            self.cycle += 1
+            if int(dut.fe_valid.value):
+                self.last_valid_cycle = self.cycle
+            if int(dut.u_ingest.lanes_buffer_write.value):
+                self.last_write_cycle = self.cycle
             blanked = int(dut.blanked.value)
             assert int(dut.event_blanked.value) == blanked, "host event and sequencer counts differ"
             self.seen_blanked[int(dut.blanked_frame.value)] += blanked
@@ -359,6 +367,8 @@ async def test_bursts_all_lanes(dut):
     await bench.frame(profile, chirps, MIN_SPACING)
     assert bench.checked == 4 * NUM_LANES
     assert bench.seen_blanked[1] > 0
+    latency = bench.last_write_cycle - bench.last_valid_cycle
+    dut._log.info(f"last chirp-buffer write {latency} cycles after the last valid at the ingest inputs")
 
 
 @cocotb.test()
