@@ -735,7 +735,7 @@ Requests that meet
        the four cycles after therefore waits with ``apb_pready`` low until the
        frame has taken its set, and the frame-start sees the registers as they
        were before the write. A write that completes in the cycle of
-       ``fe_frame_start`` reaches that frame
+       ``fe_frame_start`` counts as written before that frame-start
    * - Frame-start and ``END_FRAME``
      - the frame in range processing ends and the new frame starts
    * - W1C write or counter clear and a new event on the same bit

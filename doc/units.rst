@@ -445,32 +445,39 @@ Host port
      - pulses
      - counter and interrupt events
 
-Every table bank is a memory of its own, and every bank of the Doppler
-window, the calibration and the array map is split into two halves by the
-parity of its index (k or v). A unit's read of a bank half has priority over
-an APB read of the same half, which then waits with ``apb_pready`` low. The
-unit read ports follow these rules, which their checkers assert:
+Every table bank is a memory of its own. A word of a Doppler window,
+calibration or array-map bank holds two entries, k or v = 2p in its low half
+and 2p + 1 in its high half, so these banks keep their memory size. A unit
+read of 2p + 1 in the cycle after its read of 2p, from the same bank, is
+served from the word read for 2p, and every other unit read reads the bank
+memory. A unit's read of a bank memory has priority over an APB read of the
+same bank, which then waits with ``apb_pready`` low. The unit read ports
+follow these rules, which their checkers assert:
 
 * the ingest never reads the range window in two cycles running, because two
   valids it keeps are at least 8 cycles apart,
-* the Doppler reader and the angle unit never read the same half of a bank in
-  two cycles running. The Doppler reader reads k = 0 to L / 2 - 1 in
-  consecutive cycles, and the angle unit reads v = 0 to 191 in consecutive
-  cycles at the start of its pass, so the parity alternates,
+* the Doppler reader and the angle unit never read one bank memory in two
+  cycles running, so two reads of one bank in consecutive cycles are of 2p and
+  then 2p + 1. The Doppler reader reads k = 0 to L / 2 - 1 in consecutive
+  cycles, and the angle unit reads v = 0 to 191 in consecutive cycles at the
+  start of its pass, and both patterns follow the rule,
 * a unit reads only busy banks.
 
 An APB table read is issued in its setup cycle unless a unit reads the same
-bank half in that cycle, and then in its first access cycle, which the rules
+bank memory in that cycle, and then in its first access cycle, which the rules
 leave free. Its data is out one cycle after the read, so a table read
 completes in its first or second access cycle. The bound holds for any access
 pattern that the rules allow, and every unit read keeps its latency of two
-cycles and is never stalled. An APB write never meets a unit's read, because
-units read only busy banks.
+cycles and is never stalled. An APB write to a Doppler window, calibration or
+array-map bank reads its word in the setup cycle and writes it back with the
+other entry unchanged when it completes. An APB write never meets a unit's
+read, because units read only busy banks, so the setup-cycle read of a write
+that is not refused always finds the memory free.
 
 The host keeps, for every array-map bank, the number of enabled entries in
-each of the 32 elevation rows. An array-map write reads the old entry in its
-setup cycle, which is free because the bank is not busy, and moves the entry
-from the count of its old row to that of its new row when it completes. The
+each of the 32 elevation rows. An array-map write takes the old entry from
+its setup-cycle read and moves the entry from the count of its old row to
+that of its new row when it completes. The
 commit check counts the rows whose count is not 0. Entries that have not
 been written since reset read 0 on APB and on ``ang_host_table_*``, from a
 written flag per entry, so the counts start at 0 with the tables.

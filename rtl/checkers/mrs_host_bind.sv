@@ -32,8 +32,8 @@ bind mrs_host mrs_host_chk u_host_chk (
     .ing_host_window_bank   (ing_host_window_bank),
     .dr_host_window_valid   (dr_host_window_valid),
     .dr_host_window_bank    (dr_host_window_bank),
-    .dr_host_window_half    (dr_host_window_index[0]),
+    .dr_host_window_index   (dr_host_window_index),
     .ang_host_table_valid   (ang_host_table_valid),
     .ang_host_table_bank    (ang_host_table_bank),
-    .ang_host_table_half    (ang_host_table_channel[0])
+    .ang_host_table_channel (ang_host_table_channel)
 );

@@ -38,10 +38,10 @@ module mrs_host_chk
     input logic                           ing_host_window_bank,
     input logic                           dr_host_window_valid,
     input logic        [             1:0] dr_host_window_bank,
-    input logic                           dr_host_window_half,
+    input logic        [             7:0] dr_host_window_index,
     input logic                           ang_host_table_valid,
     input logic        [             1:0] ang_host_table_bank,
-    input logic                           ang_host_table_half
+    input logic        [             7:0] ang_host_table_channel
 );
 
   // Count the first clock edges
@@ -65,6 +65,16 @@ module mrs_host_chk
   logic [SinceWidth-1:0] since_write_q;
   logic [FrameStartHold-1:0] frame_start_q;
   logic apb_setup_q;
+  logic dr_read_q;
+  logic [1:0] dr_bank_q;
+  logic [7:0] dr_index_q;
+  logic dr_memory_read;
+  logic dr_memory_read_q;
+  logic ang_read_q;
+  logic [1:0] ang_bank_q;
+  logic [7:0] ang_channel_q;
+  logic ang_memory_read;
+  logic ang_memory_read_q;
   logic apb_first_wait_q;
   logic apb_first_access;
   logic apb_second_access;
@@ -166,10 +176,10 @@ module mrs_host_chk
       apb_second_access && apb_table_read |-> apb_pready)
   else $error("mrs_host_chk: table read waited more than one cycle");
 
-  // Check that an array-map write has read its old entry
+  // Check that a write to a table of entry pairs has read its old pair
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      table_write && table_write_bank[3:2] == TableArrayMap |-> apb_read_ready)
-  else $error("mrs_host_chk: array-map write without its old entry");
+      table_write && table_write_bank[3:2] != TableRangeWindow |-> apb_read_ready)
+  else $error("mrs_host_chk: table write without its old entry pair");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       apb_pready && !apb_pwrite && !apb_table_read |-> !$isunknown(
@@ -222,24 +232,47 @@ module mrs_host_chk
       !(ang_host_table_valid && ang_host_table_bank == table_write_bank[1:0]))
   else $error("mrs_host_chk: angle table bank written while read");
 
-  // Check that no unit reads one bank half in two cycles running
+  // Find the unit reads that need a bank memory, the second entry of a pair
+  // read in the cycle after the first is served without one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dr_read_q <= 1'b0;
+      dr_bank_q <= '0;
+      dr_index_q <= '0;
+      dr_memory_read_q <= 1'b0;
+      ang_read_q <= 1'b0;
+      ang_bank_q <= '0;
+      ang_channel_q <= '0;
+      ang_memory_read_q <= 1'b0;
+    end else begin
+      dr_read_q <= dr_host_window_valid;
+      dr_bank_q <= dr_host_window_bank;
+      dr_index_q <= dr_host_window_index;
+      dr_memory_read_q <= dr_memory_read;
+      ang_read_q <= ang_host_table_valid;
+      ang_bank_q <= ang_host_table_bank;
+      ang_channel_q <= ang_host_table_channel;
+      ang_memory_read_q <= ang_memory_read;
+    end
+  end
+
+  assign dr_memory_read = dr_host_window_valid && !(dr_host_window_index[0] && dr_read_q &&
+      dr_bank_q == dr_host_window_bank && dr_index_q + 1'b1 == dr_host_window_index);
+  assign ang_memory_read = ang_host_table_valid && !(ang_host_table_channel[0] && ang_read_q &&
+      ang_bank_q == ang_host_table_bank && ang_channel_q + 1'b1 == ang_host_table_channel);
+
+  // Check that no unit reads one bank memory in two cycles running
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       ing_host_window_valid |=> !ing_host_window_valid)
   else $error("mrs_host_chk: range window read in two cycles running");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      dr_host_window_valid ##1 dr_host_window_valid |->
-      {dr_host_window_bank, dr_host_window_half} != $past(
-      {dr_host_window_bank, dr_host_window_half}
-  ))
-  else $error("mrs_host_chk: Doppler window half read in two cycles running");
+      !(dr_memory_read && dr_memory_read_q && dr_bank_q == dr_host_window_bank))
+  else $error("mrs_host_chk: Doppler window bank read from memory in two cycles running");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      ang_host_table_valid ##1 ang_host_table_valid |->
-      {ang_host_table_bank, ang_host_table_half} != $past(
-      {ang_host_table_bank, ang_host_table_half}
-  ))
-  else $error("mrs_host_chk: angle table half read in two cycles running");
+      !(ang_memory_read && ang_memory_read_q && ang_bank_q == ang_host_table_bank))
+  else $error("mrs_host_chk: angle table bank read from memory in two cycles running");
 
   // Check that units read busy banks only
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)

@@ -66,6 +66,7 @@ module mrs_host
 
   localparam logic [ApbDataWidth-1:0] BlockId = 32'h4D52_5350;
   localparam logic [ApbDataWidth-1:0] BlockVersion = 32'h0001_0000;
+  localparam logic [1:0] TableRangeWindow = 2'd0;
   localparam logic [1:0] TableArrayMap = 2'd3;
 
   typedef enum logic [2:0] {
@@ -331,10 +332,11 @@ module mrs_host
     end
   end
 
-  // Read a table bank, a unit read of the same bank half goes first. An
-  // array-map write reads its old entry here too, for the row counts.
+  // Read a table bank, a unit read of the same bank goes first. A write to a
+  // table of entry pairs reads its pair here too, to keep the other entry,
+  // and an array-map write takes its old entry for the row counts.
   assign table_read = apb_psel && decode.region == RegionTable && !decode.error &&
-      !apb_read_ready_q && (!apb_pwrite || decode.table_select == TableArrayMap);
+      !apb_read_ready_q && (!apb_pwrite || decode.table_select != TableRangeWindow);
 
   // Keep the frame-starts of the last four cycles in flops. The sequencer
   // takes the set two cycles after the pin and answers two cycles later, so a

@@ -36,73 +36,93 @@ module mrs_host_tables
   localparam logic [1:0] TableCalibration = 2'd2;
   localparam logic [1:0] TableArrayMap = 2'd3;
 
-  // Doppler and angle banks are split by index parity into two halves
-  localparam int unsigned Halves = 2;
+  // Doppler, calibration and array-map words hold two entries, k or v = 2p
+  // low and 2p + 1 high
   localparam int unsigned RangeBanks = 2;
   localparam int unsigned RangeDepth = 2048;
   localparam int unsigned DopplerBanks = 4;
-  localparam int unsigned DopplerDepth = 256;
+  localparam int unsigned DopplerPairs = 128;
   localparam int unsigned AngleBanks = 4;
   localparam int unsigned AngleDepth = MaxChannels;
-  localparam int unsigned DopplerHalfDepth = DopplerDepth / Halves;
-  localparam int unsigned AngleHalfDepth = AngleDepth / Halves;
+  localparam int unsigned AnglePairs = AngleDepth / 2;
   localparam int unsigned RangeAddrWidth = $clog2(RangeDepth);
-  localparam int unsigned DopplerAddrWidth = $clog2(DopplerDepth);
+  localparam int unsigned DopplerPairWidth = $clog2(DopplerPairs);
   localparam int unsigned AngleAddrWidth = $clog2(AngleDepth);
-  localparam int unsigned DopplerHalfAddrWidth = $clog2(DopplerHalfDepth);
-  localparam int unsigned AngleHalfAddrWidth = $clog2(AngleHalfDepth);
+  localparam int unsigned AnglePairWidth = $clog2(AnglePairs);
+  localparam int unsigned CoefPairWidth = 2 * WindowCoefWidth;
+  localparam int unsigned EntryPairWidth = 2 * ApbDataWidth;
 
   // Azimuth position [7:0], elevation row [12:8] and ENABLE [31]
   localparam logic [ApbDataWidth-1:0] ArrayMapMask = 32'h8000_1FFF;
 
   logic [WindowCoefWidth-1:0] range_rdata[RangeBanks];
-  logic [WindowCoefWidth-1:0] doppler_rdata[DopplerBanks][Halves];
-  logic [ApbDataWidth-1:0] calibration_rdata[AngleBanks][Halves];
-  logic [ApbDataWidth-1:0] array_map_rdata[AngleBanks][Halves];
+  logic [CoefPairWidth-1:0] doppler_rdata[DopplerBanks];
+  logic [EntryPairWidth-1:0] calibration_rdata[AngleBanks];
+  logic [EntryPairWidth-1:0] array_map_rdata[AngleBanks];
   logic [RangeBanks-1:0] range_unit_hit;
-  logic [DopplerBanks-1:0][Halves-1:0] doppler_unit_hit;
-  logic [AngleBanks-1:0][Halves-1:0] angle_unit_hit;
-  logic apb_half;
+  logic [DopplerBanks-1:0] doppler_unit_hit;
+  logic [AngleBanks-1:0] angle_unit_hit;
+  logic dr_from_pair;
+  logic ang_from_pair;
   logic apb_blocked;
+  logic apb_high;
   logic [AngleBanks-1:0][AngleDepth-1:0] map_written_q;
 
   logic ing_read_s1;
   logic ing_bank_s1;
   logic dr_read_s1;
+  logic dr_pair_s1;
   logic [1:0] dr_bank_s1;
-  logic dr_half_s1;
+  logic [DopplerPairWidth:0] dr_index_s1;
+  logic [CoefPairWidth-1:0] dr_pair_q;
+  logic [CoefPairWidth-1:0] dr_pair_rdata;
   logic ang_read_s1;
+  logic ang_pair_s1;
   logic [1:0] ang_bank_s1;
   logic [AngleAddrWidth-1:0] ang_channel_s1;
+  logic [EntryPairWidth-1:0] ang_calibration_pair_q;
+  logic [EntryPairWidth-1:0] ang_array_map_pair_q;
+  logic [EntryPairWidth-1:0] ang_calibration_rdata;
+  logic [EntryPairWidth-1:0] ang_array_map_rdata;
+  logic [ApbDataWidth-1:0] map_unit_rdata;
   logic [1:0] apb_table_s1;
   logic [1:0] apb_bank_s1;
   logic [AngleAddrWidth-1:0] apb_index_s1;
-  logic [ApbDataWidth-1:0] map_unit_rdata;
+  logic [CoefPairWidth-1:0] doppler_apb_pair;
+  logic [EntryPairWidth-1:0] calibration_apb_pair;
+  logic [EntryPairWidth-1:0] array_map_apb_pair;
   logic [ApbDataWidth-1:0] map_apb_rdata;
 
-  // Find the bank halves that units read this cycle
+  // Serve the second entry of a pair from the word read a cycle before
+  assign dr_from_pair = dr_host_window_valid && dr_host_window_index[0] && dr_read_s1 &&
+      !dr_index_s1[0] && dr_bank_s1 == dr_host_window_bank &&
+      dr_index_s1[DopplerPairWidth:1] == dr_host_window_index[DopplerPairWidth:1];
+  assign ang_from_pair = ang_host_table_valid && ang_host_table_channel[0] && ang_read_s1 &&
+      !ang_channel_s1[0] && ang_bank_s1 == ang_host_table_bank &&
+      ang_channel_s1[AngleAddrWidth-1:1] == ang_host_table_channel[AngleAddrWidth-1:1];
+
+  // Find the banks that units read from memory this cycle
   always_comb begin
     range_unit_hit = '0;
     doppler_unit_hit = '0;
     angle_unit_hit = '0;
     range_unit_hit[ing_host_window_bank] = ing_host_window_valid;
-    doppler_unit_hit[dr_host_window_bank][dr_host_window_index[0]] = dr_host_window_valid;
-    angle_unit_hit[ang_host_table_bank][ang_host_table_channel[0]] = ang_host_table_valid;
+    doppler_unit_hit[dr_host_window_bank] = dr_host_window_valid && !dr_from_pair;
+    angle_unit_hit[ang_host_table_bank] = ang_host_table_valid && !ang_from_pair;
   end
 
-  // Let a unit read go ahead of the host read of its bank half. A unit never
-  // reads one half in two cycles running, so the host waits at most a cycle.
-  assign apb_half = apb_table_index[0];
-
+  // Let a unit read go ahead of the host read of its bank. A unit reads a
+  // bank memory in no two cycles running, so the host waits at most a cycle.
   always_comb begin
     case (apb_table_select)
       TableRangeWindow: apb_blocked = range_unit_hit[apb_table_bank[0]];
-      TableDopplerWindow: apb_blocked = doppler_unit_hit[apb_table_bank][apb_half];
-      default: apb_blocked = angle_unit_hit[apb_table_bank][apb_half];
+      TableDopplerWindow: apb_blocked = doppler_unit_hit[apb_table_bank];
+      default: apb_blocked = angle_unit_hit[apb_table_bank];
     endcase
   end
 
   assign table_apb_read_issued = apb_table_read && !apb_blocked;
+  assign apb_high = apb_table_index[0];
 
   // Range window banks
   for (genvar bank = 0; bank < RangeBanks; bank++) begin : g_range
@@ -127,70 +147,77 @@ module mrs_host_tables
     );
   end
 
-  // Doppler window bank halves
+  // Doppler window banks. A write keeps the other entry of its pair, read in
+  // the setup cycle of the access.
   for (genvar bank = 0; bank < DopplerBanks; bank++) begin : g_doppler
-    for (genvar half = 0; half < Halves; half++) begin : g_half
-      logic apb_hit;
-      logic en;
-      logic [DopplerHalfAddrWidth-1:0] addr;
-      assign apb_hit = (apb_table_select == TableDopplerWindow) &&
-          (apb_table_bank == 2'(bank)) && (apb_half == 1'(half)) &&
-          (table_apb_read_issued || apb_table_write);
-      assign en = doppler_unit_hit[bank][half] || apb_hit;
-      assign addr = doppler_unit_hit[bank][half] ?
-          dr_host_window_index[DopplerAddrWidth-1:1] :
-          apb_table_index[DopplerAddrWidth-1:1];
-      mrs_ram_sp #(
-          .Depth(DopplerHalfDepth),
-          .Width(WindowCoefWidth)
-      ) u_ram (
-          .clk  (clk),
-          .en   (en),
-          .we   (apb_table_write && !doppler_unit_hit[bank][half]),
-          .addr (addr),
-          .wdata(apb_table_wdata[WindowCoefWidth-1:0]),
-          .rdata(doppler_rdata[bank][half])
-      );
-    end
+    logic apb_hit;
+    logic en;
+    logic [DopplerPairWidth-1:0] addr;
+    logic [CoefPairWidth-1:0] wdata;
+    assign apb_hit = (apb_table_select == TableDopplerWindow) &&
+        (apb_table_bank == 2'(bank)) && (table_apb_read_issued || apb_table_write);
+    assign en = doppler_unit_hit[bank] || apb_hit;
+    assign addr = doppler_unit_hit[bank] ? dr_host_window_index[DopplerPairWidth:1] :
+        apb_table_index[DopplerPairWidth:1];
+    assign wdata = apb_high ?
+        {apb_table_wdata[WindowCoefWidth-1:0], doppler_rdata[bank][WindowCoefWidth-1:0]} :
+        {doppler_rdata[bank][CoefPairWidth-1:WindowCoefWidth], apb_table_wdata[WindowCoefWidth-1:0]};
+    mrs_ram_sp #(
+        .Depth(DopplerPairs),
+        .Width(CoefPairWidth)
+    ) u_ram (
+        .clk  (clk),
+        .en   (en),
+        .we   (apb_table_write && !doppler_unit_hit[bank]),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(doppler_rdata[bank])
+    );
   end
 
-  // Calibration and array-map bank halves, read together by the angle unit
+  // Calibration and array-map banks, read together by the angle unit
   for (genvar bank = 0; bank < AngleBanks; bank++) begin : g_angle
-    for (genvar half = 0; half < Halves; half++) begin : g_half
-      logic apb_match;
-      logic calibration_apb_hit;
-      logic array_map_apb_hit;
-      logic [AngleHalfAddrWidth-1:0] addr;
-      assign apb_match = (apb_table_bank == 2'(bank)) && (apb_half == 1'(half)) &&
-          (table_apb_read_issued || apb_table_write);
-      assign calibration_apb_hit = apb_match && (apb_table_select == TableCalibration);
-      assign array_map_apb_hit = apb_match && (apb_table_select == TableArrayMap);
-      assign addr = angle_unit_hit[bank][half] ?
-          ang_host_table_channel[AngleAddrWidth-1:1] :
-          apb_table_index[AngleAddrWidth-1:1];
-      mrs_ram_sp #(
-          .Depth(AngleHalfDepth),
-          .Width(ApbDataWidth)
-      ) u_calibration_ram (
-          .clk  (clk),
-          .en   (angle_unit_hit[bank][half] || calibration_apb_hit),
-          .we   (apb_table_write && !angle_unit_hit[bank][half]),
-          .addr (addr),
-          .wdata(apb_table_wdata),
-          .rdata(calibration_rdata[bank][half])
-      );
-      mrs_ram_sp #(
-          .Depth(AngleHalfDepth),
-          .Width(ApbDataWidth)
-      ) u_array_map_ram (
-          .clk  (clk),
-          .en   (angle_unit_hit[bank][half] || array_map_apb_hit),
-          .we   (apb_table_write && !angle_unit_hit[bank][half]),
-          .addr (addr),
-          .wdata(apb_table_wdata & ArrayMapMask),
-          .rdata(array_map_rdata[bank][half])
-      );
-    end
+    logic calibration_apb_hit;
+    logic array_map_apb_hit;
+    logic [AnglePairWidth-1:0] addr;
+    logic [ApbDataWidth-1:0] map_wdata;
+    logic [EntryPairWidth-1:0] calibration_wdata;
+    logic [EntryPairWidth-1:0] array_map_wdata;
+    assign calibration_apb_hit = (apb_table_select == TableCalibration) &&
+        (apb_table_bank == 2'(bank)) && (table_apb_read_issued || apb_table_write);
+    assign array_map_apb_hit = (apb_table_select == TableArrayMap) &&
+        (apb_table_bank == 2'(bank)) && (table_apb_read_issued || apb_table_write);
+    assign addr = angle_unit_hit[bank] ? ang_host_table_channel[AngleAddrWidth-1:1] :
+        apb_table_index[AngleAddrWidth-1:1];
+    assign map_wdata = apb_table_wdata & ArrayMapMask;
+    assign calibration_wdata = apb_high ?
+        {apb_table_wdata, calibration_rdata[bank][ApbDataWidth-1:0]} :
+        {calibration_rdata[bank][EntryPairWidth-1:ApbDataWidth], apb_table_wdata};
+    assign array_map_wdata = apb_high ?
+        {map_wdata, array_map_rdata[bank][ApbDataWidth-1:0]} :
+        {array_map_rdata[bank][EntryPairWidth-1:ApbDataWidth], map_wdata};
+    mrs_ram_sp #(
+        .Depth(AnglePairs),
+        .Width(EntryPairWidth)
+    ) u_calibration_ram (
+        .clk  (clk),
+        .en   (angle_unit_hit[bank] || calibration_apb_hit),
+        .we   (apb_table_write && !angle_unit_hit[bank]),
+        .addr (addr),
+        .wdata(calibration_wdata),
+        .rdata(calibration_rdata[bank])
+    );
+    mrs_ram_sp #(
+        .Depth(AnglePairs),
+        .Width(EntryPairWidth)
+    ) u_array_map_ram (
+        .clk  (clk),
+        .en   (angle_unit_hit[bank] || array_map_apb_hit),
+        .we   (apb_table_write && !angle_unit_hit[bank]),
+        .addr (addr),
+        .wdata(array_map_wdata),
+        .rdata(array_map_rdata[bank])
+    );
   end
 
   // Mark array-map entries written since reset, the others read as 0
@@ -220,33 +247,55 @@ module mrs_host_tables
       ing_bank_s1 <= ing_host_window_bank;
     end
     if (dr_host_window_valid) begin
-      dr_bank_s1 <= dr_host_window_bank;
-      dr_half_s1 <= dr_host_window_index[0];
+      dr_bank_s1  <= dr_host_window_bank;
+      dr_index_s1 <= dr_host_window_index[DopplerPairWidth:0];
+      dr_pair_s1  <= dr_from_pair;
     end
     if (ang_host_table_valid) begin
       ang_bank_s1 <= ang_host_table_bank;
       ang_channel_s1 <= ang_host_table_channel;
+      ang_pair_s1 <= ang_from_pair;
+    end
+  end
+
+  // Keep the pair of the last unit read from memory
+  assign dr_pair_rdata = dr_pair_s1 ? dr_pair_q : doppler_rdata[dr_bank_s1];
+  assign ang_calibration_rdata = ang_pair_s1 ? ang_calibration_pair_q :
+      calibration_rdata[ang_bank_s1];
+  assign ang_array_map_rdata = ang_pair_s1 ? ang_array_map_pair_q : array_map_rdata[ang_bank_s1];
+
+  always_ff @(posedge clk) begin
+    if (dr_read_s1 && !dr_pair_s1) begin
+      dr_pair_q <= doppler_rdata[dr_bank_s1];
+    end
+    if (ang_read_s1 && !ang_pair_s1) begin
+      ang_calibration_pair_q <= calibration_rdata[ang_bank_s1];
+      ang_array_map_pair_q   <= array_map_rdata[ang_bank_s1];
     end
   end
 
   // Register the unit read data, two cycles after the request
-  assign map_unit_rdata = map_written_q[ang_bank_s1][ang_channel_s1] ?
-      array_map_rdata[ang_bank_s1][ang_channel_s1[0]] : '0;
+  assign map_unit_rdata = !map_written_q[ang_bank_s1][ang_channel_s1] ? '0 :
+      ang_channel_s1[0] ? ang_array_map_rdata[EntryPairWidth-1:ApbDataWidth] :
+      ang_array_map_rdata[ApbDataWidth-1:0];
 
   always_ff @(posedge clk) begin
     if (ing_read_s1) begin
       host_ing_window_coef <= range_rdata[ing_bank_s1];
     end
     if (dr_read_s1) begin
-      host_dr_window_coef <= doppler_rdata[dr_bank_s1][dr_half_s1];
+      host_dr_window_coef <= dr_index_s1[0] ? dr_pair_rdata[CoefPairWidth-1:WindowCoefWidth] :
+          dr_pair_rdata[WindowCoefWidth-1:0];
     end
     if (ang_read_s1) begin
-      host_ang_calibration <= calibration_rdata[ang_bank_s1][ang_channel_s1[0]];
-      host_ang_array_map   <= map_unit_rdata;
+      host_ang_calibration <= ang_channel_s1[0] ?
+          ang_calibration_rdata[EntryPairWidth-1:ApbDataWidth] :
+          ang_calibration_rdata[ApbDataWidth-1:0];
+      host_ang_array_map <= map_unit_rdata;
     end
   end
 
-  // Select the host read data of the bank read last
+  // Select the host read data of the entry read last
   always_ff @(posedge clk) begin
     if (table_apb_read_issued) begin
       apb_table_s1 <= apb_table_select;
@@ -255,15 +304,23 @@ module mrs_host_tables
     end
   end
 
-  assign map_apb_rdata = map_written_q[apb_bank_s1][apb_index_s1] ?
-      array_map_rdata[apb_bank_s1][apb_index_s1[0]] : '0;
+  assign doppler_apb_pair = doppler_rdata[apb_bank_s1];
+  assign calibration_apb_pair = calibration_rdata[apb_bank_s1];
+  assign array_map_apb_pair = array_map_rdata[apb_bank_s1];
+  assign map_apb_rdata = !map_written_q[apb_bank_s1][apb_index_s1] ? '0 :
+      apb_index_s1[0] ? array_map_apb_pair[EntryPairWidth-1:ApbDataWidth] :
+      array_map_apb_pair[ApbDataWidth-1:0];
 
   always_comb begin
     case (apb_table_s1)
       TableRangeWindow: table_apb_rdata = ApbDataWidth'(range_rdata[apb_bank_s1[0]]);
       TableDopplerWindow:
-      table_apb_rdata = ApbDataWidth'(doppler_rdata[apb_bank_s1][apb_index_s1[0]]);
-      TableCalibration: table_apb_rdata = calibration_rdata[apb_bank_s1][apb_index_s1[0]];
+      table_apb_rdata = ApbDataWidth'(apb_index_s1[0] ?
+          doppler_apb_pair[CoefPairWidth-1:WindowCoefWidth] :
+          doppler_apb_pair[WindowCoefWidth-1:0]);
+      TableCalibration:
+      table_apb_rdata = apb_index_s1[0] ? calibration_apb_pair[EntryPairWidth-1:ApbDataWidth] :
+          calibration_apb_pair[ApbDataWidth-1:0];
       default: table_apb_rdata = map_apb_rdata;
     endcase
   end

@@ -175,9 +175,12 @@ class UnitPort:
     def next_index(self, last):
         if not self.every_cycle:
             return self.env.rng.randrange(self.depth)
-        # Alternate the index parity, so no half is read in two cycles running
-        parity = 0 if last is None else 1 - (last & 1)
-        return 2 * self.env.rng.randrange(self.depth // 2) + parity
+        # Read pairs 2p then 2p + 1, so the bank memory is read every other cycle
+        if last is not None and last % 2 == 0:
+            return last + 1
+        if last is not None and last + 1 < self.depth and self.env.rng.random() < 0.5:
+            return last + 1
+        return 2 * self.env.rng.randrange(self.depth // 2)
 
     def drive(self, valid, index):
         dut = self.env.dut
