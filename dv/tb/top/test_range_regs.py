@@ -112,3 +112,63 @@ async def test_registers(dut):
         errors.append("FRAME_NUMBER is not 1 after two frames")
     env.stop_watchdog()
     report(errors, "refused commit")
+
+
+ANGLE_ENABLE_AZIMUTH_256 = 0x381
+ARRAY_MAP_BANK_1 = 1 << 12
+ARRAY_MAP_BUSY_1 = 1 << 13
+ARRAY_MAP_ENABLE = 1 << 31
+
+
+class TooManyRows(rp.Profile):
+    """A set whose named array-map bank has more populated rows than fit 256 azimuth cells."""
+
+    def violations(self) -> list[str]:
+        return super().violations() + ["populated rows times the azimuth size exceed 4,096"]
+
+
+@cocotb.test()
+async def test_array_map_rows_refused(dut):
+    """A set naming an array-map bank with 17 populated rows and 256 azimuth cells is refused at the frame-start."""
+    env = TopEnv(dut, seed_for("regs_map_rows"))
+    await env.reset()
+    env.start_watchdog(frame_budget(PROFILE, 2) + 20_000, "array-map rows")
+    errors = []
+
+    env.progress("frame 0 with a committed profile")
+    await start_range(env, PROFILE, irq_enable=rp.IRQ_CONFIG_ERROR)
+    await env.run(frame_events(env.rng, PROFILE))
+    await env.wait_irq(rp.IRQ_FRAME_DONE, 100_000, "frame 0 FRAME_DONE")
+    await env.write(rp.REG_IRQ_STATUS, 0xFFFF_FFFF)
+    env.model.irq_status = 0
+
+    env.progress("array-map bank 1 with 17 rows, angle pass on with 256 azimuth cells")
+    for channel in range(17):
+        await env.write(0xA000 + 0x400 + 4 * channel, ARRAY_MAP_ENABLE | channel << 8 | channel)
+    for address, value in PROFILE.registers():
+        if address == rp.REG_TABLE_SELECT:
+            value |= ARRAY_MAP_BANK_1
+        if address == rp.REG_FRAME_CTRL:
+            value = 1
+        await env.write(address, value)
+    await env.write(0x13C, ANGLE_ENABLE_AZIMUTH_256)
+    env.model.shadow_write()
+    await env.write(rp.REG_COMMIT, 1)
+    env.model.commit(TooManyRows(**{name: getattr(PROFILE, name) for name in PROFILE.__dataclass_fields__}))
+    if await env.read(rp.REG_BANK_BUSY) & ARRAY_MAP_BUSY_1 == 0:
+        errors.append("array-map bank 1 not busy while the set is pending")
+
+    env.progress("frame 1 refuses the set and keeps the range-only profile")
+    await env.run(frame_events(env.rng, PROFILE))
+    await env.wait_irq(rp.IRQ_FRAME_DONE | rp.IRQ_CONFIG_ERROR, 100_000, "frame 1 FRAME_DONE")
+    errors += env.check_memory()
+    errors += await env.check_counters()
+    if await env.read(rp.REG_COMMIT) != 0:
+        errors.append("COMMIT.PENDING still set after the refusal")
+    status = await env.read(rp.REG_IRQ_STATUS)
+    if status != env.model.irq_status:
+        errors.append(f"IRQ_STATUS {status:#x}, expected {env.model.irq_status:#x}")
+    if await env.read(rp.REG_CONFIG_ERRORS) != 1:
+        errors.append("CONFIG_ERRORS is not 1 after the refused set")
+    env.stop_watchdog()
+    report(errors, "array-map rows refused")
