@@ -532,8 +532,9 @@ chooses G as the largest divisor of T x L with G x R x N <= 16,384.
      - lane samples changed by interference blanking
 
 Counters saturate at 2\ :sup:`32` - 1. A clearing write and an event in the
-same cycle leave the counter at 1. A read returns the value before any event
-of the same cycle.
+same cycle leave the counter at the count of that event, which is 1 for a
+single event and up to 2 per source for ``BLANKED_SAMPLES``. A read returns
+the value before any event of the same cycle.
 
 .. list-table:: Table windows (RW)
    :header-rows: 1
@@ -739,7 +740,8 @@ Requests that meet
    * - Frame-start and ``END_FRAME``
      - the frame in range processing ends and the new frame starts
    * - W1C write or counter clear and a new event on the same bit
-     - the event wins (the bit stays set, the counter reads 1)
+     - the event wins (the bit stays set, the counter reads the count of the
+       event, 1 for a single event)
    * - APB read of a counter and an event
      - the read returns the value before the event
    * - ``ERR_INJECT`` write and a buffer write
