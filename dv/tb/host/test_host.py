@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 CLOCK_PERIOD_PS = 2500
 RESET_CYCLES = 4
 
-# The longest wait of a table read, in wait states (Host port, Table read bound)
+# The longest wait of a table read in wait states, from Interface, Registers
 TABLE_READ_WAIT_BOUND = 1
 
 # Give up on one APB access after this many wait states
