@@ -55,7 +55,7 @@ FFT_GROUPS ?= $(shell sed -n 's/^GROUPS *:\?= *//p' $(ROOT)/dv/tb/fft/Makefile 2
 TOP_GROUPS ?= $(shell sed -n 's/^GROUPS *:\?= *//p' $(ROOT)/dv/tb/top/Makefile 2>/dev/null)
 
 # Units whose rows of dv/mutants/mutants.tsv make mutants runs
-MUTANT_UNITS ?= fft reorder ingest host sequencer cube_writer nci cfar peak doppler_reader
+MUTANT_UNITS ?= fft reorder ingest host sequencer cube_writer nci cfar peak doppler_reader angle
 MUTANT_TIMEOUT ?= 900
 
 space := $(subst ,, )

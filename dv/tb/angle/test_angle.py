@@ -160,6 +160,7 @@ def make_scene(
     slot=1,
     error_cells=(),
     tones=True,
+    step=None,
 ):
     """Build a scene with a random cube and a random detection table."""
     loops = 1 << log_loops
@@ -172,7 +173,7 @@ def make_scene(
         bin_count=bins,
         azimuth_log_size=log_azimuth,
         elevation_log_size=log_elevation,
-        phase_step=ang.phase_step(tx_slots, loops),
+        phase_step=ang.phase_step(tx_slots, loops) if step is None else step,
         calibration=random_calibration(rng),
         array_map=list(array_map),
         azimuth_schedule=tuple(azimuth_schedule),
@@ -794,6 +795,42 @@ async def test_pass_through(dut):
     scene = make_scene(rng, "angle after pass through", lanes=4, tx_slots=2, log_loops=4, bins=16,
                        log_azimuth=3, log_elevation=3, array_map=array_map, detections=10, slot=0)
     await env.run(scene, Options(gather_latency=80, pipeline_latency=120))
+
+
+@cocotb.test()
+async def test_wide_grid_pool_limit(dut):
+    """A 256-point azimuth over 16 rows fills half a pool per detection, with stage and output shifts."""
+    env, rng = make_env(dut, 311)
+    await env.reset()
+    array_map = grid_map(48, rows=list(range(0, 32, 2)), columns=3)
+    for v in range(48, 64):
+        array_map[v] = ang.array_map_word(True, 255, 30)
+    scene = make_scene(rng, "wide grid", lanes=8, tx_slots=6, log_loops=4, bins=16, log_azimuth=8,
+                       log_elevation=5, array_map=array_map, detections=10, amplitude=20000,
+                       azimuth_schedule=(0, 0, 0, 1, 1, 0, 1), azimuth_out_shift=1,
+                       elevation_schedule=(0, 0, 0, 0, 1, 2, 1), elevation_out_shift=0)
+    await env.run(scene, Options(gather_latency=100, pipeline_latency=500, seq_ready=0.8))
+
+
+@cocotb.test()
+async def test_no_populated_rows(dut):
+    """An array map without an enabled entry runs no transform and reports no peak."""
+    env, rng = make_env(dut, 312)
+    await env.reset()
+    scene = make_scene(rng, "no rows", lanes=4, tx_slots=2, log_loops=4, bins=16, log_azimuth=3,
+                       log_elevation=3, array_map=[0] * ang.MAX_CHANNELS, detections=9)
+    await env.run(scene, Options(gather_latency=50))
+
+
+@cocotb.test()
+async def test_phase_step_off(dut):
+    """STEP 0 turns the compensation off, with a TX slot count that is not a power of two."""
+    env, rng = make_env(dut, 313)
+    await env.reset()
+    array_map = grid_map(15, rows=[0, 1, 2], columns=5)
+    scene = make_scene(rng, "step off", lanes=3, tx_slots=5, log_loops=6, bins=8, log_azimuth=3,
+                       log_elevation=3, array_map=array_map, detections=12, step=0)
+    await env.run(scene, Options(gather_latency=70, pipeline_latency=90))
 
 
 @cocotb.test()
