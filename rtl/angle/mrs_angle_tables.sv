@@ -237,7 +237,7 @@ module mrs_angle_tables
     end
   end
 
-  // Clear the grid, then place every enabled channel in channel order
+  // Clear the grid, then place the channels in order, so the highest v wins
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       place_s1 <= 1'b0;
