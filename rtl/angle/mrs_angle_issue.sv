@@ -128,6 +128,10 @@ module mrs_angle_issue
   logic grid_placed_f2;
   logic [ChannelWidth:0] grid_rdata;
   logic [GridAddrWidth-1:0] grid_ram_addr;
+  logic [GridAddrWidth-1:0] fetch_addr_q;
+  logic [PoolWidth-1:0] fill_addr_q;
+  logic [PoolWidth-1:0] column_first;
+  logic [PoolWidth-1:0] column_second;
   sample_t channel_rdata[NumSlots];
   logic [LevelWidth-1:0] stream_level;
   logic stream_push;
@@ -136,7 +140,6 @@ module mrs_angle_issue
   stream_entry_t stream_out;
   logic stream_room;
   logic [LogMaxElevationSize:0] fill_q;
-  logic [ElevationRowWidth-1:0] fill_rank_q;
   logic fill_pending_q;
   logic [LogMaxElevationSize-1:0] fill_slot_q;
   logic second_q;
@@ -146,7 +149,6 @@ module mrs_angle_issue
   logic fill_needs_read;
   logic fill_done;
   logic elevation_push;
-  logic [AzimuthPosWidth-1:0] peak_bin;
   xform_desc_t azimuth_desc;
   xform_desc_t elevation_desc;
   logic stream_idle;
@@ -183,8 +185,7 @@ module mrs_angle_issue
   end
 
   // Grid of populated rows by azimuth position
-  assign grid_ram_addr = grid_write ? grid_addr :
-      (GridAddrWidth'(rank_q) << pass_log_azimuth) | GridAddrWidth'(position_q);
+  assign grid_ram_addr = grid_write ? grid_addr : fetch_addr_q;
 
   mrs_ram_sp #(
       .Depth(1 << GridAddrWidth),
@@ -221,6 +222,7 @@ module mrs_angle_issue
       alloc_q <= '0;
       rank_q <= '0;
       position_q <= '0;
+      fetch_addr_q <= '0;
     end else if (pass_start) begin
       grant_q <= GrantNone;
       fetch_open_q <= 1'b0;
@@ -228,6 +230,7 @@ module mrs_angle_issue
       alloc_q <= '0;
       rank_q <= '0;
       position_q <= '0;
+      fetch_addr_q <= '0;
     end else begin
       if (azimuth_start) begin
         fetch_seq_q <= fetch_seq_q + SeqWidth'(azimuth_empty);
@@ -237,12 +240,14 @@ module mrs_angle_issue
           alloc_q <= alloc_q + region_size[PoolWidth-1:0];
           rank_q <= '0;
           position_q <= '0;
+          fetch_addr_q <= '0;
         end
       end else if (grant_q == GrantNone && elevation_waiting) begin
         grant_q <= GrantElevation;
       end else if (grant_q == GrantAzimuth) begin
         if (fetch) begin
-          position_q <= fetch_row_last ? '0 : position_q + 1'b1;
+          position_q   <= fetch_row_last ? '0 : position_q + 1'b1;
+          fetch_addr_q <= fetch_addr_q + 1'b1;
           if (fetch_row_last) begin
             rank_q <= rank_q + 1'b1;
           end
@@ -312,12 +317,25 @@ module mrs_angle_issue
   end
 
   // Take the peaks of the next detection in order and fill the elevation input
-  assign peak_bin = second_q ? context_second_bin[elevation_context] :
-      context_first_bin[elevation_context];
   assign fill_needs_read = rows_populated[fill_q[ElevationRowWidth-1:0]];
   assign pool_read = elevation_q == ElevationFill && fill_q != elevation_size && fill_needs_read;
-  assign pool_read_addr = context_pool_base[elevation_context] +
-      ((PoolWidth'(fill_rank_q) << pass_log_azimuth) | PoolWidth'(peak_bin));
+  assign pool_read_addr = fill_addr_q;
+
+  // Start each column at its bin in row rank 0 and step one row per read
+  assign column_first = context_pool_base[elevation_context] +
+      PoolWidth'(context_first_bin[elevation_context]);
+  assign column_second = context_pool_base[elevation_context] +
+      PoolWidth'(context_second_bin[elevation_context]);
+
+  always_ff @(posedge clk) begin
+    if (elevation_q == ElevationIdle) begin
+      fill_addr_q <= column_first;
+    end else if (elevation_q == ElevationStream) begin
+      fill_addr_q <= column_second;
+    end else if (fill_step && fill_needs_read) begin
+      fill_addr_q <= fill_addr_q + PoolWidth'(azimuth_size);
+    end
+  end
   assign fill_step = elevation_q == ElevationFill && fill_q != elevation_size && (!fill_needs_read || pool_read_grant);
   assign fill_done = elevation_q == ElevationFill && fill_q == elevation_size && !fill_pending_q;
   assign elevation_push = grant_q == GrantElevation && elevation_q == ElevationStream &&
@@ -336,7 +354,6 @@ module mrs_angle_issue
       elevation_seq_q <= '0;
       second_q <= 1'b0;
       fill_q <= '0;
-      fill_rank_q <= '0;
       fill_pending_q <= 1'b0;
       drain_q <= '0;
     end else if (pass_start) begin
@@ -344,7 +361,6 @@ module mrs_angle_issue
       elevation_seq_q <= '0;
       second_q <= 1'b0;
       fill_q <= '0;
-      fill_rank_q <= '0;
       fill_pending_q <= 1'b0;
       drain_q <= '0;
     end else begin
@@ -358,15 +374,11 @@ module mrs_angle_issue
             elevation_q <= ElevationFill;
             second_q <= 1'b0;
             fill_q <= '0;
-            fill_rank_q <= '0;
           end
         end
         ElevationFill: begin
           if (fill_step) begin
             fill_q <= fill_q + 1'b1;
-            if (fill_needs_read) begin
-              fill_rank_q <= fill_rank_q + 1'b1;
-            end
           end
           if (fill_done) begin
             elevation_q <= pass_abort ? ElevationIdle : ElevationFull;
@@ -388,7 +400,6 @@ module mrs_angle_issue
                 elevation_q <= ElevationFill;
                 second_q <= 1'b1;
                 fill_q <= '0;
-                fill_rank_q <= '0;
               end else begin
                 elevation_q <= ElevationIdle;
                 elevation_seq_q <= elevation_seq_q + 1'b1;

@@ -128,9 +128,20 @@ module mrs_angle_spectra
   end
 
   // Store the azimuth spectrum in the detection's pool region
-  assign pool_write = valid_s1 && info_s1.azimuth;
-  assign pool_write_addr = context_pool_base[info_s1.context_id] + addr_s1;
-  assign pool_write_data = sample_s1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_write <= 1'b0;
+    end else begin
+      pool_write <= valid_s1 && info_s1.azimuth;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1 && info_s1.azimuth) begin
+      pool_write_addr <= context_pool_base[info_s1.context_id] + addr_s1;
+      pool_write_data <= sample_s1;
+    end
+  end
 
   // Square both parts
   always_ff @(posedge clk) begin

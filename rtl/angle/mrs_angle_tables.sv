@@ -140,7 +140,6 @@ module mrs_angle_tables
     end
   end
 
-  assign tables_ready = state_q == BuildReady;
 
   // Read the host banks, calibration first and then the array map
   assign ang_host_table_valid = state_q == BuildCalibration || (state_q == BuildMap && !issued_q);
@@ -253,19 +252,41 @@ module mrs_angle_tables
     end
   end
 
+  logic place_write;
+  logic [GridAddrWidth-1:0] place_addr;
+  logic [ChannelWidth:0] place_data;
+
   always_comb begin
-    grid_write = 1'b0;
-    grid_addr  = clear_q[GridAddrWidth-1:0];
-    grid_data  = '0;
+    place_write = 1'b0;
+    place_addr  = clear_q[GridAddrWidth-1:0];
+    place_data  = '0;
     if (state_q == BuildClear && grid_size != '0) begin
-      grid_write = 1'b1;
+      place_write = 1'b1;
     end else if (place_s1 && map_rdata.enable && place_channel_s1 < pass_channels &&
                  (AzimuthPosWidth + 1)'(map_rdata.position) < azimuth_size) begin
-      grid_write = 1'b1;
-      grid_addr = GridAddrWidth'((GridAddrWidth + 1)'(rows_rank[map_rdata.row]) <<
+      place_write = 1'b1;
+      place_addr = GridAddrWidth'((GridAddrWidth + 1)'(rows_rank[map_rdata.row]) <<
           pass_log_azimuth) | GridAddrWidth'(map_rdata.position);
-      grid_data = {1'b1, place_channel_s1};
+      place_data = {1'b1, place_channel_s1};
     end
   end
+
+  // Register the grid write, it leaves the build one cycle after the read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_write <= 1'b0;
+    end else begin
+      grid_write <= place_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (place_write) begin
+      grid_addr <= place_addr;
+      grid_data <= place_data;
+    end
+  end
+
+  assign tables_ready = state_q == BuildReady && !grid_write;
 
 endmodule
