@@ -3,13 +3,14 @@
 from collections import Counter
 
 import cocotb
+from cocotb.triggers import First, Timer
 
-from angle_env import READ_LATENCY_CYCLES, angle_profile, linear_array, log_angle
+from angle_env import READ_LATENCY_CYCLES, AngleBusMonitor, angle_profile, linear_array, log_angle
 from frame_env import LIST_BASES, FrameEnv, expected_irq, post_budget, random_targets, scene_events
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
-from top_env import CUBE_BASES, report, seed_for
+from top_env import CLOCK_PERIOD_PS, CUBE_BASES, report, seed_for
 
 REG_FRAMES_ABORTED = 0x240
 SNR_DB = (22.0, 28.0)
@@ -17,6 +18,7 @@ TARGETS = 4
 HELD_GATHERS = 2
 SETTLE_CYCLES = 30_000
 ANGLE_CYCLES = 40_000
+GATHER_WAIT_CYCLES = 40_000
 
 # Frame 0 as usual, then three short frames of one TX slot and 16 loops
 LONG = angle_profile()
@@ -131,7 +133,7 @@ def check_reads(env, numbers):
     return errors[:12], sum(extra.values())
 
 
-async def check_counters(env, numbers, partial_overflow):
+async def check_counters(env, numbers):
     """Exact counters, with frame 0's angle work between none and all of it."""
     errors = []
     seen = await env.read_counters()
@@ -186,10 +188,16 @@ async def test_angle_abort(dut):
     env.reader.ar_channel.set_pause_generator(hold_gathers(env.reader.bursts, doppler_reads + HELD_GATHERS, state))
     targets = random_targets(env.rng, LONG, TARGETS, SNR_DB)
     env.progress(f"frame 0: AR held after {doppler_reads} Doppler reads and {HELD_GATHERS} gathers")
+    angle_bus = AngleBusMonitor(dut, LONG.cube_bytes())
     await env.run(scene_events(env.rng, LONG, targets, array_map=array_map))
 
-    # Play frames 1 to 3 back to back, frame 3 finds no slot
+    # Play frames 1 to 3 back to back once frame 0 gathers, frame 3 finds no slot
     await env.set_profile(SHORT)
+    await First(angle_bus.first_gather.wait(), Timer(GATHER_WAIT_CYCLES * CLOCK_PERIOD_PS, unit="ps"))
+    if not angle_bus.first_gather.is_set():
+        raise AssertionError(f"frame 0 issued no gather within {GATHER_WAIT_CYCLES} cycles of its last chirp")
+    env.progress(f"frame 0 gathers from cycle {angle_bus.gathers[0][0]}, playing frames 1 to 3")
+    angle_bus.stop()
     events = []
     for number in (1, 2, 3):
         frame_events = scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, 2, SNR_DB), array_map=array_map)
@@ -228,7 +236,7 @@ async def test_angle_abort(dut):
         log_angle(env, number)
         if not env.result(number).records:
             errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
-    errors += await check_counters(env, numbers, partial_overflow)
+    errors += await check_counters(env, numbers)
 
     status = await env.read(rp.REG_IRQ_STATUS)
     expected = expected_irq(env, numbers) | rp.IRQ_FRAME_OVERRUN

@@ -65,7 +65,7 @@ async def run_frame(env, profile, number, array_map, since):
     return errors
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_angle_exact(dut):
     """Two frames with the angle pass bit-exact: mixed array, calibration, 1 us reads with RVALID gaps."""
     env = FrameEnv(dut, seed_for("angle_exact"))

@@ -119,7 +119,7 @@ async def run_load(dut, case, label):
     await env.wait_frames_done(2, cycle_budget(case), label)
 
     # Check both frames bit-exact, then the drops, holds and overlap
-    errors += await check_frames(env, [0, 1], 0)
+    errors += await check_frames(env, [0, 1], 0, irq_numbers=[0])
     log_angle(env, 0)
     status = await env.read(rp.REG_IRQ_STATUS)
     if status != expected_irq(env, [0, 1]):
@@ -149,7 +149,7 @@ async def run_load(dut, case, label):
     report(errors, label)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_angle_load(dut):
     """About 240 detections in the angle pass while the next frame runs range at 80 % load."""
     await run_load(dut, SHORT, "angle_load")

@@ -30,8 +30,7 @@ async def test_angle_read_error(dut):
     env.slow_memory(0.2)
     env.reader.latency = (READ_LATENCY_CYCLES, READ_LATENCY_CYCLES)
     array_map = linear_array(PROFILE.channels, 1 << PROFILE.azimuth_log_size)
-    await env.start_frames(PROFILE, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_AXI_READ_ERROR,
-                           calibration=random_calibration(env.rng), array_map=array_map)
+    await env.start_frames(PROFILE, calibration=random_calibration(env.rng), array_map=array_map)
 
     # Play frame 0, then frame 1 right after it
     events = scene_events(env.rng, PROFILE, random_targets(env.rng, PROFILE, TARGETS, SNR_DB), array_map=array_map)
