@@ -32,7 +32,7 @@ async def run_angle_scenes(dut, label, scenes, batch, check_all):
     report(errors, label)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_angle_scenes(dut):
     """Three scenes of one to three targets at 18 to 24 dB, found in range, Doppler and azimuth."""
     await run_angle_scenes(dut, "angle_scenes", SCENES, SCENES, True)
