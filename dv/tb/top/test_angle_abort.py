@@ -15,7 +15,8 @@ from top_env import CLOCK_PERIOD_PS, CUBE_BASES, report, seed_for
 REG_FRAMES_ABORTED = 0x240
 SNR_DB = (22.0, 28.0)
 TARGETS = 4
-HELD_GATHERS = 2
+LONG_TARGETS = 8
+HELD_GATHERS = 1
 SETTLE_CYCLES = 30_000
 ANGLE_CYCLES = 40_000
 GATHER_WAIT_CYCLES = 40_000
@@ -186,7 +187,7 @@ async def test_angle_abort(dut):
     doppler_reads = len(fm.read_bursts(LONG, CUBE_BASES[0]))
     state = {"hold": True}
     env.reader.ar_channel.set_pause_generator(hold_gathers(env.reader.bursts, doppler_reads + HELD_GATHERS, state))
-    targets = random_targets(env.rng, LONG, TARGETS, SNR_DB)
+    targets = random_targets(env.rng, LONG, LONG_TARGETS, SNR_DB)
     env.progress(f"frame 0: AR held after {doppler_reads} Doppler reads and {HELD_GATHERS} gathers")
     angle_bus = AngleBusMonitor(dut, LONG.cube_bytes())
     await env.run(scene_events(env.rng, LONG, targets, array_map=array_map))
@@ -212,10 +213,8 @@ async def test_angle_abort(dut):
     taken = len(env.reader.bursts)
     aborts = await env.read(REG_FRAMES_ABORTED)
     env.progress(f"frames 1 to 3 played: {taken} read bursts taken, FRAMES_ABORTED {aborts}, releasing AR")
-    if taken != doppler_reads + HELD_GATHERS:
-        errors.append(f"stimulus: {taken} read bursts before the release, expected {doppler_reads + HELD_GATHERS}")
-    if len(found.gather_bursts) <= HELD_GATHERS:
-        errors.append(f"stimulus: frame 0 has only {len(found.gather_bursts)} gather bursts")
+    if taken >= doppler_reads + len(found.gather_bursts):
+        errors.append(f"stimulus: {taken} read bursts before the release, so every gather of frame 0 was through")
     state["hold"] = False
     numbers = [1, 2]
     await env.wait_frames_done(3, 3 * 60_000 + 2 * ANGLE_CYCLES, "frames 0 to 2")

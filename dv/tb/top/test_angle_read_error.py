@@ -21,7 +21,7 @@ def overlapping(bursts, beat):
     return [(address, beats) for address, beats in bursts if address <= beat < address + beats * fm.BEAT_BYTES]
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_angle_read_error(dut):
     """SLVERR on one gather beat of a middle record: READ_ERROR set, channel zero, header bit 51, rest exact."""
     env = FrameEnv(dut, seed_for("angle_read_error"))
