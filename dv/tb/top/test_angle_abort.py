@@ -3,7 +3,7 @@
 from collections import Counter
 
 import cocotb
-from cocotb.triggers import First, Timer
+from cocotb.triggers import FallingEdge, First, Timer
 
 from angle_env import READ_LATENCY_CYCLES, AngleBusMonitor, angle_profile, linear_array, log_angle
 from frame_env import LIST_BASES, FrameEnv, expected_irq, post_budget, random_targets, scene_events
@@ -44,11 +44,29 @@ def find_header(env, base, number):
     return None, None
 
 
+class FrameStarts:
+    """Cycles of the front-end frame-starts."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycles = []
+        self._task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        self._task.cancel()
+
+    async def _run(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            if int(self.dut.fe_frame_start.value):
+                self.cycles.append(int(self.dut.cycle_count.value))
+
+
 def check_aborted_header(env):
-    """Frame 0's header: aborted, no records, its Doppler pass complete."""
+    """Frame 0's header: aborted, count 0, its Doppler pass complete."""
     header, records = find_header(env, LIST_BASES[0], 0)
     if header is None:
-        return ["frame 0: no list header written"], False
+        return ["frame 0: no list header written"], False, {}
     seen = fm.unpack_header(header)
     found = env.result(0)
     overflow = 0 in env.range_overflow or bool(found.overflow.any())
@@ -64,13 +82,38 @@ def check_aborted_header(env):
     changed = {name: (expected[name], seen[name]) for name in seen if seen[name] != expected[name]}
     if changed:
         errors.append(f"frame 0 header fields (expected, seen) {changed}")
-    if records:
-        errors.append(f"frame 0: {len(records)} records written before its header, first at index {min(records)}")
-    return errors, partial_overflow
+    return errors, partial_overflow, records
 
 
-def check_memory(env, numbers):
-    """Whole memory and write bursts: frame 0's range-Doppler cube and header, then frames 1 and 2 in full."""
+def check_aborted_records(env, records, abort_cycle):
+    """Records of frame 0 written before the abort: a prefix of the list, each exact, none after the abort."""
+    found = env.result(0)
+    errors = []
+    if sorted(records) != list(range(len(records))):
+        errors.append(f"frame 0 wrote records {sorted(records)}, not a prefix of its list")
+    for index, beat in sorted(records.items()):
+        expected = found.records[index] if index < len(found.records) else None
+        if beat != expected:
+            wanted = None if expected is None else det.unpack_record(expected)
+            errors.append(f"frame 0 record {index}: expected {wanted}, seen {det.unpack_record(beat)}")
+    addresses = {LIST_BASES[0] + fm.BEAT_BYTES * (1 + index) for index in records}
+    header_cycle = min(cycle for cycle, address in env.bus.aw if address == LIST_BASES[0])
+    cycles = sorted(cycle for cycle, address in env.bus.aw if address in addresses and cycle < header_cycle)
+    late = [cycle for cycle in cycles if cycle > abort_cycle]
+    env.progress(f"frame 0 wrote {len(records)} of its {len(found.records)} records before the abort at cycle "
+                 f"{abort_cycle}, AW at cycles {cycles}")
+    if late:
+        errors.append(f"frame 0 wrote {len(late)} records after the frame-start that aborted it (cycle {abort_cycle}), "
+                      f"first AW at cycle {late[0]}")
+    return errors
+
+
+def check_memory(env, numbers, records):
+    """Whole memory and write bursts.
+
+    Frame 0 leaves its range-Doppler cube, the records it wrote before the
+    abort and its header, and frames 1 and 2 everything.
+    """
     errors = []
     image = env.fill.copy()
     for frame in env.model.frames:
@@ -78,6 +121,10 @@ def check_memory(env, numbers):
     aborted = env.result(0)
     for address, word in aborted.words.items():
         image[address // rp.WORD_BYTES] = word
+    written = {LIST_BASES[0] + fm.BEAT_BYTES * (1 + index): beat for index, beat in records.items()}
+    for address, beat in written.items():
+        for part in range(fm.BEAT_ELEMENTS):
+            image[address // rp.WORD_BYTES + part] = beat >> (32 * part) & fm.WORD_MASK
     for number in numbers:
         fm.overlay_post(image, env.result(number))
     actual = env.memory.words()
@@ -94,6 +141,7 @@ def check_memory(env, numbers):
     for frame in env.model.frames:
         expected.update((address, 2) for address in frame.tiles)
     expected.update((address, 1) for address in aborted.words if address % fm.BEAT_BYTES == 0)
+    expected.update((address, 1) for address in written)
     expected[(LIST_BASES[0], 1)] += 1
     for number in numbers:
         found = env.result(number)
@@ -190,6 +238,7 @@ async def test_angle_abort(dut):
     targets = random_targets(env.rng, LONG, LONG_TARGETS, SNR_DB)
     env.progress(f"frame 0: AR held after {doppler_reads} Doppler reads and {HELD_GATHERS} gathers")
     angle_bus = AngleBusMonitor(dut, LONG.cube_bytes())
+    starts = FrameStarts(dut)
     await env.run(scene_events(env.rng, LONG, targets, array_map=array_map))
 
     # Play frames 1 to 3 back to back once frame 0 gathers, frame 3 finds no slot
@@ -225,9 +274,15 @@ async def test_angle_abort(dut):
         errors.append(f"{len(env.lists)} list headers written, expected 3 (frames 0 to 2): "
                       + ", ".join(f"{base:#x} frame {fm.unpack_header(header)['frame']}"
                                   for base, header, _, _ in env.lists))
-    header_errors, partial_overflow = check_aborted_header(env)
+    header_errors, partial_overflow, records = check_aborted_header(env)
     errors += header_errors
-    errors += check_memory(env, numbers)
+    abort_cycle = starts.cycles[3] if len(starts.cycles) > 3 else None
+    if abort_cycle is None:
+        errors.append(f"{len(starts.cycles)} frame-starts seen, expected 4")
+    else:
+        errors += check_aborted_records(env, records, abort_cycle)
+    starts.stop()
+    errors += check_memory(env, numbers, records)
     read_errors, _ = check_reads(env, numbers)
     errors += read_errors
     for number in numbers:
