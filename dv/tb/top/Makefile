@@ -51,7 +51,7 @@ SIM = verilator
 TOPLEVEL_LANG = verilog
 COCOTB_TOPLEVEL = mrs_top_tb
 SIM_BUILD = $(BUILD_DIR)/sim_build
-VERILOG_SOURCES = $(RTL_SOURCES) $(TB_DIR)/mrs_top_tb.sv
+VERILOG_SOURCES = $(RTL_SOURCES) $(TB_DIR)/mrs_load_monitor.sv $(TB_DIR)/mrs_top_tb.sv
 VERILOG_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv $(filter-out %/mrs_pkg.sv,$(VERILOG_SOURCES))
 
 # Run the groups on the model built by compile, so parallel groups never rebuild it

@@ -143,13 +143,18 @@ class LatencyRead(CountingRamRead):
 
 
 class BusMonitor:
-    """Handshake times of AW, B, AR and R, the irq edges and the rready rule."""
+    """Handshake times of AW, B, AR and R, the irq edges and the rready rule.
+
+    ar_log holds (first ARVALID cycle, handshake cycle, address) of every read burst.
+    """
 
     def __init__(self, dut):
         self.dut = dut
         self.aw = []
         self.b = []
         self.ar = 0
+        self.ar_log = []
+        self._ar_since = None
         self.r_last = 0
         self.max_reads = 0
         self.irq_rises = []
@@ -183,8 +188,13 @@ class BusMonitor:
             outstanding = self.ar - self.r_last
             if outstanding and not int(dut.axi_rready.value):
                 self._violation(f"rready low with {outstanding} read bursts outstanding at cycle {cycle}")
-            if int(dut.axi_arvalid.value) and int(dut.axi_arready.value):
+            arvalid = int(dut.axi_arvalid.value)
+            if arvalid and self._ar_since is None:
+                self._ar_since = cycle
+            if arvalid and int(dut.axi_arready.value):
                 self.ar += 1
+                self.ar_log.append((self._ar_since, cycle, int(dut.axi_araddr.value)))
+                self._ar_since = None
             if int(dut.axi_rvalid.value) and int(dut.axi_rready.value) and int(dut.axi_rlast.value):
                 self.r_last += 1
             self.max_reads = max(self.max_reads, self.ar - self.r_last)

@@ -222,4 +222,40 @@ module mrs_top_tb
       .axi_rready(axi_rready)
   );
 
+  // Watch pipeline sharing through the unit ports
+  mrs_load_monitor u_load_monitor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ro_fft_advance({u_top.ro1_fft_advance, u_top.ro0_fft_advance}),
+      .seq_fft_tag({u_top.seq_fft1_tag, u_top.seq_fft0_tag}),
+      .seq_fft_desc({u_top.seq_fft1_desc, u_top.seq_fft0_desc}),
+      .ing_seq_job_valid(u_top.ing_seq_job_valid),
+      .seq_ing_job_ready(u_top.seq_ing_job_ready),
+      .post_seq_valid({u_top.dr_seq1_valid, u_top.dr_seq0_valid}),
+      .seq_host_frame_aborted(u_top.seq_host_event.frame_aborted),
+      .monitor_cycle(),
+      .monitor_samples(),
+      .monitor_range_samples(),
+      .monitor_queued_idle(),
+      .monitor_queued_hold(),
+      .monitor_transitions(),
+      .monitor_max_gap(),
+      .monitor_max_gap_cycle(),
+      .monitor_max_gap_from(),
+      .monitor_max_gap_to(),
+      .monitor_fresh_starts(),
+      .monitor_max_fresh(),
+      .monitor_post_offered(),
+      .monitor_abut_range_doppler(),
+      .monitor_abut_doppler_range(),
+      .monitor_abut_range_change(),
+      .monitor_range_jobs(),
+      .monitor_range_starts(),
+      .monitor_max_range_wait(),
+      .monitor_max_range_wait_cycle(),
+      .monitor_max_shared_wait(),
+      .monitor_aborts(),
+      .monitor_abort_cycle()
+  );
+
 endmodule

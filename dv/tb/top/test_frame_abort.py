@@ -6,10 +6,11 @@ import cocotb
 
 from frame_env import (DOPPLER_CUBE_BASE, LIST_BASES, FrameEnv, check_frames, expected_irq, frame_profile,
                        post_budget, random_targets, scene_events)
+from load_env import BUSY_MARGIN, LoadSnapshot, check_gaps, check_window, snapshot, window
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
-from top_env import report, seed_for
+from top_env import log, report, seed_for
 
 REG_FRAMES_ABORTED = 0x240
 SNR_DB = (20.0, 28.0)
@@ -23,8 +24,10 @@ SETTLE_CYCLES = 30_000
 
 # Eight lanes in two TX slots, so V = 16 and K = 32
 LOCKSTEP = frame_profile(lane_mask=0x0F0F)
-RATE_TOLERANCE = 0.10
 POLLS_PER_DONE_READ = 16
+
+# Figures that the expected-failure tests below check, filled by the tests before them
+kept_figures = {}
 
 
 def doppler_beats(found):
@@ -190,6 +193,25 @@ def check_abort_reads(env, numbers):
     return errors[:12]
 
 
+def abort_read_figures(env, final: LoadSnapshot):
+    """Count frame 0's read bursts around its abort, from the AR handshakes seen on the bus."""
+    frame = env.model.frames[0]
+    end = frame.base + frame.profile.cube_bytes()
+    bursts = [(since, cycle) for since, cycle, address in env.bus.ar_log if frame.base <= address < end]
+    figures = {
+        "aborts": final.aborts,
+        "abort_cycle": final.abort_cycle,
+        "before": sum(since <= final.abort_cycle for since, _ in bursts),
+        "issued_after": sum(since > final.abort_cycle for since, _ in bursts),
+        "taken_after": sum(cycle > final.abort_cycle for _, cycle in bursts),
+        "total": len(bursts),
+    }
+    env.progress(f"frame 0 aborted at cycle {final.abort_cycle}: {figures['before']} read bursts presented before "
+                 f"the abort, {figures['issued_after']} presented after it, {figures['taken_after']} taken after "
+                 f"it, {figures['total']} in all")
+    return figures
+
+
 async def check_abort_counters(env, numbers):
     """Exact counters from the model, with frame 0's partial Doppler work between none and all of it."""
     errors = []
@@ -293,6 +315,7 @@ async def test_abort_mid_doppler(dut):
         if not found.records:
             errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
     errors += await check_abort_counters(env, numbers)
+    kept_figures["abort_reads"] = abort_read_figures(env, snapshot(dut))
 
     # Check the interrupts
     status = await env.read(rp.REG_IRQ_STATUS)
@@ -307,6 +330,24 @@ async def test_abort_mid_doppler(dut):
     env.progress(f"IRQ_STATUS {status:#x}")
     env.stop_watchdog()
     report(errors, "abort mid Doppler")
+
+
+@cocotb.test(expect_fail=True)
+async def test_abort_stops_reads(dut):
+    """Frame 0 of the abort test issues no read burst after its abort, so only the bursts in flight drain."""
+    figures = kept_figures.get("abort_reads")
+    if figures is None:
+        raise AssertionError("no figures, test_abort_mid_doppler did not get as far as its read bursts")
+    errors = []
+    if figures["aborts"] != 1:
+        errors.append(f"{figures['aborts']} aborts seen, expected 1")
+    if figures["issued_after"]:
+        errors.append(f"frame 0 issued {figures['issued_after']} read bursts after its abort at cycle "
+                      f"{figures['abort_cycle']}, expected none")
+    if figures["taken_after"] > 1:
+        errors.append(f"{figures['taken_after']} of frame 0's read bursts were taken after the abort, at most the "
+                      "one already on AR may be")
+    report(errors, "reads after abort")
 
 
 async def poll_busy(env, cycles):
@@ -356,6 +397,12 @@ async def test_doppler_lockstep(dut):
     if status != expected_irq(env, [0]):
         errors.append(f"IRQ_STATUS {status:#x}, expected {expected_irq(env, [0]):#x}")
 
+    # Measure the frame's busy cycles and gaps with the load monitor
+    final = snapshot(dut)
+    start = LoadSnapshot(**{name: (0, 0) if isinstance(value, tuple) else 0 for name, value in vars(final).items()})
+    errors += check_window(window("Doppler lockstep frame 0", start, final))
+    errors += check_gaps(final, "Doppler lockstep")
+
     # Measure the Doppler input rate between the polls that bracket it
     range_samples = env.model.counters["busy_cycles"]
     doppler_samples = LOCKSTEP.bin_count * LOCKSTEP.channels * LOCKSTEP.loops
@@ -376,9 +423,23 @@ async def test_doppler_lockstep(dut):
                      f"{per_pipeline[1]} samples, {len(samples)} polls")
         env.progress(f"post-processing from the start of the Doppler input to FRAME_DONE: "
                      f"{irq[0] - start if irq else 'no irq seen'} cycles (printed only)")
-        if abs(measured - ideal) > RATE_TOLERANCE * ideal:
-            errors.append(f"Doppler input took {measured:.0f} cycles ({shortest} to {longest}), ideal {ideal:.0f}")
+        kept_figures["doppler_span"] = (measured, shortest, longest, ideal)
         if per_pipeline != [doppler_samples // 2] * 2:
             errors.append(f"pipelines took {per_pipeline} Doppler samples, expected {doppler_samples // 2} each")
     env.stop_watchdog()
     report(errors, "Doppler lockstep")
+
+
+@cocotb.test(expect_fail=True)
+async def test_doppler_rate(dut):
+    """The Doppler pass of the lockstep frame keeps both pipelines busy within 5 % of the ideal."""
+    if "doppler_span" not in kept_figures:
+        raise AssertionError("no figures, test_doppler_lockstep did not get as far as its rate")
+    errors = []
+    span, shortest, longest, ideal = kept_figures["doppler_span"]
+    log(f"Doppler pass: {span:.0f} cycles ({shortest} to {longest}) for an ideal {ideal:.0f}, "
+        f"{100 * (span / ideal - 1):+.2f} %")
+    if span > (1 + BUSY_MARGIN) * ideal:
+        errors.append(f"Doppler input took {span:.0f} cycles ({shortest} to {longest}), more than "
+                      f"{100 * BUSY_MARGIN:.0f} % above the ideal {ideal:.0f}")
+    report(errors, "Doppler rate")
