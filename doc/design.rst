@@ -131,6 +131,24 @@ the fixed input path,
 which is well inside the guaranteed bound of one 4,096-point transform plus the
 pipeline depth.
 
+The sharing targets are measured at the pipeline inputs. Work is queued for a
+pipeline while the ingest offers a range transform (``ing_seq_job``), while a
+range transform that the sequencer has taken has not yet entered a pipeline,
+and while a Doppler or angle transform is offered for that pipeline. Range
+transforms are served in the order of the ingest, so the oldest one not yet
+started waits from the cycle in which it became the oldest (the cycle after
+the previous one started, or the cycle it was offered) to the cycle of its
+first sample. The guaranteed bound of that wait is 4,096 cycles plus the
+pipeline depth, which is the FFT latency ``mrs_pkg::FftLatency`` (4,150
+cycles), 8,246 cycles in all. When work is queued for a pipeline in the cycle
+after it takes the last sample of a transform, the pipeline leaves at most 8
+advancing cycles without input, while work is queued, before the next
+transform, whatever the two sizes. A transform that becomes ready while its
+pipeline is idle starts after the fixed input path. The busy cycles of a
+pipeline over a frame are its input samples plus every cycle in which work was
+queued for it and it took no input, and they stay within 5 % of its input
+samples.
+
 A transform is issued when all its input is on chip and every on-chip consumer
 that cannot stall has reserved room for its whole output (NCI accumulator
 lines, angle spectra entries). The reorder ring is not reserved at issue:

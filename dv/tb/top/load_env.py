@@ -57,6 +57,7 @@ class LoadSnapshot:
     max_gap_cycle: tuple
     max_gap_from: tuple
     max_gap_to: tuple
+    max_gap_range_ready: tuple
     fresh_starts: tuple
     max_fresh: tuple
     range_jobs: int
@@ -82,7 +83,8 @@ def snapshot(dut) -> LoadSnapshot:
     for item in fields(LoadSnapshot):
         raw = int(getattr(monitor, f"monitor_{item.name}").value)
         if item.type == "tuple" or item.type is tuple:
-            bits = KIND_BITS if item.name.startswith("max_gap_") and item.name != "max_gap_cycle" else COUNT_BITS
+            bits = {"max_gap_from": KIND_BITS, "max_gap_to": KIND_BITS, "max_gap_range_ready": 1}.get(item.name,
+                                                                                                   COUNT_BITS)
             values[item.name] = split(raw, NUM_PIPELINES, bits)
         else:
             values[item.name] = raw
@@ -147,7 +149,8 @@ def check_gaps(last: LoadSnapshot, label):
             continue
         log(f"{label}: pipeline {pipe} longest idle gap while work was queued {last.max_gap[pipe]} cycles, "
             f"{describe_kind(last.max_gap_from[pipe])} to {describe_kind(last.max_gap_to[pipe])} at cycle "
-            f"{last.max_gap_cycle[pipe]}, over {last.transitions[pipe]} transitions; {last.fresh_starts[pipe]} "
+            f"{last.max_gap_cycle[pipe]} (a range transform {'was' if last.max_gap_range_ready[pipe] else 'was not'} "
+            f"ready as the first one ended), over {last.transitions[pipe]} transitions; {last.fresh_starts[pipe]} "
             f"transforms arrived while it was idle and waited at most {last.max_fresh[pipe]} cycles for the input "
             "path (printed only)")
         if last.max_gap[pipe] > MAX_IDLE_CYCLES:
@@ -186,3 +189,23 @@ def start_snapshots(dut, cycles):
     taken = []
     task = cocotb.start_soon(snapshots_at(dut, cycles, taken))
     return taken, task
+
+
+# Idle-gap findings of the tests run so far, by label, checked by a test of their own
+kept_gaps = {}
+
+
+def keep_gaps(last: LoadSnapshot, label):
+    """Print the idle gaps and keep their errors for a later test."""
+    kept_gaps[label] = check_gaps(last, label)
+
+
+def check_kept_gaps(labels):
+    """Return the kept idle-gap errors of the given labels, and an error for each label never measured."""
+    errors = []
+    for label in labels:
+        if label not in kept_gaps:
+            errors.append(f"{label}: idle gaps never measured, its test did not get that far")
+        else:
+            errors += kept_gaps[label]
+    return errors

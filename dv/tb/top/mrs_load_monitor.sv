@@ -34,6 +34,7 @@ module mrs_load_monitor
     output logic [NumPipelines-1:0][CountWidth-1:0] monitor_max_gap_cycle,
     output logic [NumPipelines-1:0][KindWidth-1:0] monitor_max_gap_from,
     output logic [NumPipelines-1:0][KindWidth-1:0] monitor_max_gap_to,
+    output logic [NumPipelines-1:0] monitor_max_gap_range_ready,
     output logic [NumPipelines-1:0][CountWidth-1:0] monitor_fresh_starts,
     output logic [NumPipelines-1:0][CountWidth-1:0] monitor_max_fresh,
     output logic [CountWidth-1:0] monitor_post_offered,
@@ -62,6 +63,7 @@ module mrs_load_monitor
   logic [NumPipelines-1:0] gap_open_q;
   logic [NumPipelines-1:0] gap_first_q;
   logic [NumPipelines-1:0] gap_waiting_q;
+  logic [NumPipelines-1:0] gap_range_ready_q;
   logic [NumPipelines-1:0][CountWidth-1:0] gap_q;
   kind_t [NumPipelines-1:0] kind_q;
   kind_t [NumPipelines-1:0] gap_from_q;
@@ -165,6 +167,8 @@ module mrs_load_monitor
       gap_open_q <= '0;
       gap_first_q <= '0;
       gap_waiting_q <= '0;
+      gap_range_ready_q <= '0;
+      monitor_max_gap_range_ready <= '0;
       monitor_fresh_starts <= '0;
       monitor_max_fresh <= '0;
       gap_q <= '0;
@@ -204,6 +208,7 @@ module mrs_load_monitor
               monitor_max_gap_cycle[pipe] <= monitor_cycle;
               monitor_max_gap_from[pipe] <= gap_from_q[pipe];
               monitor_max_gap_to[pipe] <= start_kind[pipe];
+              monitor_max_gap_range_ready[pipe] <= gap_range_ready_q[pipe];
             end
           end else if (gap_open_q[pipe]) begin
             monitor_fresh_starts[pipe] <= monitor_fresh_starts[pipe] + 1'b1;
@@ -216,6 +221,7 @@ module mrs_load_monitor
           range_inside_q[pipe] <= 1'b0;
           gap_open_q[pipe] <= 1'b1;
           gap_first_q[pipe] <= 1'b1;
+          gap_range_ready_q[pipe] <= pending > 0;
           gap_q[pipe] <= '0;
           gap_from_q[pipe] <= kind_q[pipe];
         end else if (gap_open_q[pipe]) begin

@@ -243,6 +243,7 @@ module mrs_top_tb
       .monitor_max_gap_cycle(),
       .monitor_max_gap_from(),
       .monitor_max_gap_to(),
+      .monitor_max_gap_range_ready(),
       .monitor_fresh_starts(),
       .monitor_max_fresh(),
       .monitor_post_offered(),

@@ -1,0 +1,276 @@
+"""Frame sequences with changing profiles"""
+
+from collections import defaultdict
+
+import numpy as np
+
+import cocotb
+
+from frame_env import DOPPLER_WINDOW_ENTRIES, FrameEnv, doppler_window_address, random_targets, scene_chirps
+from load_env import snapshot, start_snapshots
+from mrs_model import detection as det
+from mrs_model import frame as fm
+from mrs_model import range_path as rp
+from top_env import ChirpStart, FrameStart, apply_events, event_cycles, player_records, window_table
+
+RANGE_WINDOW_BASE = 0x4000
+RANGE_WINDOW_STRIDE = 0x2000
+
+
+class BeatLog:
+    """Every 256-bit beat written inside the given address ranges, in order per address."""
+
+    def __init__(self, env: FrameEnv, regions):
+        self.regions = list(regions)
+        self.beats = defaultdict(list)
+        previous = env.memory.write
+
+        def logged(address, data):
+            if inside(address, self.regions):
+                self.beats[address].append(int.from_bytes(data, "little"))
+            previous(address, data)
+
+        env.memory.write = logged
+
+
+def words_to_beats(words):
+    beats = defaultdict(int)
+    for address, word in words.items():
+        beats[address - address % fm.BEAT_BYTES] |= word << (address % fm.BEAT_BYTES * 8)
+    return beats
+
+
+def check_beat_order(seen, expected_by_frame, label):
+    """Match the nth write of each beat with the nth frame, in frame order, that writes that beat."""
+    owners = defaultdict(list)
+    for number, beats in expected_by_frame:
+        for address, value in beats.items():
+            owners[address].append((number, value))
+    errors, compared = [], 0
+    for address in sorted(set(owners) | set(seen)):
+        writes = seen.get(address, [])
+        frames = owners.get(address, [])
+        if len(writes) != len(frames):
+            errors.append(f"{label}: beat {address:#x} written {len(writes)} times, expected "
+                          f"{len(frames)} (frames {[number for number, _ in frames]})")
+        for (number, value), written in zip(frames, writes):
+            compared += 1
+            if written != value:
+                errors.append(f"{label}: frame {number} beat {address:#x}: expected {value:#066x}, "
+                              f"seen {written:#066x}")
+        if len(errors) > 12:
+            errors.append(f"{label}: further mismatches not listed")
+            break
+    return errors, compared
+
+
+def range_regions(profiles):
+    return sorted({(base, base + profile.cube_bytes()) for profile in profiles for base in profile.range_cube_bases})
+
+
+def doppler_regions(profiles):
+    return sorted({(profile.doppler_cube_base, profile.doppler_cube_base + profile.cube_bytes())
+                   for profile in profiles if profile.post_enable})
+
+
+def inside(address, regions):
+    return any(low <= address < high for low, high in regions)
+
+
+def check_cubes(env, log, profiles, numbers):
+    """Check the range cube and the range-Doppler cube of every frame, write by write."""
+    ranges, dopplers = range_regions(profiles), doppler_regions(profiles)
+    if any(inside(low, ranges) or inside(high - 1, ranges) for low, high in dopplers):
+        return ["stimulus: a range-Doppler cube overlaps a range cube"]
+    range_beats = [(number, words_to_beats(env.model.frames[number].words)) for number in numbers]
+    seen = {address: beats for address, beats in log.beats.items() if inside(address, ranges)}
+    errors, range_count = check_beat_order(seen, range_beats, "range cube")
+    doppler = [(number, words_to_beats(env.result(number).words)) for number in numbers
+               if env.model.frames[number].profile.post_enable]
+    seen = {address: beats for address, beats in log.beats.items() if inside(address, dopplers)}
+    doppler_errors, doppler_count = check_beat_order(seen, doppler, "range-Doppler cube")
+    env.progress(f"cubes: {range_count} range beats and {doppler_count} range-Doppler beats compared")
+    return errors + doppler_errors
+
+
+def sequence_events(rng, profile, targets, spacing, chirp_gap, frame_gap):
+    """Return one frame of scene chirps, valids apart by the spacing pattern in turn, after frame_gap cycles."""
+    events = [FrameStart(frame_gap)]
+    steps = tuple(spacing) if isinstance(spacing, (tuple, list)) else (spacing,)
+    pattern = np.array([steps[index % len(steps)] for index in range(profile.points - 1)], dtype=np.int64)
+    for chirp in scene_chirps(rng, profile, targets):
+        chirp.gaps = np.concatenate([[int(rng.integers(2, 6))], pattern])
+        events.append(ChirpStart(chirp, int(rng.integers(*chirp_gap))))
+    return events
+
+
+def doppler_table(rng):
+    return window_table(rng, 2 * DOPPLER_WINDOW_ENTRIES)[:DOPPLER_WINDOW_ENTRIES]
+
+
+def model_sequence(env, profiles, frames, range_tables, doppler_tables):
+    """Run the range model with each frame's profile committed before it, then its post-processing."""
+    for number, (profile, events) in enumerate(zip(profiles, frames)):
+        if profile.range_window_enable:
+            env.tables[profile.range_window_bank] = range_tables[number]
+        env.model.shadow_write()
+        env.model.commit(profile)
+        apply_events(env.model, events)
+    for number, profile in enumerate(profiles):
+        frame = env.model.frames[number]
+        if profile.post_enable:
+            tables = {profile.doppler_window_bank: doppler_tables[number]}
+            env.results[number] = fm.post_process(frame, env.range_image(number), tables,
+                                                  range_overflow=number in env.range_overflow)
+
+
+def table_writes(profile, range_table, doppler_table_values):
+    """Return the APB writes that load a profile's window banks."""
+    writes = []
+    if profile.range_window_enable:
+        base = RANGE_WINDOW_BASE + RANGE_WINDOW_STRIDE * profile.range_window_bank
+        writes += [(base + 4 * index, range_table[index]) for index in range(profile.points // 2)]
+    if profile.doppler_window_enable:
+        writes += [(doppler_window_address(profile.doppler_window_bank, index), doppler_table_values[index])
+                   for index in range(profile.loops // 2)]
+    return writes
+
+
+CELL_AVERAGING = det.CfarSettings()
+ORDERED = det.CfarSettings(
+    mode=det.MODE_ORDERED_STATISTIC,
+    range_window=det.Window(train=6, guard=1, rank=9, offset=0x280),
+    doppler_window=det.Window(train=4, guard=2, rank=5, offset=0x300),
+)
+
+
+
+async def wait_record(env, record, poll=64):
+    while int(env.dut.player_index.value) < record and int(env.dut.player_busy.value):
+        await env.clock_cycles(poll)
+
+
+async def write_all(env, writes, label, errors):
+    """Write registers or table entries, counting PSLVERR responses."""
+    refused = 0
+    for address, value in writes:
+        _, slave_error = await env.access(address, value)
+        refused += slave_error
+    if refused:
+        errors.append(f"{label}: {refused} of {len(writes)} writes returned PSLVERR")
+
+
+async def host_changes(env, profiles, range_tables, doppler_tables, start_records, fraction, errors):
+    """During each frame, load the next frame's tables, write its shadow registers and commit."""
+    while not int(env.dut.player_busy.value):
+        await env.clock_cycles(1)
+    for number in range(len(profiles) - 1):
+        upcoming = profiles[number + 1]
+        frame_start, next_start = start_records[number], start_records[number + 1]
+        await wait_record(env, frame_start + int(fraction * (next_start - frame_start)))
+        label = f"during frame {number}"
+        writes = table_writes(upcoming, range_tables[number + 1], doppler_tables[number + 1])
+        await write_all(env, writes, f"{label}, window banks", errors)
+        await write_all(env, upcoming.registers(), f"{label}, shadow registers", errors)
+        await write_all(env, [(rp.REG_COMMIT, 1)], f"{label}, COMMIT", errors)
+        pending = await env.read(rp.REG_COMMIT)
+        index = int(env.dut.player_index.value)
+        env.progress(f"{label}: {len(writes)} table entries written, profile of frame {number + 1} committed at "
+                     f"record {index}, next frame-start at record {next_start}")
+        if pending != 1:
+            errors.append(f"{label}: COMMIT {pending} after the commit")
+        if index >= next_start:
+            errors.append(f"{label}: the host finished after the next frame-start, the frame is too short")
+
+
+async def run_sequence(env, label, profiles, spacing, chirp_gap=(16, 40), fraction=0.3, targets=3,
+                       snr_db=(20.0, 28.0), frame_gaps=None):
+    """Play frames back to back with the host committing each next profile during the frame before.
+
+    frame_gaps gives the cycles before each frame-start, a short chirp gap when None.
+
+    Returns the errors, the monitor snapshots at every frame-start and at the end of the input, and the
+    cycle at which every frame was done.
+    """
+    # Build the frames, their tables and the model
+    frames, range_tables, doppler_tables = [], [], []
+    for number, profile in enumerate(profiles):
+        chosen = random_targets(env.rng, profile, targets, snr_db)
+        gap = int(env.rng.integers(*chirp_gap)) if frame_gaps is None else frame_gaps[number]
+        frames.append(sequence_events(env.rng, profile, chosen, spacing, chirp_gap, gap))
+        range_tables.append(window_table(env.rng, profile.points))
+        doppler_tables.append(doppler_table(env.rng))
+        env.progress(f"frame {number}: N {profile.points}, R {profile.lanes}, T {profile.tx_slots}, L "
+                     f"{profile.loops}, K {profile.bin_count} from {profile.bin_start}, CFAR mode "
+                     f"{profile.cfar.mode}, targets " + ", ".join(f"k {t.k} d {t.d}" for t in chosen))
+    model_sequence(env, profiles, frames, range_tables, doppler_tables)
+    log = BeatLog(env, range_regions(profiles) + doppler_regions(profiles))
+    start_records, cycles = [0], [0]
+    for events in frames:
+        start_records.append(start_records[-1] + len(player_records(events)))
+        cycles.append(cycles[-1] + event_cycles(events))
+
+    # Load and commit the first profile
+    errors = []
+    await write_all(env, table_writes(profiles[0], range_tables[0], doppler_tables[0]), "first window banks", errors)
+    await write_all(env, profiles[0].registers() + [(rp.REG_COMMIT, 1)], "first profile", errors)
+    await env.write(rp.REG_IRQ_ENABLE, rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
+    await env.enable()
+
+    # Play every frame while the host commits the next profile
+    begin = env.cycles() + 2
+    taken, snapshot_task = start_snapshots(env.dut, [begin + cycle for cycle in cycles])
+    host_task = cocotb.start_soon(host_changes(env, profiles, range_tables, doppler_tables, start_records,
+                                               fraction, errors))
+    await env.play_segment([event for events in frames for event in events])
+    await host_task
+    await snapshot_task
+    budget = sum(profile.bin_count * profile.channels * profile.loops for profile in profiles) + 100_000
+    try:
+        await env.wait_frames_done(len(profiles), budget, label)
+    except AssertionError:
+        await print_state(env)
+        raise
+    return errors, taken, snapshot(env.dut), log
+
+
+async def print_state(env):
+    """Print the frame counters, the drops and every list header written, to explain a stuck sequence."""
+    names = {"CHIRPS_STORED": 0x200, "CHIRPS_DROPPED": 0x204, "DROP_CAUSE": 0x208, "FRAMES_DONE": 0x23C,
+             "FRAMES_ABORTED": 0x240, "CONFIG_ERRORS": 0x244, "FRAME_NUMBER": rp.REG_FRAME_NUMBER,
+             "IRQ_STATUS": rp.REG_IRQ_STATUS}
+    values = {name: await env.read(address) for name, address in names.items()}
+    env.progress("state: " + ", ".join(f"{name} {value:#x}" for name, value in values.items()))
+    for base, header, _, _ in env.lists:
+        env.progress(f"list header at {base:#x}: {fm.unpack_header(header)}")
+    final = snapshot(env.dut)
+    env.progress(f"monitor: {final.aborts} aborts, last at cycle {final.abort_cycle}, now cycle {final.cycle}")
+
+
+async def check_sequence(env, profiles, log):
+    """Check memory, cubes, reads, lists, headers and counters of a sequence with no abort."""
+    numbers = list(range(len(profiles)))
+    errors = env.check_memory()
+    errors += check_cubes(env, log, profiles, numbers)
+    errors += env.check_reads(numbers)
+    errors += env.check_list_order(0, 0)
+    for number in numbers:
+        errors += env.check_captured(number)
+        if not env.result(number).records:
+            errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
+    results = [env.result(number) for number in numbers]
+    extra = {
+        "frames_done": len(profiles),
+        "busy_cycles": env.model.counters["busy_cycles"]
+        + sum(found.profile.bin_count * found.profile.channels * found.profile.loops for found in results),
+        "fft_overflows": env.model.counters["fft_overflows"] + sum(int(found.overflow.sum()) for found in results),
+        "output_saturations": env.model.counters["output_saturations"] + sum(found.saturations for found in results),
+    }
+    errors += await env.check_counters(extra)
+    aborted = await env.read(0x240)
+    if aborted:
+        errors.append(f"FRAMES_ABORTED {aborted}, no frame may be aborted")
+    number = await env.read(rp.REG_FRAME_NUMBER)
+    if number != len(profiles) - 1:
+        errors.append(f"FRAME_NUMBER {number}, expected {len(profiles) - 1}")
+    return errors
