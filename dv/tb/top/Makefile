@@ -6,11 +6,14 @@ BUILD_DIR ?= $(REPO_ROOT)/build/tb_top
 SEED ?= 7
 
 # Groups run by CI, and the long ones outside it
-GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort
+GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort \
+  range_load range_load_84 range_load_83 range_load_81 frame_modes frame_sequence
 NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges \
-  frame_scenes frame_abort frame_scenes_long
+  frame_scenes frame_abort frame_scenes_long range_load range_load_84 range_load_83 range_load_81 \
+  frame_modes frame_sequence \
+  frame_modes_long frame_sequence_long range_load_long
 RANGE_GROUPS := $(filter-out $(NAMED_GROUPS),$(GROUPS))
-LONG_GROUPS := accept4k frame_scenes_long
+LONG_GROUPS := accept4k frame_scenes_long frame_modes_long frame_sequence_long range_load_long
 
 .PHONY: all long compile clean $(GROUPS) $(LONG_GROUPS)
 

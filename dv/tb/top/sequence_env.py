@@ -236,7 +236,8 @@ async def run_sequence(env, label, profiles, spacing, chirp_gap=(16, 40), fracti
 
 async def print_state(env):
     """Print the frame counters, the drops and every list header written, to explain a stuck sequence."""
-    names = {"CHIRPS_STORED": 0x200, "CHIRPS_DROPPED": 0x204, "DROP_CAUSE": 0x208, "FRAMES_DONE": 0x23C,
+    names = {"CHIRPS_STORED": 0x200, "CHIRPS_DROPPED": 0x204, "DROP_CAUSE": 0x208, "EXTRA_SAMPLES": 0x20C,
+             "EXTRA_CHIRPS": 0x210, "FRAMES_DONE": 0x23C,
              "FRAMES_ABORTED": 0x240, "CONFIG_ERRORS": 0x244, "FRAME_NUMBER": rp.REG_FRAME_NUMBER,
              "IRQ_STATUS": rp.REG_IRQ_STATUS}
     values = {name: await env.read(address) for name, address in names.items()}

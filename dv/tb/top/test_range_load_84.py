@@ -1,0 +1,19 @@
+"""Range load, R = 16 with valids 9 and 10 cycles apart"""
+
+import cocotb
+
+from load_env import check_kept_gaps
+from test_range_load import run_case
+from top_env import report
+
+
+@cocotb.test()
+async def test_range_load_r16_84(dut):
+    """R = 16 at 1,024 points, valids alternately 9 and 10 cycles apart, Doppler queued throughout."""
+    await run_case(dut, "r16_84")
+
+
+@cocotb.test(expect_fail=True)
+async def test_range_load_r16_84_idle_gaps(dut):
+    """At most 8 idle cycles with work queued between two transforms, in the case above."""
+    report(check_kept_gaps(["range load r16_84"]), "range load idle gaps")

@@ -1,0 +1,38 @@
+"""Range load, every frame at 1,024 points"""
+
+import cocotb
+
+from load_env import check_kept_gaps
+from test_range_load import run_case
+from top_env import report
+
+
+@cocotb.test()
+async def test_range_load_long_r16_80(dut):
+    """R = 16, valids 10 cycles apart, three full frames, each post-processing fits in the next frame."""
+    await run_case(dut, "r16_80", full=True)
+
+
+@cocotb.test()
+async def test_range_load_long_r16_84(dut):
+    """R = 16, valids 9 and 10 cycles apart, three full frames, Doppler queued throughout."""
+    await run_case(dut, "r16_84", full=True)
+
+
+@cocotb.test()
+async def test_range_load_long_r15_83(dut):
+    """R = 15, valids 9 cycles apart, three full frames, Doppler queued throughout."""
+    await run_case(dut, "r15_83", full=True)
+
+
+@cocotb.test()
+async def test_range_load_long_r13_81(dut):
+    """R = 13, valids 8 cycles apart, three full frames, each post-processing fits in the next frame."""
+    await run_case(dut, "r13_81", full=True)
+
+
+@cocotb.test(expect_fail=True)
+async def test_range_load_long_idle_gaps(dut):
+    """At most 8 idle cycles with work queued between two transforms, in every case above."""
+    report(check_kept_gaps([f"range load {key}" for key in ("r16_80", "r16_84", "r15_83", "r13_81")]),
+           "range load idle gaps")
