@@ -458,7 +458,12 @@ the mask, N = 2\ :sup:`n`, L = 2\ :sup:`LOG_LOOPS`):
   times the azimuth size exceed 4,096.
 
 G must divide T x L, so no chirp group is shorter than the others. The host
-chooses G as the largest divisor of T x L with G x R x N <= 16,384.
+chooses G as the largest divisor of T x L with G x R x N <= 16,384. Note that
+a smaller G can drop chirps at a change of profile: when a frame of short
+chirps follows a frame of long ones, its second group needs the half that
+still holds the last group of the long frame, and that group takes G x R x N /
+2 cycles of the pipelines. A chirp that finds no free half is dropped with
+cause NO_BUFFER, even though the load of either frame is low.
 
 .. list-table:: Counters (RO, any write clears)
    :header-rows: 1
