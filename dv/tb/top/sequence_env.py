@@ -226,12 +226,26 @@ async def run_sequence(env, label, profiles, spacing, chirp_gap=(16, 40), fracti
     await host_task
     await snapshot_task
     budget = sum(profile.bin_count * profile.channels * profile.loops for profile in profiles) + 100_000
-    try:
-        await env.wait_frames_done(len(profiles), budget, label)
-    except AssertionError:
-        await print_state(env)
-        raise
+    await wait_done_or_idle(env, len(profiles), budget, label)
     return errors, taken, snapshot(env.dut), log
+
+
+async def wait_done_or_idle(env, count, cycles, label, poll=256):
+    """Poll FRAMES_DONE until it reaches count, and give up early once STATUS shows no live frame."""
+    start = env.cycles()
+    idle_polls = 0
+    while True:
+        done = await env.read(0x23C)
+        if done >= count:
+            env.progress(f"{label}: FRAMES_DONE {done} after {env.cycles() - start} cycles")
+            return
+        status = await env.read(rp.REG_STATUS)
+        idle_polls = idle_polls + 1 if status & 0xF == 0 else 0
+        if idle_polls >= 4 or env.cycles() - start > cycles:
+            await print_state(env)
+            raise AssertionError(f"{label}: FRAMES_DONE {done}, expected {count}, STATUS {status:#x} after "
+                                 f"{env.cycles() - start} cycles")
+        await env.clock_cycles(poll)
 
 
 async def print_state(env):
