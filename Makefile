@@ -50,9 +50,10 @@ MACRO_MODELS := \
   syn/models/fakeram7_64x256.sv \
   syn/models/fakeram7_256x256.sv
 
-# Test groups of the FFT and top-level testbenches, one make target each
-FFT_GROUPS ?= $(shell sed -n 's/^GROUPS *:\?= *//p' $(ROOT)/dv/tb/fft/Makefile 2>/dev/null)
-TOP_GROUPS ?= $(shell sed -n 's/^GROUPS *:\?= *//p' $(ROOT)/dv/tb/top/Makefile 2>/dev/null)
+# Test groups of the FFT and top-level testbenches, one make target each,
+# with continued lines joined
+FFT_GROUPS ?= $(shell sed -e ':a' -e '/\\$$/N; s/\\\n *//; ta' $(ROOT)/dv/tb/fft/Makefile 2>/dev/null | sed -n 's/^GROUPS *:\?= *//p')
+TOP_GROUPS ?= $(shell sed -e ':a' -e '/\\$$/N; s/\\\n *//; ta' $(ROOT)/dv/tb/top/Makefile 2>/dev/null | sed -n 's/^GROUPS *:\?= *//p')
 
 # Units whose rows of dv/mutants/mutants.tsv make mutants runs
 MUTANT_UNITS ?= fft reorder ingest host sequencer cube_writer nci cfar peak doppler_reader angle

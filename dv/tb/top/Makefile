@@ -6,10 +6,18 @@ BUILD_DIR ?= $(REPO_ROOT)/build/tb_top
 SEED ?= 7
 
 # Groups run by CI, and the long ones outside it
-GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort angle_exact angle_load angle_read_error angle_abort angle_scenes regs_map irq ecc_traffic header_bits blanking table_read_wait
-NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort frame_scenes_long angle_exact angle_load angle_read_error angle_abort angle_scenes angle_load_long angle_scenes_long regs_map irq ecc_traffic header_bits blanking table_read_wait header_overflow
+GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact \
+  frame_drops frame_read_error frame_edges frame_scenes frame_abort angle_exact angle_load \
+  angle_read_error angle_abort angle_scenes regs_map irq ecc_traffic header_bits blanking \
+  table_read_wait range_load range_load_84 range_load_83 range_load_81 frame_modes frame_sequence
+NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges \
+  frame_scenes frame_abort frame_scenes_long angle_exact angle_load angle_read_error angle_abort \
+  angle_scenes angle_load_long angle_scenes_long regs_map irq ecc_traffic header_bits blanking \
+  table_read_wait header_overflow range_load range_load_84 range_load_83 range_load_81 frame_modes \
+  frame_sequence frame_modes_long frame_sequence_long range_load_long
 RANGE_GROUPS := $(filter-out $(NAMED_GROUPS),$(GROUPS))
-LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long header_overflow
+LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long header_overflow \
+  frame_modes_long frame_sequence_long range_load_long
 
 .PHONY: all long compile clean $(GROUPS) $(LONG_GROUPS)
 
@@ -50,7 +58,7 @@ SIM = verilator
 TOPLEVEL_LANG = verilog
 COCOTB_TOPLEVEL = mrs_top_tb
 SIM_BUILD = $(BUILD_DIR)/sim_build
-VERILOG_SOURCES = $(RTL_SOURCES) $(TB_DIR)/mrs_top_tb.sv
+VERILOG_SOURCES = $(RTL_SOURCES) $(TB_DIR)/mrs_load_monitor.sv $(TB_DIR)/mrs_top_tb.sv
 VERILOG_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv $(filter-out %/mrs_pkg.sv,$(VERILOG_SOURCES))
 
 # Run the groups on the model built by compile, so parallel groups never rebuild it
