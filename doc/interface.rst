@@ -529,9 +529,9 @@ chooses G as the largest divisor of T x L with G x R x N <= 16,384.
      - ``BLANKED_SAMPLES``
      - lane samples changed by interference blanking
 
-Counters saturate at 2\ :sup:`32` - 1. A clearing write and an event in the
-same cycle leave the counter at 1. A read returns the value before any event
-of the same cycle.
+Counters saturate at 2\ :sup:`32` - 1. A clearing write and the events of the
+same cycle leave the counter at the number of those events, so one event leaves
+it at 1. A read returns the value before any event of the same cycle.
 
 .. list-table:: Table windows (RW)
    :header-rows: 1
