@@ -143,12 +143,6 @@ def first_close_valid(chirp: "Chirp", n_points: int) -> int | None:
     return int(close[0]) + 1 if close.size else None
 
 
-def min_gap(chirp: Chirp, n_points: int) -> int:
-    """Return the smallest spacing between two of the chirp's counted valids."""
-    counted = chirp.gaps[1:n_points]
-    return int(counted.min()) if counted.size else MIN_VALID_SPACING
-
-
 class IngestModel:
     """Lane state and chirp classification of the ingest.
 

@@ -41,29 +41,51 @@ def lattice_events(rng, profile):
 
 @cocotb.test()
 async def test_header_list_overflow(dut):
-    """Bit 48, the count of 4,096, the excess in bits 127:96, LIST_OVERFLOWS and its interrupt."""
+    """Bit 48, the count of 4,096, the excess in bits 127:96, LIST_OVERFLOWS and its interrupt, over two frames."""
     env = FrameEnv(dut, seed_for("header_list_overflow"))
     await env.reset()
-    env.start_watchdog(post_budget(PROFILE) + OVERFLOW_CYCLES, "list overflow")
-    await env.start_frames(PROFILE, irq_enable=rp.IRQ_LIST_OVERFLOW)
+    env.start_watchdog(post_budget(PROFILE, 2) + 2 * OVERFLOW_CYCLES, "list overflow")
+    await env.start_frames(PROFILE, irq_enable=0)
+    errors = []
+
+    # Frame 0 with the interrupt masked
     await env.run(lattice_events(env.rng, PROFILE))
     found = env.result(0)
     env.progress(f"model: {len(found.detection.peaks)} peaks, {found.detection.overflow} beyond the table")
     await env.wait_frames_done(1, OVERFLOW_CYCLES, "frame 0")
-
-    errors = env.check_captured(0)
+    errors += env.check_captured(0)
     errors += env.check_cube(0)
-    errors += env.check_memory()
     header = fm.unpack_header(found.header)
     if header["count"] != det.MAX_DETECTIONS or not header["overflow"] or header["overflow_count"] == 0:
         errors.append(f"the scene does not overflow the list in the model: {header}")
-    count = await env.read(fm.REG_LIST_OVERFLOWS)
-    if count != 1:
-        errors.append(f"LIST_OVERFLOWS {count}, expected 1")
-    status = await env.read(rp.REG_IRQ_STATUS)
-    if not status & rp.IRQ_LIST_OVERFLOW:
-        errors.append(f"IRQ_STATUS {status:#x} lacks LIST_OVERFLOW")
+    await expect_overflow(env, errors, count=1, enabled=False)
+
+    # Enable, clear by W1C, then frame 1 sets it again
+    await env.write(rp.REG_IRQ_ENABLE, rp.IRQ_LIST_OVERFLOW)
+    await env.clock_cycles(4)
     if not int(dut.irq.value):
-        errors.append("irq low with LIST_OVERFLOW set and enabled")
+        errors.append("irq low once LIST_OVERFLOW is enabled")
+    await env.write(rp.REG_IRQ_STATUS, rp.IRQ_LIST_OVERFLOW)
+    await env.clock_cycles(4)
+    if int(dut.irq.value) or await env.read(rp.REG_IRQ_STATUS) & rp.IRQ_LIST_OVERFLOW:
+        errors.append("LIST_OVERFLOW or irq still set after the W1C write")
+    await env.run(lattice_events(env.rng, PROFILE))
+    await env.wait_frames_done(2, OVERFLOW_CYCLES, "frame 1")
+    errors += env.check_captured(1)
+    errors += env.check_memory()
+    await expect_overflow(env, errors, count=2, enabled=True)
     env.stop_watchdog()
     report(errors, "list overflow")
+
+
+async def expect_overflow(env, errors, count, enabled):
+    seen = await env.read(fm.REG_LIST_OVERFLOWS)
+    if seen != count:
+        errors.append(f"LIST_OVERFLOWS {seen}, expected {count}")
+    status = await env.read(rp.REG_IRQ_STATUS)
+    if not status & rp.IRQ_LIST_OVERFLOW:
+        errors.append(f"IRQ_STATUS {status:#x} lacks LIST_OVERFLOW after overflow {count}")
+    await env.clock_cycles(4)
+    if int(env.dut.irq.value) != enabled:
+        errors.append(f"irq {int(env.dut.irq.value)} after overflow {count} with the enable {int(enabled)}")
+    env.progress(f"overflow {count}: LIST_OVERFLOWS {seen}, IRQ_STATUS {status:#x}")

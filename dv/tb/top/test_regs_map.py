@@ -116,7 +116,8 @@ def check_header(registers) -> list:
             if name.endswith("_WIDTH") and width_of in defines and spans.get(defines[width_of]) != value:
                 errors.append(f"header {name} is {value}, the field at bit {defines[width_of]} is "
                               f"{spans.get(defines[width_of])} bits wide")
-    cocotb.log.info(f"header: {len(expected)} register words, {checked} fields, interrupt bits and table macros compared")
+    cocotb.log.info(f"header: {len(expected)} register words, {checked} fields, interrupt bits and table macros "
+                    "compared")
     return errors
 
 
