@@ -369,7 +369,7 @@ def header(frame_number: int, count: int, overflow: int, flags: HeaderFlags = No
     word |= int(flags.blanked > 0) << 55
     word |= (flags.dropped_chirps & 0xFFFFFFFF) << 64
     word |= (overflow & 0xFFFFFFFF) << 96
-    word |= (flags.blanked & 0xFFFFFFFF) << 128
+    word |= min(flags.blanked, 0xFFFFFFFF) << 128
     return word
 
 

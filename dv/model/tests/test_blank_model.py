@@ -194,6 +194,8 @@ def test_frame_count_and_header():
     fields = fm.unpack_header(word)
     assert fields["blanked"] == 1 and fields["blanked_count"] == expected and fields["rest"] == 0
     assert fm.unpack_header(det.header(0, 0, 0))["blanked"] == 0
+    saturated = fm.unpack_header(det.header(0, 0, 0, det.HeaderFlags(blanked=1 << 33)))
+    assert saturated["blanked_count"] == 0xFFFFFFFF and saturated["rest"] == 0
 
 
 def test_threshold_register():
