@@ -179,7 +179,7 @@ class MapChecker:
             await self.expect(address, value, label)
 
 
-# BLANKED_SAMPLES (0x254) is not yet mapped by the host port
+# BLANKED_SAMPLES (0x254) is not yet mapped and array-map entries are not yet cleared by reset
 @cocotb.test(expect_fail=True)
 async def test_regs_map(dut):
     """Every register of the interface chapter: reset, access type, ones and zeros, reserved bits and PSLVERR."""
@@ -295,6 +295,17 @@ async def test_regs_map(dut):
         await check.read(address, expect_error=True)
         await check.write(address, 0xFFFF_FFFF, expect_error=True)
     await check.compare_all("after the error accesses")
+
+    # Array-map entries read 0 after reset, where the specification says so
+    with open(spec.INTERFACE_DOC, encoding="utf-8") as handle:
+        reset_zero = "every array-map entry reads 0" in " ".join(handle.read().split())
+    if reset_zero:
+        array_map = next(bank_table for bank_table in spec.table_windows() if bank_table.name == "virtual-array map")
+        env.progress("array-map entries after reset")
+        for bank in range(array_map.banks):
+            for index in range(array_map.entries):
+                await check.expect(array_map.base + array_map.bank_stride * bank + 4 * index, 0,
+                                   f"array-map bank {bank} entry {index} after reset")
 
     # Tables: bank 0 busy, the others free
     busy = await check.read(by_name["BANK_BUSY"].address)
