@@ -65,7 +65,8 @@ Ingest
    * - ``ing_seq_blanked``, ``ing_seq_blanked_frame``
      - count [1:0] and slot
      - lane samples of the frame changed by blanking in this cycle (0 to 2),
-       for the list header
+       for the list header. Every count of a chirp comes before the range
+       jobs of its half.
    * - ``ing_seq_job``
      - stream of ``range_job_t``
      - one range transform per stored chirp and lane of a closed half, in slot
@@ -147,6 +148,28 @@ Sequencer
      - pulses
      - frame events of ``host_event_t``
 
+The post-processing source of a pipeline is its Doppler stream or its angle
+stream. The two are never active at once, and if both offer a first sample in
+one cycle the Doppler stream goes first. A Doppler transform of an aborted
+frame is read at full rate and dropped. An angle transform always runs, also
+after an abort, so every transform that the angle unit offers returns its
+outputs and the unit can tell when its pass has drained.
+
+A frame with ``POST_ENABLE`` and ``ANGLE_CTRL.ENABLE`` moves from its CFAR and
+peak pass to its angle pass when the CFAR has ended (``cfar_seq_done``) and
+every range-Doppler write of the frame has its response. The sequencer does
+not wait for ``pk_seq_done`` there, because the peak grouping holds its
+records until the angle unit takes them. The angle pass ends at
+``ang_seq_done`` once ``pk_seq_done`` has also been seen and every angle
+transform has left its router, and the list header follows. A frame aborted
+during its CFAR and peak pass still enters the angle pass, with
+``seq_ang_abort`` high from ``seq_ang_start`` on, so that the angle unit takes
+its records and drops them. A frame aborted before that skips the pass.
+
+The sequencer counts the blanked lane samples of each frame slot in 32 bits,
+saturating at 2\ :sup:`32` - 1, and clears the count when a new frame takes
+the slot.
+
 Sink router
 -----------
 
@@ -190,18 +213,45 @@ Cube writer
 Doppler reader
 --------------
 
+The Doppler reader owns the read channels. It reads the range cube for the
+Doppler pass and the gathers of the angle unit, and both kinds of burst share
+the 32 outstanding read bursts. Every burst has ID 0, so the beats come back
+in issue order and the reader keeps one record per burst in flight to send
+each beat to the Doppler buffer or to the gather output.
+
 .. list-table:: mrs_doppler_reader
    :header-rows: 1
 
    * - Ports
      - Kind
      - Meaning
-   * - ``seq_dr_start``
-     - pulse with frame slot
+   * - ``seq_dr_start``, ``seq_dr_frame``
+     - pulse and slot
      - start the Doppler pass of a frame
-   * - ``dr_seq_*``
-     - stream
-     - Doppler transform inputs, range bin k on pipeline k mod 2
+   * - ``seq_dr_abort``
+     - level
+     - the frame of the Doppler pass is aborted, so no further burst of the
+       pass is issued and only the bursts in flight are drained
+   * - ``seq_dr_open``, ``seq_dr_open_frame``
+     - pulse and slot
+     - a new frame took this slot, so its chirp map is cleared
+   * - ``ing_dr_chirp_stored``, ``ing_dr_chirp_frame``, ``ing_dr_chirp_loop``,
+       ``ing_dr_chirp_tx``
+     - pulse with fields
+     - the ingest's chirp-stored event, kept in the chirp map
+   * - ``seq_frames``, ``seq_frame_cubes``
+     - level
+     - descriptor slots and range cube selects
+   * - ``dr_seq0_*``, ``dr_seq1_*``
+     - streams (valid, ready, ``sample_t`` data, first, last, ``xform_desc_t``
+       desc)
+     - Doppler transform inputs, range bin k on pipeline k mod 2, offered only
+       when the whole transform is in the Doppler buffer, then one sample per
+       cycle while ready
+   * - ``dr_seq_done``
+     - pulse
+     - the last transform of the pass has been taken, or an aborted pass has
+       drained
    * - ``ang_dr_gather_valid``, ``ang_dr_gather_ready``,
        ``ang_dr_gather``
      - stream of ``gather_req_t``
@@ -212,15 +262,45 @@ Doppler reader
      - the gathered elements in request order, at most one per cycle, with
        the request's tag, ``last`` on the final element and ``error`` for a
        beat whose response was not OKAY
-   * - ``dr_host_window_*``
+   * - ``dr_host_window_*``, ``host_dr_window_coef``
      - read port
-     - Doppler window coefficient
+     - Doppler window coefficient, two cycles after the request
    * - ``axi_ar*``, ``axi_r*``
      - AXI
      - read channels of ``mrs_top``
+   * - ``dr_seq_error_valid``, ``dr_seq_error_frame``
+     - pulse and slot
+     - a read of that frame, Doppler or gather, had a response other than
+       OKAY
    * - ``dr_host_event``
      - pulses
-     - read errors of ``host_event_t``
+     - read errors of ``host_event_t``, with the burst address
+
+Each lane offers the transforms of its pipeline in the order bin, channel,
+block of 16 bins. When the last sample of a transform is taken, the next
+transform's first sample is offered with its ``first`` and ``desc`` in the
+following cycle, provided its block has been complete in the buffer for at
+least 8 cycles. The sequencer can therefore take Doppler transforms back to
+back. A lane never pauses inside a transform.
+
+A gather request waits in a queue of two and is split into bursts as the
+angle chapter describes. Requests are accepted while earlier gathers are in
+flight, so the bursts of several gathers fill the 32 outstanding reads and
+hide the read latency. When both a Doppler burst and a gather burst are
+waiting, the two kinds take turns. Each gathered element leaves one cycle
+after its beat. An element whose beat failed has ``error`` set and data 0, and
+the failure is reported on ``dr_seq_error_*`` with the gather's frame and on
+``dr_host_event`` with the burst address, as for a Doppler read.
+
+``seq_dr_abort`` takes effect in the cycle it is seen. From then on no burst
+of the pass is issued. A burst already offered on AR stays there until it is
+taken, as AXI requires, so at most the bursts in flight at the abort are taken
+afterwards. Their data is dropped. No further transform is started, but a
+transform whose samples are already being read from the buffer (at most one
+per pipeline) is offered to the end, because its first sample may already be
+offered. ``dr_seq_done`` follows once every burst of the pass has its last
+beat and the buffer writes, the window load and the started transforms have
+drained. Gathers are not affected by the abort.
 
 Post-processing units
 ---------------------
@@ -283,6 +363,32 @@ one bank.
      - the last cell has been sent. The engine takes a new start in any
        later cycle
 
+The engine reads one map cell per cycle into a delay line, and the cell under
+test and its training cells move one position on every read. In
+ordered-statistic mode it keeps a rank-insertion window of up to 2 x 32
+training cells. Every training cell carries its rank among the cells of the
+window. On each shift one cell enters and one leaves on each side. Each
+staying cell adds 1 for every entering cell that orders below it and
+subtracts 1 for every leaving cell below it, and an entering cell takes as its
+rank one more than the number of staying cells below it. The comparisons with
+the entering cells are made and registered one shift ahead, and a leaving
+cell is compared by its rank, so a shift costs one 7-bit update per cell and
+a 64-input count. The statistic is then the value of the one cell whose rank
+matches the wanted rank. It leaves the engine 16 shifts after its cell under
+test, as the cell-averaging sum does.
+
+Cells order by value, and equal values by their position in the stream, so
+the ranks are always a permutation of 1 to 2 x TRAIN. For the truncated range
+window every cell also carries a small tag of its Doppler column, which
+orders before the value. Training cells of earlier columns then rank below
+the column of the cell under test and those of later columns above it, so
+the wanted rank is TRAIN - n\ :sub:`left` + min(RANK, n), with
+n\ :sub:`left` the cells used on the left side, and no rank is recomputed
+when a column ends. Cells already in the delay line at the start of a pass
+count as older than every new cell and are ordered by position only. The
+cyclic Doppler window is read with its wrap-around cells, so all its
+training cells share one tag.
+
 .. list-table:: mrs_peak
    :header-rows: 1
 
@@ -303,51 +409,6 @@ one bank.
    * - ``pk_seq_done``, ``pk_seq_count``, ``pk_seq_overflow``
      - pulse with counts (13 and 32 bits)
      - every record has been sent, number of records, peaks beyond 4,096
-
-.. list-table:: mrs_doppler_reader
-   :header-rows: 1
-
-   * - Ports
-     - Kind
-     - Meaning
-   * - ``seq_dr_start``, ``seq_dr_frame``
-     - pulse and slot
-     - start the Doppler pass of a frame
-   * - ``seq_dr_abort``
-     - level
-     - the frame of the Doppler pass is aborted, so no further burst of the
-       pass is issued and only the bursts in flight are drained
-   * - ``seq_dr_open``, ``seq_dr_open_frame``
-     - pulse and slot
-     - a new frame took this slot, so its chirp map is cleared
-   * - ``ing_dr_chirp_stored``, ``ing_dr_chirp_frame``, ``ing_dr_chirp_loop``,
-       ``ing_dr_chirp_tx``
-     - pulse with fields
-     - the ingest's chirp-stored event, kept in the chirp map
-   * - ``seq_frames``, ``seq_frame_cubes``
-     - level
-     - descriptor slots and range cube selects
-   * - ``dr_seq0_*``, ``dr_seq1_*``
-     - streams (valid, ready, ``sample_t`` data, first, last, ``xform_desc_t``
-       desc)
-     - Doppler transform inputs for pipeline 0 and 1, offered only when the
-       whole transform is in the Doppler buffer, then one sample per cycle
-       while ready
-   * - ``dr_seq_done``
-     - pulse
-     - the last transform of the pass has been taken
-   * - ``dr_host_window_*``, ``host_dr_window_coef``
-     - read port
-     - Doppler window coefficient, two cycles after the request
-   * - ``axi_ar*``, ``axi_r*``
-     - AXI
-     - read channels of ``mrs_top``
-   * - ``dr_seq_error_valid``, ``dr_seq_error_frame``
-     - pulse and slot
-     - a read of that frame had a response other than OKAY
-   * - ``dr_host_event``
-     - pulses
-     - read errors of ``host_event_t``
 
 Angle unit
 ----------
@@ -419,6 +480,37 @@ Host port
      - pulses
      - counter and interrupt events
 
-Every table bank is a memory of its own. A unit's read of a bank has priority
-over an APB read of the same bank, which then waits with ``apb_pready`` low.
-An APB write never meets a unit's read, because units read only busy banks.
+Every table bank is a memory of its own, and every bank of the Doppler
+window, the calibration and the array map is split into two halves by the
+parity of its index (k or v). A unit's read of a bank half has priority over
+an APB read of the same half, which then waits with ``apb_pready`` low. The
+unit read ports follow these rules, which their checkers assert:
+
+* the ingest never reads the range window in two cycles running, because two
+  valids it keeps are at least 8 cycles apart,
+* the Doppler reader and the angle unit never read the same half of a bank in
+  two cycles running. The Doppler reader reads k = 0 to L / 2 - 1 in
+  consecutive cycles, and the angle unit reads v = 0 to 191 in consecutive
+  cycles at the start of its pass, so the parity alternates,
+* a unit reads only busy banks.
+
+An APB table read is issued in its setup cycle unless a unit reads the same
+bank half in that cycle, and then in its first access cycle, which the rules
+leave free. Its data is out one cycle after the read, so a table read
+completes in its first or second access cycle. The bound holds for any access
+pattern that the rules allow, and every unit read keeps its latency of two
+cycles and is never stalled. An APB write never meets a unit's read, because
+units read only busy banks.
+
+The host keeps, for every array-map bank, the number of enabled entries in
+each of the 32 elevation rows. An array-map write reads the old entry in its
+setup cycle, which is free because the bank is not busy, and moves the entry
+from the count of its old row to that of its new row when it completes. The
+commit check counts the rows whose count is not 0. Entries that have not
+been written since reset read 0 on APB and on ``ang_host_table_*``, from a
+written flag per entry, so the counts start at 0 with the tables.
+
+A write to a shadow register or ``COMMIT`` takes one fixed wait state. Its
+hold after a frame-start comes from a flop that records ``fe_frame_start`` in
+the four cycles before, so no path runs from ``fe_frame_start`` to
+``apb_pready``.

@@ -104,11 +104,11 @@ module mrs_top
   logic [WindowCoefWidth-1:0] host_dr_window_coef;
   host_event_t dr_host_event;
 
-  // Table reads of the angle unit, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic ang_host_table_valid;
+  logic [TableBankWidth-1:0] ang_host_table_bank;
+  logic [ChannelWidth-1:0] ang_host_table_channel;
   logic [ApbDataWidth-1:0] host_ang_calibration;
   logic [ApbDataWidth-1:0] host_ang_array_map;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Ingest and sequencer
   logic ing_seq_frame_start;
@@ -126,6 +126,11 @@ module mrs_top
   logic [TxSlotWidth-1:0] ing_seq_chirp_tx;
   logic ing_seq_ecc_double;
   logic [FrameIdWidth-1:0] ing_seq_ecc_frame;
+  // Blanking counts without a sequencer input yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] ing_seq_blanked;
+  logic [FrameIdWidth-1:0] ing_seq_blanked_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ing_seq_job_valid;
   range_job_t ing_seq_job;
   logic seq_ing_job_ready;
@@ -199,15 +204,14 @@ module mrs_top
   logic route1_nci_ready;
   sample_t route1_nci_sample;
   xform_tag_t route1_nci_tag;
-  // Router outputs without a consumer until the angle unit exists
-  /* verilator lint_off UNUSEDSIGNAL */
   logic route0_ang_valid;
+  logic route0_ang_ready;
   sample_t route0_ang_sample;
   xform_tag_t route0_ang_tag;
   logic route1_ang_valid;
+  logic route1_ang_ready;
   sample_t route1_ang_sample;
   xform_tag_t route1_ang_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumFrameSlots-1:0] cw_seq_pending;
   logic cw_seq_error_valid;
   logic [FrameIdWidth-1:0] cw_seq_error_frame;
@@ -223,6 +227,7 @@ module mrs_top
   logic [FrameIdWidth-1:0] seq_dr_open_frame;
   logic seq_dr_start;
   logic [FrameIdWidth-1:0] seq_dr_frame;
+  logic seq_dr_abort;
   logic dr_seq0_valid;
   logic dr_seq0_ready;
   sample_t dr_seq0_data;
@@ -239,6 +244,13 @@ module mrs_top
   logic dr_seq_error_valid;
   logic [FrameIdWidth-1:0] dr_seq_error_frame;
 
+  // Angle gathers
+  logic ang_dr_gather_valid;
+  gather_req_t ang_dr_gather;
+  logic ang_dr_gather_ready;
+  logic dr_ang_gather_valid;
+  gather_beat_t dr_ang_gather;
+
   // Detection map, CFAR and peak grouping
   logic [NumPipelines-1:0] nci_seq_map_writes;
   logic [FrameIdWidth-1:0] seq_nci_frame;
@@ -253,13 +265,35 @@ module mrs_top
   logic cfar_pk_ready;
   cfar_cell_t cfar_pk_cell;
   logic [FrameIdWidth-1:0] seq_pk_frame;
-  logic pk_cw_valid;
-  logic pk_cw_ready;
-  logic [AxiDataWidth-1:0] pk_cw_record;
-  logic [FrameIdWidth-1:0] pk_cw_frame;
+  logic pk_ang_valid;
+  logic pk_ang_ready;
+  logic [AxiDataWidth-1:0] pk_ang_record;
+  logic [FrameIdWidth-1:0] pk_ang_frame;
   logic pk_seq_done;
   logic [DetectionCountWidth-1:0] pk_seq_count;
   logic [NumberWidth-1:0] pk_seq_overflow;
+
+  // Angle pass
+  logic seq_ang_start;
+  logic [FrameIdWidth-1:0] seq_ang_frame;
+  logic seq_ang_abort;
+  logic ang_seq_done;
+  logic ang_seq0_valid;
+  logic ang_seq0_ready;
+  sample_t ang_seq0_data;
+  logic ang_seq0_first;
+  logic ang_seq0_last;
+  xform_desc_t ang_seq0_desc;
+  logic ang_seq1_valid;
+  logic ang_seq1_ready;
+  sample_t ang_seq1_data;
+  logic ang_seq1_first;
+  logic ang_seq1_last;
+  xform_desc_t ang_seq1_desc;
+  logic ang_cw_valid;
+  logic ang_cw_ready;
+  logic [AxiDataWidth-1:0] ang_cw_record;
+  logic [FrameIdWidth-1:0] ang_cw_frame;
 
   // Synchronize the reset release
   mrs_reset_sync u_reset_sync (
@@ -306,9 +340,9 @@ module mrs_top
       .dr_host_window_bank    (dr_host_window_bank),
       .dr_host_window_index   (dr_host_window_index),
       .host_dr_window_coef    (host_dr_window_coef),
-      .ang_host_table_valid   (1'b0),
-      .ang_host_table_bank    (TableBankWidth'(0)),
-      .ang_host_table_channel (ChannelWidth'(0)),
+      .ang_host_table_valid   (ang_host_table_valid),
+      .ang_host_table_bank    (ang_host_table_bank),
+      .ang_host_table_channel (ang_host_table_channel),
       .host_ang_calibration   (host_ang_calibration),
       .host_ang_array_map     (host_ang_array_map),
       .ing_host_event         (ing_host_event),
@@ -350,6 +384,8 @@ module mrs_top
       .ing_seq_chirp_frame  (ing_seq_chirp_frame),
       .ing_seq_chirp_loop   (ing_seq_chirp_loop),
       .ing_seq_chirp_tx     (ing_seq_chirp_tx),
+      .ing_seq_blanked      (ing_seq_blanked),
+      .ing_seq_blanked_frame(ing_seq_blanked_frame),
       .ing_seq_ecc_double   (ing_seq_ecc_double),
       .ing_seq_ecc_frame    (ing_seq_ecc_frame),
       .ing_seq_job_valid    (ing_seq_job_valid),
@@ -398,6 +434,9 @@ module mrs_top
       .ing_seq_chirp_tx        (ing_seq_chirp_tx),
       .ing_seq_ecc_double      (ing_seq_ecc_double),
       .ing_seq_ecc_frame       (ing_seq_ecc_frame),
+      // Blanking counts come with the ingest's blanking, none until then
+      .ing_seq_blanked         (ing_seq_blanked),
+      .ing_seq_blanked_frame   (ing_seq_blanked_frame),
       .ing_seq_job_valid       (ing_seq_job_valid),
       .ing_seq_job             (ing_seq_job),
       .seq_ing_job_ready       (seq_ing_job_ready),
@@ -442,6 +481,7 @@ module mrs_top
       .seq_dr_open_frame       (seq_dr_open_frame),
       .seq_dr_start            (seq_dr_start),
       .seq_dr_frame            (seq_dr_frame),
+      .seq_dr_abort            (seq_dr_abort),
       .dr_seq0_valid           (dr_seq0_valid),
       .dr_seq0_ready           (dr_seq0_ready),
       .dr_seq0_data            (dr_seq0_data),
@@ -466,6 +506,22 @@ module mrs_top
       .pk_seq_done             (pk_seq_done),
       .pk_seq_count            (pk_seq_count),
       .pk_seq_overflow         (pk_seq_overflow),
+      .seq_ang_start           (seq_ang_start),
+      .seq_ang_frame           (seq_ang_frame),
+      .seq_ang_abort           (seq_ang_abort),
+      .ang_seq_done            (ang_seq_done),
+      .ang_seq0_valid          (ang_seq0_valid),
+      .ang_seq0_ready          (ang_seq0_ready),
+      .ang_seq0_data           (ang_seq0_data),
+      .ang_seq0_first          (ang_seq0_first),
+      .ang_seq0_last           (ang_seq0_last),
+      .ang_seq0_desc           (ang_seq0_desc),
+      .ang_seq1_valid          (ang_seq1_valid),
+      .ang_seq1_ready          (ang_seq1_ready),
+      .ang_seq1_data           (ang_seq1_data),
+      .ang_seq1_first          (ang_seq1_first),
+      .ang_seq1_last           (ang_seq1_last),
+      .ang_seq1_desc           (ang_seq1_desc),
       .seq_cw_header_valid     (seq_cw_header_valid),
       .cw_seq_header_ready     (cw_seq_header_ready),
       .seq_cw_header           (seq_cw_header),
@@ -504,10 +560,10 @@ module mrs_top
       .ro_host_ecc_double(ro0_host_ecc_double)
   );
 
-  // Send Doppler outputs to the cube writer and the NCI, the angle unit is not built
+  // Route outputs to the cube writer, the NCI and the angle unit
   mrs_sink_route #(
       .NciPresent  (1'b1),
-      .AnglePresent(1'b0)
+      .AnglePresent(1'b1)
   ) u_route0 (
       .ro_sink_valid      (ro0_sink_valid),
       .ro_sink_ready      (ro0_sink_ready),
@@ -522,7 +578,7 @@ module mrs_top
       .route_nci_sample   (route0_nci_sample),
       .route_nci_tag      (route0_nci_tag),
       .route_ang_valid    (route0_ang_valid),
-      .route_ang_ready    (1'b0),
+      .route_ang_ready    (route0_ang_ready),
       .route_ang_sample   (route0_ang_sample),
       .route_ang_tag      (route0_ang_tag),
       .route_seq_done     (route0_seq_done),
@@ -562,7 +618,7 @@ module mrs_top
 
   mrs_sink_route #(
       .NciPresent  (1'b1),
-      .AnglePresent(1'b0)
+      .AnglePresent(1'b1)
   ) u_route1 (
       .ro_sink_valid      (ro1_sink_valid),
       .ro_sink_ready      (ro1_sink_ready),
@@ -577,7 +633,7 @@ module mrs_top
       .route_nci_sample   (route1_nci_sample),
       .route_nci_tag      (route1_nci_tag),
       .route_ang_valid    (route1_ang_valid),
-      .route_ang_ready    (1'b0),
+      .route_ang_ready    (route1_ang_ready),
       .route_ang_sample   (route1_ang_sample),
       .route_ang_tag      (route1_ang_tag),
       .route_seq_done     (route1_seq_done),
@@ -600,10 +656,10 @@ module mrs_top
       .seq_frame_numbers       (seq_frame_numbers),
       .seq_frame_cubes         (seq_frame_cubes),
       .seq_frame_lists         (seq_frame_lists),
-      .pk_cw_valid             (pk_cw_valid),
-      .pk_cw_ready             (pk_cw_ready),
-      .pk_cw_record            (pk_cw_record),
-      .pk_cw_frame             (pk_cw_frame),
+      .ang_cw_valid            (ang_cw_valid),
+      .ang_cw_ready            (ang_cw_ready),
+      .ang_cw_record           (ang_cw_record),
+      .ang_cw_frame            (ang_cw_frame),
       .seq_cw_header_valid     (seq_cw_header_valid),
       .cw_seq_header_ready     (cw_seq_header_ready),
       .seq_cw_header           (seq_cw_header),
@@ -636,11 +692,13 @@ module mrs_top
       .cw_host_event           (cw_host_event)
   );
 
+
   mrs_doppler_reader u_doppler_reader (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .seq_dr_start        (seq_dr_start),
       .seq_dr_frame        (seq_dr_frame),
+      .seq_dr_abort        (seq_dr_abort),
       .seq_dr_open         (seq_dr_open),
       .seq_dr_open_frame   (seq_dr_open_frame),
       .ing_dr_chirp_stored (ing_seq_chirp_stored),
@@ -662,6 +720,11 @@ module mrs_top
       .dr_seq1_last        (dr_seq1_last),
       .dr_seq1_desc        (dr_seq1_desc),
       .dr_seq_done         (dr_seq_done),
+      .ang_dr_gather_valid (ang_dr_gather_valid),
+      .ang_dr_gather_ready (ang_dr_gather_ready),
+      .ang_dr_gather       (ang_dr_gather),
+      .dr_ang_gather_valid (dr_ang_gather_valid),
+      .dr_ang_gather       (dr_ang_gather),
       .dr_host_window_valid(dr_host_window_valid),
       .dr_host_window_bank (dr_host_window_bank),
       .dr_host_window_index(dr_host_window_index),
@@ -724,6 +787,7 @@ module mrs_top
       .cfar_seq_done      (cfar_seq_done)
   );
 
+
   mrs_peak u_peak (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -732,13 +796,62 @@ module mrs_top
       .cfar_pk_cell   (cfar_pk_cell),
       .seq_frames     (seq_frames),
       .seq_pk_frame   (seq_pk_frame),
-      .pk_cw_valid    (pk_cw_valid),
-      .pk_cw_ready    (pk_cw_ready),
-      .pk_cw_record   (pk_cw_record),
-      .pk_cw_frame    (pk_cw_frame),
+      .pk_ang_valid   (pk_ang_valid),
+      .pk_ang_ready   (pk_ang_ready),
+      .pk_ang_record  (pk_ang_record),
+      .pk_ang_frame   (pk_ang_frame),
       .pk_seq_done    (pk_seq_done),
       .pk_seq_count   (pk_seq_count),
       .pk_seq_overflow(pk_seq_overflow)
+  );
+
+  mrs_angle u_angle (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .seq_frames            (seq_frames),
+      .seq_ang_start         (seq_ang_start),
+      .seq_ang_frame         (seq_ang_frame),
+      .seq_ang_abort         (seq_ang_abort),
+      .ang_seq_done          (ang_seq_done),
+      .pk_ang_valid          (pk_ang_valid),
+      .pk_ang_ready          (pk_ang_ready),
+      .pk_ang_record         (pk_ang_record),
+      .pk_ang_frame          (pk_ang_frame),
+      .pk_seq_done           (pk_seq_done),
+      .ang_cw_valid          (ang_cw_valid),
+      .ang_cw_ready          (ang_cw_ready),
+      .ang_cw_record         (ang_cw_record),
+      .ang_cw_frame          (ang_cw_frame),
+      .ang_dr_gather_valid   (ang_dr_gather_valid),
+      .ang_dr_gather_ready   (ang_dr_gather_ready),
+      .ang_dr_gather         (ang_dr_gather),
+      .dr_ang_gather_valid   (dr_ang_gather_valid),
+      .dr_ang_gather         (dr_ang_gather),
+      .ang_seq0_valid        (ang_seq0_valid),
+      .ang_seq0_ready        (ang_seq0_ready),
+      .ang_seq0_data         (ang_seq0_data),
+      .ang_seq0_first        (ang_seq0_first),
+      .ang_seq0_last         (ang_seq0_last),
+      .ang_seq0_desc         (ang_seq0_desc),
+      .ang_seq1_valid        (ang_seq1_valid),
+      .ang_seq1_ready        (ang_seq1_ready),
+      .ang_seq1_data         (ang_seq1_data),
+      .ang_seq1_first        (ang_seq1_first),
+      .ang_seq1_last         (ang_seq1_last),
+      .ang_seq1_desc         (ang_seq1_desc),
+      .route0_ang_valid      (route0_ang_valid),
+      .route0_ang_ready      (route0_ang_ready),
+      .route0_ang_sample     (route0_ang_sample),
+      .route0_ang_tag        (route0_ang_tag),
+      .route1_ang_valid      (route1_ang_valid),
+      .route1_ang_ready      (route1_ang_ready),
+      .route1_ang_sample     (route1_ang_sample),
+      .route1_ang_tag        (route1_ang_tag),
+      .ang_host_table_valid  (ang_host_table_valid),
+      .ang_host_table_bank   (ang_host_table_bank),
+      .ang_host_table_channel(ang_host_table_channel),
+      .host_ang_calibration  (host_ang_calibration),
+      .host_ang_array_map    (host_ang_array_map)
   );
 
 endmodule

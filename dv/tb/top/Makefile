@@ -6,11 +6,10 @@ BUILD_DIR ?= $(REPO_ROOT)/build/tb_top
 SEED ?= 7
 
 # Groups run by CI, and the long ones outside it
-GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort regs_map irq ecc_traffic header_bits blanking table_read_wait
-NAMED_GROUPS := regs_map irq ecc_traffic header_bits blanking table_read_wait review_cases mode_change frame_exact frame_drops frame_read_error frame_edges \
-  frame_scenes frame_abort frame_scenes_long header_overflow
+GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort angle_exact angle_load angle_read_error angle_abort angle_scenes regs_map irq ecc_traffic header_bits blanking table_read_wait
+NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort frame_scenes_long angle_exact angle_load angle_read_error angle_abort angle_scenes angle_load_long angle_scenes_long regs_map irq ecc_traffic header_bits blanking table_read_wait header_overflow
 RANGE_GROUPS := $(filter-out $(NAMED_GROUPS),$(GROUPS))
-LONG_GROUPS := accept4k frame_scenes_long header_overflow
+LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long header_overflow
 
 .PHONY: all long compile clean $(GROUPS) $(LONG_GROUPS)
 
@@ -42,7 +41,7 @@ else
 
 # Collect sources from the file lists of mrs_top
 TOP_LISTS := mrs_common.f mrs_fft.f mrs_reorder.f mrs_ingest.f mrs_host.f mrs_cube_writer.f mrs_sequencer.f \
-  mrs_doppler_reader.f mrs_nci.f mrs_cfar.f mrs_peak.f mrs_top.f mrs_checkers.f
+  mrs_doppler_reader.f mrs_nci.f mrs_cfar.f mrs_peak.f mrs_angle.f mrs_top.f mrs_checkers.f
 FILE_LISTS := $(addprefix $(REPO_ROOT)/rtl/,$(TOP_LISTS))
 LISTED := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(FILE_LISTS))
 RTL_SOURCES := $(foreach file,$(LISTED),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file)))
