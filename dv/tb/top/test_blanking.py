@@ -13,9 +13,6 @@ from mrs_model import range_path as rp
 from top_env import (CUBE_BASES, ChirpStart, FrameStart, TopEnv, frame_budget, radar_chirp, report, seed_for,
                      start_range)
 
-# Expected to fail until the blanking RTL is merged: BLANK_ENABLE is ignored and 0x254 unmapped
-BLANK_RTL_MISSING = True
-
 BURST_LEVEL = 24000
 RAW_LIMIT = 32767
 THRESHOLD = 8000
@@ -111,7 +108,7 @@ async def check_blanked(env, errors, label):
         errors.append(f"{label}: the stimulus blanked no sample")
 
 
-@cocotb.test(expect_fail=BLANK_RTL_MISSING)
+@cocotb.test()
 async def test_blank_bursts(dut):
     """Bursts of several lengths in one lane and in all lanes, at the ends, overlapping: range cube exact."""
     env = TopEnv(dut, seed_for("blank_bursts"))
@@ -132,7 +129,7 @@ async def test_blank_bursts(dut):
     report(errors, "blank bursts")
 
 
-@cocotb.test(expect_fail=BLANK_RTL_MISSING)
+@cocotb.test()
 async def test_blank_threshold_shadow(dut):
     """Threshold changed between frames by commit; an uncommitted change is not taken."""
     env = TopEnv(dut, seed_for("blank_threshold_shadow"))
@@ -162,7 +159,7 @@ async def test_blank_threshold_shadow(dut):
     report(errors, "blank threshold")
 
 
-@cocotb.test(expect_fail=BLANK_RTL_MISSING)
+@cocotb.test()
 async def test_blank_header(dut):
     """Header bit 55 and bits 159:128, with a spacing drop and a TX slot drop that carry bursts."""
     env = FrameEnv(dut, seed_for("blank_header"))
@@ -200,7 +197,7 @@ async def test_blank_header(dut):
     report(errors, "blank header")
 
 
-@cocotb.test(expect_fail=BLANK_RTL_MISSING)
+@cocotb.test()
 async def test_blank_scene(dut):
     """Point targets with strong bursts in a third of the chirps are still found, list exact."""
     env = FrameEnv(dut, seed_for("blank_scene"))

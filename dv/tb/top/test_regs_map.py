@@ -179,8 +179,7 @@ class MapChecker:
             await self.expect(address, value, label)
 
 
-# BLANKED_SAMPLES (0x254) is not yet mapped and array-map entries are not yet cleared by reset
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_regs_map(dut):
     """Every register of the interface chapter: reset, access type, ones and zeros, reserved bits and PSLVERR."""
     registers = spec.register_map()
