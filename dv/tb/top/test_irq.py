@@ -9,7 +9,8 @@ from frame_env import FrameEnv, frame_profile, scene_events
 from mrs_model import frame as fm
 from mrs_model import ingest
 from mrs_model import range_path as rp
-from top_env import CUBE_BASES, ChirpStart, EndFrame, FrameStart, frame_events, radar_chirp, report, seed_for
+from top_env import (CUBE_BASES, ChirpStart, EndFrame, FrameStart, frame_events, radar_chirp, report, seed_for,
+                     start_range)
 
 ALL_BITS = 0x7FF
 IRQ_SETTLE_CYCLES = 4
@@ -269,7 +270,7 @@ async def test_irq_counters(dut):
     await env.reset()
     env.start_watchdog(WATCHDOG_CYCLES, "counters")
     saturating = replace(TINY, range_out_shift=0)
-    await env.start_frames(saturating, irq_enable=0)
+    await start_range(env, saturating, irq_enable=0)
     errors = []
 
     # A frame whose outputs clamp, then a stray chirp outside any frame

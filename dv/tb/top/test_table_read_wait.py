@@ -75,7 +75,7 @@ async def read_bank_until(env, addresses, table, stop, errors, label):
     return reads
 
 
-@cocotb.test(expect_fail=stated_bound() is None)
+@cocotb.test()
 async def test_table_read_wait(dut):
     """Range window bank read during the chirps and Doppler window bank during the Doppler pass, waits bounded."""
     bound = stated_bound()
