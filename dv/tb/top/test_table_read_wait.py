@@ -125,7 +125,9 @@ async def test_table_read_wait(dut):
                  f"longest wait {max(doppler_waits, default=0)}")
     monitor.stop()
 
-    # Compare the longest waits with the stated bound
+    # Compare the longest waits with the stated bound, after contention was seen at least once
+    if not any(range_waits + doppler_waits):
+        errors.append("no table read waited, so no read met a unit's read of its bank")
     for label, waits in (("range window", range_waits), ("Doppler window", doppler_waits)):
         if len(waits) < MIN_BUSY_READS:
             errors.append(f"{label}: only {len(waits)} reads while the unit read the bank")
