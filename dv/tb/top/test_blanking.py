@@ -83,16 +83,24 @@ def burst_plan(rng, profile, chirps):
     return cases
 
 
-def range_frame(rng, profile):
-    """Return a frame of quiet chirps with a burst case on each, and the cases."""
+def range_frame(rng, profile, short=None):
+    """Return a frame of quiet chirps with a burst case on each, and the cases.
+
+    short gives (position, valids, burst start) of a chirp cut off by the next chirp-start.
+    """
     events = [FrameStart()]
     chirps = []
     for position in range(profile.positions):
-        chirp = radar_chirp(rng, position % profile.tx_slots, profile.points, tone_scale=QUIET_SCALE,
+        valids = short[1] if short and position == short[0] else profile.points
+        chirp = radar_chirp(rng, position % profile.tx_slots, profile.points, valids=valids, tone_scale=QUIET_SCALE,
                             lane_dc=rng.integers(-1000, 1000, (2, ingest.NUM_LANES)))
         chirps.append(chirp)
         events.append(ChirpStart(chirp, int(rng.integers(20, 60))))
     cases = burst_plan(rng, profile, chirps)
+    if short:
+        position, valids, start = short
+        add_burst(chirps[position], ingest.lane_ranks(profile.lane_mask)[:1], start, 2)
+        cases[position] = f"short chirp of {valids} valids, burst at {start}"
     return events, cases
 
 
@@ -116,14 +124,18 @@ async def test_blank_bursts(dut):
     env.start_watchdog(frame_budget(RANGE, 2), "blank bursts")
     await start_range(env, RANGE)
     errors = []
-    for number in range(2):
-        events, cases = range_frame(env.rng, RANGE)
+    for number, short in enumerate((None, (9, 40, 33))):
+        events, cases = range_frame(env.rng, RANGE, short)
         env.progress(f"frame {number}: " + "; ".join(cases[:8]))
         await env.run(events)
         await env.wait_irq(rp.IRQ_FRAME_DONE, 60_000, f"frame {number}")
         await env.write(rp.REG_IRQ_STATUS, rp.IRQ_FRAME_DONE)
     errors += env.check_memory()
     errors += await env.check_counters()
+    short = env.model.frames[1].fates[9]
+    env.progress(f"short chirp: causes {short.causes}, {short.blanked} samples blanked before the cut")
+    if ingest.CAUSE_SHORT not in short.causes or short.blanked == 0:
+        errors.append("the short chirp is not dropped as SHORT with blanked samples in the model")
     await check_blanked(env, errors, "two frames")
     env.stop_watchdog()
     report(errors, "blank bursts")
