@@ -6,8 +6,10 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 import spec_tables as spec
+from angle_env import angle_profile, linear_array, random_calibration
 from frame_env import (DOPPLER_WINDOW_ENTRIES, POST_CYCLES, FrameEnv, doppler_window_address, frame_profile,
                        post_budget, random_targets, scene_events)
+from mrs_model import frame as fm
 from mrs_model import ingest
 from mrs_model import range_path as rp
 from top_env import report, seed_for
@@ -17,6 +19,7 @@ NUMBER_WORDS = {"no": 0, "one": 1, "two": 2, "three": 3, "four": 4}
 TARGETS = 2
 SNR_DB = (20.0, 26.0)
 MIN_BUSY_READS = 200
+CHANNELS = 192
 
 PROFILE = frame_profile(range_window_enable=True, doppler_window_enable=True)
 
@@ -138,3 +141,46 @@ async def test_table_read_wait(dut):
         env.progress(f"{label}: {len(waits)} reads, {waited} with a wait state, longest {longest}")
     env.stop_watchdog()
     report(errors, "table read wait")
+
+
+@cocotb.test()
+async def test_table_read_wait_angle(dut):
+    """Calibration and array-map banks read through the post-processing of a frame with the angle pass."""
+    bound = stated_bound()
+    profile = angle_profile()
+    env = FrameEnv(dut, seed_for("table_read_wait_angle"))
+    await env.reset()
+    env.start_watchdog(post_budget(profile, 1) + 200_000, "table read wait, angle pass")
+    monitor = WaitMonitor(dut)
+    array_map = linear_array(profile.channels, 1 << profile.azimuth_log_size)
+    calibration = random_calibration(env.rng)
+    await env.start_frames(profile, calibration=calibration, array_map=array_map)
+    errors = []
+    if bound is None:
+        errors.append("the interface chapter states no bound on the wait states of a table read")
+
+    # Play the frame, then read both angle banks until the frame is done
+    targets = random_targets(env.rng, profile, TARGETS, SNR_DB)
+    await env.run(scene_events(env.rng, profile, targets, array_map=array_map))
+    since = env.cycles()
+    bank = profile.calibration_bank
+    addresses = [fm.calibration_address(bank, channel) for channel in range(CHANNELS)]
+    addresses += [fm.array_map_address(bank, channel) for channel in range(CHANNELS)]
+    words = list(calibration[:CHANNELS]) + list(array_map[:CHANNELS])
+
+    async def post_done():
+        return await env.read(rp.REG_FRAMES_DONE) >= 1
+
+    reads = await read_bank_until(env, addresses, words, post_done, errors, "angle tables")
+    monitor.stop()
+    waits = monitor.reads_in(fm.calibration_address(bank, 0), fm.calibration_address(bank, CHANNELS), since)
+    waits += monitor.reads_in(fm.array_map_address(bank, 0), fm.array_map_address(bank, CHANNELS), since)
+    longest = max(waits, default=0)
+    env.progress(f"angle tables: {reads} reads through the post-processing, {sum(1 for w in waits if w)} with a "
+                 f"wait state, longest {longest}")
+    if len(waits) < MIN_BUSY_READS:
+        errors.append(f"angle tables: only {len(waits)} reads during the post-processing")
+    if bound is not None and longest > bound:
+        errors.append(f"angle tables: a read waited {longest} cycles, the bound is {bound}")
+    env.stop_watchdog()
+    report(errors, "table read wait, angle pass")
