@@ -138,11 +138,13 @@ def register_map(path=INTERFACE_DOC) -> dict:
         irq_mask |= 1 << int(bit)
     registers = {}
     by_name = {}
+    previous = None
 
     def add(addresses, name, access, reset, fields_text, shadowed):
+        nonlocal previous
         reference = re.search(r"^as ([A-Z][A-Z0-9_]*)$", fields_text)
         if fields_text == "as above":
-            fields = dict(by_name[add.previous])
+            fields = dict(by_name[previous])
         elif reference:
             fields = dict(by_name[reference.group(1)])
         elif "see the interrupt table" in fields_text or "per IRQ_STATUS bit" in fields_text:
@@ -150,7 +152,7 @@ def register_map(path=INTERFACE_DOC) -> dict:
         else:
             fields = field_bits(fields_text)
         by_name[name] = fields
-        add.previous = name
+        previous = name
         mask = 0
         for bits in fields.values():
             mask |= bits
@@ -161,9 +163,8 @@ def register_map(path=INTERFACE_DOC) -> dict:
             word_mask = mask >> (32 * index) & WORD_MASK
             word_fields = {key: bits >> (32 * index) & WORD_MASK for key, bits in fields.items()}
             registers[address] = Register(address, name, access, reset >> (32 * index) & WORD_MASK, word_mask,
-                                          {key: bits for key, bits in word_fields.items()}, shadowed, half)
+                                          word_fields, shadowed, half)
 
-    add.previous = None
     for row in table(tables, "Control and status").rows:
         address, name, access, reset, fields_text = row
         reset_value = text_reset(name, path) if reset == "see text" else parse_number(reset)
