@@ -86,59 +86,68 @@ async def test_ecc_single_traffic(dut):
     report(errors, "single-bit errors under traffic")
 
 
+def frame_header(env, number):
+    base = env.result(number).list_base
+    for list_base, header, _, _ in env.lists:
+        if list_base == base and fm.unpack_header(header)["frame"] == number:
+            return fm.unpack_header(header)
+    return None
+
+
+async def expect_marked(env, number, doubles, errors):
+    """Check the double-bit count, the interrupt and bit 52 of a frame whose data is undefined."""
+    count = await env.read(REG_ECC_DOUBLE)
+    if count != doubles:
+        errors.append(f"frame {number}: ECC_DOUBLE {count}, expected {doubles}")
+    status = await env.read(rp.REG_IRQ_STATUS)
+    if not status & rp.IRQ_ECC_DOUBLE:
+        errors.append(f"frame {number}: IRQ_STATUS {status:#x} lacks ECC_DOUBLE")
+    if not int(env.dut.irq.value):
+        errors.append(f"frame {number}: irq low with ECC_DOUBLE set and enabled")
+    seen = frame_header(env, number)
+    if seen is None:
+        errors.append(f"frame {number}: no list header written")
+        return
+    env.progress(f"frame {number}: ECC_DOUBLE {count}, header bits {seen}")
+    if not seen["ecc_double"]:
+        errors.append(f"frame {number}: header bit 52 clear after a double-bit error")
+    if seen["dropped"] or seen["aborted"] or seen["read_error"] or seen["write_error"]:
+        errors.append(f"frame {number}: header has other error bits set: {seen}")
+    await env.write(rp.REG_IRQ_STATUS, status)
+
+
 @cocotb.test()
 async def test_ecc_double_traffic(dut):
-    """A double-bit error in the chirp buffer during the chirps and in both rings during the Doppler pass."""
+    """Double-bit errors: chirp buffer in frame 0's chirps, both rings in frame 1's Doppler pass."""
     env = FrameEnv(dut, seed_for("ecc_double_traffic"))
     await env.reset()
-    env.start_watchdog(post_budget(PROFILE, 2), "double-bit errors")
+    env.start_watchdog(post_budget(PROFILE, 3), "double-bit errors")
     await env.start_frames(PROFILE, irq_enable=rp.IRQ_ECC_DOUBLE)
     errors = []
 
     # Chirp buffer during frame 0's chirps
     await inject_during(env, scene(env), INJECT_DOUBLE | INJECT_CHIRP_BUFFER, 1, 4000)
-    count = await env.read(REG_ECC_DOUBLE)
-    env.progress(f"ECC_DOUBLE {count} after the chirps of frame 0")
+    await env.wait_frames_done(1, POST_CYCLES, "frame 0")
+    await expect_marked(env, 0, 1, errors)
 
-    # Both rings once the Doppler pass has started, when no range transform is left
+    # Both rings once frame 1's Doppler pass has started, when no range transform is left
+    await env.run(scene(env))
     await wait_post_active(env, 40_000)
     await env.write(rp.REG_ERR_INJECT, INJECT_DOUBLE | INJECT_REORDER_0 | INJECT_REORDER_1)
-    await env.wait_frames_done(1, POST_CYCLES, "frame 0")
-    count = await env.read(REG_ECC_DOUBLE)
-    if count != 3:
-        errors.append(f"ECC_DOUBLE {count}, expected 3")
+    await env.wait_frames_done(2, POST_CYCLES, "frame 1")
+    await expect_marked(env, 1, 3, errors)
     single = await env.read(REG_ECC_SINGLE)
     if single:
         errors.append(f"ECC_SINGLE {single} after double-bit injections only")
-    status = await env.read(rp.REG_IRQ_STATUS)
-    if not status & rp.IRQ_ECC_DOUBLE:
-        errors.append(f"IRQ_STATUS {status:#x} lacks ECC_DOUBLE")
-    if not int(dut.irq.value):
-        errors.append("irq low with ECC_DOUBLE set and enabled")
 
-    # Frame 0's header is marked; its data after the error is undefined
-    base = env.result(0).list_base
-    headers = [header for list_base, header, _, _ in env.lists
-               if list_base == base and fm.unpack_header(header)["frame"] == 0]
-    if not headers:
-        errors.append("frame 0: no list header written")
-    else:
-        seen = fm.unpack_header(headers[0])
-        env.progress(f"frame 0 header {headers[0]:#x}")
-        if not seen["ecc_double"]:
-            errors.append("frame 0 header bit 52 clear after double-bit errors")
-        if seen["dropped"] or seen["aborted"] or seen["read_error"] or seen["write_error"]:
-            errors.append(f"frame 0 header has other error bits set: {seen}")
-
-    # Frame 1 runs clean and bit-exact with bit 52 clear
-    await env.write(rp.REG_IRQ_STATUS, status)
+    # Frame 2 runs clean and bit-exact with bit 52 clear
     await env.run(scene(env))
-    await env.wait_frames_done(2, POST_CYCLES, "frame 1")
-    errors += env.check_captured(1)
-    errors += env.check_cube(1)
-    if fm.unpack_header(env.result(1).header)["ecc_double"]:
-        errors.append("model marks frame 1 with a double-bit error")
+    await env.wait_frames_done(3, POST_CYCLES, "frame 2")
+    errors += env.check_captured(2)
+    errors += env.check_cube(2)
+    if fm.unpack_header(env.result(2).header)["ecc_double"]:
+        errors.append("model marks frame 2 with a double-bit error")
     if await env.read(REG_ECC_DOUBLE) != 3:
-        errors.append("ECC_DOUBLE changed during the clean frame 1")
+        errors.append("ECC_DOUBLE changed during the clean frame 2")
     env.stop_watchdog()
     report(errors, "double-bit errors under traffic")
