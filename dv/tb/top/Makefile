@@ -6,8 +6,8 @@ BUILD_DIR ?= $(REPO_ROOT)/build/tb_top
 SEED ?= 7
 
 # Groups run by CI, and the long ones outside it
-GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort angle_exact angle_load angle_read_error angle_abort angle_scenes regs_map irq ecc_traffic header_bits blanking table_read_wait
-NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort frame_scenes_long angle_exact angle_load angle_read_error angle_abort angle_scenes angle_load_long angle_scenes_long regs_map irq ecc_traffic header_bits blanking table_read_wait header_overflow
+GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort angle_exact angle_load angle_read_error angle_abort angle_scenes regs_map irq ecc_traffic header_bits blanking table_read_wait requests_meet
+NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort frame_scenes_long angle_exact angle_load angle_read_error angle_abort angle_scenes angle_load_long angle_scenes_long regs_map irq ecc_traffic header_bits blanking table_read_wait requests_meet header_overflow
 RANGE_GROUPS := $(filter-out $(NAMED_GROUPS),$(GROUPS))
 LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long header_overflow
 
