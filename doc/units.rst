@@ -155,16 +155,18 @@ frame is read at full rate and dropped. An angle transform always runs, also
 after an abort, so every transform that the angle unit offers returns its
 outputs and the unit can tell when its pass has drained.
 
-A frame with ``POST_ENABLE`` and ``ANGLE_CTRL.ENABLE`` moves from its CFAR and
-peak pass to its angle pass when the CFAR has ended (``cfar_seq_done``) and
-every range-Doppler write of the frame has its response. The sequencer does
-not wait for ``pk_seq_done`` there, because the peak grouping holds its
-records until the angle unit takes them. The angle pass ends at
-``ang_seq_done`` once ``pk_seq_done`` has also been seen and every angle
-transform has left its router, and the list header follows. A frame aborted
-during its CFAR and peak pass still enters the angle pass, with
-``seq_ang_abort`` high from ``seq_ang_start`` on, so that the angle unit takes
-its records and drops them. A frame aborted before that skips the pass.
+A frame with ``POST_ENABLE`` and ``ANGLE_CTRL.ENABLE`` gets ``seq_ang_start``
+in the cycle of its ``seq_cfar_start``, so the angle unit builds its tables
+during the CFAR pass and sees ``pk_seq_done`` even for an empty list. The
+frame moves from its CFAR and peak pass to its angle pass when the CFAR has
+ended (``cfar_seq_done``) and every range-Doppler write of the frame has its
+response. The sequencer does not wait for ``pk_seq_done`` there, because the
+peak grouping holds its records until the angle unit takes them. The angle
+pass ends at ``ang_seq_done`` once ``pk_seq_done`` has also been seen and
+every angle transform has left its router, and the list header follows. A
+frame aborted during its CFAR and peak pass still enters the angle pass, with
+``seq_ang_abort`` high from then on, so that the angle unit takes its records
+and drops them. A frame aborted before its CFAR pass skips the angle pass.
 
 The sequencer counts the blanked lane samples of each frame slot in 32 bits,
 saturating at 2\ :sup:`32` - 1, and clears the count when a new frame takes

@@ -199,10 +199,12 @@ module mrs_sequencer_post
       (frames_post_aborted[post_slot_q] || map_count_q == map_target_q);
   assign doppler_done = doppler_ready && drain_q == DrainWidth'(MapDrainCycles);
 
-  // A frame with the angle pass leaves detection when the CFAR has ended and
-  // its range-Doppler writes are answered, because the peak grouping holds
-  // its records until the angle unit takes them. An aborted frame still runs
-  // the pass, so the angle unit drops those records.
+  // Start the angle pass with the CFAR pass, so the angle unit sees the peak
+  // grouping's end of list even when the list is empty. The frame leaves
+  // detection when the CFAR has ended and its range-Doppler writes are
+  // answered, because the peak grouping holds its records until the angle
+  // unit takes them. An aborted frame still runs the pass, so the angle unit
+  // drops those records.
   assign angle_wanted = seq_frames[post_slot_q].post_enable && seq_frames[post_slot_q].angle_enable;
   assign angle_ready = cfar_done_seen_q && !frames_post_pending[post_slot_q];
 
@@ -259,7 +261,7 @@ module mrs_sequencer_post
     end else begin
       dr_start_q   <= start_doppler;
       cfar_start_q <= doppler_done && !frames_post_aborted[post_slot_q];
-      ang_start_q  <= detect_done && angle_wanted;
+      ang_start_q  <= doppler_done && !frames_post_aborted[post_slot_q] && angle_wanted;
       if (start_doppler) begin
         post_slot_q <= start_slot;
         dr_done_seen_q <= 1'b0;
