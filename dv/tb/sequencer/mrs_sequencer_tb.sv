@@ -249,6 +249,7 @@ module mrs_sequencer_tb
       .seq_dr_open_frame       (),
       .seq_dr_start            (dr_start),
       .seq_dr_frame            (dr_frame),
+      .seq_dr_abort            (),
       .dr_seq0_valid           (dr_valid[0]),
       .dr_seq0_ready           (dr_ready[0]),
       .dr_seq0_data            ('0),

@@ -15,6 +15,9 @@ CALIBRATION_BUSY = 8
 ARRAY_MAP_BUSY = 12
 WATCHDOG_CYCLES = 40_000
 
+# Cycles the stand-in angle unit waits for the frame to reach its angle phase
+ANGLE_ENTRY_CYCLES = 8
+
 
 def field(word, low, width):
     return word >> low & ((1 << width) - 1)
@@ -208,6 +211,19 @@ class Partners:
                 await RisingEdge(dut.clk)
                 continue
             frame = int(dut.ang_frame.value)
+            pulse = self.cycle
+            self.mark("angle pulse", slot=frame)
+            await RisingEdge(dut.clk)
+
+            # Take the records once the CFAR pass has ended and the frame is in its angle phase
+            while not any(cycle >= pulse and event == "CFAR done" and values.get("slot") == frame
+                          for cycle, event, values in self.events):
+                await RisingEdge(dut.clk)
+            await ClockCycles(dut.clk, ANGLE_ENTRY_CYCLES)
+            while self.hold_pending.get(frame, 0) > self.cycle:
+                await RisingEdge(dut.clk)
+            await ClockCycles(dut.clk, ANGLE_ENTRY_CYCLES)
+            await ReadOnly()
             aborted = int(dut.ang_abort.value)
             busy = int(dut.bank_busy.value)
             self.mark("angle start", slot=frame, abort=aborted, bank_busy=hex(busy))
@@ -284,7 +300,7 @@ def busy_bit(word, offset, bank):
 
 @cocotb.test()
 async def test_angle_pass_order(dut):
-    """A frame with the angle pass: start after the CFAR and the writes, next Doppler pass after it."""
+    """A frame with the angle pass: start with the CFAR, end after the writes, next Doppler pass after it."""
     partners = Partners(dut)
     await partners.start()
     errors = []
@@ -314,11 +330,15 @@ async def test_angle_pass_order(dut):
                  f"{angle_done}, next Doppler pass {doppler1}")
     if cfar_done is None or released is None or released <= cfar_done:
         errors.append(f"writes answered at {released}, not after the CFAR ended at {cfar_done}")
-    if angle_start is None or released is None or angle_start <= released:
-        errors.append(f"angle pass started at {angle_start}, before the writes were answered at {released}")
+    angle_pulse = partners.first("angle pulse", slot=slot0)
+    cfar_start = partners.first("CFAR start", slot=slot0)
+    if angle_pulse is None or angle_pulse != cfar_start:
+        errors.append(f"seq_ang_start at {angle_pulse}, expected with the CFAR start at {cfar_start}")
+    if angle_done is None or released is None or angle_done <= released:
+        errors.append(f"angle pass ended at {angle_done}, before the writes were answered at {released}")
     if doppler1 is None or angle_done is None or doppler1 <= angle_done:
         errors.append(f"next Doppler pass at {doppler1}, angle pass of the frame before ended at {angle_done}")
-    if partners.first("angle start", slot=slot1) is not None:
+    if partners.first("angle pulse", slot=slot1) is not None:
         errors.append("frame without the angle pass got seq_ang_start")
     if partners.angle_taken != 2 * DETECTIONS:
         errors.append(f"{partners.angle_taken} angle transforms entered the pipelines, expected {2 * DETECTIONS}")
