@@ -256,6 +256,8 @@ class Options:
     seq_ready: float = 1.0
     pipeline_latency: int = FFT_LATENCY
     route_gap: float = 0.0
+    route_gap_inside: float = 0.0
+    start_cycle: int = 2
     abort_after_out: int = -1
     measure: bool = False
 
@@ -349,7 +351,7 @@ class AngleEnv:
         record_next = 0
         record_shown = False
         list_done_cycle = None
-        start_cycle = 2 if angle else None
+        start_cycle = options.start_cycle if angle else None
         done_cycle = None
         first_take_cycle = None
         abort_cycle = None
@@ -434,6 +436,8 @@ class AngleEnv:
 
             # records taken from the table
             if record_shown and int(dut.pk_ang_ready.value):
+                if angle and cycle <= start_cycle:
+                    errors.append(f"record {record_next} taken at cycle {cycle}, before the pass start")
                 record_shown = False
                 record_next += 1
                 moved = True
@@ -679,9 +683,13 @@ class AngleEnv:
         start = max(cycle + options.pipeline_latency, lane_free[lane])
         if options.route_gap and self.rng.random() < options.route_gap:
             start += int(self.rng.integers(1, 6))
-        for position, sample in enumerate(out):
-            lanes_out[lane].append((start + position, sample))
-        lane_free[lane] = start + len(out)
+        when = start
+        for sample in out:
+            if options.route_gap_inside and self.rng.random() < options.route_gap_inside:
+                when += int(self.rng.integers(1, 3))
+            lanes_out[lane].append((when, sample))
+            when += 1
+        lane_free[lane] = when
         return errors
 
 
@@ -767,6 +775,18 @@ async def test_backpressure(dut):
                        log_elevation=3, array_map=array_map, detections=48)
     await env.run(scene, Options(gather_latency=150, gather_ready=0.4, record_rate=0.7, cw_ready=0.2,
                                  seq_ready=0.6, pipeline_latency=200, route_gap=0.5))
+
+
+@cocotb.test()
+async def test_late_start_and_output_gaps(dut):
+    """Records wait for a late pass start, and the pipeline outputs have gaps inside transforms."""
+    env, rng = make_env(dut, 314)
+    await env.reset()
+    array_map = grid_map(12, rows=[0, 1, 3], columns=4)
+    scene = make_scene(rng, "late start", lanes=4, tx_slots=3, log_loops=5, bins=16, log_azimuth=3,
+                       log_elevation=3, array_map=array_map, detections=24)
+    await env.run(scene, Options(start_cycle=300, gather_latency=90, pipeline_latency=150, route_gap=0.5,
+                                 route_gap_inside=0.3))
 
 
 @cocotb.test()
