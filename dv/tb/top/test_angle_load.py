@@ -153,3 +153,36 @@ async def run_load(dut, case, label):
 async def test_angle_load(dut):
     """About 240 detections in the angle pass while the next frame runs range at 80 % load."""
     await run_load(dut, SHORT, "angle_load")
+
+
+@cocotb.test()
+async def test_angle_rate(dut):
+    """The same dense frame alone: angle pass throughput with no range load."""
+    case = SHORT
+    env = FrameEnv(dut, seed_for("angle_rate"))
+    await env.reset()
+    env.start_watchdog(cycle_budget(case), "angle rate")
+    angle_bus = AngleBusMonitor(dut, case.dense.cube_bytes())
+    env.reader.latency = (READ_LATENCY_CYCLES, READ_LATENCY_CYCLES)
+    array_map = linear_array(case.dense.channels, 1 << case.dense.azimuth_log_size)
+    await env.start_frames(case.dense, calibration=random_calibration(env.rng), array_map=array_map)
+    targets = grid_targets(env.rng, case.dense)
+    events = [FrameStart(64)] + dense_chirps(env.rng, case.dense, targets, AMPLITUDE, array_map, gap=VALID_GAP,
+                                             chirp_delay=CHIRP_DELAY)
+    await env.run(events)
+    records = len(env.result(0).records)
+    env.progress(f"frame 0: {len(targets)} targets, the model lists {records} records")
+    await env.wait_frames_done(1, cycle_budget(case), "angle rate")
+    errors = await check_frames(env, [0], 0)
+
+    # Measure from the first gather to the last record
+    rate, span = angle_bus.throughput(0, records)
+    if rate is None:
+        errors.append(f"angle pass not measured: {len(angle_bus.records)} record writes seen")
+    else:
+        env.progress(f"angle pass alone: {records} detections in {span} cycles, {rate:.2f} detections per "
+                     f"microsecond at V {case.dense.channels}, A {1 << case.dense.azimuth_log_size}, one row, read "
+                     f"latency {READ_LATENCY_CYCLES} cycles")
+    angle_bus.stop()
+    env.stop_watchdog()
+    report(errors, "angle rate")
