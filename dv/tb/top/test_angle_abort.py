@@ -86,7 +86,7 @@ def check_aborted_header(env):
 
 
 def check_aborted_records(env, records, abort_cycle):
-    """Records of frame 0 written before the abort: a prefix of the list, each exact, none after the abort."""
+    """Records of frame 0: a prefix of its list, each exact, and at most one after the abort."""
     found = env.result(0)
     errors = []
     if sorted(records) != list(range(len(records))):
@@ -100,11 +100,13 @@ def check_aborted_records(env, records, abort_cycle):
     header_cycle = min(cycle for cycle, address in env.bus.aw if address == LIST_BASES[0])
     cycles = sorted(cycle for cycle, address in env.bus.aw if address in addresses and cycle < header_cycle)
     late = [cycle for cycle in cycles if cycle > abort_cycle]
-    env.progress(f"frame 0 wrote {len(records)} of its {len(found.records)} records before the abort at cycle "
+    env.progress(f"frame 0 wrote {len(records)} of its {len(found.records)} records, the abort came at cycle "
                  f"{abort_cycle}, AW at cycles {cycles}")
-    if late:
+
+    # only the record already offered to the cube writer may follow the abort
+    if len(late) > 1:
         errors.append(f"frame 0 wrote {len(late)} records after the frame-start that aborted it (cycle {abort_cycle}), "
-                      f"first AW at cycle {late[0]}")
+                      f"AW at cycles {late}")
     return errors
 
 
