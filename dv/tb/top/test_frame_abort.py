@@ -22,6 +22,9 @@ SHORT = frame_profile(lane_mask=0x0003)
 HELD_READS = 8
 SETTLE_CYCLES = 30_000
 
+# A long frame of 16 chirp positions, so frames 1 to 3 have twice as many positions as frame 0
+LONG_FEWER = frame_profile(tx_slots=1, group_chirps=16)
+
 # Eight lanes in two TX slots, so V = 16 and K = 32
 LOCKSTEP = frame_profile(lane_mask=0x0F0F)
 POLLS_PER_DONE_READ = 16
@@ -348,6 +351,48 @@ async def test_abort_stops_reads(dut):
         errors.append(f"{figures['taken_after']} of frame 0's read bursts were taken after the abort, at most the "
                       "one already on AR may be")
     report(errors, "reads after abort")
+
+
+@cocotb.test(expect_fail=True)
+async def test_abort_drops_whole_frame(dut):
+    """Frame 3 finds no slot after a frame 0 with fewer chirp positions: every chirp of frame 3 is a NO_BUFFER drop."""
+    env = FrameEnv(dut, seed_for("frame_abort_whole"))
+    await env.reset()
+    env.start_watchdog(post_budget(SHORT, 4) + SETTLE_CYCLES, "abort drops a whole frame")
+    await env.start_frames(LONG_FEWER, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
+
+    # Hold frame 0 in its Doppler pass, then play frames 1 to 3 with another profile
+    state = {"hold": True}
+    env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, HELD_READS, state))
+    await env.run(scene_events(env.rng, LONG_FEWER, random_targets(env.rng, LONG_FEWER, TARGETS, SNR_DB)))
+    await env.set_profile(SHORT)
+    events = []
+    for number in (1, 2, 3):
+        frame_events = scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB))
+        if number == 3:
+            for event in frame_events[1:]:
+                event.no_buffer = True
+        events += frame_events
+    env.progress(f"frame 0 has {LONG_FEWER.positions} chirp positions, frames 1 to 3 have {SHORT.positions}")
+    await env.run(events)
+
+    # Compare the chirp counters with the model, where frame 3 loses all of its chirps
+    errors = []
+    seen = await env.read_counters()
+    aborts = await env.read(REG_FRAMES_ABORTED)
+    model = env.model.counters
+    for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps"):
+        if seen[name] != model[name]:
+            errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
+    if aborts != 1:
+        errors.append(f"FRAMES_ABORTED {aborts}, expected 1")
+    env.progress("counters " + ", ".join(f"{name} {seen[name]} (model {model[name]})"
+                                          for name in ("chirps_stored", "chirps_dropped", "drop_cause",
+                                                       "extra_samples", "extra_chirps"))
+                 + f", FRAMES_ABORTED {aborts}")
+    state["hold"] = False
+    env.stop_watchdog()
+    report(errors, "abort drops a whole frame")
 
 
 async def poll_busy(env, cycles):
