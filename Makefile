@@ -19,7 +19,7 @@ JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 1); [ $$n -gt 4 ] && n=4; echo $$
 
 # Shipped builds and their file lists, package first
 TOPS ?= mrs_fft mrs_reorder mrs_ingest mrs_host mrs_cube_writer mrs_sequencer mrs_top \
-  mrs_doppler_reader mrs_nci mrs_cfar mrs_peak
+  mrs_doppler_reader mrs_nci mrs_cfar mrs_peak mrs_angle
 LISTS_mrs_fft := rtl/mrs_common.f rtl/mrs_fft.f
 LISTS_mrs_reorder := rtl/mrs_common.f rtl/mrs_reorder.f
 LISTS_mrs_ingest := rtl/mrs_common.f rtl/mrs_ingest.f
@@ -28,17 +28,18 @@ LISTS_mrs_cube_writer := rtl/mrs_common.f rtl/mrs_cube_writer.f
 LISTS_mrs_sequencer := rtl/mrs_common.f rtl/mrs_sequencer.f
 LISTS_mrs_top := rtl/mrs_common.f rtl/mrs_fft.f rtl/mrs_reorder.f rtl/mrs_ingest.f \
   rtl/mrs_host.f rtl/mrs_cube_writer.f rtl/mrs_sequencer.f rtl/mrs_doppler_reader.f \
-  rtl/mrs_nci.f rtl/mrs_cfar.f rtl/mrs_peak.f rtl/mrs_top.f
+  rtl/mrs_nci.f rtl/mrs_cfar.f rtl/mrs_peak.f rtl/mrs_angle.f rtl/mrs_top.f
 LISTS_mrs_doppler_reader := rtl/mrs_common.f rtl/mrs_doppler_reader.f
 LISTS_mrs_nci := rtl/mrs_common.f rtl/mrs_nci.f
 LISTS_mrs_cfar := rtl/mrs_common.f rtl/mrs_cfar.f
 LISTS_mrs_peak := rtl/mrs_common.f rtl/mrs_peak.f
+LISTS_mrs_angle := rtl/mrs_common.f rtl/mrs_fft.f rtl/mrs_angle.f
 CHECKER_LIST := rtl/mrs_checkers.f
 ALL_LISTS := $(LISTS_mrs_top) $(CHECKER_LIST)
 
 # Folders whose every file must be in exactly one list
 LISTED_DIRS := rtl/pkg rtl/common rtl/fft rtl/reorder rtl/ingest rtl/host rtl/cube_writer \
-  rtl/sequencer rtl/top rtl/doppler_reader rtl/nci rtl/cfar rtl/peak rtl/checkers
+  rtl/sequencer rtl/top rtl/doppler_reader rtl/nci rtl/cfar rtl/peak rtl/angle rtl/checkers
 
 # Macro simulation models, read as blackboxes by make elab
 MACRO_MODELS := \
@@ -71,7 +72,7 @@ help:
 	@echo "Targets:"
 	@echo "  lint           Verilator -Wall and slang on every shipped build, its checkers and the common modules"
 	@echo "  elab           Yosys read_slang elaboration: no latch, loop, undriven or multiply driven net"
-	@echo "  test           model tests, common unit tests and FFT testbench groups, JOBS=$(JOBS) in parallel"
+	@echo "  test           model tests, common and ingest unit tests, FFT and top testbench groups, JOBS=$(JOBS) in parallel"
 	@echo "  mutants        mutation testing of the units in MUTANT_UNITS ($(MUTANT_UNITS))"
 	@echo "  mutants-check  list mutant rows whose line no longer matches"
 	@echo "  acceptance     long top-level acceptance runs, outside CI"
@@ -150,7 +151,7 @@ FFT_BUILD := $(BUILD)/tb/fft
 FFT_JOBS := $(addprefix fft-,$(FFT_GROUPS))
 TOP_BUILD := $(BUILD)/tb/top
 TOP_JOBS := $(addprefix top-,$(TOP_GROUPS))
-TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect
+TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect sequencer doppler_reader host ingest angle
 .PHONY: $(addprefix test-job-,$(TEST_JOBS))
 
 # Run one test job, prefix its output and keep its status for the summary
@@ -186,8 +187,23 @@ test-job-fft-compile:
 $(addprefix test-job-,$(FFT_JOBS)): test-job-fft-%: test-job-fft-compile
 	$(call run_test,fft-$*,$(MAKE) --no-print-directory -C dv/tb/fft $* BUILD_DIR=$(FFT_BUILD))
 
+test-job-ingest:
+	$(call run_test,ingest,$(MAKE) --no-print-directory -C dv/tb/ingest BUILD_DIR=$(BUILD)/tb/ingest)
+
 test-job-detect:
 	$(call run_test,detect,$(MAKE) --no-print-directory -C dv/tb/detect BUILD_DIR=$(BUILD)/tb/detect)
+
+test-job-sequencer:
+	$(call run_test,sequencer,$(MAKE) --no-print-directory -C dv/tb/sequencer BUILD_DIR=$(BUILD)/tb/sequencer)
+
+test-job-doppler_reader:
+	$(call run_test,doppler_reader,$(MAKE) --no-print-directory -C dv/tb/doppler_reader BUILD_DIR=$(BUILD)/tb/doppler_reader)
+
+test-job-host:
+	$(call run_test,host,$(MAKE) --no-print-directory -C dv/tb/host BUILD_DIR=$(BUILD)/tb/host)
+
+test-job-angle:
+	$(call run_test,angle,$(MAKE) --no-print-directory -C dv/tb/angle BUILD_DIR=$(BUILD)/tb/angle)
 
 # Build the top-level testbench once, then its groups share the simulator
 test-job-top-compile:

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import fft, reorder
+from . import angle, fft, reorder
 from .fixed import rhe, sat
 
 SAMPLE_WIDTH = 16
@@ -329,14 +329,15 @@ def records(result: Detection, bin_start: int) -> list:
 
 
 def unpack_record(word: int) -> dict:
-    """Split a record into its fields."""
-    return {
+    """Split a record into its fields, the angle fields included."""
+    fields = {
         "range_bin": word & 0xFFFF,
         "doppler_bin": (word >> 16) & 0xFFFF,
         "value": (word >> 32) & 0xFFFF,
         "statistic": (word >> 48) & 0xFFFF,
-        "rest": word >> 64,
     }
+    fields.update(angle.unpack_angle(word))
+    return fields
 
 
 @dataclass
@@ -349,6 +350,7 @@ class HeaderFlags:
     ecc_double: bool = False
     dropped_chirps: int = 0
     fft_overflow: bool = False
+    blanked: int = 0
 
 
 def header(frame_number: int, count: int, overflow: int, flags: HeaderFlags = None) -> int:
@@ -365,8 +367,10 @@ def header(frame_number: int, count: int, overflow: int, flags: HeaderFlags = No
     word |= int(flags.ecc_double) << 52
     word |= int(flags.dropped_chirps > 0) << 53
     word |= int(flags.fft_overflow) << 54
+    word |= int(flags.blanked > 0) << 55
     word |= (flags.dropped_chirps & 0xFFFFFFFF) << 64
     word |= (overflow & 0xFFFFFFFF) << 96
+    word |= (flags.blanked & 0xFFFFFFFF) << 128
     return word
 
 

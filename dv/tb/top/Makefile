@@ -6,14 +6,14 @@ BUILD_DIR ?= $(REPO_ROOT)/build/tb_top
 SEED ?= 7
 
 # Groups run by CI, and the long ones outside it
-GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort \
+GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort angle_exact angle_load angle_read_error angle_abort angle_scenes regs_map irq ecc_traffic header_bits blanking table_read_wait \
   range_load range_load_84 range_load_83 range_load_81 frame_modes frame_sequence
-NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges \
-  frame_scenes frame_abort frame_scenes_long range_load range_load_84 range_load_83 range_load_81 \
-  frame_modes frame_sequence \
+NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_scenes frame_abort frame_scenes_long angle_exact angle_load angle_read_error angle_abort angle_scenes angle_load_long angle_scenes_long regs_map irq ecc_traffic header_bits blanking table_read_wait header_overflow \
+  range_load range_load_84 range_load_83 range_load_81 frame_modes frame_sequence \
   frame_modes_long frame_sequence_long range_load_long
 RANGE_GROUPS := $(filter-out $(NAMED_GROUPS),$(GROUPS))
-LONG_GROUPS := accept4k frame_scenes_long frame_modes_long frame_sequence_long range_load_long
+LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long header_overflow \
+  frame_modes_long frame_sequence_long range_load_long
 
 .PHONY: all long compile clean $(GROUPS) $(LONG_GROUPS)
 
@@ -45,7 +45,7 @@ else
 
 # Collect sources from the file lists of mrs_top
 TOP_LISTS := mrs_common.f mrs_fft.f mrs_reorder.f mrs_ingest.f mrs_host.f mrs_cube_writer.f mrs_sequencer.f \
-  mrs_doppler_reader.f mrs_nci.f mrs_cfar.f mrs_peak.f mrs_top.f mrs_checkers.f
+  mrs_doppler_reader.f mrs_nci.f mrs_cfar.f mrs_peak.f mrs_angle.f mrs_top.f mrs_checkers.f
 FILE_LISTS := $(addprefix $(REPO_ROOT)/rtl/,$(TOP_LISTS))
 LISTED := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(FILE_LISTS))
 RTL_SOURCES := $(foreach file,$(LISTED),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file)))

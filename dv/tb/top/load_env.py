@@ -1,7 +1,5 @@
 """Pipeline sharing figures"""
 
-import os
-import re
 from dataclasses import dataclass, fields
 
 import cocotb
@@ -20,19 +18,9 @@ MAX_IDLE_CYCLES = 8
 BUSY_MARGIN = 0.05
 MAX_FFT_SIZE = 4096
 
-
-def package_value(name):
-    path = os.path.join(os.path.dirname(__file__), "..", "..", "..", "rtl", "pkg", "mrs_pkg.sv")
-    with open(path, encoding="utf-8") as handle:
-        match = re.search(rf"localparam\s+int\s+unsigned\s+{name}\s*=\s*(\d+)\s*;", handle.read())
-    if match is None:
-        raise ValueError(f"{name} not found in mrs_pkg")
-    return int(match.group(1))
-
-
-# The pipeline depth of the range-job bound is the FFT latency
-FFT_LATENCY = package_value("FftLatency")
-RANGE_WAIT_LIMIT = MAX_FFT_SIZE + FFT_LATENCY
+# A ready range transform waits at most one 4,096-point transform and the input path
+RANGE_INPUT_PATH = 16
+RANGE_WAIT_LIMIT = MAX_FFT_SIZE + RANGE_INPUT_PATH
 
 
 def describe_kind(kind):

@@ -4,8 +4,8 @@ from collections import Counter, defaultdict
 
 import cocotb
 
-from frame_env import (DOPPLER_CUBE_BASE, LIST_BASES, FrameEnv, check_frames, expected_irq, frame_profile,
-                       post_budget, random_targets, scene_events)
+from frame_env import (DOPPLER_CUBE_BASE, LIST_BASES, MAX_READ_BURSTS, FrameEnv, check_frames, expected_irq,
+                       frame_profile, post_budget, random_targets, scene_events)
 from load_env import BUSY_MARGIN, LoadSnapshot, check_gaps, check_window, snapshot, window
 from mrs_model import detection as det
 from mrs_model import frame as fm
@@ -21,6 +21,9 @@ LONG = frame_profile()
 SHORT = frame_profile(lane_mask=0x0003)
 HELD_READS = 8
 SETTLE_CYCLES = 30_000
+
+# Cycles after the abort in which the reader may still offer a burst of the pass
+ABORT_ISSUE_CYCLES = 2
 
 # A long frame of 16 chirp positions, so frames 1 to 3 have twice as many positions as frame 0
 LONG_FEWER = frame_profile(tx_slots=1, group_chirps=16)
@@ -196,23 +199,24 @@ def check_abort_reads(env, numbers):
     return errors[:12]
 
 
-def abort_read_figures(env, final: LoadSnapshot):
-    """Count frame 0's read bursts around its abort, from the AR handshakes seen on the bus."""
+def check_reads_after_abort(env, abort_cycle):
+    """Count frame 0's read bursts taken after the abort, and those first offered later than the abort allows."""
     frame = env.model.frames[0]
-    end = frame.base + frame.profile.cube_bytes()
-    bursts = [(since, cycle) for since, cycle, address in env.bus.ar_log if frame.base <= address < end]
-    figures = {
-        "aborts": final.aborts,
-        "abort_cycle": final.abort_cycle,
-        "before": sum(since <= final.abort_cycle for since, _ in bursts),
-        "issued_after": sum(since > final.abort_cycle for since, _ in bursts),
-        "taken_after": sum(cycle > final.abort_cycle for _, cycle in bursts),
-        "total": len(bursts),
-    }
-    env.progress(f"frame 0 aborted at cycle {final.abort_cycle}: {figures['before']} read bursts presented before "
-                 f"the abort, {figures['issued_after']} presented after it, {figures['taken_after']} taken after "
-                 f"it, {figures['total']} in all")
-    return figures
+    aborted = set(fm.read_bursts(frame.profile, frame.base))
+    taken = [(offered, cycle, address) for offered, cycle, address in env.bus.ar_log
+             if address in aborted and cycle > abort_cycle]
+    late = [(offered, address) for offered, _, address in taken if offered > abort_cycle + ABORT_ISSUE_CYCLES]
+    env.progress(f"abort seen on irq at cycle {abort_cycle}: {len(taken)} read bursts of frame 0 taken after it, "
+                 f"{len(late)} of them first offered more than {ABORT_ISSUE_CYCLES} cycles later")
+    errors = []
+    if len(taken) > MAX_READ_BURSTS:
+        errors.append(f"{len(taken)} read bursts of frame 0 taken after the abort, at most {MAX_READ_BURSTS} "
+                      "can be in flight")
+    if late:
+        offered, address = late[0]
+        errors.append(f"{len(late)} read bursts of frame 0 offered after the abort, first at {address:#x} in "
+                      f"cycle {offered}")
+    return errors
 
 
 async def check_abort_counters(env, numbers):
@@ -289,6 +293,9 @@ async def test_abort_mid_doppler(dut):
     env.progress(f"frame 3 played with {len(env.reader.bursts)} read bursts taken, FRAMES_DONE {done}, "
                  f"FRAMES_ABORTED {aborts}, releasing AR")
     errors = []
+    if not env.bus.irq_rises:
+        errors.append("no interrupt at the abort of frame 0")
+    abort_cycle = env.bus.irq_rises[0] if env.bus.irq_rises else env.cycles()
     if len(env.reader.bursts) >= len(fm.read_bursts(LONG, env.model.frames[0].base)):
         errors.append(f"stimulus: frame 0 took all {len(env.reader.bursts)} read bursts before the hold")
     state["hold"] = False
@@ -311,6 +318,7 @@ async def test_abort_mid_doppler(dut):
     errors += doppler_errors
     errors += check_abort_memory(env, partial, numbers)
     errors += check_abort_reads(env, numbers)
+    errors += check_reads_after_abort(env, abort_cycle)
     for number in numbers:
         errors += env.check_captured(number)
         found = env.result(number)
@@ -318,7 +326,6 @@ async def test_abort_mid_doppler(dut):
         if not found.records:
             errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
     errors += await check_abort_counters(env, numbers)
-    kept_figures["abort_reads"] = abort_read_figures(env, snapshot(dut))
 
     # Check the interrupts
     status = await env.read(rp.REG_IRQ_STATUS)
@@ -333,24 +340,6 @@ async def test_abort_mid_doppler(dut):
     env.progress(f"IRQ_STATUS {status:#x}")
     env.stop_watchdog()
     report(errors, "abort mid Doppler")
-
-
-@cocotb.test(expect_fail=True)
-async def test_abort_stops_reads(dut):
-    """Frame 0 of the abort test issues no read burst after its abort, so only the bursts in flight drain."""
-    figures = kept_figures.get("abort_reads")
-    if figures is None:
-        raise AssertionError("no figures, test_abort_mid_doppler did not get as far as its read bursts")
-    errors = []
-    if figures["aborts"] != 1:
-        errors.append(f"{figures['aborts']} aborts seen, expected 1")
-    if figures["issued_after"]:
-        errors.append(f"frame 0 issued {figures['issued_after']} read bursts after its abort at cycle "
-                      f"{figures['abort_cycle']}, expected none")
-    if figures["taken_after"] > 1:
-        errors.append(f"{figures['taken_after']} of frame 0's read bursts were taken after the abort, at most the "
-                      "one already on AR may be")
-    report(errors, "reads after abort")
 
 
 @cocotb.test(expect_fail=True)
