@@ -154,9 +154,8 @@ and while a Doppler or angle transform is offered for that pipeline. Range
 transforms are served in the order of the ingest, so the oldest one not yet
 started waits from the cycle in which it became the oldest (the cycle after
 the previous one started, or the cycle it was offered) to the cycle of its
-first sample. The guaranteed bound of that wait is 4,096 cycles plus the
-pipeline depth, which is the FFT latency ``mrs_pkg::FftLatency`` (4,150
-cycles), 8,246 cycles in all. When work is queued for a pipeline in the cycle
+first sample, and the top-level testbench holds that wait to the bound above,
+4,112 cycles. When work is queued for a pipeline in the cycle
 after it takes the last sample of a transform, the pipeline leaves at most 8
 advancing cycles without input, while work is queued, before the next
 transform, whatever the two sizes. A transform that becomes ready while its

@@ -231,7 +231,9 @@ module mrs_top_tb
       .seq_fft_desc({u_top.seq_fft1_desc, u_top.seq_fft0_desc}),
       .ing_seq_job_valid(u_top.ing_seq_job_valid),
       .seq_ing_job_ready(u_top.seq_ing_job_ready),
-      .post_seq_valid({u_top.dr_seq1_valid, u_top.dr_seq0_valid}),
+      .post_seq_valid({
+        u_top.dr_seq1_valid || u_top.ang_seq1_valid, u_top.dr_seq0_valid || u_top.ang_seq0_valid
+      }),
       .seq_host_frame_aborted(u_top.seq_host_event.frame_aborted),
       .monitor_cycle(),
       .monitor_samples(),

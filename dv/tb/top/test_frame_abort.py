@@ -25,6 +25,9 @@ SETTLE_CYCLES = 30_000
 # Cycles after the abort in which the reader may still offer a burst of the pass
 ABORT_ISSUE_CYCLES = 2
 
+# A long frame of 16 chirp positions, so frames 1 to 3 have twice as many positions as frame 0
+LONG_FEWER = frame_profile(tx_slots=1, group_chirps=16)
+
 # Eight lanes in two TX slots, so V = 16 and K = 32
 LOCKSTEP = frame_profile(lane_mask=0x0F0F)
 POLLS_PER_DONE_READ = 16
@@ -216,25 +219,6 @@ def check_reads_after_abort(env, abort_cycle):
     return errors
 
 
-def abort_read_figures(env, final: LoadSnapshot):
-    """Count frame 0's read bursts around its abort, from the AR handshakes seen on the bus."""
-    frame = env.model.frames[0]
-    end = frame.base + frame.profile.cube_bytes()
-    bursts = [(since, cycle) for since, cycle, address in env.bus.ar_log if frame.base <= address < end]
-    figures = {
-        "aborts": final.aborts,
-        "abort_cycle": final.abort_cycle,
-        "before": sum(since <= final.abort_cycle for since, _ in bursts),
-        "issued_after": sum(since > final.abort_cycle for since, _ in bursts),
-        "taken_after": sum(cycle > final.abort_cycle for _, cycle in bursts),
-        "total": len(bursts),
-    }
-    env.progress(f"frame 0 aborted at cycle {final.abort_cycle}: {figures['before']} read bursts presented before "
-                 f"the abort, {figures['issued_after']} presented after it, {figures['taken_after']} taken after "
-                 f"it, {figures['total']} in all")
-    return figures
-
-
 async def check_abort_counters(env, numbers):
     """Exact counters from the model, with frame 0's partial Doppler work between none and all of it."""
     errors = []
@@ -342,7 +326,6 @@ async def test_abort_mid_doppler(dut):
         if not found.records:
             errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
     errors += await check_abort_counters(env, numbers)
-    kept_figures["abort_reads"] = abort_read_figures(env, snapshot(dut))
 
     # Check the interrupts
     status = await env.read(rp.REG_IRQ_STATUS)
@@ -360,21 +343,45 @@ async def test_abort_mid_doppler(dut):
 
 
 @cocotb.test(expect_fail=True)
-async def test_abort_stops_reads(dut):
-    """Frame 0 of the abort test issues no read burst after its abort, so only the bursts in flight drain."""
-    figures = kept_figures.get("abort_reads")
-    if figures is None:
-        raise AssertionError("no figures, test_abort_mid_doppler did not get as far as its read bursts")
+async def test_abort_drops_whole_frame(dut):
+    """Frame 3 finds no slot after a frame 0 with fewer chirp positions: every chirp of frame 3 is a NO_BUFFER drop."""
+    env = FrameEnv(dut, seed_for("frame_abort_whole"))
+    await env.reset()
+    env.start_watchdog(post_budget(SHORT, 4) + SETTLE_CYCLES, "abort drops a whole frame")
+    await env.start_frames(LONG_FEWER, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
+
+    # Hold frame 0 in its Doppler pass, then play frames 1 to 3 with another profile
+    state = {"hold": True}
+    env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, HELD_READS, state))
+    await env.run(scene_events(env.rng, LONG_FEWER, random_targets(env.rng, LONG_FEWER, TARGETS, SNR_DB)))
+    await env.set_profile(SHORT)
+    events = []
+    for number in (1, 2, 3):
+        frame_events = scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB))
+        if number == 3:
+            for event in frame_events[1:]:
+                event.no_buffer = True
+        events += frame_events
+    env.progress(f"frame 0 has {LONG_FEWER.positions} chirp positions, frames 1 to 3 have {SHORT.positions}")
+    await env.run(events)
+
+    # Compare the chirp counters with the model, where frame 3 loses all of its chirps
     errors = []
-    if figures["aborts"] != 1:
-        errors.append(f"{figures['aborts']} aborts seen, expected 1")
-    if figures["issued_after"]:
-        errors.append(f"frame 0 issued {figures['issued_after']} read bursts after its abort at cycle "
-                      f"{figures['abort_cycle']}, expected none")
-    if figures["taken_after"] > 1:
-        errors.append(f"{figures['taken_after']} of frame 0's read bursts were taken after the abort, at most the "
-                      "one already on AR may be")
-    report(errors, "reads after abort")
+    seen = await env.read_counters()
+    aborts = await env.read(REG_FRAMES_ABORTED)
+    model = env.model.counters
+    for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps"):
+        if seen[name] != model[name]:
+            errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
+    if aborts != 1:
+        errors.append(f"FRAMES_ABORTED {aborts}, expected 1")
+    env.progress("counters " + ", ".join(f"{name} {seen[name]} (model {model[name]})"
+                                          for name in ("chirps_stored", "chirps_dropped", "drop_cause",
+                                                       "extra_samples", "extra_chirps"))
+                 + f", FRAMES_ABORTED {aborts}")
+    state["hold"] = False
+    env.stop_watchdog()
+    report(errors, "abort drops a whole frame")
 
 
 async def poll_busy(env, cycles):
