@@ -20,6 +20,7 @@ TARGETS = 2
 SNR_DB = (20.0, 26.0)
 MIN_BUSY_READS = 200
 CHANNELS = 192
+STOP_CHECK = 32
 
 PROFILE = frame_profile(range_window_enable=True, doppler_window_enable=True)
 
@@ -66,15 +67,16 @@ class WaitMonitor:
                 if not write and low <= address < high and cycle >= since]
 
 
-async def read_bank_until(env, addresses, table, stop, errors, label):
+async def read_bank_until(env, addresses, table, stop, errors, label, stride=1):
     """Read a table bank over and over until stop() holds, checking every value."""
     reads = 0
-    while not await stop():
-        for index in range(0, len(addresses), 8):
-            seen = await env.read(addresses[index])
-            reads += 1
-            if seen != table[index] and len(errors) < 20:
-                errors.append(f"{label} entry {index}: read {seen:#x}, loaded {table[index]:#x}")
+    index = 0
+    while reads % STOP_CHECK or not await stop():
+        seen = await env.read(addresses[index])
+        reads += 1
+        if seen != table[index] and len(errors) < 20:
+            errors.append(f"{label} entry {index}: read {seen:#x}, loaded {table[index]:#x}")
+        index = (index + stride) % len(addresses)
     return reads
 
 
@@ -103,7 +105,7 @@ async def test_table_read_wait(dut):
     async def player_done():
         return player.done()
 
-    reads = await read_bank_until(env, range_addresses, range_table, player_done, errors, "range window")
+    reads = await read_bank_until(env, range_addresses, range_table, player_done, errors, "range window", stride=7)
     await player
     range_waits = monitor.reads_in(0x4000 + 0x2000 * PROFILE.range_window_bank,
                                    0x6000 + 0x2000 * PROFILE.range_window_bank, since)
