@@ -432,8 +432,8 @@ module mrs_sequencer_chk
 
   // Check the start of the angle pass and its abort level
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      seq_ang_start |-> phase[seq_ang_frame] == FrameAngle)
-  else $error("mrs_sequencer_chk: angle pass started for a frame not in its angle phase");
+      seq_ang_start |-> phase[seq_ang_frame] == FrameDetect)
+  else $error("mrs_sequencer_chk: angle pass started for a frame not in its CFAR and peak pass");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       seq_ang_abort |-> phase[seq_ang_frame] == FrameAngle && aborted[seq_ang_frame])
