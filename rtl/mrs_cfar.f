@@ -1,5 +1,4 @@
 rtl/cfar/mrs_cfar_reciprocal_rom.sv
-rtl/cfar/mrs_cfar_popcount.sv
 rtl/cfar/mrs_cfar_scan.sv
 rtl/cfar/mrs_cfar_flags.sv
 rtl/cfar/mrs_cfar_window.sv
