@@ -14,8 +14,8 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(BUILD)/ccache
 endif
 
-# Parallel jobs of make test and make mutants, at most four
-JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 1); [ $$n -gt 4 ] && n=4; echo $$n)
+# Parallel jobs of make test and make mutants, one per core up to eight
+JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 1); [ $$n -gt 8 ] && n=8; echo $$n)
 
 # Shipped builds and their file lists, package first
 TOPS ?= mrs_fft mrs_reorder mrs_ingest mrs_host mrs_cube_writer mrs_sequencer mrs_top \
