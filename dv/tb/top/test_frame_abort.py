@@ -32,7 +32,7 @@ LONG_FEWER = frame_profile(tx_slots=1, group_chirps=16)
 LOCKSTEP = frame_profile(lane_mask=0x0F0F)
 POLLS_PER_DONE_READ = 16
 
-# Figures that the expected-failure tests below check, filled by the tests before them
+# Figures that the tests below check, filled by the tests before them
 kept_figures = {}
 
 
@@ -464,7 +464,7 @@ async def test_doppler_lockstep(dut):
     report(errors, "Doppler lockstep")
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_doppler_rate(dut):
     """The Doppler pass of the lockstep frame keeps both pipelines busy within 5 % of the ideal."""
     if "doppler_span" not in kept_figures:

@@ -85,7 +85,7 @@ async def run_frames(dut, label, profiles, frame_gaps=None):
     return env, errors, final
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_long_then_short(dut):
     """512 points with 256 bins kept, then three frames of 64 points and 32 loops, none aborted, all exact."""
     profiles = sequence_profiles(LONG, SHORT, SHORT_FRAMES)
@@ -105,7 +105,7 @@ async def test_size_changes(dut):
     report(errors, "size changes")
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_doppler_to_range_change(dut):
     """A range transform starts in the cycle after a Doppler transform ended, in the frames of test_size_changes."""
     report(check_abutting(["Doppler to range"], "Doppler to range"), "Doppler to range")
