@@ -15,6 +15,8 @@ from top_env import ChirpStart, FrameStart, apply_events, event_cycles, player_r
 
 RANGE_WINDOW_BASE = 0x4000
 RANGE_WINDOW_STRIDE = 0x2000
+REG_FRAMES_ABORTED = 0x240
+STATUS_ACTIVE_MASK = 0xF
 
 
 class BeatLog:
@@ -235,12 +237,12 @@ async def wait_done_or_idle(env, count, cycles, label, poll=256):
     start = env.cycles()
     idle_polls = 0
     while True:
-        done = await env.read(0x23C)
+        done = await env.read(rp.REG_FRAMES_DONE)
         if done >= count:
             env.progress(f"{label}: FRAMES_DONE {done} after {env.cycles() - start} cycles")
             return
         status = await env.read(rp.REG_STATUS)
-        idle_polls = idle_polls + 1 if status & 0xF == 0 else 0
+        idle_polls = idle_polls + 1 if status & STATUS_ACTIVE_MASK == 0 else 0
         if idle_polls >= 4 or env.cycles() - start > cycles:
             await print_state(env)
             raise AssertionError(f"{label}: FRAMES_DONE {done}, expected {count}, STATUS {status:#x} after "
@@ -250,9 +252,10 @@ async def wait_done_or_idle(env, count, cycles, label, poll=256):
 
 async def print_state(env):
     """Print the frame counters, the drops and every list header written, to explain a stuck sequence."""
-    names = {"CHIRPS_STORED": 0x200, "CHIRPS_DROPPED": 0x204, "DROP_CAUSE": 0x208, "EXTRA_SAMPLES": 0x20C,
-             "EXTRA_CHIRPS": 0x210, "FRAMES_DONE": 0x23C,
-             "FRAMES_ABORTED": 0x240, "CONFIG_ERRORS": 0x244, "FRAME_NUMBER": rp.REG_FRAME_NUMBER,
+    names = {"CHIRPS_STORED": rp.REG_CHIRPS_STORED, "CHIRPS_DROPPED": rp.REG_CHIRPS_DROPPED,
+             "DROP_CAUSE": rp.REG_DROP_CAUSE, "EXTRA_SAMPLES": rp.REG_EXTRA_SAMPLES, "EXTRA_CHIRPS": rp.REG_EXTRA_CHIRPS,
+             "FRAMES_DONE": rp.REG_FRAMES_DONE, "FRAMES_ABORTED": REG_FRAMES_ABORTED,
+             "CONFIG_ERRORS": rp.REG_CONFIG_ERRORS, "FRAME_NUMBER": rp.REG_FRAME_NUMBER,
              "IRQ_STATUS": rp.REG_IRQ_STATUS}
     values = {name: await env.read(address) for name, address in names.items()}
     env.progress("state: " + ", ".join(f"{name} {value:#x}" for name, value in values.items()))
@@ -282,7 +285,7 @@ async def check_sequence(env, profiles, log):
         "output_saturations": env.model.counters["output_saturations"] + sum(found.saturations for found in results),
     }
     errors += await env.check_counters(extra)
-    aborted = await env.read(0x240)
+    aborted = await env.read(REG_FRAMES_ABORTED)
     if aborted:
         errors.append(f"FRAMES_ABORTED {aborted}, no frame may be aborted")
     number = await env.read(rp.REG_FRAME_NUMBER)

@@ -6,6 +6,7 @@ import cocotb
 
 from frame_env import FrameEnv, frame_profile, post_budget
 from load_env import check_kept_gaps, check_range_wait, check_window, keep_gaps, window
+from mrs_model import range_path as rp
 from sequence_env import check_sequence, run_sequence
 from top_env import log, report, seed_for
 
@@ -100,7 +101,7 @@ async def run_case(dut, key, full=False):
     errors, taken, final, beat_log = await run_sequence(env, label, profiles, case.spacing, CHIRP_GAP,
                                                         fraction=0.05)
     errors += await check_sequence(env, profiles, beat_log)
-    dropped = await env.read(0x204)
+    dropped = await env.read(rp.REG_CHIRPS_DROPPED)
     env.progress(f"CHIRPS_DROPPED {dropped}, monitor saw {final.aborts} aborts")
     if dropped:
         errors.append(f"{dropped} chirps dropped at up to {100 * case.load(POINTS_LOG, CHIRP_GAP[0]):.1f} % "
