@@ -13,9 +13,6 @@ from mrs_model import range_path as rp
 from top_env import (CUBE_BASES, ChirpStart, FrameStart, TopEnv, frame_budget, radar_chirp, report, seed_for,
                      start_range)
 
-# Expected to fail until the blanking RTL is merged: BLANK_ENABLE is ignored and 0x254 unmapped
-BLANK_RTL_MISSING = True
-
 BURST_LEVEL = 24000
 RAW_LIMIT = 32767
 THRESHOLD = 8000
@@ -86,16 +83,24 @@ def burst_plan(rng, profile, chirps):
     return cases
 
 
-def range_frame(rng, profile):
-    """Return a frame of quiet chirps with a burst case on each, and the cases."""
+def range_frame(rng, profile, short=None):
+    """Return a frame of quiet chirps with a burst case on each, and the cases.
+
+    short gives (position, valids, burst start) of a chirp cut off by the next chirp-start.
+    """
     events = [FrameStart()]
     chirps = []
     for position in range(profile.positions):
-        chirp = radar_chirp(rng, position % profile.tx_slots, profile.points, tone_scale=QUIET_SCALE,
+        valids = short[1] if short and position == short[0] else profile.points
+        chirp = radar_chirp(rng, position % profile.tx_slots, profile.points, valids=valids, tone_scale=QUIET_SCALE,
                             lane_dc=rng.integers(-1000, 1000, (2, ingest.NUM_LANES)))
         chirps.append(chirp)
         events.append(ChirpStart(chirp, int(rng.integers(20, 60))))
     cases = burst_plan(rng, profile, chirps)
+    if short:
+        position, valids, start = short
+        add_burst(chirps[position], ingest.lane_ranks(profile.lane_mask)[:1], start, 2)
+        cases[position] = f"short chirp of {valids} valids, burst at {start}"
     return events, cases
 
 
@@ -111,7 +116,7 @@ async def check_blanked(env, errors, label):
         errors.append(f"{label}: the stimulus blanked no sample")
 
 
-@cocotb.test(expect_fail=BLANK_RTL_MISSING)
+@cocotb.test()
 async def test_blank_bursts(dut):
     """Bursts of several lengths in one lane and in all lanes, at the ends, overlapping: range cube exact."""
     env = TopEnv(dut, seed_for("blank_bursts"))
@@ -119,20 +124,24 @@ async def test_blank_bursts(dut):
     env.start_watchdog(frame_budget(RANGE, 2), "blank bursts")
     await start_range(env, RANGE)
     errors = []
-    for number in range(2):
-        events, cases = range_frame(env.rng, RANGE)
+    for number, short in enumerate((None, (9, 40, 33))):
+        events, cases = range_frame(env.rng, RANGE, short)
         env.progress(f"frame {number}: " + "; ".join(cases[:8]))
         await env.run(events)
         await env.wait_irq(rp.IRQ_FRAME_DONE, 60_000, f"frame {number}")
         await env.write(rp.REG_IRQ_STATUS, rp.IRQ_FRAME_DONE)
     errors += env.check_memory()
     errors += await env.check_counters()
+    short = env.model.frames[1].fates[9]
+    env.progress(f"short chirp: causes {short.causes}, {short.blanked} samples blanked before the cut")
+    if ingest.CAUSE_SHORT not in short.causes or short.blanked == 0:
+        errors.append("the short chirp is not dropped as SHORT with blanked samples in the model")
     await check_blanked(env, errors, "two frames")
     env.stop_watchdog()
     report(errors, "blank bursts")
 
 
-@cocotb.test(expect_fail=BLANK_RTL_MISSING)
+@cocotb.test()
 async def test_blank_threshold_shadow(dut):
     """Threshold changed between frames by commit; an uncommitted change is not taken."""
     env = TopEnv(dut, seed_for("blank_threshold_shadow"))
@@ -162,7 +171,7 @@ async def test_blank_threshold_shadow(dut):
     report(errors, "blank threshold")
 
 
-@cocotb.test(expect_fail=BLANK_RTL_MISSING)
+@cocotb.test()
 async def test_blank_header(dut):
     """Header bit 55 and bits 159:128, with a spacing drop and a TX slot drop that carry bursts."""
     env = FrameEnv(dut, seed_for("blank_header"))
@@ -200,7 +209,7 @@ async def test_blank_header(dut):
     report(errors, "blank header")
 
 
-@cocotb.test(expect_fail=BLANK_RTL_MISSING)
+@cocotb.test()
 async def test_blank_scene(dut):
     """Point targets with strong bursts in a third of the chirps are still found, list exact."""
     env = FrameEnv(dut, seed_for("blank_scene"))
