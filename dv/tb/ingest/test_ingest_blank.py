@@ -1,4 +1,4 @@
-"""Interference blanking through the ingest, against the chain written from the specification."""
+"""Ingest blanking unit tests."""
 
 import random
 from collections import deque
