@@ -8,6 +8,7 @@ from angle_env import READ_LATENCY_CYCLES, angle_profile, log_angle, random_cali
 from frame_env import (FrameEnv, check_frames, expected_irq, match_targets, post_budget, random_targets,
                        scene_events)
 from mrs_model import angle as angle_model
+from mrs_model import detection as det
 from mrs_model import range_path as rp
 from top_env import report, seed_for
 
@@ -16,6 +17,9 @@ PROFILE = angle_profile(lane_mask=0x0C03, tx_slots=3, group_chirps=48, group_cou
                         doppler_window_enable=True, elevation_out_shift=2)
 SECOND = replace(PROFILE, azimuth_log_size=4, elevation_log_size=4, azimuth_schedule=(0, 0, 0, 0, 0, 1, 1),
                  azimuth_out_shift=1, elevation_schedule=(0, 0, 0, 0, 0, 0, 1), elevation_out_shift=1)
+# CFAR offsets that no cell can pass, so the list is empty
+EMPTY = replace(PROFILE, cfar=det.CfarSettings(range_window=det.Window(offset=0xFFFF),
+                                               doppler_window=det.Window(offset=0xFFFF)))
 TARGETS = 4
 SNR_DB = (22.0, 30.0)
 R_PAUSE = 0.3
@@ -88,3 +92,25 @@ async def test_angle_exact(dut):
     errors = await run_frame(env, SECOND, 1, array_map, since)
     env.stop_watchdog()
     report(errors, "frame 1")
+
+
+@cocotb.test()
+async def test_angle_empty_list(dut):
+    """A frame with the angle pass and no detection still ends, with an empty list and its header."""
+    env = FrameEnv(dut, seed_for("angle_empty"))
+    await env.reset()
+    env.start_watchdog(post_budget(EMPTY, 1) + ANGLE_CYCLES, "angle empty list")
+    array_map = mixed_array()
+    await env.start_frames(EMPTY, calibration=random_calibration(env.rng), array_map=array_map)
+    targets = random_targets(env.rng, EMPTY, TARGETS, SNR_DB)
+    await env.run(scene_events(env.rng, EMPTY, targets, array_map=array_map,
+                               range_table=env.tables.get(EMPTY.range_window_bank),
+                               doppler_table=env.doppler_tables.get(EMPTY.doppler_window_bank)))
+    await env.wait_frames_done(1, 60_000 + ANGLE_CYCLES, "empty list frame")
+    errors = await check_frames(env, [0], 0)
+    records = env.result(0).records
+    if records:
+        errors.append(f"the model has {len(records)} records, expected none with both offsets at 0xffff")
+    env.progress(f"frame 0: {len(records)} records, header written and FRAME_DONE raised")
+    env.stop_watchdog()
+    report(errors, "angle empty list")
