@@ -808,8 +808,12 @@ def expected_irq(env, numbers, read_error=False):
     return status
 
 
-async def check_frames(env, numbers, since_cycle, irq_numbers=None):
-    """Check memory, reads, list order, captured lists and counters after the given frames."""
+async def check_frames(env, numbers, since_cycle, irq_numbers=None, empty_lists=False):
+    """Check memory, reads, list order, captured lists and counters after the given frames.
+
+    An empty list is an error unless empty_lists is set, because most tests
+    need detections to check anything.
+    """
     done = post_numbers(env)
     errors = env.check_memory()
     errors += env.check_reads(done)
@@ -821,7 +825,7 @@ async def check_frames(env, numbers, since_cycle, irq_numbers=None):
         found = env.result(number)
         header = fm.unpack_header(found.header)
         env.progress(f"frame {number}: {header['count']} records expected, header {found.header:#x}")
-        if not found.records:
+        if not found.records and not empty_lists:
             errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
 
     # Count the Doppler transforms and their clamps on top of the range model

@@ -107,7 +107,7 @@ async def test_angle_empty_list(dut):
                                range_table=env.tables.get(EMPTY.range_window_bank),
                                doppler_table=env.doppler_tables.get(EMPTY.doppler_window_bank)))
     await env.wait_frames_done(1, 60_000 + ANGLE_CYCLES, "empty list frame")
-    errors = await check_frames(env, [0], 0)
+    errors = await check_frames(env, [0], 0, empty_lists=True)
     records = env.result(0).records
     if records:
         errors.append(f"the model has {len(records)} records, expected none with both offsets at 0xffff")
