@@ -729,6 +729,14 @@ its chirps are dropped with cause NO_BUFFER. No new transform of
 an aborted frame is issued, transforms already issued drain normally, and its
 list header is written with bit 49 set.
 
+A frame that is not taken has no chirp positions. Every ``fe_chirp_start``
+from its frame-start up to the next ``fe_frame_start`` or ``END_FRAME`` is one
+NO_BUFFER drop, whatever T x L is, and the frame counts no MISSING chirps and
+no ``EXTRA_CHIRPS``. It keeps the profile of the last frame taken, so its
+chirps still end at their Nth valid, update the lane means and count their
+extra valids as usual. A pending commit waits for the next frame-start that is
+taken.
+
 Requests that meet
 ------------------
 

@@ -173,7 +173,7 @@ module mrs_ingest_front (
 
   // Cut the frame on frame-start or END_FRAME
   assign frame_cut = frame_active_q && (fe_frame_start_s1 || host_end_frame_s1);
-  assign positions_left = (position_q != total_q);
+  assign positions_left = !frame_valid_q || (position_q != total_q);
 
   // Take a chirp-start as the next position, or count it as extra
   assign chirp_take = fe_chirp_start_s1 && frame_active_q && frame_ready_q &&
@@ -191,7 +191,7 @@ module mrs_ingest_front (
   assign chirp_ending = chirp_short || sample_last;
   assign frame_end = frame_cut || (chirp_ending && chirp_final_q);
   assign group_close = frame_end || (chirp_ending && chirp_group_last_q);
-  assign missing = frame_ready_q ? total_q - position_q : '0;
+  assign missing = (frame_ready_q && frame_valid_q) ? total_q - position_q : '0;
 
   // Start a new group after a close in the same cycle
   assign group_position_take = group_close ? '0 : group_position_q;
@@ -269,6 +269,15 @@ module mrs_ingest_front (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_valid_q <= 1'b0;
+    end else if (latch_wait_q == 3'd1) begin
+      frame_valid_q <= seq_ing_frame_valid;
+    end
+  end
+
+  // Keep the profile of the last frame taken when this one has no slot, so
+  // its chirps still end at their Nth valid and update the lane means
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       frame_slot_q <= '0;
       log_size_q <= size_code_t'(LogMaxFftSize);
       lane_count_q <= '0;
@@ -282,8 +291,7 @@ module mrs_ingest_front (
       window_bank_q <= 1'b0;
       blank_enable_q <= 1'b0;
       blank_threshold_q <= '0;
-    end else if (latch_wait_q == 3'd1) begin
-      frame_valid_q <= seq_ing_frame_valid;
+    end else if (latch_wait_q == 3'd1 && seq_ing_frame_valid) begin
       frame_slot_q <= seq_ing_frame_slot;
       log_size_q <= desc.range_size;
       lane_count_q <= desc_lane_count;
@@ -369,7 +377,7 @@ module mrs_ingest_front (
         chirp_loop_q <= loop_q;
         chirp_slot_q <= slot_base_take;
         chirp_group_last_q <= (group_position_take == group_last_q);
-        chirp_final_q <= (position_q == total_q - 1'b1);
+        chirp_final_q <= frame_valid_q && (position_q == total_q - 1'b1);
         chirp_cause_q <= cause_now;
         chirp_index_q <= '0;
       end

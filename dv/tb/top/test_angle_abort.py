@@ -223,7 +223,7 @@ async def check_counters(env, numbers):
     return errors
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_angle_abort(dut):
     """Frame 0 held in its angle pass while frames 1 to 3 arrive: frame 0 aborted, frames 1 and 2 exact."""
     env = FrameEnv(dut, seed_for("angle_abort"))

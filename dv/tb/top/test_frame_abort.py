@@ -342,7 +342,7 @@ async def test_abort_mid_doppler(dut):
     report(errors, "abort mid Doppler")
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_abort_drops_whole_frame(dut):
     """Frame 3 finds no slot after a frame 0 with fewer chirp positions: every chirp of frame 3 is a NO_BUFFER drop."""
     env = FrameEnv(dut, seed_for("frame_abort_whole"))
