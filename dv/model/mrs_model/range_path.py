@@ -205,6 +205,8 @@ class FrameResult:
     fates: list = field(default_factory=list)
     missing: int = 0
     blanked: int = 0
+    # False for a frame-start that found no descriptor slot
+    taken: bool = True
     # byte address of every 32-bit word written, and the tiles in write order
     words: dict = field(default_factory=dict)
     tiles: list = field(default_factory=list)
@@ -265,9 +267,10 @@ class RangePathModel:
 
     # front-end events
 
-    def frame_start(self) -> FrameResult:
+    def frame_start(self, taken: bool = True) -> FrameResult:
+        """Start a frame; taken is False when the block has no free descriptor slot for it."""
         self._end_frame()
-        if self.pending is not None:
+        if taken and self.pending is not None:
             if self.pending.violations():
                 self.counters["config_errors"] += 1
                 self.irq_status |= IRQ_CONFIG_ERROR
@@ -277,7 +280,7 @@ class RangePathModel:
         number = self.frame_count
         self.frame_count += 1
         base = self.profile.range_cube_bases[number % CUBE_BASES]
-        self.current = FrameResult(number=number, profile=self.profile, base=base)
+        self.current = FrameResult(number=number, profile=self.profile, base=base, taken=taken)
         self.frames.append(self.current)
         self.position = 0
         return self.current
@@ -285,7 +288,7 @@ class RangePathModel:
     def chirp(self, chirp: ingest.Chirp, no_buffer: bool = False) -> ingest.ChirpFate | None:
         """Take one chirp; return its fate, or None when it is ignored."""
         frame = self.current
-        if frame is None or self.position >= frame.profile.positions:
+        if frame is None or (frame.taken and self.position >= frame.profile.positions):
             self.counters["extra_chirps"] += 1
             self.counters["extra_samples"] += chirp.valids
             self.irq_status |= IRQ_EXTRA_SAMPLES
@@ -294,7 +297,8 @@ class RangePathModel:
         table = self.tables.get(profile.range_window_bank)
         if profile.range_window_enable and table is None:
             raise ValueError(f"range window bank {profile.range_window_bank} was never loaded")
-        fate = self.ingest.take(chirp, self.position, profile, table, no_buffer)
+        # Drop every chirp of a frame without a slot, whatever its position
+        fate = self.ingest.take(chirp, self.position, profile, table, no_buffer or not frame.taken)
         self.position += 1
         frame.fates.append(fate)
         frame.blanked += fate.blanked
@@ -308,7 +312,7 @@ class RangePathModel:
             self._store(frame, fate)
         else:
             self._drop(fate.causes)
-        if self.position == profile.positions:
+        if frame.taken and self.position == profile.positions:
             self._end_frame()
         return fate
 
@@ -328,11 +332,13 @@ class RangePathModel:
         frame = self.current
         if frame is None:
             return
+        self.current = None
+        if not frame.taken:
+            return
         missing = frame.profile.positions - self.position
         if missing:
             frame.missing = missing
             self._drop({ingest.CAUSE_MISSING}, missing)
-        self.current = None
         if not frame.profile.post_enable:
             self.counters["frames_done"] += 1
             self.irq_status |= IRQ_FRAME_DONE

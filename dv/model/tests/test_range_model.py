@@ -202,6 +202,48 @@ def test_frame_cube_and_counters():
     assert model.irq_status & range_path.IRQ_CONFIG_ERROR
 
 
+def test_frame_without_slot():
+    profile = plain_profile(range_window_enable=False, bin_start=2, bin_count=16, log_size=5)
+    model = RangePathModel()
+    model.commit(profile)
+    rng = np.random.default_rng(6)
+    shape = (ingest.NUM_LANES, 32)
+
+    def chirp(position):
+        return make_chirp(position % 2, rng.integers(-3000, 3000, shape), rng.integers(-3000, 3000, shape))
+
+    model.frame_start()
+    for position in range(profile.positions):
+        model.chirp(chirp(position))
+    stored = model.counters["chirps_stored"]
+
+    print("a frame without a slot drops every chirp, beyond T x L too, and takes no pending commit")
+    model.commit(replace(profile, bin_start=20))
+    untaken = model.frame_start(taken=False)
+    assert untaken.profile == profile
+    for position in range(profile.positions + 5):
+        fate = model.chirp(chirp(position))
+        assert fate is not None and fate.causes == {ingest.CAUSE_NO_BUFFER}
+    assert model.pending is not None
+
+    print("a frame without a slot cut short counts no missing chirps and no FRAME_DONE")
+    done = model.counters["frames_done"]
+    model.end_frame()
+    model.frame_start(taken=False)
+    for position in range(3):
+        model.chirp(chirp(position))
+    model.end_frame()
+    assert model.counters["chirps_stored"] == stored
+    assert model.counters["chirps_dropped"] == profile.positions + 5 + 3
+    assert model.counters["drop_cause"] == 1 << ingest.CAUSE_NO_BUFFER
+    assert model.counters["extra_chirps"] == 0
+    assert model.counters["frames_done"] == done
+
+    print("a chirp-start after the end of such a frame is extra")
+    assert model.chirp(chirp(0)) is None
+    assert model.counters["extra_chirps"] == 1
+
+
 def test_limit_check():
     print("reset profile passes the commit check")
     assert Profile().violations() == []

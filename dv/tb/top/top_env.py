@@ -105,6 +105,8 @@ def log(message: str):
 @dataclass
 class FrameStart:
     delay: int = 64
+    # False when the block is expected to find no descriptor slot for the frame
+    taken: bool = True
 
 
 @dataclass
@@ -213,7 +215,7 @@ def apply_events(model, events):
     """Feed events to the range path model in order."""
     for event in events:
         if isinstance(event, FrameStart):
-            model.frame_start()
+            model.frame_start(taken=event.taken)
         elif isinstance(event, ChirpStart):
             model.chirp(event.chirp, no_buffer=event.no_buffer)
         elif isinstance(event, EndFrame):
