@@ -10,7 +10,7 @@ from load_env import BUSY_MARGIN, LoadSnapshot, check_gaps, check_window, snapsh
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
-from top_env import log, report, seed_for
+from top_env import EndFrame, log, report, seed_for
 
 REG_FRAMES_ABORTED = 0x240
 SNR_DB = (20.0, 28.0)
@@ -27,6 +27,10 @@ ABORT_ISSUE_CYCLES = 2
 
 # A long frame of 16 chirp positions, so frames 1 to 3 have twice as many positions as frame 0
 LONG_FEWER = frame_profile(tx_slots=1, group_chirps=16)
+
+# Chirps beyond T x L in the first frame without a slot, chirps played in the second
+UNTAKEN_EXTRA = 5
+UNTAKEN_PLAYED = 7
 
 # Eight lanes in two TX slots, so V = 16 and K = 32
 LOCKSTEP = frame_profile(lane_mask=0x0F0F)
@@ -382,6 +386,53 @@ async def test_abort_drops_whole_frame(dut):
     state["hold"] = False
     env.stop_watchdog()
     report(errors, "abort drops a whole frame")
+
+
+@cocotb.test()
+async def test_untaken_frame_positions(dut):
+    """Frames without a slot: chirps beyond T x L are NO_BUFFER drops, and one cut short counts no missing chirps."""
+    env = FrameEnv(dut, seed_for("frame_abort_untaken"))
+    await env.reset()
+    env.start_watchdog(post_budget(SHORT, 5) + SETTLE_CYCLES, "frames without a slot")
+    await env.start_frames(LONG_FEWER, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
+
+    # Hold frame 0 in its Doppler pass while frames 1 and 2 take the other slots
+    state = {"hold": True}
+    env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, HELD_READS, state))
+    await env.run(scene_events(env.rng, LONG_FEWER, random_targets(env.rng, LONG_FEWER, TARGETS, SNR_DB)))
+    await env.set_profile(SHORT)
+    events = []
+    for _ in (1, 2):
+        events += scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB))
+
+    # Give frame 3 more chirps than T x L and cut frame 4 short with END_FRAME
+    longer = scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB))
+    longer += scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB))[1:1 + UNTAKEN_EXTRA]
+    shorter = scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB))[:1 + UNTAKEN_PLAYED]
+    longer[0].taken = False
+    shorter[0].taken = False
+    events += longer + shorter + [EndFrame()]
+    env.progress(f"frames 1 to 4 have {SHORT.positions} positions, frame 3 plays {len(longer) - 1} chirps and "
+                 f"frame 4 {len(shorter) - 1}, neither finds a slot")
+    await env.run(events)
+
+    # Compare the chirp counters with the model, and expect frames 0 and 1 aborted
+    errors = []
+    seen = await env.read_counters()
+    aborts = await env.read(REG_FRAMES_ABORTED)
+    model = env.model.counters
+    for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps"):
+        if seen[name] != model[name]:
+            errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
+    if aborts != 2:
+        errors.append(f"FRAMES_ABORTED {aborts}, expected 2")
+    env.progress("counters " + ", ".join(f"{name} {seen[name]} (model {model[name]})"
+                                          for name in ("chirps_stored", "chirps_dropped", "drop_cause",
+                                                       "extra_samples", "extra_chirps"))
+                 + f", FRAMES_ABORTED {aborts}")
+    state["hold"] = False
+    env.stop_watchdog()
+    report(errors, "frames without a slot")
 
 
 async def poll_busy(env, cycles):
