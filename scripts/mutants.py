@@ -31,6 +31,16 @@ BUILD_LISTS = [
     "rtl/mrs_common.f",
     "rtl/mrs_fft.f",
     "rtl/mrs_reorder.f",
+    "rtl/mrs_ingest.f",
+    "rtl/mrs_host.f",
+    "rtl/mrs_cube_writer.f",
+    "rtl/mrs_sequencer.f",
+    "rtl/mrs_doppler_reader.f",
+    "rtl/mrs_nci.f",
+    "rtl/mrs_cfar.f",
+    "rtl/mrs_peak.f",
+    "rtl/mrs_angle.f",
+    "rtl/mrs_top.f",
     "rtl/mrs_checkers.f",
 ]
 
