@@ -443,8 +443,17 @@ module mrs_sequencer_chk
       ang_seq_done |-> phase[seq_ang_frame] == FrameAngle)
   else $error("mrs_sequencer_chk: end of an angle pass that was not started");
 
-  logic header_pending;
-  assign header_pending = pending[seq_cw_header_frame];
+  // Keep last cycle's open writes of every slot, because the header's slot
+  // changes in the cycle its valid rises
+  logic [NumFrameSlots-1:0] pending_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_s1 <= '0;
+    end else begin
+      pending_s1 <= pending;
+    end
+  end
 
   // Check that a header follows the peak pass, or an abort, and the frame's writes
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
@@ -454,9 +463,7 @@ module mrs_sequencer_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) $rose(
       seq_cw_header_valid
-  ) |-> $past(
-      !header_pending
-  ))
+  ) |-> !pending_s1[seq_cw_header_frame])
   else $error("mrs_sequencer_chk: list header offered while writes of its frame were open");
 
   mrs_handshake_chk #(
