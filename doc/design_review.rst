@@ -6,7 +6,9 @@ requirements alone. The reviewers worked concrete cases through the plan and
 recomputed its budgets. Each row is a case that broke the plan, with the fix
 that the design carries and the test or run that covers it. The last row was
 found by the top-level tests of the range path and changed a rule of the
-interface. A test named as planned does not exist yet.
+interface. The rows after it were found by the tests and by reading the
+design after the angle pass, blanking and the host-port changes were added,
+and were not part of a separate review of those additions.
 
 .. list-table::
    :header-rows: 1
@@ -42,7 +44,10 @@ interface. A test named as planned does not exist yet.
      - Every on-chip consumer that cannot stall reserves room for a
        transform's whole output before issue. Only the AXI write path holds
        a pipeline.
-     - Planned: angle pass with a long list during a range-heavy frame.
+     - ``make test``: ``test_angle_load`` (246 detections while the next
+       frame runs range at 80 % load, no hold, no dropped chirp, records
+       exact). ``make acceptance``: ``test_angle_load_long`` (1,257
+       detections)
    * - The Doppler pass read range tiles still in the write path, and angle
        gathers read range-Doppler cells not yet written.
      - high
@@ -71,7 +76,9 @@ interface. A test named as planned does not exist yet.
      - Two range window banks and four of every other table. A bank is busy
        only while a frame that still uses that table names it.
      - ``make test``: ``test_mode_change`` alternates range-window banks
-       under traffic. Rewriting the other tables each frame is planned.
+       under traffic, and ``test_frame_modes`` rewrites the range and Doppler
+       window tables during every frame. Rewriting the calibration and
+       array-map tables each frame is not tested.
    * - Both pipelines writing the last channel of a block in lockstep hit one
        map bank in the same cycle.
      - medium
@@ -88,7 +95,9 @@ interface. A test named as planned does not exist yet.
      - high
      - Valids at least 8 cycles apart, so every profile at or below 85 % load
        has positive slack. The ingest serves two lanes per cycle.
-     - Planned: range load at 85 % for R = 16, 15 and 13.
+     - ``make test``: ``test_range_load`` and its ``_84``, ``_83`` and
+       ``_81`` groups, no chirp missed. ``make acceptance``:
+       ``test_range_load_long``
    * - CFAR in both directions at one cell per cycle cannot run in one pass,
        and the first pass's result had no storage.
      - medium
@@ -112,7 +121,9 @@ interface. A test named as planned does not exist yet.
      - high
      - Three range cube bases. A frame is aborted only when a new frame needs
        its cube or its descriptor.
-     - Planned: alternating long and short frames, every frame completes.
+     - ``make test``: ``test_frame_sequence`` (long frame then short
+       frames, none aborted) and ``test_frame_modes``. ``make acceptance``:
+       ``test_frame_sequence_long``, ``test_frame_modes_long``
    * - A dropped chirp left an older frame's tile in the cube, and the
        Doppler pass spread it into false detections, with no mark on the
        frame.
@@ -154,3 +165,51 @@ interface. A test named as planned does not exist yet.
        until the frame has taken its set and answered.
      - ``make test``: ``test_commit_meets_frame_start`` and
        ``test_shadow_write_meets_frame_start`` in ``test_review_cases``
+   * - An empty detection list ended the peak grouping's pass before the
+       angle pass had started, so the angle unit waited for an end of list
+       that had already gone by.
+     - high
+     - The angle pass starts together with the CFAR and peak pass, so the
+       end of the list always comes after it.
+     - ``make test``: ``test_angle_empty_list`` in ``test_angle_exact``
+   * - A frame-start that found no free descriptor slot left the ingest
+       counting the new frame's chirps against the profile of the held
+       frame in slot 0, so only part of them were dropped and the rest were
+       counted as extra chirps or cut short.
+     - high
+     - A frame that is not taken has no chirp positions. Every chirp-start
+       up to the next frame-start is one NO_BUFFER drop, and the ingest
+       keeps the profile of the last frame taken.
+     - ``make test``: ``test_abort_drops_whole_frame`` and
+       ``test_untaken_frame_positions`` in ``test_frame_abort``,
+       ``test_angle_abort``
+   * - An APB read of a table bank waited without limit while a unit read
+       the same bank in every cycle.
+     - medium
+     - Two entries per table word, and a unit's read of the second entry of
+       a pair is served from the word it has just read, so a unit uses the
+       memory at most every other cycle and an APB read waits at most one
+       cycle.
+     - ``make test``: ``test_host`` and ``test_table_read_wait``
+   * - The hold of profile writes after a frame-start was a combinational
+       path from ``fe_frame_start`` to ``apb_pready``.
+     - medium
+     - Every profile write takes one wait state, so the hold comes from a
+       flop.
+     - ``make test``: ``test_commit_meets_frame_start`` and
+       ``test_shadow_write_meets_frame_start`` in ``test_review_cases``,
+       ``test_host``
+   * - After a frame was aborted in its Doppler pass, the Doppler reader kept
+       reading the rest of its range cube and took read bandwidth from the
+       next frame.
+     - medium
+     - The reader issues no burst of an aborted pass and drains only the
+       bursts in flight.
+     - ``make test``: ``test_abort_mid_doppler`` in ``test_frame_abort``
+   * - The input engine left one idle cycle after every Doppler transform,
+       6.25 % of a pipeline at L = 16.
+     - medium
+     - The next post-processing transform enters in the cycle after the last
+       sample of the previous one.
+     - ``make test``: ``test_doppler_lockstep`` and ``test_doppler_rate`` in
+       ``test_frame_abort``

@@ -33,10 +33,13 @@ Make targets
      - Yosys ``read_slang`` of each shipped build, failing on a latch, a
        combinational loop, an undriven or a multiply driven net
    * - ``make test``
-     - model self-tests, unit tests of the common modules, FFT and reorder
-       testbench
+     - model self-tests, unit tests of the common modules, the unit
+       testbenches (FFT and reorder, ingest, host port, sequencer, Doppler
+       reader, detection chain, angle unit) and the top-level groups
    * - ``make mutants``
      - the planted faults of the mutation table for the units whose tests pass
+   * - ``make acceptance``
+     - the long top-level groups, outside CI
 
 Test plan
 ---------
@@ -67,11 +70,13 @@ Test plan
      - ``test_fft_numeric``
      - passing
    * - All-ones 4,096-point input under an aggressive schedule saturates and
-       flags, never wraps
-     - ``test_fft_numeric``
+       flags, never wraps, in the pipeline and at the top level
+     - ``test_fft_numeric``, ``test_header_bits``
      - passing
-   * - Size and schedule change on the cycle a transform ends
-     - ``test_fft_exact``
+   * - Size and schedule change on the cycle a transform ends, in the
+       pipeline and at the top level (range to Doppler, Doppler to range,
+       two range sizes)
+     - ``test_fft_exact``, ``test_frame_sequence``
      - passing
    * - Range-bin window straddling the reorder halves and the ring end, at
        the first and at the last bin
@@ -95,8 +100,29 @@ Test plan
        closer than 8 cycles, missing positions
      - ``test_range_drops``, ``test_range_no_buffer``
      - passing
-   * - Registers, reset values, PSLVERR, commit rules, refused set
-     - ``test_range_regs``
+   * - A frame that finds no descriptor slot loses every chirp as
+       NO_BUFFER, with more and with fewer chirps than T x L
+     - ``test_frame_abort``, ``test_angle_abort``
+     - passing
+   * - Registers read from the interface chapter: reset values, access
+       types, ones and zeros, reserved bits, PSLVERR cases, W1C, W1S and WC,
+       agreement of the register header
+     - ``test_regs_map``, ``test_range_regs``
+     - passing
+   * - Every interrupt source set, masked, cleared and set again, with its
+       counter; counter saturation and clear at a reduced width
+     - ``test_irq``, ``test_host_counter``
+     - passing
+   * - W1C write and counter clear meeting an event
+     - ``test_requests_meet``
+     - passing
+   * - APB table reads wait at most one cycle while units read the bank in
+       every cycle
+     - ``test_host``, ``test_table_read_wait``
+     - passing
+   * - Profile writes take one wait state and never reach a frame that has
+       started; array-map rows counted for the limit check
+     - ``test_host``, ``test_review_cases``, ``test_range_regs``
      - passing
    * - Reset of the block in mid-traffic, APB access in the first cycle
        after reset
@@ -116,14 +142,34 @@ Test plan
    * - Mode changes between range-only frames under traffic
      - ``test_mode_change``
      - passing
+   * - Mode changes between full frames with the range and Doppler window
+       tables, schedules, output shifts, CFAR settings and range-bin window
+       rewritten during each frame, CA and OS alternating
+     - ``test_frame_modes``, ``test_frame_modes_long`` (``make acceptance``)
+     - passing
+   * - Long frame followed by short frames, every frame completes and none
+       is aborted
+     - ``test_frame_sequence``, ``test_frame_sequence_long`` (``make
+       acceptance``)
+     - passing
+   * - Interference blanking: burst lengths, single and all lanes, chirp
+       edges, overlapping ramps, threshold changed by commit, header bit 55
+       and count, scene with bursts
+     - ``test_ingest``, ``test_blanking``
+     - passing
+   * - ECC injection into the chirp buffer and both reorder rings under
+       traffic, single-bit corrected and exact, double-bit counted and marked
+     - ``test_ecc_traffic``
+     - passing
+   * - List header bits 48 and 50 to 55
+     - ``test_header_bits``, ``test_header_overflow`` (``make acceptance``),
+       ``test_blanking``
+     - passing
    * - NCI, CFAR and peak grouping chained, both CFAR modes, windows at the
-       cube edges
+       cube edges; ordered statistic with ties, RANK 1 and RANK at the cell
+       count, windows shrinking at both edges
      - ``test_detect``
      - passing
-   * - Long frame followed by short frames at 40 Msps with no gaps, every
-       frame completes
-     - top-level testbench
-     - not built
    * - Full frame bit-exact: range cube, range-Doppler cube, list and
        header, 1 us read latency, long AW and W backpressure at the end
      - ``test_frame_exact``
@@ -138,31 +184,82 @@ Test plan
    * - Full frame to the detection list, 200 random scenes
      - ``test_frame_scenes_long``, ``make acceptance``
      - passing, outside CI
-   * - Range load at 85 % for R = 16, 15 and 13 with Doppler and angle jobs
-       queued
-     - top-level testbench
-     - not built
+   * - Range load at 80 to 84 % for R = 16, 15 and 13 at 1,024 points with
+       Doppler work queued: no chirp missed, every kept bin and the lists
+       exact, range-job wait, busy cycles within 5 %
+     - ``test_range_load``, ``_84``, ``_83``, ``_81``,
+       ``test_range_load_long`` (``make acceptance``)
+     - passing
+   * - At most 8 idle cycles between transforms with work queued, in the
+       range load cases
+     - ``*_idle_gaps`` tests of the range load groups
+     - 9 cycles at 83 and 84 % load, expected failure (known issues)
+   * - A ready range job is taken within 4,112 advancing cycles
+     - sequencer checker, every top-level test
+     - passing
    * - CFAR window at the cube edges in a full frame, both modes
      - ``test_frame_edges``
      - passing
    * - AXI read error while chirps keep coming
      - ``test_frame_read_error``
      - passing
-   * - Abort in mid Doppler pass, the next frames exact; both pipelines
-       ending a Doppler block together, Doppler input within 10 % of ideal
+   * - Abort in mid Doppler pass, the next frames exact, no read burst of the
+       aborted pass issued after the abort; both pipelines ending a Doppler
+       block together, Doppler input and frame busy cycles within 5 %
      - ``test_frame_abort``
+     - passing
+   * - Angle gathers of 1 to 192 beats across 512-byte boundaries with read
+       errors and 1 us latency, Doppler pass with gathers, aborts
+     - ``test_doppler_reader``
+     - passing
+   * - Sequencer angle phase, angle sizes and schedules, transforms back to
+       back, range priority, blanking count in the header
+     - ``test_sequencer_input``, ``test_sequencer_frames``
+     - passing
+   * - Angle unit against the angle model: several rows, unused channels,
+       positions at or above A, single row, single column, empty map, zero
+       detections, read errors, abort, backpressure, throughput
+     - ``test_angle`` (unit testbench)
+     - passing
+   * - Full frames with the angle pass bit-exact: mixed array, calibration,
+       PHASE_STEP, 1 us reads with RVALID gaps; an empty list
+     - ``test_angle_exact``
+     - passing
+   * - Angle pass with a long list while the next frame runs range at 80 %
+       load: no chirp dropped, records exact, no pipeline hold
+     - ``test_angle_load``, ``test_angle_load_long`` (``make acceptance``)
+     - passing
+   * - AXI read error during the angle gathers
+     - ``test_angle_read_error``
+     - passing
+   * - Abort in the angle pass, later frames exact
+     - ``test_angle_abort``
+     - passing
+   * - Point-target scenes with azimuth, 200 in acceptance
+     - ``test_angle_scenes``, ``test_angle_scenes_long`` (``make
+       acceptance``)
      - passing
 
 Point-target scenes
 -------------------
 
 A scene holds point targets of amplitude A per channel in complex Gaussian
-noise of variance sigma\ :sup:`2` per part, generated with NumPy. The SNR of a
-target is N x L x A\ :sup:`2` / (2 sigma\ :sup:`2`), its power against the
-noise power in one range-Doppler cell of one channel, so the non-coherent
-integration over the channels adds margin on top. A target counts as found
-when a record lies within one bin of it in range and in Doppler. The scene
-tests print every miss.
+noise of variance sigma\ :sup:`2` per part, generated with NumPy. Each target
+sits at a random continuous range, Doppler and azimuth, up to half a bin from
+a bin centre. Its post-integration SNR is its power in its detection-map cell
+(k, d) against the mean noise power of that cell, both per channel, including
+the window losses and the loss of the offset from the cell centre::
+
+    SNR = A^2 * Gr * Gd / (2 sigma^2)
+    G   = |sum over n of w[n] exp(j 2 pi delta n / M)|^2 / sum over n of w[n]^2
+
+in each direction, with w the window (1 when off), delta the offset and M the
+transform size. Without windows or offsets it reduces to N x L x
+A\ :sup:`2` / (2 sigma\ :sup:`2`). The TX phase of each slot and the array
+steering come from the array-map words that the model uses. A target counts
+as found when a record lies within one bin of it in range and in Doppler and,
+with the angle pass, its first or second azimuth peak lies within one azimuth
+bin, counted cyclically. The scene tests print every miss.
 
 Mutation testing
 ----------------
@@ -172,4 +269,5 @@ one-line faults drawn from the RTL with ``shuf`` and a fixed list of operators,
 each applied to a copy of the repository and run against the test named in
 its row. A fault is killed when that test fails, including by its cycle
 watchdog. A build error or a wall-clock time-out is not a kill. A unit's rows
-join ``make mutants`` when its own tests pass.
+join ``make mutants`` when its own tests pass. Rows are only added, and a
+row leaves the table only when its line is gone or it does not build.
