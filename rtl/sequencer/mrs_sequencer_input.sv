@@ -116,10 +116,10 @@ module mrs_sequencer_input (
   assign input_jobs_idle = !next_valid_q && !active_valid_q;
   assign job_load = jobs_input_valid && !next_valid_q;
 
-  // Request the slot read of the waiting job at once, so its data follows
-  assign seq_ing_read_valid = next_valid_q && !next_requested_q;
-  assign seq_ing_read_half = next_job_q.half;
-  assign seq_ing_read_slot = next_job_q.slot;
+  // Request the slot read in the cycle the job is taken, so its data follows
+  assign seq_ing_read_valid = job_load || (next_valid_q && !next_requested_q);
+  assign seq_ing_read_half = next_valid_q ? next_job_q.half : jobs_input_half;
+  assign seq_ing_read_slot = next_valid_q ? next_job_q.slot : jobs_input_slot;
   assign read_accept = seq_ing_read_valid && ing_seq_read_ready;
 
   // Offer the post-processing streams in turn, the Doppler reader first.
@@ -201,7 +201,7 @@ module mrs_sequencer_input (
     end else begin
       if (job_load) begin
         next_valid_q <= 1'b1;
-        next_requested_q <= 1'b0;
+        next_requested_q <= read_accept;
       end else if (promote) begin
         next_valid_q <= 1'b0;
         next_requested_q <= 1'b0;
