@@ -82,6 +82,7 @@ module mrs_ingest_read (
   pair_t fifo_head;
   logic [LevelWidth-1:0] fifo_level;
   logic [LevelWidth-1:0] last_count_q;
+  logic [LevelWidth:0] start_level;
 
   // Output side
   logic phase_q;
@@ -196,9 +197,11 @@ module mrs_ingest_read (
     end
   end
 
-  // Start a slot only with a margin of pairs or with its end in hand
+  // Start a slot only with a margin of pairs or with its end in hand. The pair
+  // entering the FIFO counts toward the margin, which saves a cycle of latency.
+  assign start_level = (LevelWidth + 1)'(fifo_level) + (LevelWidth + 1)'(decode_valid_s4);
   assign ing_seq_data_valid = fifo_out_valid &&
-      (progress_q || fifo_level >= LevelWidth'(StartPairs) || last_count_q != '0);
+      (progress_q || start_level >= (LevelWidth + 1)'(StartPairs) || last_count_q != '0);
   assign ing_seq_data = fifo_head.sample[phase_q];
   assign ing_seq_data_last = fifo_head.last && phase_q;
   assign take = ing_seq_data_valid && seq_ing_data_ready;
