@@ -13,7 +13,7 @@ async def test_range_load_r15_83(dut):
     await run_case(dut, "r15_83")
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_range_load_r15_83_idle_gaps(dut):
     """At most 8 idle cycles with work queued between two transforms, in the case above."""
     report(check_kept_gaps(["range load r15_83"]), "range load idle gaps")

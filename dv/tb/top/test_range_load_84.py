@@ -13,7 +13,7 @@ async def test_range_load_r16_84(dut):
     await run_case(dut, "r16_84")
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_range_load_r16_84_idle_gaps(dut):
     """At most 8 idle cycles with work queued between two transforms, in the case above."""
     report(check_kept_gaps(["range load r16_84"]), "range load idle gaps")
