@@ -72,6 +72,8 @@ class Bench:
         self.starts = []
         self.issues = []
         self.discards = []
+        self.takes = []
+        self.requests = []
         self.errors = []
         self.next_id = 0
 
@@ -175,10 +177,12 @@ class Bench:
     def sample(self):
         dut = self.dut
         if int(dut.jobs_input_valid.value) and int(dut.input_jobs_ready.value):
+            self.takes.append((self.cycle, self.range_jobs[0].slot))
             self.range_held.append(self.range_jobs.popleft())
 
         if int(dut.seq_ing_read_valid.value) and int(dut.ing_seq_read_ready.value):
             slot = int(dut.seq_ing_read_slot.value)
+            self.requests.append((self.cycle, slot))
             matches = [job for job in self.range_held if job.slot == slot]
             if not matches:
                 self.errors.append(f"cycle {self.cycle}: read of slot {slot} that no held job names")
@@ -399,3 +403,28 @@ async def test_range_priority(dut):
     log(dut, f"{len(bench.taken)} samples in {bench.cycle} cycles, {len(bench.starts)} post-processing starts, "
              f"{len(bench.discards)} drained")
     report(dut, bench, "range priority")
+
+
+@cocotb.test()
+async def test_read_on_take(dut):
+    """An engine with a free read port requests the slot in the cycle it takes a range job."""
+    rng = random.Random(11)
+    bench = Bench(dut, rng, advance_rate=1.0)
+    await bench.start()
+    transforms = []
+    for step in range(16):
+        transforms.append(bench.add_range(rng.randrange(len(FRAMES)), rng.choice([3, 4, 5]),
+                                          ready_cycle=200 * step + rng.randrange(0, 50)))
+    log(dut, f"{len(transforms)} range jobs, each offered to an idle engine")
+    await bench.run(limit=10_000)
+    bench.check(transforms)
+    late = [(take, request) for take, request in zip(bench.takes, bench.requests) if take != request]
+    log(dut, f"{len(bench.takes)} jobs taken, {len(bench.requests)} reads requested, {len(late)} not in the "
+             "cycle of the take")
+    if len(bench.takes) != len(transforms) or len(bench.requests) != len(transforms):
+        bench.errors.append(f"{len(bench.takes)} takes and {len(bench.requests)} requests for "
+                            f"{len(transforms)} jobs")
+    for take, request in late[:5]:
+        bench.errors.append(f"job of slot {take[1]} taken in cycle {take[0]}, its read requested in cycle "
+                            f"{request[0]} for slot {request[1]}")
+    report(dut, bench, "read on take")
