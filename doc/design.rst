@@ -147,13 +147,13 @@ range transform by at most 512 samples, because a post-processing transform
 starts only while no range transform is held or offered. The sequencer
 checker asserts the bound in every top-level test.
 
-An engine requests the chirp-buffer slot of a range transform in the cycle it
-takes the transform from the queue, and the read port starts a slot once two
-pairs are in the prefetch FIFO or entering it. With the read port and the
-banks free, the first sample of a range transform therefore reaches the
-pipeline 10 cycles after the ingest offers it: two job stages, the range
-queue, the read request, two cycles of bank read, the read register, the
-decode stage, the prefetch FIFO and the pipeline input register.
+The range queue passes a transform straight to an engine when the queue is
+empty, and the engine requests the chirp-buffer slot in the cycle it takes the
+transform. The read port starts a slot once two pairs are in the prefetch FIFO
+or entering it. With the read port and the banks free, the first sample of a
+range transform therefore reaches the pipeline 8 cycles after the ingest offers
+it: the job stage, the read request, two cycles of bank read, the read
+register, the decode stage, the prefetch FIFO and the pipeline input register.
 
 The sharing targets are measured at the pipeline inputs. Work is queued for a
 pipeline while the ingest offers a range transform (``ing_seq_job``), while a

@@ -31,7 +31,6 @@ module mrs_sequencer_jobs (
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueLevelWidth = $clog2(QueueDepth + 1);
   localparam int unsigned InFlightWidth = QueueLevelWidth + 1;
-  localparam int unsigned RxCountWidth = 5;
 
   typedef struct packed {
     xform_desc_t desc;
@@ -57,48 +56,43 @@ module mrs_sequencer_jobs (
     logic [BinCountWidth-1:0] bin_count;
   } range_profile_t;
 
-  // Stage 1: job and the fields of its frame
+  // Stage 1: job, the fields of its frame and TX slot times lane count
   logic valid_s1;
   job_fields_t job_s1;
-  logic [TxSlotWidth-1:0] tx_slot_s1;
-  logic [RxCountWidth-1:0] rx_count_s1;
   range_profile_t frame_s1;
+  logic [ChannelWidth-1:0] product_s1;
 
-  // Stage 2: TX slot times lane count
-  logic valid_s2;
-  job_fields_t job_s2;
-  range_profile_t frame_s2;
-  logic [ChannelWidth-1:0] product_s2;
-
-  queue_entry_t entry_s2;
+  queue_entry_t entry_s1;
   // The credit check keeps the queue from filling, the checker watches in_ready
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic queue_out_valid;
+  logic queue_push;
   logic queue_pop;
   queue_entry_t queue_head;
+  logic head_valid;
+  queue_entry_t head_entry;
   logic [QueueLevelWidth-1:0] queue_level;
   logic job_accept;
   logic pick_q;
   logic pick_input1;
 
   // Accept a job only when the queue has room for everything in flight
-  assign seq_ing_job_ready = (InFlightWidth'(queue_level) + InFlightWidth'(valid_s1) +
-                              InFlightWidth'(valid_s2)) < InFlightWidth'(QueueDepth);
+  assign seq_ing_job_ready = (InFlightWidth'(queue_level) + InFlightWidth'(valid_s1)) <
+      InFlightWidth'(QueueDepth);
   assign job_accept = ing_seq_job_valid && seq_ing_job_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
     end else begin
       valid_s1 <= job_accept;
-      valid_s2 <= valid_s1;
     end
   end
 
-  // Look up the frame of the job
+  // Look up the frame and multiply in one stage. The TX slot and the lane
+  // count are only 4 and 5 bits wide.
   always_ff @(posedge clk) begin
     if (job_accept) begin
       job_s1 <= '{
@@ -108,8 +102,8 @@ module mrs_sequencer_jobs (
           loop: ing_seq_job.loop,
           lane_rank: ing_seq_job.lane_rank
       };
-      tx_slot_s1 <= ing_seq_job.tx_slot;
-      rx_count_s1 <= seq_frames[ing_seq_job.frame].rx_count;
+      product_s1 <= ChannelWidth'(ing_seq_job.tx_slot) *
+          ChannelWidth'(seq_frames[ing_seq_job.frame].rx_count);
       frame_s1 <= '{
           range_size: seq_frames[ing_seq_job.frame].range_size,
           range_schedule: seq_frames[ing_seq_job.frame].range_schedule,
@@ -120,32 +114,28 @@ module mrs_sequencer_jobs (
     end
   end
 
-  // Multiply the TX slot by the lane count
-  always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      job_s2 <= job_s1;
-      frame_s2 <= frame_s1;
-      product_s2 <= ChannelWidth'(tx_slot_s1) * ChannelWidth'(rx_count_s1);
-    end
-  end
-
   // Build the transform, channel v = t x R + r
   always_comb begin
-    entry_s2 = '0;
-    entry_s2.desc.job = JobRange;
-    entry_s2.desc.frame = job_s2.frame;
-    entry_s2.desc.channel = product_s2 + ChannelWidth'(job_s2.lane_rank);
-    entry_s2.desc.index = IndexWidth'(job_s2.loop);
-    entry_s2.desc.aux = '0;
-    entry_s2.desc.fft_shift = '0;
-    entry_s2.desc.out_shift = frame_s2.range_out_shift;
-    entry_s2.desc.bin_start = frame_s2.bin_start;
-    entry_s2.desc.bin_count = frame_s2.bin_count;
-    entry_s2.size = frame_s2.range_size;
-    entry_s2.schedule = frame_s2.range_schedule;
-    entry_s2.half = job_s2.half;
-    entry_s2.slot = job_s2.slot;
+    entry_s1 = '0;
+    entry_s1.desc.job = JobRange;
+    entry_s1.desc.frame = job_s1.frame;
+    entry_s1.desc.channel = product_s1 + ChannelWidth'(job_s1.lane_rank);
+    entry_s1.desc.index = IndexWidth'(job_s1.loop);
+    entry_s1.desc.aux = '0;
+    entry_s1.desc.fft_shift = '0;
+    entry_s1.desc.out_shift = frame_s1.range_out_shift;
+    entry_s1.desc.bin_start = frame_s1.bin_start;
+    entry_s1.desc.bin_count = frame_s1.bin_count;
+    entry_s1.size = frame_s1.range_size;
+    entry_s1.schedule = frame_s1.range_schedule;
+    entry_s1.half = job_s1.half;
+    entry_s1.slot = job_s1.slot;
   end
+
+  // Pass a job straight to an engine when the queue is empty
+  assign head_valid = queue_out_valid || valid_s1;
+  assign head_entry = queue_out_valid ? queue_head : entry_s1;
+  assign queue_push = valid_s1 && (queue_out_valid || !queue_pop);
 
   mrs_fifo #(
       .Width($bits(queue_entry_t)),
@@ -153,9 +143,9 @@ module mrs_sequencer_jobs (
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid_s2),
+      .in_valid (queue_push),
       .in_ready (queue_in_ready),
-      .in_data  (entry_s2),
+      .in_data  (entry_s1),
       .out_valid(queue_out_valid),
       .out_ready(queue_pop),
       .out_data (queue_head),
@@ -175,8 +165,8 @@ module mrs_sequencer_jobs (
     end
   end
 
-  assign jobs_input0_valid = queue_out_valid && !pick_input1;
-  assign jobs_input1_valid = queue_out_valid && pick_input1;
+  assign jobs_input0_valid = head_valid && !pick_input1;
+  assign jobs_input1_valid = head_valid && pick_input1;
   assign queue_pop = (jobs_input0_valid && input0_jobs_ready) ||
       (jobs_input1_valid && input1_jobs_ready);
 
@@ -188,10 +178,10 @@ module mrs_sequencer_jobs (
     end
   end
 
-  assign jobs_input_desc = queue_head.desc;
-  assign jobs_input_size = queue_head.size;
-  assign jobs_input_schedule = queue_head.schedule;
-  assign jobs_input_half = queue_head.half;
-  assign jobs_input_slot = queue_head.slot;
+  assign jobs_input_desc = head_entry.desc;
+  assign jobs_input_size = head_entry.size;
+  assign jobs_input_schedule = head_entry.schedule;
+  assign jobs_input_half = head_entry.half;
+  assign jobs_input_slot = head_entry.slot;
 
 endmodule
