@@ -23,6 +23,9 @@ TINY = dict(lane_mask=0x0303, log_size=4, log_loops=4, group_chirps=16, group_co
             bin_count=16, range_schedule=(0, 0, 0, 0, 0, 1, 1), range_out_shift=1,
             doppler_schedule=(0, 0, 0, 0, 0, 1, 0), doppler_out_shift=2, cfar=ORDERED)
 
+# The same in groups of one chirp, so every chirp gives the Doppler pass of LONG a range job to meet
+TINY_SINGLE_GROUPS = dict(TINY, group_chirps=1, group_count=16)
+
 # Start the second tiny frame once the last group of LONG has been read, during the Doppler pass of LONG
 LATE_TINY_GAP = 9000
 
@@ -97,7 +100,7 @@ async def test_long_then_short(dut):
 @cocotb.test()
 async def test_size_changes(dut):
     """Range of another size, Doppler after range and range after Doppler, each in the cycle after a transform."""
-    profiles = frame_profiles([LONG, TINY, TINY])
+    profiles = frame_profiles([LONG, TINY, TINY_SINGLE_GROUPS])
     env, errors, final = await run_frames(dut, "size changes", profiles, frame_gaps=[32, 32, LATE_TINY_GAP])
     count_abutting(final, "size changes")
     errors += check_abutting(["range to Doppler", "range to range of another size or schedule"], "size changes")

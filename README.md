@@ -25,14 +25,20 @@ sequencer: frame descriptors, job queues, scheduling     host port: APB4, shadow
   transform.
 - Reorder rings of 8,192 entries per pipeline with a run-time range-bin window,
   16-bit output scaling and SECDED.
-- Ping-pong chirp buffer with SECDED, DC removal and a symmetric range window,
-  two lanes per cycle, and every dropped chirp counted with its cause.
+- Ping-pong chirp buffer with SECDED, DC removal, interference blanking with a
+  tapered ramp and a symmetric range window, two lanes per cycle, and every
+  dropped chirp counted with its cause.
 - Range cube in 64-byte tiles, range-Doppler cube, and a detection list of up
   to 4,096 records per frame, all written over AXI4 with up to 128 write and
   32 read bursts outstanding.
 - Doppler pass with a banked Doppler window and zeros for missing chirps,
   non-coherent integration into a Q8.8 log2 map, CFAR in cell-averaging and
-  ordered-statistic modes in both directions, and 3x3 peak grouping.
+  ordered-statistic (rank-insertion window) modes in both directions, and 3x3
+  peak grouping.
+- Angle pass per detection: gathers of the virtual channels, TDM-MIMO Doppler
+  phase compensation and channel calibration, a run-time virtual-array map,
+  zero-filled azimuth transforms per array row and elevation transforms for
+  the two strongest azimuth peaks, all on the shared pipelines.
 - Shadowed per-frame profiles with a commit bit and a limit check, banked
   tables, counters and interrupts on an APB4 port.
 
@@ -60,7 +66,7 @@ cocotbext-apb, NumPy, pytest).
 | `make test` | model tests, unit tests and testbenches |
 | `make mutants` | planted faults of the mutation table against their tests |
 | `bash .ci/run` | installs the Python packages and runs the four targets above |
-| `make acceptance` | the 4,096-point range frame and the 200-scene detection run, outside CI |
+| `make acceptance` | the long top-level groups (4,096-point range frame, 200-scene runs, full-length load, mode-change and frame-sequence runs, list overflow), outside CI |
 | `make synth BLOCK=<top>` | ORFS synthesis and slow-corner timing of one block, outside CI |
 
 ## Measured results
