@@ -77,72 +77,89 @@ cocotbext-apb, NumPy, pytest).
 | FFT SQNR at the 24-bit output, 4,096 points, default schedule | at least 84 dB | 90.23 dB | `make test` (`test_sqnr_default_schedule`) |
 | Mean rounding error over 102,400 outputs, default schedule | below 0.02 LSB | 4.4e-14 LSB (exactly 0 up to float error, see known issues) | `make test` (`test_sqnr_default_schedule`) |
 | Mean rounding error with one shift in S5 and S6, 512 and 4,096 points | below 0.02 LSB | 0.0011 and 0.0006 LSB | `make test` (`test_mean_error_late_shift`) |
-| Idle input cycles between transforms of any sizes | at most 8 | 0 | `make test` (`test_fft_rate`) |
+| Idle input cycles between transforms of any sizes, one pipeline | at most 8 | 0 | `make test` (`test_fft_rate`) |
 | Pipeline busy cycles against the sample count, back-to-back sizes | within 5 % | 100.0 % busy | `make test` (`test_fft_rate`) |
 | 8-point transforms at full rate | no hold | no hold, 1,500 transforms | `make test` (`test_fft_rate`) |
 | 4,096-point range transforms with queued 256-point transforms | no idle input cycle | 0 idle, advance never low | `make test` (`test_fft_rate`) |
-| FFT post-synthesis setup slack at 400 MHz, slow corner | at least 0 | 707.5 ps (157,494 cells, 47 macros) | `make synth BLOCK=mrs_fft` |
-| Reorder post-synthesis setup slack at 400 MHz, slow corner | at least 0 | 1,399.5 ps (23,065 cells, 16 macros) | `make synth BLOCK=mrs_reorder` |
-
-| Ingest, host port, cube writer post-synthesis setup slack, slow corner | at least 0 | 976.6, 1,061.0 and 1,225.5 ps | `make synth BLOCK=mrs_ingest` (and `mrs_host`, `mrs_cube_writer`) |
 | Range frame, 4 RX x 3 TX x 16 loops at 256 points, backpressure, 1 us latency, write errors | every kept bin bit-exact | 49,152 and 79,872 words exact | `make test` (`test_range_accept`) |
-| The same at 4,096 points | every kept bin bit-exact | 786,432 words exact, 372 s | `make acceptance` |
+| The same at 4,096 points | every kept bin bit-exact | exact, 636 s | `make acceptance` (`test_range_accept4k`) |
+| Chirps dropped at 80 to 84 % range load (R = 16, 15 and 13 at 1,024 points) with Doppler work queued | none | none, every kept bin and list exact | `make test` (`test_range_load`, `_84`, `_83`, `_81`), `make acceptance` (`test_range_load_long`) |
+| Idle cycles between transforms with work queued, at the top, in those cases | at most 8 | 7 at 83 % and 6 at 84 % load, at most 8 elsewhere | `make test` (`*_idle_gaps`) |
+| Busy cycles against the ideal sample count over a frame, at the top | within 5 % | +0.03 to +0.78 % per frame in the load cases, +0.11 % in the Doppler lockstep frame | `make test` (`test_range_load*`, `test_doppler_lockstep`) |
+| Doppler pass with both pipelines ending each block together | within 5 % of the ideal | 4,100 cycles for an ideal 4,096, +0.10 % | `make test` (`test_doppler_rate`) |
+| Longest wait of a ready range job, advancing cycles | at most 4,112 (one 4,096-point transform plus the input path) | 1,023 at 1,024 points, 4,095 at 4,096 points | `make test` (sequencer checker), `make acceptance` (`test_range_accept4k`) |
 | Chirps dropped at 60 % load with a short last group and no frame gap | none | none, 36,864 tiles exact | `make test` (`test_review_cases`) |
 | Full frames to the detection list, range cube, range-Doppler cube, list and header | bit-exact | 0 words differ, 2 frames with 1 us read latency and long write backpressure | `make test` (`test_frame_exact`) |
-| Point targets at 18 dB post-integration SNR reported within one bin in range and Doppler, 200 scenes | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_frame_scenes_long`, 1,634 s) |
-| Doppler input span with both pipelines ending each block together | within 10 % of the ideal | 4,348 to 4,356 cycles for 8,192 samples, 6.2 % over | `make test` (`test_frame_abort`) |
-| Peak grouping post-synthesis setup slack, slow corner | at least 0 | 446.6 ps | `make synth BLOCK=mrs_peak` |
-| Whole block post-synthesis setup slack, slow corner, data pins | at least 0 | 205.4 ps (591,168 cells, 604 macros, 371,393 um2) | `make synth BLOCK=mrs_top` |
-| CI run on a clean clone (lint, elab, test, mutants) | about 10 minutes | 822 s on this 8-core machine | `bash .ci/run` |
-| Mutation table, 28 deliberate test bugs | every one killed, at most 2 waived | 26 killed, 2 waived | `make mutants` |
+| Full frames with the angle pass, every record field | bit-exact | 0 words differ, 2 frames and an empty list | `make test` (`test_angle_exact`) |
+| Angle pass with a long list while the next frame runs range at 80 % load | no chirp dropped, records exact, no lasting hold | 246 detections, hold 0 cycles; 1,257 detections, hold 0 cycles | `make test` (`test_angle_load`), `make acceptance` (`test_angle_load_long`) |
+| Angle pass throughput, V = 16, A = 16, E = 8, one row, 1 us read latency | stated, no target | 2.63 detections per microsecond alone, 1.57 to 1.83 under 80 % range load | `make test` (`test_angle_rate`, `test_angle_load`) |
+| Angle unit throughput at V = 12, A = 16, 4 rows and V = 192, A = 64, 3 rows | stated, no target | 2.72 and 1.40 detections per microsecond | `make test` (angle unit testbench, `test_throughput_*`) |
+| Point targets at 18 dB post-integration SNR within one bin in range and Doppler, 200 scenes | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_frame_scenes_long`, 1,921 s) |
+| The same with the angle pass, also within one azimuth bin | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_angle_scenes_long`, 1,983 s) |
+| APB table read wait while a unit reads the same bank in every cycle | at most 1 cycle | 1 cycle | `make test` (`test_host`, `test_table_read_wait`) |
+| Whole block post-synthesis setup slack, slow corner, data pins | at least 0 | 205.4 ps (900,664 cells, 717 macros, 452,782 um2) | `make synth BLOCK=mrs_top` |
+| Angle unit post-synthesis setup slack, slow corner | at least 0 | 520.2 ps (242,849 cells, 113 macros) | `make synth BLOCK=mrs_angle` |
+| Host port, CFAR, ingest, sequencer, cube writer, FFT post-synthesis setup slack, slow corner | at least 0 | 1,007.0, 994.5, 1,110.0, 1,050.2, 989.0 and 703.3 ps | `make synth BLOCK=mrs_host` (and `mrs_cfar`, `mrs_ingest`, `mrs_sequencer`, `mrs_cube_writer`, `mrs_fft`) |
+| Reorder and peak grouping post-synthesis setup slack, slow corner | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
+| CI run on a clean clone (lint, elab, test, mutants) | about 10 minutes | CI_TIME | `bash .ci/run` |
+| Mutation table, MUTANT_ROWS deliberate test bugs | every one killed, at most 2 waived | MUTANT_RESULT | `make mutants` |
 
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model.
+The acceptance runs, the whole-block synthesis and the unit syntheses were run
+before the last two design changes of this release (the range input path and
+the chirps of a frame that finds no slot). The reorder and peak grouping
+figures are from an earlier release and were not run again.
 
 ## Known issues
 
-Features not built yet:
-
-- Angle processing: detection records carry 0 in their peak fields, and
-  `ANGLE_CTRL`, the calibration and array-map tables and `PHASE_STEP` have no
-  effect. The limit check of populated array rows times the azimuth size is
-  not built either.
-- Interference blanking: `BLANK_ENABLE` has no effect.
-
 Not run or partly run:
 
-- No SymbiYosys proofs of the three invariants, no coverage run, no layout
-  (`make pnr`) and no gate-level simulation. The invariants are asserted in
-  simulation only.
-- Range load at 85 % (R = 16, 15 and 13 with post-processing queued), the
-  long-frame and short-frame sequence at 40 Msps, and the mode changes with
-  the other tables rewritten every frame are not built.
-- The list-header bits for a write error, a list overflow, a double-bit ECC
-  error and an FFT overflow are not exercised by a full-frame test.
-- ECC injection into the reorder ring is tested only with the ring idle, and
-  not through `ERR_INJECT` at the top level.
+- Now that every unit runs at the top level, the coverage and formal targets
+  belong in CI, and neither is built: no SymbiYosys proof of the three
+  invariants, no coverage run, no layout (`make pnr`) and no gate-level
+  simulation. The invariants are asserted in simulation only (the range-job
+  bound also as a one-expression counter assertion for a later proof).
 - The RAM delay line of the FFT was checked against a shift register by a
   bounded proof of 16 steps at length 6 only, outside the repository.
+- The shared round-and-clamp stage of the FFT multiplier was proved equal to
+  the old one with Yosys at one resolution; the same proof for the W8 rotator
+  was undecided after 900 s. Both pass every FFT test bit-exact.
+- Counter saturation at 2^32 - 1 is tested at a reduced width (8 bits) in a
+  unit test of the counter only.
+- The calibration and array-map tables are not rewritten frame by frame under
+  traffic, and no range-load test queues angle work, only Doppler work.
+- No top-level test makes an angle transform clamp, stalls AW or W during an
+  angle pass, or runs blanking together with the angle pass.
+- The mutation table has no rows on the new blanking, gather, read-return,
+  shared address and shared rounding modules.
 
 Weaknesses:
 
 - The mean rounding error with no FFT shift is zero by construction (the sum of
   the output errors over all bins of a transform is exactly zero), so that
   figure cannot show a bias. It is also measured with shifts in S5 and S6.
-- An APB table read can wait without limit while a unit reads the same bank
-  in every cycle.
-- The hold of profile writes after a frame-start is a combinational path from
-  `fe_frame_start` to `apb_pready`.
+- The angle unit is large (about 243,000 cells after synthesis, against
+  157,000 for one FFT pipeline), because its 32 detection contexts per
+  pipeline and its elevation buffers are flop arrays, and its grid map is
+  held once per pipeline.
+- The angle pass throughput falls to about 0.2 detections per microsecond
+  when populated rows times the azimuth size is near 4,096, because a
+  pipeline's spectra pool then holds only two detections.
+- `RANK` is 6 bits, so with 32 training cells per side the largest rank is 63,
+  not 64.
+- A SHORT or SPACING chirp counts its blanked samples up to the cut, although
+  the chirp is dropped.
+- When a chirp that finds no free half is also short or has a TX slot at or
+  above T, only NO_BUFFER is recorded. The specification does not say which
+  cause wins, and no test covers it.
 - The detection map is 16 bits wide and sits in 32-bit macros, so half of its
   macro bits are unused.
-- A pipeline idles for one cycle between two Doppler transforms from the
-  Doppler reader.
-- After a frame is aborted in its Doppler pass, the Doppler reader still
-  reads the rest of that frame's range cube and drops the data.
-- A few pieces of logic are repeated where a shared module would serve, for
-  example the final round-and-clamp stage of the complex multiplier and of the
-  W8 rotator, and the address pipelines of the cube writer's tiles and beats.
 - The per-sample overflow flag at the FFT output is not specified, only its
   OR over a transform.
+- Profile writes take one wait state each.
+- Some logic is still repeated where a shared module could serve: the element
+  counters of the cube writer's tiles and beats, and the first-found loops over
+  frame slots in the sequencer.
 - Two mutants of the sequencer's choice between two free pipelines survive and
   are waived, because that choice is free in the specification.
