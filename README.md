@@ -160,6 +160,8 @@ Weaknesses:
 - Profile writes take one wait state each.
 - Some logic is still repeated where a shared module could serve: the element
   counters of the cube writer's tiles and beats, and the first-found loops over
-  frame slots in the sequencer.
+  frame slots in the sequencer. In the testbenches, the Makefiles of the unit
+  testbenches repeat the same lines, and a few helpers of the top-level abort
+  tests are repeated between test modules.
 - Two mutants of the sequencer's choice between two free pipelines survive and
   are waived, because that choice is free in the specification.
