@@ -31,7 +31,7 @@ async def test_range_load_long_r13_81(dut):
     await run_case(dut, "r13_81", full=True)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_range_load_long_idle_gaps(dut):
     """At most 8 idle cycles with work queued between two transforms, in every case above."""
     report(check_kept_gaps([f"range load {key}" for key in ("r16_80", "r16_84", "r15_83", "r13_81")]),

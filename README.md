@@ -84,7 +84,7 @@ cocotbext-apb, NumPy, pytest).
 | Range frame, 4 RX x 3 TX x 16 loops at 256 points, backpressure, 1 us latency, write errors | every kept bin bit-exact | 49,152 and 79,872 words exact | `make test` (`test_range_accept`) |
 | The same at 4,096 points | every kept bin bit-exact | exact, 636 s | `make acceptance` (`test_range_accept4k`) |
 | Chirps dropped at 80 to 84 % range load (R = 16, 15 and 13 at 1,024 points) with Doppler work queued | none | none, every kept bin and list exact | `make test` (`test_range_load`, `_84`, `_83`, `_81`), `make acceptance` (`test_range_load_long`) |
-| Idle cycles between transforms with work queued, at the top, in those cases | at most 8 | 7 at 83 % and 6 at 84 % load, at most 8 elsewhere | `make test` (`*_idle_gaps`) |
+| Idle cycles between transforms with work queued, at the top, in those cases | at most 8 | at most 7 in CI and in the full-length runs | `make test` (`*_idle_gaps`), `make acceptance` (`test_range_load_long_idle_gaps`) |
 | Busy cycles against the ideal sample count over a frame, at the top | within 5 % | +0.03 to +0.78 % per frame in the load cases, +0.11 % in the Doppler lockstep frame | `make test` (`test_range_load*`, `test_doppler_lockstep`) |
 | Doppler pass with both pipelines ending each block together | within 5 % of the ideal | 4,100 cycles for an ideal 4,096, +0.10 % | `make test` (`test_doppler_rate`) |
 | Longest wait of a ready range job, advancing cycles | at most 4,112 (one 4,096-point transform plus the input path) | 1,023 at 1,024 points, 4,095 at 4,096 points | `make test` (sequencer checker), `make acceptance` (`test_range_accept4k`) |
@@ -101,8 +101,8 @@ cocotbext-apb, NumPy, pytest).
 | Angle unit post-synthesis setup slack, slow corner | at least 0 | 520.2 ps (242,849 cells, 113 macros) | `make synth BLOCK=mrs_angle` |
 | Host port, CFAR, ingest, sequencer, cube writer, FFT post-synthesis setup slack, slow corner | at least 0 | 1,007.0, 994.5, 1,110.0, 1,050.2, 989.0 and 703.3 ps | `make synth BLOCK=mrs_host` (and `mrs_cfar`, `mrs_ingest`, `mrs_sequencer`, `mrs_cube_writer`, `mrs_fft`) |
 | Reorder and peak grouping post-synthesis setup slack, slow corner | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
-| CI run on a clean clone (lint, elab, test, mutants) | about 10 minutes | CI_TIME | `bash .ci/run` |
-| Mutation table, MUTANT_ROWS deliberate test bugs | every one killed, at most 2 waived | MUTANT_RESULT | `make mutants` |
+| CI run on a clean clone (lint, elab, test, mutants) | about 10 minutes | 1,125 s on this 8-core machine with 8 jobs, above the aim (see known issues) | `bash .ci/run` |
+| Mutation table, 38 deliberate test bugs | every one killed, at most 2 waived | 36 killed, 2 waived | `make mutants` |
 
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model.
@@ -114,6 +114,10 @@ figures are from an earlier release and were not run again.
 ## Known issues
 
 Not run or partly run:
+
+- The CI run takes 1,125 s on this 8-core machine, above its ten-minute aim.
+  The top-level groups take up to 318 s each (`test_review_cases`) and the 38
+  mutants about 530 s. No long run was moved to `make acceptance` yet.
 
 - Now that every unit runs at the top level, the coverage and formal targets
   belong in CI, and neither is built: no SymbiYosys proof of the three
