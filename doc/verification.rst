@@ -192,8 +192,9 @@ Test plan
      - passing
    * - At most 8 idle cycles between transforms with work queued, in the
        range load cases
-     - ``*_idle_gaps`` tests of the range load groups
-     - 9 cycles at 83 and 84 % load, expected failure (known issues)
+     - ``*_idle_gaps`` tests of the range load groups and of
+       ``test_range_load_long``
+     - passing
    * - A ready range job is taken within 4,112 advancing cycles
      - sequencer checker, every top-level test
      - passing

@@ -106,8 +106,9 @@ cocotbext-apb, NumPy, pytest).
 
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model.
-The acceptance runs, the whole-block synthesis and the unit syntheses were run
-before the last two design changes of this release (the range input path and
+The acceptance runs other than the full-length load runs, the whole-block
+synthesis and the unit syntheses were run before the last two design changes
+of this release (the range input path and
 the chirps of a frame that finds no slot). The reorder and peak grouping
 figures are from an earlier release and were not run again.
 
