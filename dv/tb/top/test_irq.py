@@ -249,14 +249,13 @@ async def test_irq_overrun(dut):
         return await env.read(REG_FRAMES_ABORTED) - before
 
     errors = []
-    aborted = {"count": 0}
 
+    # Frame 3 finds no free slot, so frame 0 is aborted and frame 3 is not taken
     async def counted():
         count = await overrun()
-        aborted["count"] += count
-        if count < 1:
-            errors.append(f"FRAME_OVERRUN: {count} frames aborted by one overrun")
-        return count
+        if count != 1:
+            errors.append(f"FRAME_OVERRUN: {count} frames aborted by one overrun, expected 1")
+        return 1
 
     await exercise(env, "FRAME_OVERRUN", rp.IRQ_FRAME_OVERRUN, REG_FRAMES_ABORTED, counted, errors)
     env.stop_watchdog()
