@@ -118,8 +118,7 @@ Not run or partly run:
 
 - The CI run takes 1,125 s on this 8-core machine, above its ten-minute aim.
   The top-level groups take up to 318 s each (`test_review_cases`) and the 38
-  mutants about 530 s. No long run was moved to `make acceptance` yet.
-
+  mutants about 520 s. No long run was moved to `make acceptance` yet.
 - Now that every unit runs at the top level, the coverage and formal targets
   belong in CI, and neither is built: no SymbiYosys proof of the three
   invariants, no coverage run, no layout (`make pnr`) and no gate-level
@@ -128,7 +127,7 @@ Not run or partly run:
 - The RAM delay line of the FFT was checked against a shift register by a
   bounded proof of 16 steps at length 6 only, outside the repository.
 - The shared round-and-clamp stage of the FFT multiplier was proved equal to
-  the old one with Yosys at one resolution; the same proof for the W8 rotator
+  the old one with Yosys at one resolution. The same proof for the W8 rotator
   was undecided after 900 s. Both pass every FFT test bit-exact.
 - Counter saturation at 2^32 - 1 is tested at a reduced width (8 bits) in a
   unit test of the counter only.
