@@ -238,7 +238,8 @@ test-summary:
 # Mutation testing
 
 mutants:
-	@cd $(ROOT) && $(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
+	@cd $(ROOT) && $(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants \
+	  --passed-tests $(TEST_DIR)
 
 mutants-check:
 	@cd $(ROOT) && $(PYTHON) scripts/mutants.py check

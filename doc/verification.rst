@@ -37,9 +37,51 @@ Make targets
        testbenches (FFT and reorder, ingest, host port, sequencer, Doppler
        reader, detection chain, angle unit) and the top-level groups
    * - ``make mutants``
-     - the planted faults of the mutation table for the units whose tests pass
+     - the planted faults of the mutation table for the units whose tests
+       pass, each against its row's test, after that test has passed on the
+       unchanged sources (taken from ``make test`` when it passed there on
+       the same sources, otherwise run again)
    * - ``make acceptance``
      - the long top-level groups, outside CI
+
+Long runs
+---------
+
+A case that takes minutes at full length runs in CI in a shorter form that
+exercises the same rule, and in full under ``make acceptance``. The full
+lengths are not run in CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - In CI
+     - In ``make acceptance``
+   * - Range frame, bit-exact cube
+     - ``test_range_accept`` (256 points)
+     - ``test_range_accept4k`` (4,096 points)
+   * - Range load at 80 %, every frame at 1,024 points
+     - ``test_range_load`` and the 84, 83 and 81 % groups (one loaded frame
+       each)
+     - ``test_range_load_long`` (three full frames)
+   * - Short last group at 60 % load, back-to-back frames
+     - ``test_review_cases`` (L = 16)
+     - ``test_review_cases_long`` (L = 32)
+   * - Mode changes between 4,096-point and 128-point frames
+     - ``test_frame_modes`` (reduced frames)
+     - ``test_frame_modes_long`` (full frames at 40 Msps)
+   * - Long frame followed by short frames
+     - ``test_frame_sequence``
+     - ``test_frame_sequence_long`` (4,096 points)
+   * - Angle pass under range load
+     - ``test_angle_load``
+     - ``test_angle_load_long`` (longer list)
+   * - Point-target scenes, with and without the angle pass
+     - ``test_frame_scenes``, ``test_angle_scenes`` (a few scenes)
+     - ``test_frame_scenes_long``, ``test_angle_scenes_long`` (200 scenes)
+   * - List overflow, header bit 48 at the top
+     - ``test_detect`` (overflow in the detection chain testbench)
+     - ``test_header_overflow``
 
 Test plan
 ---------
@@ -129,7 +171,8 @@ Test plan
      - ``test_range_reset``
      - passing
    * - Short last group at 60 % load, back-to-back frames
-     - ``test_review_cases``
+     - ``test_review_cases``, ``test_review_cases_long`` (``make
+       acceptance``)
      - passing
    * - Extra valids at G = 1, short last chirp, frame-start before T x L
        chirps, ``END_FRAME``, ignored chirp-starts

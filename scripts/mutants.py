@@ -524,6 +524,52 @@ def run_test(root, test, timeout, work):
     return "no-build", f"make returned {returncode} before a simulator was built", seconds
 
 
+# Sources whose change makes an earlier make test result stale
+SOURCE_PATHS = ["rtl", "dv", "include", "scripts", "syn/models", "Makefile"]
+
+
+def newest_source_time(root=ROOT):
+    newest = 0.0
+    for name in SOURCE_PATHS:
+        path = root / name
+        if path.is_file():
+            newest = max(newest, path.stat().st_mtime)
+            continue
+        for folder, subfolders, files in os.walk(path):
+            subfolders[:] = [sub for sub in subfolders if sub not in ("build", "__pycache__", "sim_build")]
+            for file in files:
+                newest = max(newest, (Path(folder) / file).stat().st_mtime)
+    return newest
+
+
+def test_job(test):
+    """Name the make test job that runs exactly this row's test, or None."""
+    words = shlex.split(test)
+    if len(words) != 3 or words[0] != "-C" or not words[1].startswith("dv/tb/"):
+        return None
+    bench = words[1][len("dv/tb/"):]
+    group = words[2]
+    if bench in ("top", "fft"):
+        return f"{bench}-{group}"
+    return bench if group == bench else None
+
+
+def passed_in_make_test(test, results):
+    """Tell whether make test passed this row's test on the present sources."""
+    job = test_job(test)
+    if job is None or results is None:
+        return False
+    status_file = results / f"{job}.status"
+    log_file = results / f"{job}.log"
+    if not status_file.is_file() or not log_file.is_file():
+        return False
+    if status_file.read_text(encoding="utf-8").split()[:1] != ["0"]:
+        return False
+    if not re.search(r"TESTS=\d+ PASS=\d+ FAIL=0\b", log_file.read_text(encoding="utf-8", errors="replace")):
+        return False
+    return status_file.stat().st_mtime > newest_source_time()
+
+
 def command_run(args):
     _, rows = read_table(args.table)
     units = set(args.units.split())
@@ -557,8 +603,13 @@ def command_run(args):
     tests = sorted({row["test"] for row in selected})
     baseline = {}
 
+    results = Path(args.passed_tests) if args.passed_tests else None
+
     def run_baseline(index_and_test):
         index, test = index_and_test
+        if passed_in_make_test(test, results):
+            log(f"mutants: baseline {index} passed in make test on these sources: make {test}")
+            return test, "passed"
         folder = work / f"baseline-{index}"
         copy_tree(folder)
         log(f"mutants: baseline {index} started: make {test}")
@@ -642,6 +693,9 @@ def main():
     run.add_argument("--timeout", type=int, default=900)
     run.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     run.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
+    run.add_argument("--passed-tests", default="",
+                     help="make test results folder; a test that passed there on the present sources is not run again "
+                     "as a baseline")
 
     args = parser.parse_args()
     handlers = {"draw": command_draw, "check": command_check, "run": command_run}

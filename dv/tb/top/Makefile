@@ -15,10 +15,10 @@ NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_erro
   frame_scenes frame_abort frame_scenes_long angle_exact angle_load angle_read_error angle_abort \
   angle_scenes angle_load_long angle_scenes_long regs_map irq ecc_traffic header_bits blanking \
   table_read_wait header_overflow range_load range_load_84 range_load_83 range_load_81 frame_modes \
-  frame_sequence frame_modes_long frame_sequence_long range_load_long requests_meet
+  frame_sequence frame_modes_long frame_sequence_long range_load_long requests_meet review_cases_long
 RANGE_GROUPS := $(filter-out $(NAMED_GROUPS),$(GROUPS))
 LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long header_overflow \
-  frame_modes_long frame_sequence_long range_load_long
+  frame_modes_long frame_sequence_long range_load_long review_cases_long
 
 .PHONY: all long compile clean $(GROUPS) $(LONG_GROUPS)
 

@@ -15,16 +15,16 @@ from top_env import (CUBE_BASES, ChirpStart, EndFrame, FrameStart, TopEnv, frame
 POLL_CYCLES = 128
 BUSY_OTHER_TABLES = 0x1110
 
-# R = 12, N = 256, T = 3, L = 32 with valids 10 cycles apart is 60 % of the range capacity
+# R = 12, N = 256, T = 3, L = 16 with valids 10 cycles apart is 60 % of the range capacity
 LOAD_60 = rp.Profile(
     lane_mask=0x7DE7,
     log_size=8,
     tx_slots=3,
-    log_loops=5,
+    log_loops=4,
     bin_start=0,
     bin_count=256,
     group_chirps=4,
-    group_count=24,
+    group_count=12,
     range_window_bank=1,
     post_enable=False,
     range_cube_bases=CUBE_BASES,
@@ -34,8 +34,11 @@ LOAD_60_CHIRP_GAP = (20, 40)
 BACK_TO_BACK_DELAY = 2
 FIRST_CHIRP_DELAY = ingest.MIN_VALID_SPACING
 
-# G = 5 does not divide T x L = 96; the other changes would show in the cube if it were taken
-NOT_DIVISOR = replace(LOAD_60, group_chirps=5, group_count=19, bin_start=16, bin_count=128, range_out_shift=6)
+# The same load with L = 32, run by make acceptance
+LOAD_60_LONG = replace(LOAD_60, log_loops=5, group_count=24)
+
+# G = 5 divides neither T x L; the other changes would show in the cube if the profile were taken
+REFUSED_CHANGES = dict(group_chirps=5, group_count=19, bin_start=16, bin_count=128, range_out_shift=6)
 REFUSED_FRAME_CHIRPS = 6
 
 # One chirp per half
@@ -239,46 +242,46 @@ def model_sums(env):
 # Tests
 
 
-@cocotb.test()
-async def test_short_last_group_60_percent(dut):
-    """R = 12, N = 256, T = 3, L = 32 at 60 % load, G = 4, two frames back to back, then G = 5 refused."""
-    env = TopEnv(dut, seed_for("review_60"))
+async def run_60_percent(dut, profile, seed_label):
+    """Two frames at 60 % load back to back, G = 4, then a G = 5 profile refused."""
+    env = TopEnv(dut, seed_for(seed_label))
     await env.reset()
-    env.start_watchdog(frame_budget(LOAD_60, 3), "60 % load")
+    env.start_watchdog(frame_budget(profile, 3), "60 % load")
+    refused = replace(profile, **REFUSED_CHANGES)
     errors = []
-    if rp.largest_group(LOAD_60) != LOAD_60.group_chirps:
-        errors.append(f"largest group is {rp.largest_group(LOAD_60)}, the profile uses {LOAD_60.group_chirps}")
-    if NOT_DIVISOR.violations() != ["G x GROUP_COUNT differs from T x L"]:
-        errors.append(f"refused profile breaks {NOT_DIVISOR.violations()}")
+    if rp.largest_group(profile) != profile.group_chirps:
+        errors.append(f"largest group is {rp.largest_group(profile)}, the profile uses {profile.group_chirps}")
+    if refused.violations() != ["G x GROUP_COUNT differs from T x L"]:
+        errors.append(f"refused profile breaks {refused.violations()}")
     report(errors, "profile setup")
 
-    await load_window(env, 1, LOAD_60.points, errors)
-    await commit_profile(env, LOAD_60)
+    await load_window(env, 1, profile.points, errors)
+    await commit_profile(env, profile)
     await env.write(rp.REG_IRQ_ENABLE, rp.IRQ_FRAME_DONE | rp.IRQ_CHIRP_DROP | rp.IRQ_CONFIG_ERROR)
     await env.enable()
 
     # Play two frames with no gap between them
-    events = frame(env.rng, LOAD_60, spacing=LOAD_60_SPACING, chirp_gap=LOAD_60_CHIRP_GAP)
-    events += frame(env.rng, LOAD_60, first_delay=BACK_TO_BACK_DELAY, first_chirp_delay=FIRST_CHIRP_DELAY,
+    events = frame(env.rng, profile, spacing=LOAD_60_SPACING, chirp_gap=LOAD_60_CHIRP_GAP)
+    events += frame(env.rng, profile, first_delay=BACK_TO_BACK_DELAY, first_chirp_delay=FIRST_CHIRP_DELAY,
                     spacing=LOAD_60_SPACING, chirp_gap=LOAD_60_CHIRP_GAP)
-    env.progress(f"two frames of {LOAD_60.positions} chirps, valids {LOAD_60_SPACING} cycles apart")
+    env.progress(f"two frames of {profile.positions} chirps, valids {LOAD_60_SPACING} cycles apart")
     await env.run(events)
     await wait_frames_done(env, 2, 200_000, "frames 0 and 1")
     stored, dropped = model_sums(env)
     env.progress(f"model: {stored} chirps stored, {dropped} dropped")
     errors += await check_all(env, "frames 0 and 1")
     await expect_register(env, rp.REG_CHIRPS_DROPPED, 0, "CHIRPS_DROPPED", errors)
-    await expect_register(env, rp.REG_CHIRPS_STORED, 2 * LOAD_60.positions, "CHIRPS_STORED", errors)
+    await expect_register(env, rp.REG_CHIRPS_STORED, 2 * profile.positions, "CHIRPS_STORED", errors)
     await expect_register(env, rp.REG_FRAMES_DONE, 2, "FRAMES_DONE", errors)
     report(errors, "60 % load, back to back")
 
     # Refuse a G that does not divide T x L and keep the profile
-    env.progress("committing G = 5, GROUP_COUNT = 19")
-    await env.set_profile(NOT_DIVISOR)
-    await env.run(frame(env.rng, LOAD_60, positions=REFUSED_FRAME_CHIRPS) + [EndFrame()])
+    env.progress(f"committing G = {refused.group_chirps}, GROUP_COUNT = {refused.group_count}")
+    await env.set_profile(refused)
+    await env.run(frame(env.rng, profile, positions=REFUSED_FRAME_CHIRPS) + [EndFrame()])
     await wait_frames_done(env, 3, 100_000, "frame 2")
     errors = []
-    if env.model.frames[2].profile != LOAD_60:
+    if env.model.frames[2].profile != profile:
         errors.append("model did not keep the profile of frame 1")
     expected_status = rp.IRQ_FRAME_DONE | rp.IRQ_CHIRP_DROP | rp.IRQ_CONFIG_ERROR
     expected_status |= env.model.irq_status & rp.IRQ_FFT_OVERFLOW
@@ -287,11 +290,17 @@ async def test_short_last_group_60_percent(dut):
     errors += await check_all(env, "frame 2", expected_status)
     await expect_register(env, rp.REG_CONFIG_ERRORS, 1, "CONFIG_ERRORS", errors)
     await expect_register(env, rp.REG_COMMIT, 0, "COMMIT", errors)
-    await expect_register(env, rp.REG_CHIRPS_DROPPED, LOAD_60.positions - REFUSED_FRAME_CHIRPS, "CHIRPS_DROPPED",
+    await expect_register(env, rp.REG_CHIRPS_DROPPED, profile.positions - REFUSED_FRAME_CHIRPS, "CHIRPS_DROPPED",
                           errors)
     await expect_register(env, rp.REG_DROP_CAUSE, 1 << ingest.CAUSE_MISSING, "DROP_CAUSE", errors)
     env.stop_watchdog()
     report(errors, "G not dividing T x L")
+
+
+@cocotb.test()
+async def test_short_last_group_60_percent(dut):
+    """R = 12, N = 256, T = 3, L = 16 at 60 % load, G = 4, two frames back to back, then G = 5 refused."""
+    await run_60_percent(dut, LOAD_60, "review_60")
 
 
 @cocotb.test()
