@@ -551,7 +551,7 @@ def test_job(test):
     group = words[2]
     if bench in ("top", "fft"):
         return f"{bench}-{group}"
-    return bench if group == bench else None
+    return bench if group in (bench, "all") else None
 
 
 def passed_in_make_test(test, results):

@@ -629,17 +629,7 @@ class FrameEnv(TopEnv):
             errors.append(f"... {wrong.size} words differ in all")
 
         # Check every burst once with its length
-        expected_bursts = self.expected_bursts()
-        seen = Counter(self.memory.log_entries)
-        self.progress(f"{sum(seen.values())} write bursts seen, {sum(expected_bursts.values())} expected")
-        for (address, beats), count in sorted((seen - expected_bursts).items())[:6]:
-            errors.append(f"unexpected burst of {beats} beats at {address:#x} ({self.locate(address)}), {count} times")
-        for (address, beats), count in sorted((expected_bursts - seen).items())[:6]:
-            errors.append(f"missing burst of {beats} beats at {address:#x} ({self.locate(address)}), {count} times")
-        errors.extend(f"AXI write rule: {message}" for message in self.memory.violations)
-        errors.extend(f"AXI read rule: {message}" for message in self.reader.violations)
-        errors.extend(f"AXI bus: {message}" for message in self.bus.violations)
-        return errors
+        return errors + write_burst_errors(self, self.expected_bursts(), [])
 
     def check_reads(self, numbers):
         """Compare the read bursts with those of the Doppler passes of the given frames."""
@@ -792,6 +782,25 @@ class FrameEnv(TopEnv):
 
 # ---------------------------------------------------------------------------
 # Whole-frame checks
+
+
+def write_burst_errors(env, expected, numbers):
+    """Add the list bursts of the frames in numbers to expected and compare every write burst seen."""
+    errors = []
+    for number in numbers:
+        found = env.result(number)
+        expected.update((address, 1) for address in found.words if address % fm.BEAT_BYTES == 0)
+        expected.update((address, 1) for address in found.beats)
+    seen = Counter(env.memory.log_entries)
+    env.progress(f"{sum(seen.values())} write bursts seen, {sum(expected.values())} expected")
+    for (address, beats), count in sorted((seen - expected).items())[:6]:
+        errors.append(f"unexpected burst of {beats} beats at {address:#x} ({env.locate(address)}), {count} times")
+    for (address, beats), count in sorted((expected - seen).items())[:6]:
+        errors.append(f"missing burst of {beats} beats at {address:#x} ({env.locate(address)}), {count} times")
+    errors += [f"AXI write rule: {message}" for message in env.memory.violations]
+    errors += [f"AXI read rule: {message}" for message in env.reader.violations]
+    errors += [f"AXI bus: {message}" for message in env.bus.violations]
+    return errors
 
 
 def post_numbers(env):

@@ -6,7 +6,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, First, Timer
 
 from angle_env import READ_LATENCY_CYCLES, AngleBusMonitor, angle_profile, linear_array, log_angle
-from frame_env import LIST_BASES, FrameEnv, expected_irq, post_budget, random_targets, scene_events
+from frame_env import (LIST_BASES, FrameEnv, expected_irq, post_budget, random_targets, scene_events,
+                       write_burst_errors)
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
@@ -145,20 +146,7 @@ def check_memory(env, numbers, records):
     expected.update((address, 1) for address in aborted.words if address % fm.BEAT_BYTES == 0)
     expected.update((address, 1) for address in written)
     expected[(LIST_BASES[0], 1)] += 1
-    for number in numbers:
-        found = env.result(number)
-        expected.update((address, 1) for address in found.words if address % fm.BEAT_BYTES == 0)
-        expected.update((address, 1) for address in found.beats)
-    seen = Counter(env.memory.log_entries)
-    env.progress(f"{sum(seen.values())} write bursts seen, {sum(expected.values())} expected")
-    for (address, beats), count in sorted((seen - expected).items())[:6]:
-        errors.append(f"unexpected burst of {beats} beats at {address:#x} ({env.locate(address)}), {count} times")
-    for (address, beats), count in sorted((expected - seen).items())[:6]:
-        errors.append(f"missing burst of {beats} beats at {address:#x} ({env.locate(address)}), {count} times")
-    errors += [f"AXI write rule: {message}" for message in env.memory.violations]
-    errors += [f"AXI read rule: {message}" for message in env.reader.violations]
-    errors += [f"AXI bus: {message}" for message in env.bus.violations]
-    return errors
+    return errors + write_burst_errors(env, expected, numbers)
 
 
 def check_reads(env, numbers):

@@ -5,7 +5,7 @@ from collections import Counter, defaultdict
 import cocotb
 
 from frame_env import (DOPPLER_CUBE_BASE, LIST_BASES, MAX_READ_BURSTS, FrameEnv, check_frames, expected_irq,
-                       frame_profile, post_budget, random_targets, scene_events)
+                       frame_profile, post_budget, random_targets, scene_events, write_burst_errors)
 from load_env import BUSY_MARGIN, LoadSnapshot, check_gaps, check_window, snapshot, window
 from mrs_model import detection as det
 from mrs_model import frame as fm
@@ -166,20 +166,7 @@ def check_abort_memory(env, partial, numbers):
     for address in partial:
         expected[(address, 1)] += 1
     expected[(LIST_BASES[0], 1)] += 1
-    for number in numbers:
-        found = env.result(number)
-        expected.update((address, 1) for address in found.words if address % fm.BEAT_BYTES == 0)
-        expected.update((address, 1) for address in found.beats)
-    seen = Counter(env.memory.log_entries)
-    env.progress(f"{sum(seen.values())} write bursts seen, {sum(expected.values())} expected")
-    for (address, beats), count in sorted((seen - expected).items())[:6]:
-        errors.append(f"unexpected burst of {beats} beats at {address:#x} ({env.locate(address)}), {count} times")
-    for (address, beats), count in sorted((expected - seen).items())[:6]:
-        errors.append(f"missing burst of {beats} beats at {address:#x} ({env.locate(address)}), {count} times")
-    errors += [f"AXI write rule: {message}" for message in env.memory.violations]
-    errors += [f"AXI read rule: {message}" for message in env.reader.violations]
-    errors += [f"AXI bus: {message}" for message in env.bus.violations]
-    return errors
+    return errors + write_burst_errors(env, expected, numbers)
 
 
 def check_abort_reads(env, numbers):
