@@ -110,8 +110,12 @@ def doppler_table(rng):
     return window_table(rng, 2 * DOPPLER_WINDOW_ENTRIES)[:DOPPLER_WINDOW_ENTRIES]
 
 
-def model_sequence(env, profiles, frames, range_tables, doppler_tables):
-    """Run the range model with each frame's profile committed before it, then its post-processing."""
+def model_sequence(env, profiles, frames, range_tables, doppler_tables, angle_tables=None):
+    """Run the range model with each frame's profile committed before it, then its post-processing.
+
+    angle_tables, when given, holds each frame's own calibration and array-map
+    banks in the form that fm.post_process takes.
+    """
     for number, (profile, events) in enumerate(zip(profiles, frames)):
         if profile.range_window_enable:
             env.tables[profile.range_window_bank] = range_tables[number]
@@ -123,7 +127,8 @@ def model_sequence(env, profiles, frames, range_tables, doppler_tables):
         if profile.post_enable:
             tables = {profile.doppler_window_bank: doppler_tables[number]}
             env.results[number] = fm.post_process(frame, env.range_image(number), tables,
-                                                  range_overflow=number in env.range_overflow)
+                                                  range_overflow=number in env.range_overflow,
+                                                  angle_tables=angle_tables[number] if angle_tables else None)
 
 
 def table_writes(profile, range_table, doppler_table_values):
