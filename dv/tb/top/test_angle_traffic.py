@@ -214,6 +214,15 @@ async def wait_bank_free(env, bank, label, errors):
     return busy, BANK_POLLS
 
 
+def list_writes(env, number):
+    """Return the cycles of the first and the last record write and of the header write of a frame's list."""
+    found = env.result(number)
+    records = set(found.record_addresses())
+    cycles = [cycle for cycle, address in env.bus.aw if address in records]
+    header = [cycle for cycle, address in env.bus.aw if address == found.list_base and cycle > max(cycles, default=0)]
+    return min(cycles, default=None), max(cycles, default=None), header[0] if header else None
+
+
 async def rewrite_tables(env, profiles, tables, start_records, errors):
     """During each frame, check its own bank busy, load the next frame's bank and commit its profile."""
     while not int(env.dut.player_busy.value):
@@ -253,6 +262,12 @@ async def rewrite_tables(env, profiles, tables, start_records, errors):
 
         # Load the next bank once it is free, then commit
         free, polls = await wait_bank_free(env, upcoming.calibration_bank, label, errors)
+        earlier = [other for other in range(number) if profiles[other].calibration_bank == upcoming.calibration_bank]
+        if earlier:
+            first, last, header = list_writes(env, earlier[-1])
+            env.progress(f"{label}: bank {upcoming.calibration_bank} seen free at cycle {env.cycles()}; frame "
+                         f"{earlier[-1]}, which named it, wrote its records from cycle {first} to {last} and its "
+                         f"header at {header}")
         for channel in range(angle_model.MAX_CHANNELS):
             await env.write(fm.calibration_address(upcoming.calibration_bank, channel), calibration[channel])
             await env.write(fm.array_map_address(upcoming.array_map_bank, channel), array_map[channel])
