@@ -22,8 +22,8 @@ ANGLE_CYCLES = 40_000
 CHIRP_GAP = (12, 24)
 
 # 16 lanes in 12 TX slots give V = 192, the most channels a row of 256 positions can hold. Only the
-# azimuth transform of 256 points can clamp at 24 bits: 192 saturated inputs, placed where the
-# kernel of bin 1 is nearest the diagonals, sum to just above 2**23 in one part.
+# 256-point azimuth transform can clamp at 24 bits. Its 192 saturated inputs, placed where the kernel
+# of bin 1 is nearest the diagonals, sum to just above 2**23 in one part.
 WIDE = angle_profile(lane_mask=0xFFFF, log_size=4, tx_slots=12, log_loops=4, bin_start=0, bin_count=16,
                      group_chirps=64, group_count=3, range_out_shift=0, doppler_out_shift=3, azimuth_log_size=8,
                      elevation_log_size=3, azimuth_out_shift=8, elevation_out_shift=0)
@@ -41,7 +41,7 @@ PLANAR_TARGET = (12, 10)
 SECOND_TARGETS = ((10, 12), (4, 5))
 SECOND_SNR_DB = 22.0
 
-# Blanking with the angle pass: both windows, 1 us reads, two frames back to back
+# Blanking with the angle pass, both windows on and 1 us reads
 BLANK = angle_profile(log_size=5, bin_start=4, bin_count=16, range_window_enable=True, doppler_window_enable=True,
                       blank_enable=True, blank_threshold=8000)
 BLANK_TARGETS = 5

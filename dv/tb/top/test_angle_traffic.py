@@ -29,7 +29,7 @@ NEXT_AMPLITUDE = 200.0
 STALL_CYCLES = (100, 250)
 OPENING_CYCLES = (20, 60)
 
-# Frames with the same profile apart from the banks they name: bank 0 once the reset profile has gone,
+# Frames with the same profile apart from the banks they name, bank 0 once the reset profile has gone
 # and bank 1 again once frame 0 is done. Post-processing of such a frame takes about 22,000 cycles, so
 # chirps 200 to 300 cycles apart keep two frames live at a time and no frame is aborted.
 TABLE_BASE = angle_profile(log_size=5, bin_start=4, bin_count=16, range_window_enable=False,
@@ -82,7 +82,7 @@ class StallMonitor:
 
 @cocotb.test()
 async def test_angle_write_stalls(dut):
-    """AW and W stall 100 to 250 cycles at a time through the angle pass, 1 us reads; exact, no chirp dropped."""
+    """AW and W stalling for 100 to 250 cycles at a time through the angle pass with 1 us reads, no chirp dropped."""
     case = STALL_CASE
     label = "angle write stalls"
     env = FrameEnv(dut, seed_for("angle_write_stalls"))
