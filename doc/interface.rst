@@ -573,7 +573,9 @@ contents are not reset.
 
 A bank is busy while it is named by a live frame whose remaining phases still
 use that table, by the profile that the next frame-start would keep, or by a
-pending committed set. A frame that is aborted during its CFAR and peak pass
+pending committed set. The calibration and array-map banks of a frame stay
+busy until its angle pass has ended, even though the angle unit copies them
+at the start of the pass. A frame that is aborted during its CFAR and peak pass
 still runs its angle pass to drop its records, so its calibration and
 array-map banks stay busy until that pass has drained. A write to a busy bank
 returns ``apb_pslverr`` and is dropped. Reads are always allowed. The host

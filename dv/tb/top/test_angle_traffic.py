@@ -204,14 +204,37 @@ async def refused_write(env, address, value, label, errors):
 
 
 async def wait_bank_free(env, bank, label, errors):
-    """Poll BANK_BUSY until both angle tables of a bank are free."""
-    for poll in range(BANK_POLLS):
+    """Poll BANK_BUSY until both angle tables of a bank are free, and return every (cycle, busy) seen."""
+    polls = []
+    for _ in range(BANK_POLLS):
         busy = await env.read(rp.REG_BANK_BUSY)
-        if not busy & busy_bits(bank):
-            return busy, poll
+        polls.append((env.cycles(), bool(busy & busy_bits(bank))))
+        if not polls[-1][1]:
+            return busy, polls
         await env.clock_cycles(256)
     errors.append(f"{label}: bank {bank} still busy after {BANK_POLLS} polls, BANK_BUSY {busy:#06x}")
-    return busy, BANK_POLLS
+    return busy, polls
+
+
+def first_gather(env, number):
+    """Return the cycle of a frame's first gather read, counting the gathers of the frames before it."""
+    gathers = [cycle for _, cycle, address in env.bus.ar_log if DOPPLER_CUBE_BASE <= address < LIST_BASES[0]]
+    before = sum(len(env.result(other).gather_bursts) for other in range(number))
+    return gathers[before] if before < len(gathers) else None
+
+
+def check_release(env, label, bank, number, polls, errors):
+    """Check that a bank stayed busy through the angle pass of the frame that named it before."""
+    gather = first_gather(env, number)
+    first, last, header = list_writes(env, number)
+    inside = [(cycle, busy) for cycle, busy in polls
+              if gather is not None and gather < cycle and (first is None or cycle < first)]
+    env.progress(f"{label}: bank {bank} seen free at cycle {polls[-1][0]}; frame {number}, which named it, "
+                 f"gathered from cycle {gather}, wrote its records from {first} to {last} and its header at "
+                 f"{header}; {len(inside)} polls fell between its first gather and its first record")
+    for cycle, busy in inside:
+        if not busy:
+            errors.append(f"{label}: bank {bank} free at cycle {cycle}, during frame {number}'s angle pass")
 
 
 def list_writes(env, number):
@@ -264,10 +287,7 @@ async def rewrite_tables(env, profiles, tables, start_records, errors):
         free, polls = await wait_bank_free(env, upcoming.calibration_bank, label, errors)
         earlier = [other for other in range(number) if profiles[other].calibration_bank == upcoming.calibration_bank]
         if earlier:
-            first, last, header = list_writes(env, earlier[-1])
-            env.progress(f"{label}: bank {upcoming.calibration_bank} seen free at cycle {env.cycles()}; frame "
-                         f"{earlier[-1]}, which named it, wrote its records from cycle {first} to {last} and its "
-                         f"header at {header}")
+            check_release(env, label, upcoming.calibration_bank, earlier[-1], polls, errors)
         for channel in range(angle_model.MAX_CHANNELS):
             await env.write(fm.calibration_address(upcoming.calibration_bank, channel), calibration[channel])
             await env.write(fm.array_map_address(upcoming.array_map_bank, channel), array_map[channel])
@@ -286,9 +306,9 @@ async def rewrite_tables(env, profiles, tables, start_records, errors):
         refusals += await refused_write(env, fm.calibration_address(upcoming.calibration_bank, 2),
                                         calibration[2] ^ 0x0100_0100, f"{label}, committed calibration", errors)
         index = int(env.dut.player_index.value)
-        env.progress(f"{label}: bank {upcoming.calibration_bank} free after {polls} polls (BANK_BUSY {free:#06x}), "
-                     f"loaded and committed for frame {number + 1} at record {index}, next frame-start at record "
-                     f"{next_start}, BANK_BUSY now {busy:#06x}")
+        env.progress(f"{label}: bank {upcoming.calibration_bank} free after {len(polls) - 1} polls (BANK_BUSY "
+                     f"{free:#06x}), loaded and committed for frame {number + 1} at record {index}, next frame-start "
+                     f"at record {next_start}, BANK_BUSY now {busy:#06x}")
         if index >= next_start:
             errors.append(f"{label}: the host finished after the next frame-start, the frame is too short")
     env.progress(f"{refusals} writes to busy banks refused with PSLVERR and left unchanged")
