@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, First, Timer
 
 from angle_env import (READ_LATENCY_CYCLES, AngleBusMonitor, angle_profile, dense_chirps, linear_array, log_angle,
-                       random_calibration)
+                       random_calibration, range_load)
 from frame_env import (DOPPLER_CUBE_BASE, LIST_BASES, FrameEnv, check_frames, expected_irq, long_stalls, post_budget,
                        random_targets, scene_chirps)
 from mrs_model import angle as angle_model
@@ -14,15 +14,16 @@ from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
 from sequence_env import model_sequence, wait_done_or_idle, wait_record
-from test_angle_load import AMPLITUDE, CHIRP_DELAY, grid_targets, load_case
+from test_angle_load import AMPLITUDE, CHIRP_DELAY, FIRST_GAP, grid_targets, load_case
 from top_env import CLOCK_PERIOD_PS, ChirpStart, FrameStart, player_records, report, seed_for
 
-# A dense frame of eight lanes and about 120 detections, then a frame of 16 lanes at half load during its
-# angle pass
+# A dense frame of eight lanes and about 120 detections, then a frame of 16 lanes at 80 % range load
+# during its angle pass. Both range-Doppler cubes hold 4,096 elements, so the nth write of a beat is
+# the nth frame's.
 SIXTEEN_LANES = load_case(log_size=6, log_loops=4, bin_count=32, next_log_loops=4, minimum_records=100)
 STALL_CASE = replace(SIXTEEN_LANES, dense=replace(SIXTEEN_LANES.dense, lane_mask=0x00FF))
 DENSE_GAP = 10
-NEXT_GAP = 16
+NEXT_GAP = 10
 NEXT_TARGETS = 3
 NEXT_SNR_DB = (25.0, 30.0)
 NEXT_AMPLITUDE = 200.0
@@ -118,7 +119,8 @@ async def test_angle_write_stalls(dut):
     env.memory.w_channel.set_pause_generator(long_stalls(env.pause_rng, STALL_CYCLES, OPENING_CYCLES))
     stalls = StallMonitor(dut, env.result(0).list_base)
     env.progress(f"angle pass of frame 0 started at cycle {angle_start}; AW and W now stall for {STALL_CYCLES[0]} "
-                 f"to {STALL_CYCLES[1]} cycles with openings of {OPENING_CYCLES[0]} to {OPENING_CYCLES[1]}")
+                 f"to {STALL_CYCLES[1]} cycles with openings of {OPENING_CYCLES[0]} to {OPENING_CYCLES[1]}, and frame "
+                 f"1 runs range at {100 * range_load(case.following, NEXT_GAP, CHIRP_DELAY, FIRST_GAP):.1f} % load")
     targets = random_targets(env.rng, case.following, NEXT_TARGETS, NEXT_SNR_DB, offset=0.0)
     await env.run([FrameStart(32)] + dense_chirps(env.rng, case.following, targets, NEXT_AMPLITUDE, array_map,
                                                   gap=NEXT_GAP, chirp_delay=CHIRP_DELAY))
