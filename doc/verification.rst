@@ -279,6 +279,25 @@ Test plan
    * - Abort in the angle pass, later frames exact
      - ``test_angle_abort``
      - passing
+   * - A 256-point azimuth transform of 192 channels clamps at 24 bits
+       (header bit 54, ``FFT_OVERFLOWS``, its interrupt); azimuth and
+       elevation outputs clamp at 16 bits, counted in
+       ``OUTPUT_SATURATIONS`` with bit 54 clear
+     - ``test_angle_numeric`` (``test_angle_clamp``)
+     - passing
+   * - Interference blanking on some lanes with the angle pass on, the next
+       frame blanked while records are written
+     - ``test_angle_numeric`` (``test_angle_blanking``)
+     - passing
+   * - AW and W stalls of 100 to 250 cycles through the angle pass, 1 us
+       reads, the next frame at 80 % range load
+     - ``test_angle_traffic`` (``test_angle_write_stalls``)
+     - passing
+   * - Calibration and array-map banks loaded and committed during each of
+       four frames, each frame exact with its own tables, writes to busy
+       banks refused until the angle pass ends
+     - ``test_angle_traffic`` (``test_angle_tables_rewritten``)
+     - passing
    * - Point-target scenes with azimuth, 200 in acceptance
      - ``test_angle_scenes``, ``test_angle_scenes_long`` (``make
        acceptance``)
