@@ -55,6 +55,11 @@ MACRO_MODELS := \
 FFT_GROUPS ?= $(shell sed -e ':a' -e '/\\$$/N; s/\\\n *//; ta' $(ROOT)/dv/tb/fft/Makefile 2>/dev/null | sed -n 's/^GROUPS *:\?= *//p')
 TOP_GROUPS ?= $(shell sed -e ':a' -e '/\\$$/N; s/\\\n *//; ta' $(ROOT)/dv/tb/top/Makefile 2>/dev/null | sed -n 's/^GROUPS *:\?= *//p')
 
+# Proofs of make formal, one per .sby file, and the wall-clock limit of each
+FORMAL_PROOFS ?= $(sort $(basename $(notdir $(wildcard $(ROOT)/dv/formal/*.sby))))
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 600
+
 # Units whose rows of dv/mutants/mutants.tsv make mutants runs
 MUTANT_UNITS ?= fft reorder ingest host sequencer cube_writer nci cfar peak doppler_reader angle
 MUTANT_TIMEOUT ?= 900
@@ -67,13 +72,14 @@ uniq = $(if $1,$(firstword $1) $(call uniq,$(filter-out $(firstword $1),$1)))
 DESIGN_LISTS := $(call uniq,$(foreach top,$(TOPS),$(LISTS_$(top))))
 COMMON_MODULES := $(basename $(notdir $(shell grep -v -e '^[-+]' -e '^$$' $(ROOT)/rtl/mrs_common.f | grep -v '/pkg/')))
 
-.PHONY: help lint lint-lists lint-generated lint-common elab test test-jobs test-summary mutants mutants-check acceptance synth clean
+.PHONY: help lint lint-lists lint-generated lint-common elab test test-jobs test-summary formal formal-jobs formal-summary mutants mutants-check acceptance synth clean
 
 help:
 	@echo "Targets:"
 	@echo "  lint           Verilator -Wall and slang on every shipped build, its checkers and the common modules"
 	@echo "  elab           Yosys read_slang elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "  test           model tests, common and ingest unit tests, FFT and top testbench groups, JOBS=$(JOBS) in parallel"
+	@echo "  formal         SymbiYosys proofs of dv/formal/*.sby at reduced sizes, FORMAL_JOBS=$(FORMAL_JOBS) in parallel"
 	@echo "  mutants        mutation testing of the units in MUTANT_UNITS ($(MUTANT_UNITS))"
 	@echo "  mutants-check  list mutant rows whose line no longer matches"
 	@echo "  acceptance     long top-level acceptance runs, outside CI"
@@ -233,6 +239,43 @@ test-summary:
 	done; \
 	if [ $$failed -ne 0 ]; then echo "test: $$failed failed"; exit 1; fi; \
 	echo "test: all $(words $(TEST_JOBS)) jobs passed"
+
+# ---------------------------------------------------------------------------
+# Formal proofs
+
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: $(FORMAL_TARGETS)
+
+formal:
+	@rm -rf $(FORMAL_DIR)
+	@if [ -z "$(strip $(FORMAL_PROOFS))" ]; then echo "formal: no proof in dv/formal"; exit 1; fi
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-jobs
+	@$(MAKE) --no-print-directory formal-summary
+
+formal-jobs: $(FORMAL_TARGETS)
+
+# Run one proof and keep its status, sby runs from the repository root
+$(FORMAL_TARGETS): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@set +e; \
+	cd $(ROOT) && $(PYTHON) scripts/formal.py dv/formal/$*.sby --work $(FORMAL_DIR)/$* \
+	  --timeout $(FORMAL_TIMEOUT) | tee $(FORMAL_DIR)/$*.result; \
+	echo "$${PIPESTATUS[0]}" > $(FORMAL_DIR)/$*.status
+
+# Fail on a missing status as well as on a failed proof
+formal-summary:
+	@failed=0; \
+	echo "formal: summary"; \
+	for proof in $(FORMAL_PROOFS); do \
+	  status=missing; \
+	  if [ -f $(FORMAL_DIR)/$$proof.status ]; then read -r status < $(FORMAL_DIR)/$$proof.status; fi; \
+	  line=$$(sed -n 's/^formal: [^ ]* [^ ]* in /in /p' $(FORMAL_DIR)/$$proof.result 2>/dev/null | tail -n 1); \
+	  if [ "$$status" = 0 ]; then result=PASS; else result=FAIL; failed=$$((failed + 1)); fi; \
+	  printf '  %-4s %-28s %s\n' $$result $$proof "$${line:-no result}"; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "formal: $$failed of $(words $(FORMAL_PROOFS)) failed"; exit 1; fi; \
+	echo "formal: all $(words $(FORMAL_PROOFS)) proofs passed"
 
 # ---------------------------------------------------------------------------
 # Mutation testing

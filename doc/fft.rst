@@ -455,3 +455,87 @@ Reset clears every control state of the FFT and the reorder, empties the ring
 and the descriptor FIFO and drops every transform in flight. While reset is
 asserted ``ro_fft_advance`` and ``ro_sink_valid`` are 0. Memory contents are
 not cleared, and no output depends on them until they are written again.
+
+Formal proof
+------------
+
+``make formal`` proves with SymbiYosys that every sample accepted by the FFT
+leaves it exactly once, at the same stream position and with its tag. The proof
+runs on a reduced build of the same RTL, which you select with two parameters of
+``mrs_fft``. The shipped build keeps the defaults.
+
+.. list-table:: mrs_fft parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Proof value
+     - Meaning
+   * - ``LogMaxSize``
+     - 12
+     - 4
+     - log2 of the largest transform, an even value from 4 to 12
+   * - ``DescEntries``
+     - ``mrs_pkg::DescFifoEntries``
+     - 8
+     - entries of the descriptor FIFO
+
+With ``LogMaxSize`` 4 the chain keeps S0, one R2\ :sup:`2` pair and S6. S0 has
+a delay of 8 in a RAM line and a 16-point twiddle table, the pair ends in the
+eighth-turn rotator, and sizes 8 and 16 are accepted. The latency is 34
+advancing cycles. The first active position of a size-n transform becomes
+``(LogMaxSize + 1 - n) >> 1`` and the FFT shift sums the schedule entries up to
+position ``LogMaxSize / 2``.
+
+The harness ``fft_flow_top`` leaves every input free in every cycle:
+``ro_fft_advance``, the data, the tag, the descriptor and the reset. It assumes
+only that reset is asserted in the first cycle and that the input follows the
+rules of the FFT ports section. The properties are one-expression assertions
+in the bound checker ``mrs_fft_flow_chk``. The checker follows one input slot,
+which the prover picks at any advancing cycle after reset, whether the slot
+holds a valid sample or not. Exactly ``Latency`` advancing cycles later the
+output slot must carry the same valid, first and last flags, size and schedule.
+Every output slot is therefore the input slot of one latency earlier, so a
+valid sample is neither lost, duplicated nor invented, keeps its place in the
+stream and leaves within the latency.
+
+.. list-table:: Properties of mrs_fft_flow_chk
+   :header-rows: 1
+
+   * - Assertion
+     - Statement
+     - Proof
+   * - ``a_flow_slot_tag``
+     - the followed slot leaves after ``Latency`` advancing cycles with its
+       flags, size and schedule
+     - ``fft_flow``, abc pdr, unbounded
+   * - ``a_flow_fill_ahead``
+     - the fill counter is never behind the age of the followed slot, which
+       makes the slot property inductive
+     - ``fft_flow``, abc pdr, unbounded
+   * - ``a_flow_slot_desc``
+     - a followed first sample leaves with the descriptor it entered with,
+       ``fft_shift`` filled in
+     - simulation only
+
+The descriptor property is not proved. PDR did not close it within 5 minutes,
+and a bounded check reached only 40 cycles in a minute, which covers little
+more than the first transform after reset. Simulation checks it on every
+followed first sample.
+
+The proofs leave out the sample values and the overflow flag, which the
+testbenches check against the model, and the full-size build, whose stage count
+and delays come from the same generate loop with larger values. The reorder is
+not covered by a proof.
+
+In simulation the same checker is bound to every ``mrs_fft``. There it follows
+slots picked by a fixed LFSR, about one in four of the advancing cycles in
+which it is free, and it also runs the implication form of each property.
+
+You run the proofs from the repository root with ``make formal``. It runs
+``sby`` on every ``dv/formal/*.sby`` file, ``FORMAL_JOBS`` (2) at a time, each
+within ``FORMAL_TIMEOUT`` (600) seconds, and prints every result with its
+engine and depth. It fails unless every proof reports PASS. A time-out, an
+undecided proof or a missing result counts as a failure. The abc engines find
+counterexamples but this version of sby cannot convert their traces, so you
+rerun a failing property with the smtbmc engine in bmc mode to see the trace.

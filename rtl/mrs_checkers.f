@@ -2,6 +2,7 @@ rtl/checkers/mrs_handshake_chk.sv
 rtl/checkers/mrs_fifo_chk.sv
 rtl/checkers/mrs_ram_1r1w_chk.sv
 rtl/checkers/mrs_fft_chk.sv
+rtl/checkers/mrs_fft_flow_chk.sv
 rtl/checkers/mrs_fft_cmul_chk.sv
 rtl/checkers/mrs_reorder_chk.sv
 rtl/checkers/mrs_ingest_chk.sv
@@ -15,6 +16,7 @@ rtl/checkers/mrs_peak_chk.sv
 rtl/checkers/mrs_angle_chk.sv
 rtl/checkers/mrs_common_bind.sv
 rtl/checkers/mrs_fft_bind.sv
+rtl/checkers/mrs_fft_flow_bind.sv
 rtl/checkers/mrs_fft_arith_bind.sv
 rtl/checkers/mrs_reorder_bind.sv
 rtl/checkers/mrs_ingest_bind.sv

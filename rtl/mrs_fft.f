@@ -4,6 +4,7 @@ rtl/fft/mrs_fft_twiddle_rom_2048.sv
 rtl/fft/mrs_fft_twiddle_rom_512.sv
 rtl/fft/mrs_fft_twiddle_rom_128.sv
 rtl/fft/mrs_fft_twiddle_rom_32.sv
+rtl/fft/mrs_fft_twiddle_rom_16.sv
 rtl/fft/mrs_fft_product_round.sv
 rtl/fft/mrs_fft_cmul.sv
 rtl/fft/mrs_fft_w8.sv

@@ -1,6 +1,10 @@
 // Checker bind for the FFT
 
-bind mrs_fft mrs_fft_chk u_fft_chk (
+bind mrs_fft mrs_fft_chk #(
+    .Latency    (Latency),
+    .FifoEntries(DescEntries),
+    .LogMaxSize (LogMaxSize)
+) u_fft_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .ro_fft_advance(ro_fft_advance),

@@ -8,7 +8,8 @@ module mrs_fft_chk
   import mrs_pkg::*;
 #(
     parameter int unsigned Latency = FftLatency,
-    parameter int unsigned FifoEntries = DescFifoEntries
+    parameter int unsigned FifoEntries = DescFifoEntries,
+    parameter int unsigned LogMaxSize = LogMaxFftSize
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -35,13 +36,13 @@ module mrs_fft_chk
   end
   assign checks_off = edge_count != 2'd2;
 
-  localparam int unsigned CountWidth = LogMaxFftSize + 1;
+  localparam int unsigned CountWidth = LogMaxSize + 1;
   localparam int unsigned PtrWidth = $clog2(FifoEntries);
   localparam int unsigned LevelWidth = $clog2(FifoEntries + 1);
   localparam int unsigned TimeWidth = 32;
   localparam logic [PtrWidth-1:0] PtrLast = PtrWidth'(FifoEntries - 1);
   localparam size_code_t SizeMin = SizeCodeWidth'(LogMinFftSize);
-  localparam size_code_t SizeMax = SizeCodeWidth'(LogMaxFftSize);
+  localparam size_code_t SizeMax = SizeCodeWidth'(LogMaxSize);
 
   logic checking_q;
   logic in_take;

@@ -2,7 +2,10 @@
 
 module mrs_fft
   import mrs_pkg::*;
-(
+#(
+    parameter int unsigned LogMaxSize  = LogMaxFftSize,
+    parameter int unsigned DescEntries = DescFifoEntries
+) (
     input  logic        clk,
     input  logic        rst_n,
     input  logic        ro_fft_advance,
@@ -17,12 +20,12 @@ module mrs_fft
   localparam int unsigned PairWidth = FftWidth + 1;
   localparam int unsigned TagWidth = $bits(fft_tag_t);
   localparam int unsigned DescWidth = $bits(xform_desc_t);
-  localparam int unsigned LastPosition = NumStages - 1;
-  localparam int unsigned LastPair = NumStages - 2;
+  localparam int unsigned MaxSize = 1 << LogMaxSize;
+  localparam int unsigned StageCount = LogMaxSize / 2 + 1;
+  localparam int unsigned LastPosition = StageCount - 1;
+  localparam int unsigned LastPair = StageCount - 2;
   localparam int unsigned RamMinDelay = 128;
-  localparam int unsigned FillWidth = $clog2(FftLatency);
-  localparam logic [FillWidth-1:0] FillLast = FillWidth'(FftLatency - 1);
-  localparam int unsigned DescLevelWidth = $clog2(DescFifoEntries + 1);
+  localparam int unsigned DescLevelWidth = $clog2(DescEntries + 1);
 
   localparam int unsigned RegisterLatency = 1;
   localparam int unsigned ExactLatency = 1;
@@ -31,18 +34,27 @@ module mrs_fft
   // Count the registers from input port to output port
   function automatic int unsigned chain_latency();
     int unsigned total;
-    total = RegisterLatency + MaxFftSize / 2 + RoundLatency + RegisterLatency + CmulLatency;
+    total = RegisterLatency + MaxSize / 2 + RoundLatency + RegisterLatency + CmulLatency;
     for (int unsigned position = 1; position <= LastPair; position++) begin
-      total += (MaxFftSize >> (2 * position)) + ExactLatency + RegisterLatency;
-      total += (MaxFftSize >> (2 * position + 1)) + RoundLatency + RegisterLatency;
+      total += (MaxSize >> (2 * position)) + ExactLatency + RegisterLatency;
+      total += (MaxSize >> (2 * position + 1)) + RoundLatency + RegisterLatency;
       total += (position < LastPair) ? CmulLatency : W8Latency;
     end
     total += 1 + RoundLatency + RegisterLatency;
     return total;
   endfunction
 
-  if (chain_latency() != FftLatency) begin : g_latency_check
-    $error("mrs_fft: chain latency %0d differs from FftLatency %0d", chain_latency(), FftLatency);
+  localparam int unsigned Latency = chain_latency();
+  localparam int unsigned FillWidth = $clog2(Latency);
+  localparam logic [FillWidth-1:0] FillLast = FillWidth'(Latency - 1);
+
+  // Reduced sizes are for the formal proofs, the full size keeps FftLatency
+  if (LogMaxSize % 2 != 0 || LogMaxSize < 4 || LogMaxSize > LogMaxFftSize) begin : g_size_check
+    $error("mrs_fft: LogMaxSize %0d is not an even value from 4 to %0d", LogMaxSize, LogMaxFftSize);
+  end
+
+  if (LogMaxSize == LogMaxFftSize && Latency != FftLatency) begin : g_latency_check
+    $error("mrs_fft: chain latency %0d differs from FftLatency %0d", Latency, FftLatency);
   end
 
   fft_cplx_t in_data_s0;
@@ -50,15 +62,15 @@ module mrs_fft
   logic in_valid_s0;
   xform_desc_t in_desc_s0;
 
-  fft_cplx_t position_data[NumStages];
-  fft_tag_t position_tag[NumStages];
+  fft_cplx_t position_data[StageCount];
+  fft_tag_t position_tag[StageCount];
 
   fft_word_t entry_re;
   fft_word_t entry_im;
   fft_tag_t entry_tag;
   fft_cplx_t entry_twiddle_data;
   fft_tag_t entry_twiddle_tag;
-  logic [LogMaxFftSize-1:0] entry_exponent;
+  logic [LogMaxSize-1:0] entry_exponent;
   fft_tag_t entry_cmul_tag;
   logic entry_cmul_overflow;
 
@@ -94,7 +106,7 @@ module mrs_fft
     end
     if (ro_fft_advance && seq_fft_tag.valid && seq_fft_tag.first) begin
       in_desc_s0 <= seq_fft_desc;
-      in_desc_s0.fft_shift <= fft_shift_total(seq_fft_tag.size, seq_fft_tag.schedule);
+      in_desc_s0.fft_shift <= fft_shift_total(seq_fft_tag.size, seq_fft_tag.schedule, LogMaxSize);
     end
   end
 
@@ -118,7 +130,7 @@ module mrs_fft
 
   mrs_fifo_ram #(
       .Width(DescWidth),
-      .Depth(DescFifoEntries)
+      .Depth(DescEntries)
   ) u_desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -131,12 +143,12 @@ module mrs_fft
       .level    (desc_level)
   );
 
-  // S0, radix-2 for 4,096 points
+  // S0, radix-2 for the largest size
   mrs_fft_bf #(
-      .Delay     (MaxFftSize / 2),
+      .Delay     (MaxSize / 2),
       .InWidth   (FftWidth),
       .Exact     (1'b0),
-      .EntrySize (LogMaxFftSize),
+      .EntrySize (LogMaxSize),
       .ShiftIndex(0),
       .UseRam    (1'b1)
   ) u_entry_bf (
@@ -152,9 +164,9 @@ module mrs_fft
   );
 
   mrs_fft_exponent #(
-      .LogResolution(LogMaxFftSize),
-      .PairSize     (LogMaxFftSize + 1),
-      .Radix2Size   (LogMaxFftSize)
+      .LogResolution(LogMaxSize),
+      .PairSize     (LogMaxSize + 1),
+      .Radix2Size   (LogMaxSize)
   ) u_entry_exponent (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -167,7 +179,7 @@ module mrs_fft
   );
 
   mrs_fft_cmul #(
-      .LogResolution(LogMaxFftSize),
+      .LogResolution(LogMaxSize),
       .SideWidth    (TagWidth)
   ) u_entry_cmul (
       .clk         (clk),
@@ -186,9 +198,9 @@ module mrs_fft
     position_tag[1].overflow = entry_cmul_tag.overflow || entry_cmul_overflow;
   end
 
-  // S1 to S5, R2^2 pairs
+  // S1 to S5 at full size, R2^2 pairs
   for (genvar position = 1; position <= LastPair; position++) begin : g_pair
-    localparam int unsigned LogBlock = LogMaxFftSize + 1 - 2 * position;
+    localparam int unsigned LogBlock = LogMaxSize + 1 - 2 * position;
     localparam int unsigned FirstDelay = 1 << (LogBlock - 1);
     localparam int unsigned SecondDelay = 1 << (LogBlock - 2);
 
@@ -318,7 +330,7 @@ module mrs_fft
     end
   end
 
-  // S6, radix-2 of adjacent samples
+  // S6 at full size, radix-2 of adjacent samples
   mrs_fft_bf #(
       .Delay     (1),
       .InWidth   (FftWidth),

@@ -70,7 +70,7 @@ module mrs_fft_cmul #(
   logic [SideWidth-1:0] side_s3;
 
   if (LogResolution != 12 && LogResolution != 11 && LogResolution != 9 && LogResolution != 7 &&
-      LogResolution != 5) begin : g_resolution_check
+      LogResolution != 5 && LogResolution != 4) begin : g_resolution_check
     $error("mrs_fft_cmul: no twiddle ROM for LogResolution %0d", LogResolution);
   end
 
@@ -145,7 +145,7 @@ module mrs_fft_cmul #(
         .in_index(imag_index_s0),
         .out_magnitude(imag_mag_s1)
     );
-  end else begin : g_rom_32
+  end else if (LogResolution == 5) begin : g_rom_32
     mrs_fft_twiddle_rom_32 u_real_rom (
         .clk(clk),
         .advance(advance),
@@ -153,6 +153,19 @@ module mrs_fft_cmul #(
         .out_magnitude(real_mag_s1)
     );
     mrs_fft_twiddle_rom_32 u_imag_rom (
+        .clk(clk),
+        .advance(advance),
+        .in_index(imag_index_s0),
+        .out_magnitude(imag_mag_s1)
+    );
+  end else begin : g_rom_16
+    mrs_fft_twiddle_rom_16 u_real_rom (
+        .clk(clk),
+        .advance(advance),
+        .in_index(real_index_s0),
+        .out_magnitude(real_mag_s1)
+    );
+    mrs_fft_twiddle_rom_16 u_imag_rom (
         .clk(clk),
         .advance(advance),
         .in_index(imag_index_s0),

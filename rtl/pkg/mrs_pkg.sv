@@ -314,15 +314,18 @@ package mrs_pkg;
     logic [GatherTagWidth-1:0] tag;
   } gather_beat_t;
 
-  // Sum of the stage shifts that a transform of the given size applies
-  function automatic logic [FftShiftWidth-1:0] fft_shift_total(size_code_t size,
-                                                              fft_schedule_t schedule);
+  // Sum of the stage shifts that a transform of the given size applies, on a
+  // pipeline built for 2**log_max_size points
+  function automatic logic [FftShiftWidth-1:0] fft_shift_total(
+      size_code_t size, fft_schedule_t schedule, int unsigned log_max_size = LogMaxFftSize);
     logic [FftShiftWidth-1:0] total;
     int unsigned first_stage;
-    first_stage = (LogMaxFftSize + 1 - int'(size)) >> 1;
+    int unsigned last_stage;
+    first_stage = (log_max_size + 1 - int'(size)) >> 1;
+    last_stage = log_max_size / 2;
     total = '0;
     for (int unsigned stage = 0; stage < NumStages; stage++) begin
-      if (stage >= first_stage) begin
+      if (stage >= first_stage && stage <= last_stage) begin
         total = total + FftShiftWidth'(schedule[stage] == 2'd3 ? 2'd2 : schedule[stage]);
       end
     end

@@ -1,0 +1,18 @@
+# Every accepted sample leaves the FFT once, with its tag, after the latency
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL --top fft_flow_top -f rtl/mrs_common.f -f rtl/mrs_fft.f rtl/checkers/mrs_fft_flow_chk.sv rtl/checkers/mrs_fft_flow_bind.sv fft_flow_top.sv
+prep -top fft_flow_top
+
+# Leave the descriptor property to simulation, PDR does not close it
+chformal -assert -remove c:*a_flow_slot_desc
+
+[files]
+rtl
+dv/formal/fft_flow_top.sv
