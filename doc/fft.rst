@@ -460,9 +460,10 @@ Formal proof
 ------------
 
 ``make formal`` proves with SymbiYosys that every sample accepted by the FFT
-leaves it exactly once, at the same stream position and with its tag. The proof
-runs on a reduced build of the same RTL, which you select with two parameters of
-``mrs_fft``. The shipped build keeps the defaults.
+leaves it exactly once, at the same stream position and with its tag, and
+checks the same for the reorder up to a bounded depth. The proofs run on
+reduced builds of the same RTL, which you select with parameters of
+``mrs_fft`` and ``mrs_reorder``. The shipped build keeps the defaults.
 
 .. list-table:: mrs_fft parameters
    :header-rows: 1
@@ -523,14 +524,81 @@ and a bounded check reached only 40 cycles in a minute, which covers little
 more than the first transform after reset. Simulation checks it on every
 followed first sample.
 
-The proofs leave out the sample values and the overflow flag, which the
+The FFT proof leaves out the sample values and the overflow flag, which the
 testbenches check against the model, and the full-size build, whose stage count
-and delays come from the same generate loop with larger values. The reorder is
-not covered by a proof.
+and delays come from the same generate loop with larger values.
 
 In simulation the same checker is bound to every ``mrs_fft``. There it follows
 slots picked by a fixed LFSR, about one in four of the advancing cycles in
 which it is free, and it also runs the implication form of each property.
+
+Reorder proof
+~~~~~~~~~~~~~
+
+.. list-table:: mrs_reorder parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Proof value
+     - Meaning
+   * - ``LogMaxSize``
+     - 12
+     - 3
+     - log2 of the largest transform
+   * - ``Entries``
+     - ``mrs_pkg::ReorderEntries``
+     - 16
+     - ring entries, a power of two of at least twice the largest transform
+
+The region store keeps at least eight records whatever the ring size, because
+it holds back a margin of four. In the proof build the ring holds two 8-point
+regions, so the third transform already wraps around it.
+
+The harness ``reorder_flow_top`` leaves the FFT output, ``ro_sink_ready`` and
+the reset free. It assumes the FFT output follows the input rules of the FFT
+ports section, that sizes are 8 points and that every range window keeps the
+rule of the reorder section. It also sets ``host_ro_inject`` to 0. The bound
+checker ``mrs_reorder_flow_chk`` follows one transform from its first input
+sample to its last output sample and one sample of it, both picked by the
+prover. The harness gives that sample a marked value and every other sample
+the value 0, and names only the followed transform (``frame``, ``channel``,
+``index``, ``aux``), leaving 0 in the others. The reorder steers samples by
+their tags and descriptors alone, so other values reach no further control.
+
+.. list-table:: Properties of mrs_reorder_flow_chk and the harness
+   :header-rows: 1
+
+   * - Assertion
+     - Statement
+   * - ``a_ro_flow_no_phantom``
+     - no sample leaves while no transform is inside
+   * - ``a_ro_flow_scaled``
+     - the followed sample reaches the scaler output four cycles after it is
+       taken
+   * - ``a_ro_flow_once``
+     - the followed transform sends the bin of the followed sample at most once
+   * - ``a_ro_flow_tag``
+     - that bin carries the transform's job, frame, channel, index, aux and size
+   * - ``a_ro_flow_sample``
+     - that bin carries the scaled value of the followed sample and no ECC error
+   * - ``a_ro_flow_leaves``
+     - the transform's last sample comes after that bin exactly when the window
+       keeps it
+   * - ``a_only_followed_marked``
+     - no other output sample carries the mark or data that was never written
+       (harness only)
+
+``reorder_flow_bmc34`` checks these with abc bmc3 for 34 cycles from reset. The
+first output sample can leave 29 cycles after reset, so the check covers the
+first transform and no wrap of the ring. Deeper runs took more than a minute
+for each further cycle. The bound is the proof's own and is not a property of
+the design.
+
+In simulation the checker follows about one transform in four and a sample
+picked by its LFSR, with the real sample values. It stops comparing data after
+the first ``host_ro_inject`` pulse, because a double-bit error leaves the data
+undefined.
 
 You run the proofs from the repository root with ``make formal``. It runs
 ``sby`` on every ``dv/formal/*.sby`` file, ``FORMAL_JOBS`` (2) at a time, each

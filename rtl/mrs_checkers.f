@@ -5,6 +5,7 @@ rtl/checkers/mrs_fft_chk.sv
 rtl/checkers/mrs_fft_flow_chk.sv
 rtl/checkers/mrs_fft_cmul_chk.sv
 rtl/checkers/mrs_reorder_chk.sv
+rtl/checkers/mrs_reorder_flow_chk.sv
 rtl/checkers/mrs_ingest_chk.sv
 rtl/checkers/mrs_host_chk.sv
 rtl/checkers/mrs_cube_writer_chk.sv
@@ -19,6 +20,7 @@ rtl/checkers/mrs_fft_bind.sv
 rtl/checkers/mrs_fft_flow_bind.sv
 rtl/checkers/mrs_fft_arith_bind.sv
 rtl/checkers/mrs_reorder_bind.sv
+rtl/checkers/mrs_reorder_flow_bind.sv
 rtl/checkers/mrs_ingest_bind.sv
 rtl/checkers/mrs_host_bind.sv
 rtl/checkers/mrs_cube_writer_bind.sv

@@ -1,7 +1,8 @@
 // Reorder checker bind
 
 bind mrs_reorder mrs_reorder_chk #(
-    .RingPtrWidth(RingPtrWidth)
+    .RingPtrWidth(RingPtrWidth),
+    .Entries     (Entries)
 ) u_reorder_chk (
     .clk            (clk),
     .rst_n          (rst_n),

@@ -5,7 +5,8 @@
 // falling edge has reached every flop, so every property waits two edges
 
 module mrs_reorder_chk #(
-    parameter int unsigned RingPtrWidth = 14
+    parameter int unsigned RingPtrWidth = 14,
+    parameter int unsigned Entries = mrs_pkg::ReorderEntries
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -48,9 +49,8 @@ module mrs_reorder_chk #(
   assign checks_off = edge_count != 2'd2;
 
   import mrs_pkg::JobRange;
-  import mrs_pkg::ReorderEntries;
 
-  localparam logic [RingPtrWidth-1:0] RingSpan = RingPtrWidth'(ReorderEntries);
+  localparam logic [RingPtrWidth-1:0] RingSpan = RingPtrWidth'(Entries);
 
   typedef struct {
     int unsigned count;

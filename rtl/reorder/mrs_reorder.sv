@@ -1,6 +1,9 @@
 // Reorder
 
-module mrs_reorder (
+module mrs_reorder #(
+    parameter int unsigned LogMaxSize = mrs_pkg::LogMaxFftSize,
+    parameter int unsigned Entries = mrs_pkg::ReorderEntries
+) (
     input  logic                       clk,
     input  logic                       rst_n,
     output logic                       ro_fft_advance,
@@ -19,19 +22,31 @@ module mrs_reorder (
 
   import mrs_pkg::EccWordWidth;
   import mrs_pkg::LogMinFftSize;
-  import mrs_pkg::ReorderAddrWidth;
-  import mrs_pkg::ReorderEntries;
   import mrs_pkg::size_code_t;
   import mrs_pkg::xform_desc_t;
 
   localparam int unsigned NumBanks = 2;
-  localparam int unsigned RowWidth = ReorderAddrWidth - 1;
+  localparam int unsigned AddrWidth = $clog2(Entries);
+  localparam int unsigned RowWidth = AddrWidth - 1;
 
   // One extra bit tells a full ring from an empty one
-  localparam int unsigned RingPtrWidth = ReorderAddrWidth + 1;
+  localparam int unsigned RingPtrWidth = AddrWidth + 1;
 
-  // The ring holds at most one region per eight entries
-  localparam int unsigned RegionDepth = ReorderEntries >> LogMinFftSize;
+  // The ring holds at most one region per eight entries. The region store
+  // keeps a margin of four records, so reduced rings still get eight.
+  localparam int unsigned MinRegionDepth = 8;
+  localparam int unsigned RegionDepth = (Entries >> LogMinFftSize) < MinRegionDepth ?
+      MinRegionDepth : Entries >> LogMinFftSize;
+
+  // Reduced sizes are for the formal proofs
+  if (Entries != (1 << AddrWidth) || Entries < (2 << LogMaxSize) ||
+      LogMaxSize > mrs_pkg::LogMaxFftSize) begin : g_size_check
+    $error(
+        "mrs_reorder: %0d entries do not fit transforms of up to %0d points",
+        Entries,
+        1 << LogMaxSize
+    );
+  end
 
   logic phase_q;
   logic load_write;
@@ -66,6 +81,7 @@ module mrs_reorder (
   assign load_write = !phase_q;
 
   mrs_reorder_write #(
+      .LogMaxSize  (LogMaxSize),
       .NumBanks    (NumBanks),
       .RowWidth    (RowWidth),
       .RingPtrWidth(RingPtrWidth)
@@ -125,6 +141,7 @@ module mrs_reorder (
   );
 
   mrs_reorder_read #(
+      .LogMaxSize  (LogMaxSize),
       .NumBanks    (NumBanks),
       .RowWidth    (RowWidth),
       .RingPtrWidth(RingPtrWidth),

@@ -1,6 +1,7 @@
 // Reorder read side
 
 module mrs_reorder_read #(
+    parameter int unsigned LogMaxSize = mrs_pkg::LogMaxFftSize,
     parameter int unsigned NumBanks = 2,
     parameter int unsigned RowWidth = 12,
     parameter int unsigned RingPtrWidth = 14,
@@ -36,14 +37,13 @@ module mrs_reorder_read #(
   import mrs_pkg::EccDataWidth;
   import mrs_pkg::EccWordWidth;
   import mrs_pkg::JobRange;
-  import mrs_pkg::LogMaxFftSize;
   import mrs_pkg::ShiftTotalWidth;
   import mrs_pkg::sample_t;
   import mrs_pkg::size_code_t;
   import mrs_pkg::xform_desc_t;
   import mrs_pkg::xform_tag_t;
 
-  localparam int unsigned OffsetWidth = LogMaxFftSize;
+  localparam int unsigned OffsetWidth = LogMaxSize;
   localparam int unsigned RegionCountWidth = $clog2(RegionDepth) + 1;
   localparam int unsigned PrepDepth = 4;
   localparam int unsigned PrepLevelWidth = $clog2(PrepDepth + 1);

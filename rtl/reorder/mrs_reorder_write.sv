@@ -1,6 +1,7 @@
 // Reorder write side
 
 module mrs_reorder_write #(
+    parameter int unsigned LogMaxSize = mrs_pkg::LogMaxFftSize,
     parameter int unsigned NumBanks = 2,
     parameter int unsigned RowWidth = 12,
     parameter int unsigned RingPtrWidth = 14
@@ -30,14 +31,13 @@ module mrs_reorder_write #(
 );
 
   import mrs_pkg::EccWordWidth;
-  import mrs_pkg::LogMaxFftSize;
   import mrs_pkg::OutShiftWidth;
   import mrs_pkg::fft_cplx_t;
   import mrs_pkg::sample_t;
   import mrs_pkg::size_code_t;
   import mrs_pkg::xform_desc_t;
 
-  localparam int unsigned PositionWidth = LogMaxFftSize;
+  localparam int unsigned PositionWidth = LogMaxSize;
   localparam int unsigned SkidDepth = 8;
   localparam int unsigned SkidLevelWidth = $clog2(SkidDepth + 1);
 
