@@ -202,7 +202,7 @@ module mrs_reorder_read #(
   // Choose the window
   assign p1_points = RingPtrWidth'(1) << p1_size;
   assign p1_range  = p1_desc.job == JobRange;
-  assign p1_start  = p1_range ? p1_desc.bin_start : '0;
+  assign p1_start  = p1_range ? p1_desc.bin_start[OffsetWidth-1:0] : '0;
   assign p1_count  = p1_range ? RingPtrWidth'(p1_desc.bin_count) : p1_points;
 
   always_ff @(posedge clk) begin
