@@ -71,6 +71,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit in seconds")
     args = parser.parse_args()
 
+    # Resolve the paths here, sby runs in the repository root
+    args.sby = args.sby.resolve()
+    args.work = args.work.resolve()
+
     name = args.sby.stem
     sections = read_sections(args.sby)
     tasks = task_lines(sections.get("tasks", []), "")

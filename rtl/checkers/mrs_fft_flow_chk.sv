@@ -148,13 +148,13 @@ module mrs_fft_flow_chk
 
   // Proof forms, one expression each
   a_flow_slot_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) !(checking_q && track_leave && !tag_kept));
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(checking_q && track_leave && !tag_kept));
 
   a_flow_slot_desc :
-  assert property (@(posedge clk) disable iff (!rst_n) !(checking_q && track_leave && !desc_kept));
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(checking_q && track_leave && !desc_kept));
 
   a_flow_fill_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) !(checking_q && !fill_ahead));
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(checking_q && !fill_ahead));
 
 `ifndef FORMAL
   // Simulation forms

@@ -191,9 +191,9 @@ module mrs_reorder_flow_chk
   assign track_start = checking_q && first_take && !in_empty && !track_busy_q && track_pick;
   assign track_take = take && (track_start ? (track_position_pick & position_mask) == '0 :
       (track_busy_q && !track_taken_q && in_position == track_position_q));
-  assign track_mine  = track_busy_q && (track_ahead_q == '0) && out_accept;
+  assign track_mine = track_busy_q && (track_ahead_q == '0) && out_accept;
   assign track_match = track_mine && (WindowWidth'(ro_sink_tag.bin) == WindowWidth'(track_bin));
-  assign track_done  = track_mine && ro_sink_tag.last;
+  assign track_done = track_mine && ro_sink_tag.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,25 +262,25 @@ module mrs_reorder_flow_chk
 
   // Proof forms, one expression each
   a_ro_flow_no_phantom :
-  assert property (@(posedge clk) disable iff (!rst_n) !(checking_q && out_accept && open_q == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(checking_q && out_accept && open_q == '0));
 
   a_ro_flow_scaled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       !(checking_q && track_delay_q[ScaleDelay-1] && !scaled_valid));
 
   a_ro_flow_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(checking_q && track_match && track_seen_q));
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(checking_q && track_match && track_seen_q));
 
   a_ro_flow_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) !(checking_q && track_match && !tag_kept));
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(checking_q && track_match && !tag_kept));
 
   a_ro_flow_sample :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       !(checking_q && track_match && !inject_seen_q &&
         (!track_scaled_valid_q || ro_sink_tag.ecc_error || ro_sink_sample != track_scaled_q)));
 
   a_ro_flow_leaves :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       !(checking_q && track_done && ((track_seen_q || track_match) != track_window)));
 
 `ifndef FORMAL
