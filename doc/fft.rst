@@ -603,9 +603,8 @@ undefined.
 You run the proofs from the repository root with ``make formal``. It runs
 ``sby`` on every ``dv/formal/*.sby`` file, ``FORMAL_JOBS`` (2) at a time, each
 within ``FORMAL_TIMEOUT`` (600) seconds, and prints every result with its
-engine and depth. Each file holds one task, and a bounded one names its depth
-in the file name. The target fails unless every proof reports PASS. A time-out,
-an undecided proof, a missing result or a proof with no assertion left counts
-as a failure. This version of sby cannot convert the counterexample traces of
-abc pdr, so you rerun a failing property with abc bmc3 or smtbmc in bmc mode to
-see the trace.
+engine and depth. Each file holds one task. The target fails unless every
+proof reports PASS. A time-out, an undecided proof, a missing result or a proof
+with no assertion left counts as a failure. This version of sby cannot convert
+the counterexample traces of abc pdr, so you rerun a failing property with abc
+bmc3 or smtbmc in bmc mode to see the trace.
