@@ -5,7 +5,7 @@ import numpy as np
 import cocotb
 from cocotb.triggers import Event, FallingEdge
 
-from frame_env import DOPPLER_CUBE_BASE, LIST_BASES, frame_profile
+from frame_env import DOPPLER_CUBE_BASE, LIST_BASES, Target, frame_profile
 from mrs_model import angle as angle_model
 from mrs_model import detection as det
 from mrs_model import frame as fm
@@ -60,6 +60,23 @@ def calibration_for(words, channels):
 
 # ---------------------------------------------------------------------------
 # Dense scenes
+
+
+def grid_cfar(offset=0x100):
+    """Return an ordered-statistic CFAR whose threshold is the smallest training cell plus offset in log2.
+
+    Targets two bins apart then each stand out against the noise cells between
+    them, and every one is a peak of its 3 x 3 neighbourhood.
+    """
+    window = det.Window(train=4, guard=0, rank=1, offset=offset)
+    return det.CfarSettings(mode=det.MODE_ORDERED_STATISTIC, range_window=window, doppler_window=window)
+
+
+def grid_targets(rng, profile, range_step=2):
+    """Return a target every range_step kept bins from bin 2 and at every even Doppler bin, at random azimuths."""
+    size = 1 << profile.azimuth_log_size
+    return [Target(k, d, 0.0, azimuth=int(rng.integers(0, size)))
+            for k in range(2, profile.bin_count - 1, range_step) for d in range(0, profile.loops, 2)]
 
 
 def dense_chirps(rng, profile, targets, amplitude, array_map, noise=150.0, gap=10, chirp_delay=12):

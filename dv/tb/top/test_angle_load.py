@@ -5,10 +5,9 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import First, Timer
 
-from angle_env import (READ_LATENCY_CYCLES, AngleBusMonitor, HoldMonitor, angle_profile, dense_chirps, linear_array,
-                       log_angle, random_calibration, range_load)
-from frame_env import FrameEnv, Target, check_frames, expected_irq, random_targets
-from mrs_model import detection as det
+from angle_env import (READ_LATENCY_CYCLES, AngleBusMonitor, HoldMonitor, angle_profile, dense_chirps, grid_cfar,
+                       grid_targets, linear_array, log_angle, random_calibration, range_load)
+from frame_env import FrameEnv, check_frames, expected_irq, random_targets
 from mrs_model import range_path as rp
 from top_env import CLOCK_PERIOD_PS, FrameStart, report, seed_for
 
@@ -25,11 +24,7 @@ NEXT_SNR_DB = (25.0, 30.0)
 # neither the cube writer nor the angle unit stalls while AW and W never do.
 HOLD_BOUND_CYCLES = 0
 
-# Targets two bins apart, so every one is a peak of its 3 x 3 neighbourhood,
-# and a CFAR whose threshold is the smallest training cell plus 1.0 in log2
-DENSE_CFAR = det.CfarSettings(mode=det.MODE_ORDERED_STATISTIC,
-                              range_window=det.Window(train=4, guard=0, rank=1, offset=0x100),
-                              doppler_window=det.Window(train=4, guard=0, rank=1, offset=0x100))
+DENSE_CFAR = grid_cfar()
 
 
 @dataclass
@@ -59,13 +54,6 @@ def load_case(log_size, log_loops, bin_count, next_log_loops, minimum_records):
 
 SHORT = load_case(log_size=6, log_loops=5, bin_count=32, next_log_loops=6, minimum_records=200)
 FULL = load_case(log_size=7, log_loops=6, bin_count=80, next_log_loops=7, minimum_records=1000)
-
-
-def grid_targets(rng, profile):
-    """Return a target at every even range bin from 2 and every even Doppler bin, each at a random azimuth."""
-    size = 1 << profile.azimuth_log_size
-    return [Target(k, d, 0.0, azimuth=int(rng.integers(0, size)))
-            for k in range(2, profile.bin_count - 1, 2) for d in range(0, profile.loops, 2)]
 
 
 def cycle_budget(case):
