@@ -17,6 +17,7 @@ RANGE_WINDOW_BASE = 0x4000
 RANGE_WINDOW_STRIDE = 0x2000
 REG_FRAMES_ABORTED = 0x240
 STATUS_ACTIVE_MASK = 0xF
+ANGLE_RECORD_CYCLES = 400
 
 
 class BeatLog:
@@ -95,22 +96,39 @@ def check_cubes(env, log, profiles, numbers):
     return errors + doppler_errors
 
 
-def sequence_events(rng, profile, targets, spacing, chirp_gap, frame_gap):
-    """Return one frame of scene chirps, valids apart by the spacing pattern in turn, after frame_gap cycles."""
+def spaced_events(rng, profile, chirps, spacing, chirp_gap, frame_gap):
+    """Return one frame of chirps, valids apart by the spacing pattern in turn, after frame_gap cycles."""
     events = [FrameStart(frame_gap)]
     steps = tuple(spacing) if isinstance(spacing, (tuple, list)) else (spacing,)
     pattern = np.array([steps[index % len(steps)] for index in range(profile.points - 1)], dtype=np.int64)
-    for chirp in scene_chirps(rng, profile, targets):
+    for chirp in chirps:
         chirp.gaps = np.concatenate([[int(rng.integers(2, 6))], pattern])
         events.append(ChirpStart(chirp, int(rng.integers(*chirp_gap))))
     return events
+
+
+def sequence_events(rng, profile, targets, spacing, chirp_gap, frame_gap, array_map=None):
+    """Return one frame of scene chirps with the valid spacing of spaced_events."""
+    return spaced_events(rng, profile, scene_chirps(rng, profile, targets, array_map=array_map), spacing, chirp_gap,
+                         frame_gap)
 
 
 def doppler_table(rng):
     return window_table(rng, 2 * DOPPLER_WINDOW_ENTRIES)[:DOPPLER_WINDOW_ENTRIES]
 
 
-def model_sequence(env, profiles, frames, range_tables, doppler_tables):
+def angle_banks(profile, tables):
+    """Return the angle tables of a frame as the model takes them, or None for a frame without the pass."""
+    if not profile.angle_enable:
+        return None
+    if tables is None:
+        raise ValueError("a frame with the angle pass needs its calibration and array-map words")
+    calibration, array_map = tables
+    return {"calibration": {profile.calibration_bank: list(calibration)},
+            "array_map": {profile.array_map_bank: list(array_map)}}
+
+
+def model_sequence(env, profiles, frames, range_tables, doppler_tables, angle_tables):
     """Run the range model with each frame's profile committed before it, then its post-processing."""
     for number, (profile, events) in enumerate(zip(profiles, frames)):
         if profile.range_window_enable:
@@ -122,12 +140,20 @@ def model_sequence(env, profiles, frames, range_tables, doppler_tables):
         frame = env.model.frames[number]
         if profile.post_enable:
             tables = {profile.doppler_window_bank: doppler_tables[number]}
+            banks = angle_banks(profile, angle_tables[number])
             env.results[number] = fm.post_process(frame, env.range_image(number), tables,
-                                                  range_overflow=number in env.range_overflow)
+                                                  range_overflow=number in env.range_overflow, angle_tables=banks)
+            if banks:
+                for name in banks:
+                    env.angle_tables[name].update(banks[name])
 
 
-def table_writes(profile, range_table, doppler_table_values):
-    """Return the APB writes that load a profile's window banks."""
+def table_writes(profile, range_table, doppler_table_values, angle_tables=None, loaded=None):
+    """Return the APB writes that load a profile's window banks and its angle banks.
+
+    loaded maps an angle bank to the words last written to it, and a bank that
+    already holds the profile's words is not written again.
+    """
     writes = []
     if profile.range_window_enable:
         base = RANGE_WINDOW_BASE + RANGE_WINDOW_STRIDE * profile.range_window_bank
@@ -135,6 +161,15 @@ def table_writes(profile, range_table, doppler_table_values):
     if profile.doppler_window_enable:
         writes += [(doppler_window_address(profile.doppler_window_bank, index), doppler_table_values[index])
                    for index in range(profile.loops // 2)]
+    if profile.angle_enable and angle_tables is not None:
+        loaded = {} if loaded is None else loaded
+        calibration, array_map = angle_tables
+        for table, bank, words, address in (("calibration", profile.calibration_bank, calibration,
+                                             fm.calibration_address),
+                                            ("array_map", profile.array_map_bank, array_map, fm.array_map_address)):
+            if loaded.get((table, bank)) != list(words):
+                writes += [(address(bank, channel), word) for channel, word in enumerate(words)]
+                loaded[(table, bank)] = list(words)
     return writes
 
 
@@ -162,7 +197,8 @@ async def write_all(env, writes, label, errors):
         errors.append(f"{label}: {refused} of {len(writes)} writes returned PSLVERR")
 
 
-async def host_changes(env, profiles, range_tables, doppler_tables, start_records, fraction, errors):
+async def host_changes(env, profiles, range_tables, doppler_tables, angle_tables, loaded, start_records, fraction,
+                       errors):
     """During each frame, load the next frame's tables, write its shadow registers and commit."""
     while not int(env.dut.player_busy.value):
         await env.clock_cycles(1)
@@ -171,8 +207,9 @@ async def host_changes(env, profiles, range_tables, doppler_tables, start_record
         frame_start, next_start = start_records[number], start_records[number + 1]
         await wait_record(env, frame_start + int(fraction * (next_start - frame_start)))
         label = f"during frame {number}"
-        writes = table_writes(upcoming, range_tables[number + 1], doppler_tables[number + 1])
-        await write_all(env, writes, f"{label}, window banks", errors)
+        writes = table_writes(upcoming, range_tables[number + 1], doppler_tables[number + 1], angle_tables[number + 1],
+                              loaded)
+        await write_all(env, writes, f"{label}, table banks", errors)
         await write_all(env, upcoming.registers(), f"{label}, shadow registers", errors)
         await write_all(env, [(rp.REG_COMMIT, 1)], f"{label}, COMMIT", errors)
         pending = await env.read(rp.REG_COMMIT)
@@ -186,26 +223,36 @@ async def host_changes(env, profiles, range_tables, doppler_tables, start_record
 
 
 async def run_sequence(env, label, profiles, spacing, chirp_gap=(16, 40), fraction=0.3, targets=3,
-                       snr_db=(20.0, 28.0), frame_gaps=None):
+                       snr_db=(20.0, 28.0), frame_gaps=None, angle_tables=None, scenes=None):
     """Play frames back to back with the host committing each next profile during the frame before.
 
-    frame_gaps gives the cycles before each frame-start, a short chirp gap when None.
+    frame_gaps gives the cycles before each frame-start, a short chirp gap when None. angle_tables gives each
+    frame's (calibration, array map) words, which the host writes to the banks that the profile names unless
+    they already hold them. scenes gives each frame's chirps, random point targets where it is None.
 
     Returns the errors, the monitor snapshots at every frame-start and at the end of the input, and the
     cycle at which every frame was done.
     """
     # Build the frames, their tables and the model
+    angle_tables = angle_tables or [None] * len(profiles)
+    scenes = scenes or [None] * len(profiles)
     frames, range_tables, doppler_tables = [], [], []
     for number, profile in enumerate(profiles):
-        chosen = random_targets(env.rng, profile, targets, snr_db)
+        chosen = random_targets(env.rng, profile, targets, snr_db) if scenes[number] is None else None
         gap = int(env.rng.integers(*chirp_gap)) if frame_gaps is None else frame_gaps[number]
-        frames.append(sequence_events(env.rng, profile, chosen, spacing, chirp_gap, gap))
+        if chosen is not None:
+            array_map = angle_tables[number][1] if profile.angle_enable and angle_tables[number] else None
+            frames.append(sequence_events(env.rng, profile, chosen, spacing, chirp_gap, gap, array_map))
+            scene = "targets " + ", ".join(f"k {t.k} d {t.d}" for t in chosen)
+        else:
+            frames.append(spaced_events(env.rng, profile, scenes[number], spacing, chirp_gap, gap))
+            scene = "chirps given"
         range_tables.append(window_table(env.rng, profile.points))
         doppler_tables.append(doppler_table(env.rng))
         env.progress(f"frame {number}: N {profile.points}, R {profile.lanes}, T {profile.tx_slots}, L "
                      f"{profile.loops}, K {profile.bin_count} from {profile.bin_start}, CFAR mode "
-                     f"{profile.cfar.mode}, targets " + ", ".join(f"k {t.k} d {t.d}" for t in chosen))
-    model_sequence(env, profiles, frames, range_tables, doppler_tables)
+                     f"{profile.cfar.mode}, angle pass {'on' if profile.angle_enable else 'off'}, {scene}")
+    model_sequence(env, profiles, frames, range_tables, doppler_tables, angle_tables)
     log = BeatLog(env, range_regions(profiles) + doppler_regions(profiles))
     start_records, cycles = [0], [0]
     for events in frames:
@@ -214,7 +261,9 @@ async def run_sequence(env, label, profiles, spacing, chirp_gap=(16, 40), fracti
 
     # Load and commit the first profile
     errors = []
-    await write_all(env, table_writes(profiles[0], range_tables[0], doppler_tables[0]), "first window banks", errors)
+    loaded = {}
+    await write_all(env, table_writes(profiles[0], range_tables[0], doppler_tables[0], angle_tables[0], loaded),
+                    "first table banks", errors)
     await write_all(env, profiles[0].registers() + [(rp.REG_COMMIT, 1)], "first profile", errors)
     await env.write(rp.REG_IRQ_ENABLE, rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
     await env.enable()
@@ -222,12 +271,14 @@ async def run_sequence(env, label, profiles, spacing, chirp_gap=(16, 40), fracti
     # Play every frame while the host commits the next profile
     begin = env.cycles() + 2
     taken, snapshot_task = start_snapshots(env.dut, [begin + cycle for cycle in cycles])
-    host_task = cocotb.start_soon(host_changes(env, profiles, range_tables, doppler_tables, start_records,
-                                               fraction, errors))
+    host_task = cocotb.start_soon(host_changes(env, profiles, range_tables, doppler_tables, angle_tables, loaded,
+                                               start_records, fraction, errors))
     await env.play_segment([event for events in frames for event in events])
     await host_task
     await snapshot_task
     budget = sum(profile.bin_count * profile.channels * profile.loops for profile in profiles) + 100_000
+    budget += sum(ANGLE_RECORD_CYCLES * len(env.result(number).records) for number, profile in enumerate(profiles)
+                  if profile.angle_enable)
     await wait_done_or_idle(env, len(profiles), budget, label)
     return errors, taken, snapshot(env.dut), log
 
@@ -280,9 +331,12 @@ async def check_sequence(env, profiles, log):
     extra = {
         "frames_done": len(profiles),
         "busy_cycles": env.model.counters["busy_cycles"]
-        + sum(found.profile.bin_count * found.profile.channels * found.profile.loops for found in results),
-        "fft_overflows": env.model.counters["fft_overflows"] + sum(int(found.overflow.sum()) for found in results),
-        "output_saturations": env.model.counters["output_saturations"] + sum(found.saturations for found in results),
+        + sum(found.profile.bin_count * found.profile.channels * found.profile.loops + sum(found.angle_busy)
+              for found in results),
+        "fft_overflows": env.model.counters["fft_overflows"]
+        + sum(int(found.overflow.sum()) + found.angle_overflows for found in results),
+        "output_saturations": env.model.counters["output_saturations"]
+        + sum(found.saturations + found.angle_saturations for found in results),
     }
     errors += await env.check_counters(extra)
     aborted = await env.read(REG_FRAMES_ABORTED)
