@@ -9,7 +9,7 @@ from top_env import report
 
 @cocotb.test()
 async def test_range_load_r15_83(dut):
-    """R = 15 at 1,024 points, valids 9 cycles apart, Doppler queued throughout."""
+    """R = 15 at 1,024 points, valids 9 cycles apart, Doppler and angle work queued throughout."""
     await run_case(dut, "r15_83")
 
 

@@ -9,7 +9,7 @@ from top_env import report
 
 @cocotb.test()
 async def test_range_load_r16_84(dut):
-    """R = 16 at 1,024 points, valids alternately 9 and 10 cycles apart, Doppler queued throughout."""
+    """R = 16 at 1,024 points, valids alternately 9 and 10 cycles apart, Doppler and angle work queued throughout."""
     await run_case(dut, "r16_84")
 
 

@@ -15,13 +15,13 @@ async def test_range_load_long_r16_80(dut):
 
 @cocotb.test()
 async def test_range_load_long_r16_84(dut):
-    """R = 16, valids 9 and 10 cycles apart, three full frames, Doppler queued throughout."""
+    """R = 16, valids 9 and 10 cycles apart, three full frames, Doppler and angle work queued throughout."""
     await run_case(dut, "r16_84", full=True)
 
 
 @cocotb.test()
 async def test_range_load_long_r15_83(dut):
-    """R = 15, valids 9 cycles apart, three full frames, Doppler queued throughout."""
+    """R = 15, valids 9 cycles apart, three full frames, Doppler and angle work queued throughout."""
     await run_case(dut, "r15_83", full=True)
 
 
