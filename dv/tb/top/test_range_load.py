@@ -86,9 +86,8 @@ class LoadCase:
 
 # Post-processing of one frame fits in the spare capacity of the next in the first and last case only. In the
 # two others the Doppler pass ends inside the next frame and the angle pass runs past its end. Under range load
-# each detection waits for a gap in the range work before its azimuth and again before its elevation transforms,
-# so the pass moves about 1.4 detections per microsecond and the fitting cases keep fewer bins than their
-# spare samples would allow.
+# the angle pass moves only 1.1 to 1.5 detections per microsecond in these cases (its printed rate), so the
+# fitting cases keep fewer bins than their spare samples would allow.
 CASES = {
     "r16_80": LoadCase("R = 16, valids 10 cycles apart", 0xFFFF, (10,), 64, 64, 64, True),
     "r16_84": LoadCase("R = 16, valids 9 and 10 cycles apart", 0xFFFF, (9, 10), 0, 256, 96, False),
@@ -165,21 +164,28 @@ async def run_case(dut, key, full=False):
     errors, taken, final, beat_log = await run_sequence(env, label, profiles, case.spacing, CHIRP_GAP,
                                                         fraction=0.05, angle_tables=tables, scenes=scenes)
     errors += await check_sequence(env, profiles, beat_log)
+
+    # Print each frame's angle pass and check that every grid gave its detections
     for number in range(len(profiles)):
         log_angle(env, number)
         found = env.result(number)
-        env.progress(f"frame {number}: {len(found.records)} records and their angle fields compared, "
-                     f"{sum(found.angle_busy)} angle samples")
+        env.progress(f"frame {number}: the model lists {len(found.records)} records with angle fields, each checked "
+                     f"against the captured list above, and {sum(found.angle_busy)} angle samples")
         if number in grids and len(found.records) < GRID_FOUND * grids[number]:
             errors.append(f"stimulus: frame {number} lists {len(found.records)} records for {grids[number]} grid "
                           f"targets, at least {100 * GRID_FOUND:.0f} % wanted")
+
+    # Check the drops
     dropped = await env.read(rp.REG_CHIRPS_DROPPED)
     env.progress(f"CHIRPS_DROPPED {dropped}, monitor saw {final.aborts} aborts")
     if dropped:
         errors.append(f"{dropped} chirps dropped at up to {100 * case.load(POINTS_LOG, CHIRP_GAP[0]):.1f} % "
                       "range load")
+
+    # Check the abort rule, which aborts a frame only when a new frame needs its cube or descriptor slot
     if final.aborts:
-        errors.append(f"{final.aborts} frames aborted, none may be with {len(profiles)} frames in flight")
+        errors.append(f"{final.aborts} frames aborted, none may be, because no frame-start of these "
+                      f"{len(profiles)} frames needs a range cube or descriptor slot that an earlier frame holds")
 
     # Check where each frame's post-processing ended against the input of the next frame
     for number in range(len(profiles) - 1):
