@@ -355,8 +355,7 @@ async def run_tables(dut, label):
         env.progress(f"frame {number}: bank {profile.calibration_bank}, rows "
                      f"{angle_model.populated_rows(tables[number][1])}, targets "
                      + ", ".join(f"k {t.k} d {t.d} azimuth {t.azimuth}" for t in targets))
-    angle_tables = [bank_tables(profile.calibration_bank, *tables[number]) for number, profile in enumerate(profiles)]
-    model_sequence(env, profiles, frames, None, [None] * len(profiles), angle_tables)
+    model_sequence(env, profiles, frames, None, [None] * len(profiles), [tuple(table) for table in tables])
     errors = []
     for number in range(len(profiles)):
         changed = other_tables_differ(env, profiles, tables, number)
