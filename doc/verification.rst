@@ -228,16 +228,26 @@ Test plan
      - ``test_frame_scenes_long``, ``make acceptance``
      - passing, outside CI
    * - Range load at 80 to 84 % for R = 16, 15 and 13 at 1,024 points with
-       Doppler work queued: no chirp missed, every kept bin and the lists
-       exact, range-job wait, busy cycles within 5 %
+       the previous frame's Doppler and angle passes queued (A = 64, E = 8,
+       185 to 564 detections): no chirp missed, no abort, every kept bin,
+       list, header and angle record exact, range-job wait, busy cycles
+       within 5 %
      - ``test_range_load``, ``_84``, ``_83``, ``_81``,
        ``test_range_load_long`` (``make acceptance``)
      - passing
+   * - Post-processing with the angle pass fits in the next frame at 80 %
+       (R = 16) and 81 % (R = 13), and runs past it without an abort at 83
+       and 84 %
+     - the same tests
+     - passing
    * - At most 8 idle cycles between transforms with work queued, in the
        range load cases
-     - ``*_idle_gaps`` tests of the range load groups and of
-       ``test_range_load_long``
+     - ``*_idle_gaps`` tests of the range load groups and
+       ``test_range_load_long_idle_gaps``
      - passing
+   * - The same in the full-length R = 13 case
+     - ``test_range_load_long_r13_81_idle_gaps`` (``make acceptance``)
+     - failing, 10 cycles, marked as expected to fail (see the README)
    * - A ready range job is taken within 4,112 advancing cycles
      - sequencer checker, every top-level test
      - passing
