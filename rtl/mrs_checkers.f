@@ -5,9 +5,11 @@ rtl/checkers/mrs_fft_chk.sv
 rtl/checkers/mrs_fft_cmul_chk.sv
 rtl/checkers/mrs_reorder_chk.sv
 rtl/checkers/mrs_ingest_chk.sv
+rtl/checkers/mrs_ingest_half_chk.sv
 rtl/checkers/mrs_host_chk.sv
 rtl/checkers/mrs_cube_writer_chk.sv
 rtl/checkers/mrs_sequencer_chk.sv
+rtl/checkers/mrs_sequencer_range_chk.sv
 rtl/checkers/mrs_doppler_reader_chk.sv
 rtl/checkers/mrs_nci_chk.sv
 rtl/checkers/mrs_cfar_chk.sv

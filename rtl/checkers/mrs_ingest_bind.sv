@@ -40,3 +40,15 @@ bind mrs_ingest mrs_ingest_chk u_ingest_chk (
     .flush_left    (u_blank.flush_left_q),
     .blanked_count (ing_seq_blanked)
 );
+
+bind mrs_ingest mrs_ingest_half_chk u_half_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .half_state  (jobs_front_state),
+    .write_valid (lanes_buffer_write),
+    .write_half  (lanes_buffer_half),
+    .read_grant  (buffer_read_grant),
+    .read_half   (read_buffer_half),
+    .access_valid(u_buffer.grant_r1),
+    .access_half (u_buffer.half_r1)
+);

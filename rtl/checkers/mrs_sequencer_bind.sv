@@ -41,10 +41,6 @@ bind mrs_sequencer mrs_sequencer_chk #(
     .post_last               ({u_input1.post_last, u_input0.post_last}),
     .post_desc               ({u_input1.post_job.desc, u_input0.post_job.desc}),
     .active_discard          ({u_input1.active_discard_q, u_input0.active_discard_q}),
-    .range_next              ({u_input1.next_valid_q, u_input0.next_valid_q}),
-    .active_valid            ({u_input1.active_valid_q, u_input0.active_valid_q}),
-    .active_first            ({u_input1.active_first_q, u_input0.active_first_q}),
-    .data_take               ({u_input1.data_take, u_input0.data_take}),
     .seq_dr_start            (seq_dr_start),
     .seq_dr_frame            (seq_dr_frame),
     .dr_seq_done             (dr_seq_done),
@@ -73,4 +69,14 @@ bind mrs_sequencer mrs_sequencer_chk #(
     .finish_frame            (finish_frames_frame),
     .event_busy              (seq_host_event.busy),
     .event_aborted           (seq_host_event.frame_aborted)
+);
+
+bind mrs_sequencer_input mrs_sequencer_range_chk u_range_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ro_fft_advance(ro_fft_advance),
+    .range_next    (next_valid_q),
+    .active_valid  (active_valid_q),
+    .active_first  (active_first_q),
+    .data_take     (data_take)
 );

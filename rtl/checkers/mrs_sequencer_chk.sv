@@ -47,10 +47,6 @@ module mrs_sequencer_chk
     input logic         [              1:0]                       post_last,
     input xform_desc_t  [              1:0]                       post_desc,
     input logic         [              1:0]                       active_discard,
-    input logic         [              1:0]                       range_next,
-    input logic         [              1:0]                       active_valid,
-    input logic         [              1:0]                       active_first,
-    input logic         [              1:0]                       data_take,
     input logic                                                   seq_dr_start,
     input logic         [ FrameIdWidth-1:0]                       seq_dr_frame,
     input logic                                                   dr_seq_done,
@@ -106,24 +102,8 @@ module mrs_sequencer_chk
   localparam int unsigned JobWaitBound = MaxFftSize + FftLatency + JobWaitMargin;
   localparam int unsigned JobWaitWidth = $clog2(JobWaitBound + 2);
 
-  // A range transform ready on a pipeline is taken within one 4,096-point
-  // transform and the input path, counted in cycles in which that pipeline
-  // advances. The input path covers the read request, the chirp-buffer grant
-  // and read, the decode stage, the prefetch FIFO and its start level.
-  localparam int unsigned InputPathDepth = 16;
-  localparam int unsigned RangeWaitBound = MaxFftSize + InputPathDepth;
-  localparam int unsigned RangeWaitWidth = $clog2(RangeWaitBound + 2);
-
   logic [JobWaitWidth-1:0] job_wait_q;
   logic [NumPipelines-1:0] post_first;
-  logic [NumPipelines-1:0] range_first;
-  logic [NumPipelines-1:0] range_take;
-  logic [NumPipelines-1:0] range_ready;
-  logic [NumPipelines-1:0] range_ready_q;
-  logic [NumPipelines-1:0] range_take_q;
-  logic [NumPipelines-1:0] range_wait_start;
-  logic [NumPipelines-1:0][RangeWaitWidth-1:0] range_wait_q;
-  bit [NumPipelines-1:0][RangeWaitWidth-1:0] range_wait_longest = '0;
   logic [NumPipelines-1:0] in_xform_q;
   size_code_t [NumPipelines-1:0] xform_size_q;
   fft_schedule_t [NumPipelines-1:0] xform_schedule_q;
@@ -280,68 +260,6 @@ module mrs_sequencer_chk
     cover property (@(posedge clk) disable iff (!rst_n || checks_off)
         ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].last ##1
         ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first);
-
-    // A range transform is ready while the engine holds it and no earlier range
-    // transform of the engine waits for its first sample. It is taken when its
-    // first sample leaves the chirp-buffer read port.
-    assign range_first[pipe] = active_valid[pipe] && active_first[pipe];
-    assign range_take[pipe]  = data_take[pipe] && range_first[pipe];
-    assign range_ready[pipe] = range_next[pipe] || range_first[pipe];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        range_ready_q[pipe] <= 1'b0;
-        range_take_q[pipe]  <= 1'b0;
-      end else begin
-        range_ready_q[pipe] <= range_ready[pipe];
-        range_take_q[pipe]  <= range_take[pipe];
-      end
-    end
-
-    assign range_wait_start[pipe] = range_ready[pipe] && (!range_ready_q[pipe] || range_take_q[pipe]);
-
-    // Check the range wait bound, sequence form
-    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-        range_wait_start[pipe] |->
-        not ((!range_take[pipe]) throughout ro_fft_advance[pipe] [-> RangeWaitBound + 1]))
-    else
-      $error(
-          "mrs_sequencer_chk: ready range transform on pipeline %0d waited more than %0d advancing cycles",
-          pipe,
-          RangeWaitBound
-      );
-
-    // Count the same wait, for a formal run
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        range_wait_q[pipe] <= '0;
-      end else if (!range_ready[pipe] || range_take[pipe]) begin
-        range_wait_q[pipe] <= '0;
-      end else if (ro_fft_advance[pipe] && range_wait_q[pipe] <= RangeWaitWidth'(RangeWaitBound)) begin
-        range_wait_q[pipe] <= range_wait_q[pipe] + 1'b1;
-      end
-    end
-
-    // Check the range wait bound, counter form
-    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-        range_wait_q[pipe] <= RangeWaitWidth'(RangeWaitBound))
-    else
-      $error(
-          "mrs_sequencer_chk: range wait counter of pipeline %0d passed %0d", pipe, RangeWaitBound
-      );
-
-    // Keep the longest wait of the whole run, across resets
-    always @(posedge clk) begin
-      if (rst_n && range_take[pipe] && range_wait_q[pipe] > range_wait_longest[pipe]) begin
-        range_wait_longest[pipe] <= range_wait_q[pipe];
-      end
-    end
-  end
-
-  // Report the longest range waits
-  final begin
-    $display("mrs_sequencer_chk: longest range wait %0d and %0d advancing cycles, bound %0d",
-             range_wait_longest[0], range_wait_longest[1], RangeWaitBound);
   end
 
   // Count the advancing cycles a ready job waits
