@@ -5,7 +5,8 @@ rtl/checkers/mrs_fft_chk.sv
 rtl/checkers/mrs_fft_cmul_chk.sv
 rtl/checkers/mrs_reorder_chk.sv
 rtl/checkers/mrs_ingest_chk.sv
-rtl/checkers/mrs_ingest_half_chk.sv
+rtl/checkers/mrs_ingest_half_read_chk.sv
+rtl/checkers/mrs_ingest_half_write_chk.sv
 rtl/checkers/mrs_host_chk.sv
 rtl/checkers/mrs_cube_writer_chk.sv
 rtl/checkers/mrs_sequencer_chk.sv

@@ -41,7 +41,15 @@ bind mrs_ingest mrs_ingest_chk u_ingest_chk (
     .blanked_count (ing_seq_blanked)
 );
 
-bind mrs_ingest mrs_ingest_half_chk u_half_chk (
+bind mrs_ingest mrs_ingest_half_write_chk u_half_write_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .half_state (jobs_front_state),
+    .write_valid(lanes_buffer_write),
+    .write_half (lanes_buffer_half)
+);
+
+bind mrs_ingest mrs_ingest_half_read_chk u_half_read_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .half_state  (jobs_front_state),

@@ -1,6 +1,10 @@
 // Chirp-buffer halves and range job queue
 
-module mrs_ingest_jobs (
+module mrs_ingest_jobs #(
+    // The blanking flush writes the last samples of a chirp up to 41 cycles after
+    // its Nth valid, so a closed half waits this long before its jobs are offered
+    parameter int unsigned DrainCycles = 47
+) (
     input logic clk,
     input logic rst_n,
     input logic front_jobs_acquire,
@@ -48,10 +52,11 @@ module mrs_ingest_jobs (
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueLevelWidth = $clog2(QueueDepth + 1);
 
-  // The blanking flush writes the last samples of a chirp up to 41 cycles after
-  // its Nth valid, so a closed half waits this long before its jobs are offered
-  localparam int unsigned DrainCycles = 47;
   localparam int unsigned DrainWidth = $clog2(DrainCycles + 1);
+
+  if (DrainCycles < 1) begin : g_drain_check
+    $error("mrs_ingest_jobs: DrainCycles must be at least 1");
+  end
 
   typedef struct packed {
     logic [ChirpSlotWidth-1:0] slot;

@@ -32,6 +32,7 @@ else ifeq ($(GROUP),frames)
   LISTED := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(REPO_ROOT)/rtl/mrs_common.f \
     $(REPO_ROOT)/rtl/mrs_sequencer.f)
   CHECKER_NAMES := mrs_handshake_chk mrs_fifo_chk mrs_ram_1r1w_chk mrs_common_bind mrs_sequencer_chk \
+    mrs_sequencer_range_chk \
     mrs_sequencer_bind
   COCOTB_TOPLEVEL = mrs_sequencer_tb
   VERILOG_SOURCES = $(foreach file,$(LISTED),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file))) \
