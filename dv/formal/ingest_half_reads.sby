@@ -1,0 +1,34 @@
+# Chirp-buffer halves read only while reading and never written during a read
+
+# Bounded proof of 30 steps from reset. abc pdr did not close the unbounded
+# proof in the time it was given.
+
+[options]
+mode bmc
+depth 30
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D FORMAL --top mrs_ingest_half_reads_fv rtl/pkg/mrs_pkg.sv rtl/common/mrs_fifo.sv rtl/common/mrs_secded_dec.sv ram.sv rtl/ingest/mrs_ingest_buffer.sv rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_jobs.sv rtl/sequencer/mrs_sequencer_jobs.sv rtl/sequencer/mrs_sequencer_input.sv rtl/checkers/mrs_ingest_half_read_chk.sv harness.sv
+setundef -undriven -anyseq
+prep -top mrs_ingest_half_reads_fv
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
+
+[files]
+rtl/pkg/mrs_pkg.sv rtl/pkg/mrs_pkg.sv
+rtl/common/mrs_fifo.sv rtl/common/mrs_fifo.sv
+rtl/common/mrs_secded_dec.sv rtl/common/mrs_secded_dec.sv
+ram.sv dv/formal/ingest_ram_free.sv
+rtl/ingest/mrs_ingest_buffer.sv rtl/ingest/mrs_ingest_buffer.sv
+rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_read.sv
+rtl/ingest/mrs_ingest_jobs.sv rtl/ingest/mrs_ingest_jobs.sv
+rtl/sequencer/mrs_sequencer_jobs.sv rtl/sequencer/mrs_sequencer_jobs.sv
+rtl/sequencer/mrs_sequencer_input.sv rtl/sequencer/mrs_sequencer_input.sv
+rtl/checkers/mrs_ingest_half_read_chk.sv rtl/checkers/mrs_ingest_half_read_chk.sv
+harness.sv dv/formal/ingest_half_reads.sv

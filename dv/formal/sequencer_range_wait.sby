@@ -1,0 +1,32 @@
+# Range wait bound of a pipeline input engine
+
+# Bounded proof of 45 steps from reset. abc pdr did not close the unbounded
+# proof in the time it was given.
+
+[options]
+mode bmc
+depth 45
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --top mrs_sequencer_range_wait_fv rtl/pkg/mrs_pkg.sv rtl/common/mrs_fifo.sv rtl/common/mrs_secded_dec.sv ram.sv rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_buffer.sv rtl/sequencer/mrs_sequencer_input.sv rtl/checkers/mrs_sequencer_range_chk.sv harness.sv
+setundef -undriven -anyseq
+prep -top mrs_sequencer_range_wait_fv
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
+
+[files]
+rtl/pkg/mrs_pkg.sv rtl/pkg/mrs_pkg.sv
+rtl/common/mrs_fifo.sv rtl/common/mrs_fifo.sv
+rtl/common/mrs_secded_dec.sv rtl/common/mrs_secded_dec.sv
+ram.sv dv/formal/ingest_ram_free.sv
+rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_read.sv
+rtl/ingest/mrs_ingest_buffer.sv rtl/ingest/mrs_ingest_buffer.sv
+rtl/sequencer/mrs_sequencer_input.sv rtl/sequencer/mrs_sequencer_input.sv
+rtl/checkers/mrs_sequencer_range_chk.sv rtl/checkers/mrs_sequencer_range_chk.sv
+harness.sv dv/formal/sequencer_range_wait.sv
