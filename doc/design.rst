@@ -144,8 +144,8 @@ cycles: one 4,096-point transform and an input path of 16 cycles (the read
 request, the chirp-buffer grant and read, the decode stage, the prefetch FIFO
 and its start level of two pairs). A post-processing transform delays a ready
 range transform by at most 512 samples, because a post-processing transform
-starts only while no range transform is held or offered. The sequencer
-checker asserts the bound in every top-level test.
+starts only while no range transform is held or offered. The range wait
+checker of each input engine asserts the bound in every top-level test.
 
 The range queue passes a transform straight to an engine when the queue is
 empty, and the engine requests the chirp-buffer slot in the cycle it takes the
@@ -185,6 +185,49 @@ Doppler transforms of range bin k go to pipeline k mod 2, so the transforms
 of one range bin pass one pipeline in channel order. The NCI uses the channel
 index in the tag: channel 0 writes the power, later channels add it and the
 last converts the sum to log2, with no stored count.
+
+Formal check of the range wait
+------------------------------
+
+The range wait bound is also checked by SymbiYosys, run by ``make formal``
+from ``dv/formal/sequencer_range_wait.sby``. The property is the counter
+assertion of ``mrs_sequencer_range_chk``, the checker bound to every input
+engine. It counts the advancing cycles of a ready range transform and must
+never pass the largest transform plus the 16-cycle input path. The sequence
+form of the same bound sits beside it and runs in simulation only.
+
+The harness holds one input engine, its chirp-buffer read port and the chirp
+buffer, at a largest transform of 16 points, so the bound is 32 advancing
+cycles. The following are left free in every cycle, within the limits given:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Limits
+   * - Range transforms offered to the engine, with any half and slot
+     - none
+   * - Chirp size of each half
+     - 8 or 16 points
+   * - Pipeline advance, aborted frames, frame descriptors
+     - none
+   * - Doppler and angle streams
+     - once started, a transform is offered without a gap and ends within 16
+       samples
+   * - Requests of the other read port, any half, bank and row
+     - none
+   * - Chirp-buffer read data
+     - none
+
+The engine's read port sits on either port of the chirp buffer, chosen freely
+at reset, and the other port is replaced by free requests, so every pattern of
+bank conflicts and either arbitration priority is covered. The proof is bounded: no assertion fails within 45
+cycles of reset. An unbounded proof with ``abc pdr`` did not close. Because a
+wait must start by cycle 12 to pass the bound within 45 cycles, the proof
+covers only the waits that begin early after reset. A cover run of the same
+harness reaches a wait of 16 advancing cycles at cycle 24, but a run with the
+bound lowered to 24 cycles found no failure within 41 cycles either, so the
+longest waits may lie beyond the depth.
 
 FFT pipeline and reorder
 ------------------------

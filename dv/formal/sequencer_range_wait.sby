@@ -12,8 +12,11 @@ smtbmc yices
 
 [script]
 read_slang -D FORMAL --top mrs_sequencer_range_wait_fv rtl/pkg/mrs_pkg.sv rtl/common/mrs_fifo.sv rtl/common/mrs_secded_dec.sv ram.sv rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_buffer.sv rtl/sequencer/mrs_sequencer_input.sv rtl/checkers/mrs_sequencer_range_chk.sv harness.sv
+# Free the RAM read data before any optimisation, read_slang ties unassigned
+# variables to x
 setundef -undriven -anyseq
 prep -top mrs_sequencer_range_wait_fv
+# Drop the unused data bits of the FIFOs, which the formal flow would keep
 flatten
 memory_map
 opt -full

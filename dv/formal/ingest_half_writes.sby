@@ -1,0 +1,40 @@
+# Chirp-buffer halves written only while writing
+
+# Bounded proof of 96 steps from reset. abc pdr did not close the unbounded
+# proof in the time it was given.
+
+[options]
+mode bmc
+depth 96
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D FORMAL --top mrs_ingest_half_writes_fv rtl/pkg/mrs_pkg.sv rtl/common/mrs_fifo.sv rtl/common/mrs_secded_enc.sv rtl/common/mrs_secded_dec.sv ram.sv rtl/ingest/mrs_ingest_front.sv rtl/ingest/mrs_ingest_lanes.sv rtl/ingest/mrs_ingest_blank.sv rtl/ingest/mrs_ingest_buffer.sv rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_jobs.sv rtl/ingest/mrs_ingest.sv rtl/checkers/mrs_ingest_half_write_chk.sv harness.sv
+# Free the RAM read data before any optimisation, read_slang ties unassigned
+# variables to x
+setundef -undriven -anyseq
+prep -top mrs_ingest_half_writes_fv
+# Drop the unused data bits of the FIFOs, which the formal flow would keep
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
+
+[files]
+rtl/pkg/mrs_pkg.sv rtl/pkg/mrs_pkg.sv
+rtl/common/mrs_fifo.sv rtl/common/mrs_fifo.sv
+rtl/common/mrs_secded_enc.sv rtl/common/mrs_secded_enc.sv
+rtl/common/mrs_secded_dec.sv rtl/common/mrs_secded_dec.sv
+ram.sv dv/formal/ingest_ram_free.sv
+rtl/ingest/mrs_ingest_front.sv rtl/ingest/mrs_ingest_front.sv
+rtl/ingest/mrs_ingest_lanes.sv rtl/ingest/mrs_ingest_lanes.sv
+rtl/ingest/mrs_ingest_blank.sv rtl/ingest/mrs_ingest_blank.sv
+rtl/ingest/mrs_ingest_buffer.sv rtl/ingest/mrs_ingest_buffer.sv
+rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_read.sv
+rtl/ingest/mrs_ingest_jobs.sv rtl/ingest/mrs_ingest_jobs.sv
+rtl/ingest/mrs_ingest.sv rtl/ingest/mrs_ingest.sv
+rtl/checkers/mrs_ingest_half_write_chk.sv rtl/checkers/mrs_ingest_half_write_chk.sv
+harness.sv dv/formal/ingest_half_writes.sv
