@@ -164,3 +164,76 @@ dropped or missing chirp.
 A range frame is complete when every range transform of the frame has been
 written and every write has its response. Only then can the frame's Doppler
 pass start.
+
+Formal check of chirp-buffer ownership
+--------------------------------------
+
+A half of the chirp buffer is never written while it is being read. A half
+is being read from the cycle a read port is granted one of its pairs to the
+cycle the banks are accessed for it, and a write in that cycle would take the
+bank from the read. Three one-expression assertions state the rule and are
+bound to the ingest in every simulation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Assertion
+   * - ``mrs_ingest_half_write_chk``
+     - every chirp-buffer write goes to a half in the writing state
+   * - ``mrs_ingest_half_read_chk``
+     - every read grant is for a half in the reading state
+   * - ``mrs_ingest_half_read_chk``
+     - no bank access of a read port meets a write of the same half
+
+SymbiYosys checks them on two harnesses in ``dv/formal``, run by
+``make formal``. Both proofs are bounded, because ``abc pdr`` did not close
+the unbounded proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Checks
+     - Harness
+     - Depth
+   * - ``ingest_half_writes``
+     - write assertion
+     - the whole ingest
+     - 96 cycles
+   * - ``ingest_half_reads``
+     - both read assertions
+     - the halves and the job queue, the chirp buffer, both read ports, the
+       sequencer range queue and both input engines
+     - 30 cycles
+
+The write proof leaves every input of the ingest free in every cycle: the
+front-end samples and strobes, ``END_FRAME``, the ECC injection, the window
+coefficients and the frame-start answer, which names one of the three slots.
+The sequencer side is free as well, so jobs are taken at any time and any
+half and slot is read. Every frame descriptor has N of 8 or 16, at most 2 TX
+slots, at most 2 loops and G of 1 or 2, with any lane mask. The chirp-buffer
+banks and the chirp records return free data.
+
+Note that the write proof does not reach the blanking flush of a full chirp
+followed by the end of its drain. The earliest half that closes on a stored
+chirp closes at cycle 64, and its drain ends 47 cycles later, past the
+depth. The proof does reach groups that close before a full chirp is stored,
+and the writes that follow such a close.
+
+The read proof replaces the front end with free acquire, record and close
+strobes that keep the front end's rules. Only a free half is acquired, only
+the open group of a half records and closes, and a close counts the record of
+its own cycle. A group holds at most 2 chirps of up to 2 lanes, with N of 8
+or 16. The writes are free but go only to a half in its writing state, which
+is the write proof's assertion. The drain is shortened to 2 cycles through
+the ``DrainCycles`` parameter of ``mrs_ingest_jobs`` (47 in the shipped
+build), so that within 30 cycles a half is filled, read, freed and acquired
+again. Both input engines run with no Doppler or angle stream, and the free
+pipeline advance and aborted frames give every pattern in which a range
+transform takes its samples.
+
+Cover runs of the same harnesses, with ``mode cover`` and the ``smtbmc``
+engine, show that the proofs reach the cases that matter: a write of one half during a read of the other at cycle 11, a half
+acquired again after it was read and freed at cycle 25, and a write after its
+half closed at cycle 42.
