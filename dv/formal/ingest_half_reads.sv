@@ -99,7 +99,7 @@ module mrs_ingest_half_reads_fv (
 
   // Acquire a free half, record chirps and close it as the front end does. A
   // close counts the record of its own cycle. Writes go only to a half in its
-  // writing state, which the write ownership proof shows for the whole ingest.
+  // writing state, which the write ownership proof checks on the whole ingest.
   logic [CountWidth-1:0] close_count;
   logic acquire_legal;
   logic record_legal;
