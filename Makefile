@@ -67,13 +67,15 @@ uniq = $(if $1,$(firstword $1) $(call uniq,$(filter-out $(firstword $1),$1)))
 DESIGN_LISTS := $(call uniq,$(foreach top,$(TOPS),$(LISTS_$(top))))
 COMMON_MODULES := $(basename $(notdir $(shell grep -v -e '^[-+]' -e '^$$' $(ROOT)/rtl/mrs_common.f | grep -v '/pkg/')))
 
-.PHONY: help lint lint-lists lint-generated lint-common elab test test-jobs test-summary mutants mutants-check acceptance synth clean
+.PHONY: help lint lint-lists lint-generated lint-common elab test test-jobs test-summary coverage coverage-report \
+  mutants mutants-check acceptance synth clean
 
 help:
 	@echo "Targets:"
 	@echo "  lint           Verilator -Wall and slang on every shipped build, its checkers and the common modules"
 	@echo "  elab           Yosys read_slang elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "  test           model tests, common and ingest unit tests, FFT and top testbench groups, JOBS=$(JOBS) in parallel"
+	@echo "  coverage       make test on coverage builds, then line, branch and cover point figures of rtl/"
 	@echo "  mutants        mutation testing of the units in MUTANT_UNITS ($(MUTANT_UNITS))"
 	@echo "  mutants-check  list mutant rows whose line no longer matches"
 	@echo "  acceptance     long top-level acceptance runs, outside CI"
@@ -147,10 +149,17 @@ $(ELAB_TARGETS): elab-%:
 # ---------------------------------------------------------------------------
 # Tests
 
-TEST_DIR := $(BUILD)/test
-FFT_BUILD := $(BUILD)/tb/fft
+# Keep the coverage builds apart from the plain ones
+ifeq ($(RTL_COVERAGE),1)
+  TB_ROOT := $(BUILD)/coverage/tb
+  TEST_DIR := $(BUILD)/coverage/test
+else
+  TB_ROOT := $(BUILD)/tb
+  TEST_DIR := $(BUILD)/test
+endif
+FFT_BUILD := $(TB_ROOT)/fft
 FFT_JOBS := $(addprefix fft-,$(FFT_GROUPS))
-TOP_BUILD := $(BUILD)/tb/top
+TOP_BUILD := $(TB_ROOT)/top
 TOP_JOBS := $(addprefix top-,$(TOP_GROUPS))
 TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect sequencer doppler_reader host ingest angle
 .PHONY: $(addprefix test-job-,$(TEST_JOBS))
@@ -179,7 +188,7 @@ test-job-model:
 	$(call run_test,model,cd dv/model && $(PYTHON) -m pytest -p no:cacheprovider -q tests)
 
 test-job-common:
-	$(call run_test,common,$(MAKE) --no-print-directory -C dv/tb/common BUILD_DIR=$(BUILD)/tb/common)
+	$(call run_test,common,$(MAKE) --no-print-directory -C dv/tb/common BUILD_DIR=$(TB_ROOT)/common)
 
 # Build the FFT testbench once, then its groups share the simulator
 test-job-fft-compile:
@@ -189,22 +198,22 @@ $(addprefix test-job-,$(FFT_JOBS)): test-job-fft-%: test-job-fft-compile
 	$(call run_test,fft-$*,$(MAKE) --no-print-directory -C dv/tb/fft $* BUILD_DIR=$(FFT_BUILD))
 
 test-job-ingest:
-	$(call run_test,ingest,$(MAKE) --no-print-directory -C dv/tb/ingest BUILD_DIR=$(BUILD)/tb/ingest)
+	$(call run_test,ingest,$(MAKE) --no-print-directory -C dv/tb/ingest BUILD_DIR=$(TB_ROOT)/ingest)
 
 test-job-detect:
-	$(call run_test,detect,$(MAKE) --no-print-directory -C dv/tb/detect BUILD_DIR=$(BUILD)/tb/detect)
+	$(call run_test,detect,$(MAKE) --no-print-directory -C dv/tb/detect BUILD_DIR=$(TB_ROOT)/detect)
 
 test-job-sequencer:
-	$(call run_test,sequencer,$(MAKE) --no-print-directory -C dv/tb/sequencer BUILD_DIR=$(BUILD)/tb/sequencer)
+	$(call run_test,sequencer,$(MAKE) --no-print-directory -C dv/tb/sequencer BUILD_DIR=$(TB_ROOT)/sequencer)
 
 test-job-doppler_reader:
-	$(call run_test,doppler_reader,$(MAKE) --no-print-directory -C dv/tb/doppler_reader BUILD_DIR=$(BUILD)/tb/doppler_reader)
+	$(call run_test,doppler_reader,$(MAKE) --no-print-directory -C dv/tb/doppler_reader BUILD_DIR=$(TB_ROOT)/doppler_reader)
 
 test-job-host:
-	$(call run_test,host,$(MAKE) --no-print-directory -C dv/tb/host BUILD_DIR=$(BUILD)/tb/host)
+	$(call run_test,host,$(MAKE) --no-print-directory -C dv/tb/host BUILD_DIR=$(TB_ROOT)/host)
 
 test-job-angle:
-	$(call run_test,angle,$(MAKE) --no-print-directory -C dv/tb/angle BUILD_DIR=$(BUILD)/tb/angle)
+	$(call run_test,angle,$(MAKE) --no-print-directory -C dv/tb/angle BUILD_DIR=$(TB_ROOT)/angle)
 
 # Build the top-level testbench once, then its groups share the simulator
 test-job-top-compile:
@@ -233,6 +242,29 @@ test-summary:
 	done; \
 	if [ $$failed -ne 0 ]; then echo "test: $$failed failed"; exit 1; fi; \
 	echo "test: all $(words $(TEST_JOBS)) jobs passed"
+
+# ---------------------------------------------------------------------------
+# Coverage
+
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_THRESHOLD := 90
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.vlt
+
+# Run the jobs of make test on coverage builds, then report even when a test
+# failed, and fail on either
+coverage:
+	@mkdir -p $(COVERAGE_DIR)/tb
+	@find $(COVERAGE_DIR)/tb -name 'coverage*.dat' -delete
+	@status=0; \
+	$(MAKE) --no-print-directory test RTL_COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	if [ $$status -ne 0 ]; then echo "coverage: failed"; exit 1; fi; \
+	echo "coverage: passed"
+
+# Merge the data files of every group, annotate the sources and check the figures
+coverage-report:
+	@cd $(ROOT) && $(PYTHON) scripts/coverage_report.py --dir $(COVERAGE_DIR) --threshold $(COVERAGE_THRESHOLD) \
+	  --exclusions $(COVERAGE_EXCLUSIONS)
 
 # ---------------------------------------------------------------------------
 # Mutation testing

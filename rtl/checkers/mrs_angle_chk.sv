@@ -234,4 +234,8 @@ module mrs_angle_chk
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) ang_cw_valid && !ang_cw_ready);
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) ang_seq_valid == '1);
 
+  // Cover a read error inside a gather
+  c_gather_error :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) dr_ang_gather_valid && dr_ang_gather.error);
+
 endmodule

@@ -217,4 +217,29 @@ module mrs_cfar_chk #(
 
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) doppler_done);
 
+  // Cover range windows cut at either cube edge, in both modes, and the
+  // ordered statistic at rank 1 and at the training cell count
+  c_average_edge_left :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 && !pass_doppler && rank_s0 == '0 && left_mask_s0 == '0 && right_mask_s0 != '0);
+
+  c_average_edge_right :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 && !pass_doppler && rank_s0 == '0 && right_mask_s0 == '0 && left_mask_s0 != '0);
+
+  c_order_edge_left :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 && !pass_doppler && rank_s0 != '0 && left_mask_s0 == '0 && right_mask_s0 != '0);
+
+  c_order_edge_right :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 && !pass_doppler && rank_s0 != '0 && right_mask_s0 == '0 && left_mask_s0 != '0);
+
+  c_order_rank_one :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) valid_s0 && rank_s0 == RankWidth'(1));
+
+  c_order_rank_all :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 && rank_s0 > RankWidth'(1) && RankWidth'($countones({left_mask_s0, right_mask_s0})) == rank_s0);
+
 endmodule

@@ -675,4 +675,11 @@ module mrs_cube_writer_chk #(
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) outstanding == MaxWriteBursts);
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) cw_seq_header_done);
 
+  // Cover address and data backpressure
+  c_address_held :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) axi_awvalid && !axi_awready);
+
+  c_data_held :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) axi_wvalid && !axi_wready);
+
 endmodule

@@ -126,6 +126,9 @@ module mrs_doppler_reader_chk #(
   logic ar_waiting;
   logic doppler_offer;
 
+  // Read error seen in the current pass
+  logic error_seen_q;
+
   assign ar_fire = axi_arvalid && axi_arready;
   assign r_fire = axi_rvalid && axi_rready;
   assign head_len = burst_len[burst_read];
@@ -387,5 +390,20 @@ module mrs_doppler_reader_chk #(
   else $error("mrs_doppler_reader_chk: event other than a read error");
 
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_error_valid);
+
+  // Follow a read error until the next pass starts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_seen_q <= 1'b0;
+    end else if (seq_dr_start) begin
+      error_seen_q <= 1'b0;
+    end else if (dr_host_event.axi_read_error) begin
+      error_seen_q <= 1'b1;
+    end
+  end
+
+  // Cover a chirp stored after a read error of the same pass
+  c_read_error_with_chirps :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) error_seen_q && ing_dr_chirp_stored);
 
 endmodule

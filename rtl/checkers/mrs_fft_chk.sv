@@ -250,4 +250,17 @@ module mrs_fft_chk
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q && in_take && seq_fft_tag.first && in_after_last_q);
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q && flight_level_q > LevelWidth'(Latency / 16));
 
+  // Cover the corner cases of the test plan
+  c_overflow_full_size :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      checking_q && out_take && fft_ro_tag.last && fft_ro_tag.overflow && fft_ro_tag.size == SizeMax);
+
+  c_change_at_end :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      checking_q && in_take && seq_fft_tag.first && in_after_last_q &&
+      (seq_fft_tag.size != in_size_q || seq_fft_tag.schedule != in_schedule_q));
+
+  c_hold_mid_transform :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q && !ro_fft_advance && in_busy_q);
+
 endmodule

@@ -293,4 +293,11 @@ module mrs_host_chk
       apb_psel && apb_penable && !apb_pready ##1 apb_pready);
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) seq_host_commit_refused);
 
+  // Cover shadow and commit writes on the cycle of a frame-start
+  c_shadow_write_at_start :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) shadow_write && fe_host_frame_start);
+
+  c_commit_at_start :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) commit_write && fe_host_frame_start);
+
 endmodule

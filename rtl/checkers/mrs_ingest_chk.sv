@@ -55,6 +55,7 @@ module mrs_ingest_chk (
   end
   assign checks_off = edge_count != 2'd2;
 
+  import mrs_pkg::HalfFree;
   import mrs_pkg::HalfWriting;
   import mrs_pkg::HalfReading;
   import mrs_pkg::LogMaxFftSize;
@@ -183,5 +184,11 @@ module mrs_ingest_chk (
   cover property (@(posedge clk) disable iff (!rst_n || checks_off)
       (&read_grant) && read_half[0] == read_half[1]);
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) job_valid && job_ready && job.last_of_half);
+
+  // Cover a chirp dropped because neither half can take it
+  c_drop_no_free_half :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      event_dropped && !(half_state[0] inside {HalfFree, HalfWriting}) &&
+      !(half_state[1] inside {HalfFree, HalfWriting}));
 
 endmodule

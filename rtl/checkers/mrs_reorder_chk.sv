@@ -153,4 +153,26 @@ module mrs_reorder_chk #(
     end
   end
 
+  // Cover range windows across the halves and at both ends, and marked output
+  c_window_across_halves :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      xform_start && xform_job == JobRange && int'(xform_bin_start) < (1 << (xform_size - 1)) &&
+      int'(xform_bin_start) + int'(xform_bin_count) > (1 << (xform_size - 1)));
+
+  c_window_at_first_bin :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      xform_start && xform_job == JobRange && xform_bin_start == '0 && window_count < (1 << xform_size));
+
+  c_window_at_last_bin :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      xform_start && xform_job == JobRange && xform_bin_start != '0 &&
+      int'(xform_bin_start) + int'(xform_bin_count) >= (1 << xform_size));
+
+  c_output_held :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) ro_sink_valid && !ro_sink_ready);
+
+  c_ecc_marked :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      ro_sink_valid && ro_sink_ready && ro_sink_tag.ecc_error);
+
 endmodule

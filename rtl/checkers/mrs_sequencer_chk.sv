@@ -600,6 +600,34 @@ module mrs_sequencer_chk
       );
   end
 
+  // Cover the transform changes of the test plan on one pipeline, back to back
+  for (genvar pipe = 0; pipe < NumPipelines; pipe++) begin : g_change
+    c_range_to_doppler :
+    cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].last &&
+        seq_fft_desc[pipe].job == JobRange ##1
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first &&
+        seq_fft_desc[pipe].job == JobDoppler);
+
+    c_doppler_to_range :
+    cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].last &&
+        seq_fft_desc[pipe].job == JobDoppler ##1
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first &&
+        seq_fft_desc[pipe].job == JobRange);
+
+    c_range_size_change :
+    cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].last &&
+        seq_fft_desc[pipe].job == JobRange ##1
+        ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first &&
+        seq_fft_desc[pipe].job == JobRange && seq_fft_tag[pipe].size != $past(seq_fft_tag[pipe].size));
+  end
+
+  // Cover an abort in the angle pass
+  c_angle_abort :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) seq_ang_abort);
+
   // Cover a job held back and a frame overrun
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) ing_seq_job_valid && !seq_ing_job_ready);
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) event_aborted);

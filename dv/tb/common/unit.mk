@@ -62,4 +62,11 @@ ifdef UNIT_WIDTH
   export UNIT_DEPTH
 endif
 
+# Count lines, branches and cover properties in a coverage build
+ifeq ($(RTL_COVERAGE),1)
+  COMPILE_ARGS += --coverage-line --coverage-user $(abspath ../../coverage/exclusions.vlt)
+  CUSTOM_COMPILE_DEPS += $(abspath ../../coverage/exclusions.vlt)
+  COCOTB_PLUSARGS += +verilator+coverage+file+$(SIM_BUILD)/coverage.dat
+endif
+
 include $(shell cocotb-config --makefiles)/Makefile.sim

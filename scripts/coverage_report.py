@@ -1,0 +1,246 @@
+#!/usr/bin/env python3
+"""Line, branch and cover property figures of the RTL."""
+
+import argparse
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+RTL = ROOT / "rtl"
+CHECKERS = RTL / "checkers"
+
+
+def fail(message):
+    print(f"coverage: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def run(command):
+    print("coverage: " + " ".join(str(part) for part in command[:4]) + (" ..." if len(command) > 4 else ""))
+    result = subprocess.run([str(part) for part in command], capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.stderr.write(result.stdout + result.stderr)
+        fail(f"{command[0]} exited with status {result.returncode}")
+    return result.stdout
+
+
+def find_data(tb_root):
+    """Pair every results file of a test run with its coverage data file."""
+    results = sorted(tb_root.rglob("results*.xml"))
+    if not results:
+        fail(f"no test results under {tb_root}, run make coverage first")
+    data = []
+    missing = []
+    for result in results:
+        name = result.name.replace("results", "coverage", 1).replace(".xml", ".dat")
+        path = result.with_name(name)
+        if path.is_file():
+            data.append(path)
+        else:
+            missing.append(path)
+    return data, missing
+
+
+def parse_info(path):
+    """Read line and branch counts per source file from an lcov file."""
+    lines = defaultdict(dict)
+    branches = defaultdict(dict)
+    source = None
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if text.startswith("SF:"):
+            source = Path(text[3:]).resolve()
+        elif text.startswith("DA:"):
+            line, count = text[3:].split(",")[:2]
+            lines[source][int(line)] = lines[source].get(int(line), 0) + int(count)
+        elif text.startswith("BRDA:"):
+            line, block, branch, count = text[5:].split(",")
+            key = (int(line), block, branch)
+            hits = 0 if count == "-" else int(count)
+            branches[source][key] = branches[source].get(key, 0) + hits
+        elif text in ("end_of_record", "TN:verilator_coverage") or text.startswith(("BRF:", "BRH:", "LF:", "LH:")):
+            pass
+        else:
+            fail(f"{path}:{number}: unparsed line '{text}'")
+    return lines, branches
+
+
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def parse_points(path):
+    """Read the user coverage points (cover properties) of a merged data file."""
+    points = defaultdict(int)
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if number == 1 and text.startswith("# SystemC::Coverage"):
+            continue
+        match = POINT.match(text)
+        if not match:
+            fail(f"{path}:{number}: unparsed line")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        if fields.get("t") != "user":
+            continue
+        key = (Path(fields["f"]).resolve(), int(fields["l"]))
+        points[key] += int(match.group(2))
+    return points
+
+
+LABEL = re.compile(r"^\s*(\w+)\s*:\s*(cover\b.*)?$")
+
+
+def cover_name(source, line):
+    """Name a cover property by its label on the line above, as the checkers write it."""
+    text = source.read_text().splitlines()
+    for number in (line, line - 1):
+        match = LABEL.match(text[number - 1]) if number >= 1 else None
+        if match:
+            return match.group(1)
+    return "unnamed"
+
+
+def parse_exclusions(path):
+    """List the coverage_off lines of the exclusion file with the comment above each."""
+    exclusions = []
+    comment = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if text.startswith("//"):
+            comment.append(text[2:].strip())
+        elif text.startswith("coverage_off"):
+            match = re.match(r'coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?$', text)
+            if not match:
+                fail(f"{path}:{number}: a coverage_off line needs -file and -lines")
+            reason = " ".join(comment).strip()
+            if not reason:
+                fail(f"{path}:{number}: exclusion without a reason")
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+            exclusions.append((match.group(1), first, last, reason))
+            comment = []
+        elif not text:
+            comment = []
+        elif text != "`verilator_config":
+            fail(f"{path}:{number}: unexpected line '{text}'")
+    return exclusions
+
+
+def unit_of(source):
+    return source.relative_to(RTL).parts[0]
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", type=Path, required=True, help="coverage build folder")
+    parser.add_argument("--threshold", type=float, required=True, help="least line and branch percentage")
+    parser.add_argument("--exclusions", type=Path, required=True, help="Verilator configuration file of exclusions")
+    args = parser.parse_args()
+
+    out = args.dir.resolve()
+    tb_root = out / "tb"
+    exclusions = parse_exclusions(args.exclusions)
+
+    # Merge the data files and annotate the sources
+    data, missing = find_data(tb_root)
+    print(f"coverage: {len(data)} data files under {tb_root}")
+    if not data:
+        fail("no coverage data file was written")
+    merged = out / "merged.dat"
+    info = out / "merged.info"
+    annotated = out / "annotated"
+    run(["verilator_coverage", "--write", merged] + data)
+    run(["verilator_coverage", "--write-info", info, merged])
+    run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged])
+
+    lines, branches = parse_info(info)
+    points = parse_points(merged)
+
+    # Count the RTL only, without checkers, testbenches and macro models
+    sources = sorted(source for source in set(lines) | set(branches)
+                     if source.is_relative_to(RTL) and not source.is_relative_to(CHECKERS))
+    listed = {(RTL.parent / entry).resolve()
+              for list_file in RTL.glob("*.f") if list_file.name != "mrs_checkers.f"
+              for entry in list_file.read_text().split() if entry.endswith(".sv")}
+    unseen = sorted(listed - set(sources))
+
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    report = []
+    for source in sources:
+        line_hits = lines.get(source, {})
+        branch_hits = branches.get(source, {})
+        counts = units[unit_of(source)]
+        counts[0] += sum(1 for count in line_hits.values() if count)
+        counts[1] += len(line_hits)
+        counts[2] += sum(1 for count in branch_hits.values() if count)
+        counts[3] += len(branch_hits)
+        cold_lines = sorted(line for line, count in line_hits.items() if not count)
+        cold_branches = sorted(key for key, count in branch_hits.items() if not count)
+        if cold_lines or cold_branches:
+            text = source.read_text().splitlines()
+            report.append(f"{source.relative_to(ROOT)}: {len(cold_lines)} lines, {len(cold_branches)} branches")
+            for line in cold_lines:
+                report.append(f"  line   {line:5d}  {text[line - 1].strip()}")
+            for line, _, branch in cold_branches:
+                report.append(f"  branch {line:5d}  {branch:5s}  {text[line - 1].strip()}")
+    (out / "uncovered.txt").write_text("\n".join(report) + "\n")
+
+    # Print the figures per unit and in total
+    total = [sum(counts[index] for counts in units.values()) for index in range(4)]
+    print()
+    print(f"  {'unit':16s} {'lines':>15s} {'':>7s} {'branches':>15s}")
+    for unit in sorted(units):
+        hit_lines, all_lines, hit_branches, all_branches = units[unit]
+        print(f"  {unit:16s} {hit_lines:6d} / {all_lines:6d} {percent(hit_lines, all_lines):6.1f} %"
+              f" {hit_branches:6d} / {all_branches:6d} {percent(hit_branches, all_branches):6.1f} %")
+    line_figure = percent(total[0], total[1])
+    branch_figure = percent(total[2], total[3])
+    print(f"  {'total':16s} {total[0]:6d} / {total[1]:6d} {line_figure:6.1f} %"
+          f" {total[2]:6d} / {total[3]:6d} {branch_figure:6.1f} %")
+    print()
+    print(f"coverage: uncovered lines and branches in {out / 'uncovered.txt'}")
+    print(f"coverage: annotated sources in {annotated}")
+
+    # Name the listed files without a single point, which hold no procedural code
+    print(f"coverage: {len(unseen)} listed files have no line or branch point")
+    for source in unseen:
+        print(f"  {source.relative_to(ROOT)}")
+
+    # List the exclusions
+    print(f"coverage: {len(exclusions)} exclusions in {args.exclusions}")
+    for pattern, first, last, reason in exclusions:
+        print(f"  {pattern} lines {first}-{last}: {reason}")
+
+    # List the cover points of the checkers
+    covers = sorted((key + (cover_name(*key),), count) for key, count in points.items()
+                    if key[0].is_relative_to(CHECKERS))
+    cold_covers = [(key, count) for key, count in covers if not count]
+    print(f"coverage: {len(covers)} cover properties, {len(covers) - len(cold_covers)} hit")
+    for (source, line, name), count in covers:
+        print(f"  {'HIT ' if count else 'MISS'} {count:9d}  {source.name}:{line}  {name}")
+
+    # Check the figures
+    errors = []
+    for path in missing:
+        errors.append(f"data file {path} is missing")
+    if not covers:
+        errors.append("no cover property found in the checkers")
+    for (source, line, name), _ in cold_covers:
+        errors.append(f"cover property {name} at {source.name}:{line} was never hit")
+    if line_figure < args.threshold:
+        errors.append(f"line coverage {line_figure:.1f} % is below {args.threshold:g} %")
+    if branch_figure < args.threshold:
+        errors.append(f"branch coverage {branch_figure:.1f} % is below {args.threshold:g} %")
+    for error in errors:
+        print(f"coverage: FAIL {error}")
+    if errors:
+        sys.exit(1)
+    print(f"coverage: lines {line_figure:.1f} %, branches {branch_figure:.1f} %, every cover property hit")
+
+
+if __name__ == "__main__":
+    main()
