@@ -12,4 +12,5 @@ Mersing-RSP
    detection
    angle
    verification
+   coverage
    design_review

@@ -12,6 +12,9 @@ ROOT = Path(__file__).resolve().parent.parent
 RTL = ROOT / "rtl"
 CHECKERS = RTL / "checkers"
 
+# Cover properties of the test plan's corner cases carry this prefix and must be hit
+REQUIRED_PREFIX = "c_"
+
 
 def fail(message):
     print(f"coverage: {message}", file=sys.stderr)
@@ -45,9 +48,8 @@ def find_data(tb_root):
 
 
 def parse_info(path):
-    """Read line and branch counts per source file from an lcov file."""
+    """Read the line counts per source file from an lcov file."""
     lines = defaultdict(dict)
-    branches = defaultdict(dict)
     source = None
     for number, text in enumerate(path.read_text().splitlines(), 1):
         if text.startswith("SF:"):
@@ -55,24 +57,24 @@ def parse_info(path):
         elif text.startswith("DA:"):
             line, count = text[3:].split(",")[:2]
             lines[source][int(line)] = lines[source].get(int(line), 0) + int(count)
-        elif text.startswith("BRDA:"):
-            line, block, branch, count = text[5:].split(",")
-            key = (int(line), block, branch)
-            hits = 0 if count == "-" else int(count)
-            branches[source][key] = branches[source].get(key, 0) + hits
-        elif text in ("end_of_record", "TN:verilator_coverage") or text.startswith(("BRF:", "BRH:", "LF:", "LH:")):
+        elif text in ("end_of_record", "TN:verilator_coverage") or text.startswith(("BRDA:", "BRF:", "BRH:", "LF:", "LH:")):
             pass
         else:
             fail(f"{path}:{number}: unparsed line '{text}'")
-    return lines, branches
+    return lines
 
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
 def parse_points(path):
-    """Read the user coverage points (cover properties) of a merged data file."""
-    points = defaultdict(int)
+    """Read the branch arms and cover properties of a merged data file.
+
+    The lcov file repeats a branch on every line of its arm and once per
+    instance, so arms are counted here, summed over the instances of a module.
+    """
+    branches = defaultdict(dict)
+    covers = defaultdict(int)
     for number, text in enumerate(path.read_text().splitlines(), 1):
         if number == 1 and text.startswith("# SystemC::Coverage"):
             continue
@@ -80,11 +82,14 @@ def parse_points(path):
         if not match:
             fail(f"{path}:{number}: unparsed line")
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-        if fields.get("t") != "user":
-            continue
-        key = (Path(fields["f"]).resolve(), int(fields["l"]))
-        points[key] += int(match.group(2))
-    return points
+        source = Path(fields["f"]).resolve()
+        count = int(match.group(2))
+        if fields.get("t") == "branch":
+            key = (int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""), fields.get("S", ""))
+            branches[source][key] = branches[source].get(key, 0) + count
+        elif fields.get("t") == "user":
+            covers[(source, int(fields["l"]))] += count
+    return branches, covers
 
 
 LABEL = re.compile(r"^\s*(\w+)\s*:\s*(cover\b.*)?$")
@@ -101,13 +106,17 @@ def cover_name(source, line):
 
 
 def parse_exclusions(path):
-    """List the coverage_off lines of the exclusion file with the comment above each."""
+    """List the coverage_off lines of the exclusion file with the comment above each group."""
     exclusions = []
     comment = []
+    after_exclusion = False
     for number, text in enumerate(path.read_text().splitlines(), 1):
         text = text.strip()
         if text.startswith("//"):
+            if after_exclusion:
+                comment = []
             comment.append(text[2:].strip())
+            after_exclusion = False
         elif text.startswith("coverage_off"):
             match = re.match(r'coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?$', text)
             if not match:
@@ -118,9 +127,10 @@ def parse_exclusions(path):
             first = int(match.group(2))
             last = int(match.group(3) or first)
             exclusions.append((match.group(1), first, last, reason))
-            comment = []
+            after_exclusion = True
         elif not text:
             comment = []
+            after_exclusion = False
         elif text != "`verilator_config":
             fail(f"{path}:{number}: unexpected line '{text}'")
     return exclusions
@@ -157,8 +167,8 @@ def main():
     run(["verilator_coverage", "--write-info", info, merged])
     run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged])
 
-    lines, branches = parse_info(info)
-    points = parse_points(merged)
+    lines = parse_info(info)
+    branches, points = parse_points(merged)
 
     # Count the RTL only, without checkers, testbenches and macro models
     sources = sorted(source for source in set(lines) | set(branches)
@@ -185,8 +195,8 @@ def main():
             report.append(f"{source.relative_to(ROOT)}: {len(cold_lines)} lines, {len(cold_branches)} branches")
             for line in cold_lines:
                 report.append(f"  line   {line:5d}  {text[line - 1].strip()}")
-            for line, _, branch in cold_branches:
-                report.append(f"  branch {line:5d}  {branch:5s}  {text[line - 1].strip()}")
+            for line, _, arm, _ in cold_branches:
+                report.append(f"  branch {line:5d}  {arm:5s}  {text[line - 1].strip()}")
     (out / "uncovered.txt").write_text("\n".join(report) + "\n")
 
     # Print the figures per unit and in total
@@ -218,17 +228,24 @@ def main():
     # List the cover points of the checkers
     covers = sorted((key + (cover_name(*key),), count) for key, count in points.items()
                     if key[0].is_relative_to(CHECKERS))
-    cold_covers = [(key, count) for key, count in covers if not count]
-    print(f"coverage: {len(covers)} cover properties, {len(covers) - len(cold_covers)} hit")
+    required = [(key, count) for key, count in covers if key[2].startswith(REQUIRED_PREFIX)]
+    cold_covers = [(key, count) for key, count in required if not count]
+    print(f"coverage: {len(covers)} cover properties, {sum(1 for _, count in covers if count)} hit, "
+          f"{len(required)} of them named {REQUIRED_PREFIX}* and required")
     for (source, line, name), count in covers:
-        print(f"  {'HIT ' if count else 'MISS'} {count:9d}  {source.name}:{line}  {name}")
+        state = "HIT " if count else ("MISS" if name.startswith(REQUIRED_PREFIX) else "miss")
+        print(f"  {state} {count:9d}  {source.name}:{line}  {name}")
 
     # Check the figures
     errors = []
     for path in missing:
         errors.append(f"data file {path} is missing")
-    if not covers:
-        errors.append("no cover property found in the checkers")
+    for pattern, first, last, _ in exclusions:
+        target = ROOT / pattern.lstrip("*")
+        if not target.is_file() or last > len(target.read_text().splitlines()):
+            errors.append(f"exclusion {pattern} lines {first}-{last} names no such lines")
+    if not required:
+        errors.append(f"no cover property named {REQUIRED_PREFIX}* found in the checkers")
     for (source, line, name), _ in cold_covers:
         errors.append(f"cover property {name} at {source.name}:{line} was never hit")
     if line_figure < args.threshold:
@@ -239,7 +256,7 @@ def main():
         print(f"coverage: FAIL {error}")
     if errors:
         sys.exit(1)
-    print(f"coverage: lines {line_figure:.1f} %, branches {branch_figure:.1f} %, every cover property hit")
+    print(f"coverage: lines {line_figure:.1f} %, branches {branch_figure:.1f} %, every required cover property hit")
 
 
 if __name__ == "__main__":

@@ -13,6 +13,7 @@ bind mrs_cfar mrs_cfar_chk #(
     .scanning           (state_q == CtrlScan),
     .doppler_done       (state_q == CtrlScan && pass_doppler_q && !scan_busy && !flags_busy),
     .pass_doppler       (pass_doppler_q),
+    .order_mode         (mode_q == mrs_pkg::CfarOrderedStatistic),
     .key_last           (key_last_q),
     .bin_last           (bin_last_q),
     .cfar_nci_read_valid(cfar_nci_read_valid),

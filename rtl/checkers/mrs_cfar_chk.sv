@@ -17,6 +17,7 @@ module mrs_cfar_chk #(
     input logic                                                scanning,
     input logic                                                doppler_done,
     input logic                                                pass_doppler,
+    input logic                                                order_mode,
     input logic                [     mrs_pkg::MapKeyWidth-1:0] key_last,
     input logic                [ mrs_pkg::DopplerBinWidth-1:0] bin_last,
     input logic                                                cfar_nci_read_valid,
@@ -221,25 +222,26 @@ module mrs_cfar_chk #(
   // ordered statistic at rank 1 and at the training cell count
   c_average_edge_left :
   cover property (@(posedge clk) disable iff (!rst_n || checks_off)
-      valid_s0 && !pass_doppler && rank_s0 == '0 && left_mask_s0 == '0 && right_mask_s0 != '0);
+      valid_s0 && !pass_doppler && !order_mode && left_mask_s0 == '0 && right_mask_s0 != '0);
 
   c_average_edge_right :
   cover property (@(posedge clk) disable iff (!rst_n || checks_off)
-      valid_s0 && !pass_doppler && rank_s0 == '0 && right_mask_s0 == '0 && left_mask_s0 != '0);
+      valid_s0 && !pass_doppler && !order_mode && right_mask_s0 == '0 && left_mask_s0 != '0);
 
   c_order_edge_left :
   cover property (@(posedge clk) disable iff (!rst_n || checks_off)
-      valid_s0 && !pass_doppler && rank_s0 != '0 && left_mask_s0 == '0 && right_mask_s0 != '0);
+      valid_s0 && !pass_doppler && order_mode && left_mask_s0 == '0 && right_mask_s0 != '0);
 
   c_order_edge_right :
   cover property (@(posedge clk) disable iff (!rst_n || checks_off)
-      valid_s0 && !pass_doppler && rank_s0 != '0 && right_mask_s0 == '0 && left_mask_s0 != '0);
+      valid_s0 && !pass_doppler && order_mode && right_mask_s0 == '0 && left_mask_s0 != '0);
 
   c_order_rank_one :
-  cover property (@(posedge clk) disable iff (!rst_n || checks_off) valid_s0 && rank_s0 == RankWidth'(1));
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 && order_mode && rank_s0 == RankWidth'(1));
 
   c_order_rank_all :
   cover property (@(posedge clk) disable iff (!rst_n || checks_off)
-      valid_s0 && rank_s0 > RankWidth'(1) && RankWidth'($countones({left_mask_s0, right_mask_s0})) == rank_s0);
+      valid_s0 && order_mode && rank_s0 > RankWidth'(1) && RankWidth'($countones({left_mask_s0, right_mask_s0})) == rank_s0);
 
 endmodule

@@ -76,7 +76,7 @@ export TB_SEED := $(SEED)
 # Count lines, branches and cover properties in a coverage build, one data file a group
 ifeq ($(RTL_COVERAGE),1)
   COMPILE_ARGS += --coverage-line --coverage-user --output-split-cfuncs 1000 $(REPO_ROOT)/dv/coverage/exclusions.vlt
-  CUSTOM_COMPILE_DEPS += $(REPO_ROOT)/dv/coverage/exclusions.vlt
+  CUSTOM_COMPILE_DEPS += $(if $(VERILOG_SOURCES),$(REPO_ROOT)/dv/coverage/exclusions.vlt)
   COCOTB_PLUSARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage_$(GROUP).dat
 endif
 
