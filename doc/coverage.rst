@@ -1,0 +1,218 @@
+Coverage
+========
+
+Code coverage is taken with Verilator's line and branch counters on the same
+tests that ``make test`` runs. ``make coverage`` builds every testbench a
+second time with ``--coverage-line --coverage-user``, runs every job of ``make
+test`` on these builds with the same pass and fail checks, and then merges the
+data files of all groups with ``verilator_coverage``. The report is written
+even when a test job failed, and the target fails on a failed job as well as
+on a missed figure. You can therefore run ``make coverage`` in place of ``make
+test``.
+
+The coverage builds are switched by ``RTL_COVERAGE=1`` and are kept under
+``build/coverage``, apart from the plain ones, so a plain ``make test`` is
+unchanged. The name avoids ``COVERAGE``, which cocotb reads as a request for
+Python coverage. Each testbench Makefile takes the same variable, for example::
+
+    make -C dv/tb/top compile BUILD_DIR=$PWD/build/coverage/tb/top RTL_COVERAGE=1
+    make -C dv/tb/top frame_exact BUILD_DIR=$PWD/build/coverage/tb/top RTL_COVERAGE=1
+
+A group writes ``coverage_<group>.dat`` beside its results file.
+
+Figures
+-------
+
+Lines and branches are counted in ``rtl/`` only. Checkers, testbenches and
+macro models are left out, and so is every region of the exclusion file. The
+check fails when either figure is below the limit, when a test job left no
+data file, or when a cover property labelled ``c_`` was never hit. A branch is
+one arm of an ``if``, a ``case`` or a conditional operator, counted once for
+all instances of its module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Limit
+   * - Lines of ``rtl/``, all units together
+     - 90 %
+   * - Branches of ``rtl/``, all units together
+     - 90 %
+   * - Cover properties of ``rtl/checkers`` labelled ``c_``
+     - every one hit at least once
+
+The report prints the figures per unit (one folder of ``rtl/``) and in total,
+the exclusions with their reasons, and every cover property with its count.
+It writes these files under ``build/coverage``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``uncovered.txt``
+     - every line and branch never reached, per file, with its source text
+   * - ``annotated/``
+     - the sources annotated by ``verilator_coverage --annotate``
+   * - ``merged.dat``, ``merged.info``
+     - the merged data, and the same in lcov form
+
+``make coverage-report`` repeats the merge and the check on the data of the
+last run.
+
+Results
+-------
+
+``make coverage`` with ``JOBS=3`` passed every one of its 46 test jobs and
+gave these figures, after the exclusions below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - angle
+     - 780 of 785 (99.4 %)
+     - 253 of 256 (98.8 %)
+   * - cfar
+     - 410 of 456 (89.9 %)
+     - 123 of 126 (97.6 %)
+   * - common
+     - 115 of 115 (100 %)
+     - 54 of 54 (100 %)
+   * - cube_writer
+     - 258 of 258 (100 %)
+     - 102 of 102 (100 %)
+   * - doppler_reader
+     - 493 of 496 (99.4 %)
+     - 195 of 196 (99.5 %)
+   * - fft
+     - 2,055 of 2,055 (100 %)
+     - 116 of 116 (100 %)
+   * - host
+     - 528 of 528 (100 %)
+     - 138 of 138 (100 %)
+   * - ingest
+     - 750 of 750 (100 %)
+     - 263 of 266 (98.9 %)
+   * - nci
+     - 381 of 382 (99.7 %)
+     - 48 of 48 (100 %)
+   * - peak
+     - 280 of 280 (100 %)
+     - 80 of 80 (100 %)
+   * - pkg
+     - 9 of 9 (100 %)
+     - 2 of 2 (100 %)
+   * - reorder
+     - 339 of 339 (100 %)
+     - 126 of 126 (100 %)
+   * - sequencer
+     - 585 of 585 (100 %)
+     - 210 of 214 (98.1 %)
+   * - total
+     - 6,983 of 7,038 (99.2 %)
+     - 1,710 of 1,724 (99.2 %)
+
+All 28 cover properties labelled ``c_`` were hit.
+
+The same run took 25 min 41 s of wall time, against 19 min 34 s for ``make
+test`` with ``JOBS=3``. Both started from an empty build folder on a shared
+8-core machine. The test jobs took 4,470 s and 3,417 s added up, so the
+coverage builds cost about 31 % more than the plain ones. Run in place of
+``make test``, ``make coverage`` adds that difference only, because the tests
+run once. The largest uncovered areas
+are these:
+
+* 40 entries of the CFAR reciprocal table, for training cell counts that no
+  test configures,
+* the CFAR send state, entered only when the peak stage has not yet taken the
+  last cell of a range pass as the scan ends,
+* the saturating rounding of the angle multiplier and of the Doppler
+  reader's window product, which no test drives to full scale,
+* the saturation of the ECC pending counts in the ingest and of the blanking
+  count in the sequencer.
+
+Three unlabelled cover properties were never hit: a CFAR cell held by the
+peak stage, the cube writer at its limit of outstanding write bursts, and a
+Doppler transform dropped at its start because its frame was aborted.
+
+Exclusions
+----------
+
+Exclusions are ``coverage_off`` lines of a Verilator configuration file,
+``dv/coverage/exclusions.vlt``, read by the coverage builds only. Each names a
+file and a line range and has a comment above it that gives the reason. A
+region is excluded only when no legal stimulus can reach it, for example a
+``default`` arm of a fully decoded case or a path that only a checker can see.
+Line numbers move with the RTL, so an exclusion must be checked again whenever
+its file changes.
+
+Cover properties
+----------------
+
+The corner cases of the test plan that can be seen at a unit's ports or state
+are written as cover properties in the bound checkers, each labelled with the
+prefix ``c_``. Every cover property with this prefix must be hit. A cover
+property inside a generate loop counts once, hit when any instance hits it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checker
+     - Cover property
+   * - A 4,096-point transform leaves with its overflow flag set
+     - FFT
+     - ``c_overflow_full_size``
+   * - Size or schedule change on the first sample after a transform's last
+     - FFT
+     - ``c_change_at_end``
+   * - Backpressure in mid-transform
+     - FFT, reorder
+     - ``c_hold_mid_transform``, ``c_output_held``
+   * - Range-bin window across the reorder halves, at the first and at the
+       last bin
+     - reorder
+     - ``c_window_across_halves``, ``c_window_at_first_bin``,
+       ``c_window_at_last_bin``
+   * - Double-bit ECC error marked on a reorder output
+     - reorder
+     - ``c_ecc_marked``
+   * - Range to Doppler, Doppler to range and two range sizes back to back
+       on one pipeline
+     - sequencer
+     - ``c_range_to_doppler``, ``c_doppler_to_range``,
+       ``c_range_size_change``
+   * - Abort in the angle pass
+     - sequencer
+     - ``c_angle_abort``
+   * - Chirp dropped with neither chirp-buffer half free
+     - ingest
+     - ``c_drop_no_free_half``
+   * - AXI read error while chirps keep coming
+     - Doppler reader
+     - ``c_read_error_with_chirps``
+   * - AXI read error inside an angle gather
+     - angle
+     - ``c_gather_error``
+   * - AW and W backpressure
+     - cube writer
+     - ``c_address_held``, ``c_data_held``
+   * - Shadow write and commit on the cycle of a frame-start
+     - host port
+     - ``c_shadow_write_at_start``, ``c_commit_at_start``
+   * - CFAR range window cut at either cube edge, cell averaging and ordered
+       statistic
+     - CFAR
+     - ``c_average_edge_left``, ``c_average_edge_right``,
+       ``c_order_edge_left``, ``c_order_edge_right``
+   * - Ordered statistic at rank 1 and at the training cell count
+     - CFAR
+     - ``c_order_rank_one``, ``c_order_rank_all``
+
+The checkers also hold unlabelled cover properties from their first
+versions. The report lists them with their counts, but a miss among them does
+not fail the check.
