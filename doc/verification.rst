@@ -15,9 +15,36 @@ Three invariants carry correctness:
 * a chirp-buffer half is never written while it is being read,
 * a range job is served within its bound.
 
-The first is asserted by the FFT and reorder checkers, which count the samples
-of every transform in and out and check the order of first and last. The other
-two belong to the ingest and the sequencer and are written with them.
+Each is asserted in every simulation by bound checkers and proved with
+SymbiYosys at reduced sizes (``make formal``). The proofs and what they
+leave out are described with their units: the FFT and reorder flow in the
+FFT chapter, chirp-buffer ownership in the ingest chapter and the range-job
+wait in the design chapter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Proof
+     - Size and depth
+   * - Every accepted sample leaves the FFT once, in its place, with its tag
+     - ``fft_flow``
+     - 16-point build, unbounded (abc pdr)
+   * - Every kept reorder sample leaves once in its bin with its tag and
+       value, dropped bins never leave
+     - ``reorder_flow_bmc34``
+     - 8-point transforms, bounded at 34 cycles (first transform only)
+   * - A chirp-buffer half is written only while it is being filled
+     - ``ingest_half_writes``
+     - N of 8 or 16, bounded at 96 cycles
+   * - A read is granted only for a half that is being read, and no read
+       meets a write to the same half
+     - ``ingest_half_reads``
+     - two chirps of up to two lanes, bounded at 30 cycles
+   * - A ready range job is taken within the largest transform plus 16
+       advancing cycles
+     - ``sequencer_range_wait``
+     - 16-point largest transform, bounded at 45 cycles
 
 Make targets
 ------------
@@ -36,11 +63,18 @@ Make targets
      - model self-tests, unit tests of the common modules, the unit
        testbenches (FFT and reorder, ingest, host port, sequencer, Doppler
        reader, detection chain, angle unit) and the top-level groups
+   * - ``make formal``
+     - the SymbiYosys proofs of ``dv/formal``, each failing on a failed,
+       undecided or timed-out proof
+   * - ``make coverage``
+     - the jobs of ``make test`` on coverage builds, then line and branch
+       coverage of ``rtl/`` against 90 % and every ``c_`` cover property of
+       the checkers (see the coverage chapter)
    * - ``make mutants``
      - the planted faults of the mutation table for the units whose tests
        pass, each against its row's test, after that test has passed on the
-       unchanged sources (taken from ``make test`` when it passed there on
-       the same sources, otherwise run again)
+       unchanged sources (taken from ``make test`` or ``make coverage`` when
+       it passed there on the same sources, otherwise run again)
    * - ``make acceptance``
      - the long top-level groups, outside CI
 
@@ -307,6 +341,10 @@ Test plan
        four frames, each frame exact with its own tables, writes to busy
        banks refused until the angle pass ends
      - ``test_angle_traffic`` (``test_angle_tables_rewritten``)
+     - passing
+   * - Line and branch coverage of the RTL at 90 % or more, every ``c_``
+       cover property hit
+     - ``make coverage``
      - passing
    * - Point-target scenes with azimuth, 200 in acceptance
      - ``test_angle_scenes``, ``test_angle_scenes_long`` (``make
