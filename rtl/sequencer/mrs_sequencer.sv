@@ -146,6 +146,8 @@ module mrs_sequencer
   logic input1_jobs_ready;
   logic input0_jobs_idle;
   logic input1_jobs_idle;
+  logic jobs_input0_describe;
+  logic jobs_input1_describe;
   xform_desc_t jobs_input_desc;
   size_code_t jobs_input_size;
   fft_schedule_t jobs_input_schedule;
@@ -305,9 +307,11 @@ module mrs_sequencer
       .jobs_input0_valid  (jobs_input0_valid),
       .input0_jobs_ready  (input0_jobs_ready),
       .input0_jobs_idle   (input0_jobs_idle),
+      .jobs_input0_describe(jobs_input0_describe),
       .jobs_input1_valid  (jobs_input1_valid),
       .input1_jobs_ready  (input1_jobs_ready),
       .input1_jobs_idle   (input1_jobs_idle),
+      .jobs_input1_describe(jobs_input1_describe),
       .jobs_input_desc    (jobs_input_desc),
       .jobs_input_size    (jobs_input_size),
       .jobs_input_schedule(jobs_input_schedule),
@@ -321,6 +325,7 @@ module mrs_sequencer
       .jobs_input_valid          (jobs_input0_valid),
       .input_jobs_ready          (input0_jobs_ready),
       .input_jobs_idle           (input0_jobs_idle),
+      .jobs_input_describe       (jobs_input0_describe),
       .jobs_input_desc           (jobs_input_desc),
       .jobs_input_size           (jobs_input_size),
       .jobs_input_schedule       (jobs_input_schedule),
@@ -365,6 +370,7 @@ module mrs_sequencer
       .jobs_input_valid          (jobs_input1_valid),
       .input_jobs_ready          (input1_jobs_ready),
       .input_jobs_idle           (input1_jobs_idle),
+      .jobs_input_describe       (jobs_input1_describe),
       .jobs_input_desc           (jobs_input_desc),
       .jobs_input_size           (jobs_input_size),
       .jobs_input_schedule       (jobs_input_schedule),

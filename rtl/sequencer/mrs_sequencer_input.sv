@@ -6,6 +6,7 @@ module mrs_sequencer_input (
     input  logic                                                 jobs_input_valid,
     output logic                                                 input_jobs_ready,
     output logic                                                 input_jobs_idle,
+    input  logic                                                 jobs_input_describe,
     input  mrs_pkg::xform_desc_t                                 jobs_input_desc,
     input  mrs_pkg::size_code_t                                  jobs_input_size,
     input  mrs_pkg::fft_schedule_t                               jobs_input_schedule,
@@ -65,10 +66,9 @@ module mrs_sequencer_input (
   } input_xform_t;
 
   typedef struct packed {
-    input_xform_t xform;
     logic half;
     logic [ChirpSlotWidth-1:0] slot;
-  } input_job_t;
+  } input_read_t;
 
   typedef enum logic [1:0] {
     SourceRange   = 2'd0,
@@ -79,7 +79,9 @@ module mrs_sequencer_input (
   // Job waiting for its read, and job being streamed
   logic next_valid_q;
   logic next_requested_q;
-  input_job_t next_job_q;
+  logic next_described_q;
+  input_read_t next_read_q;
+  input_xform_t next_job_q;
   logic active_valid_q;
   input_source_t active_source_q;
   logic active_discard_q;
@@ -118,8 +120,8 @@ module mrs_sequencer_input (
 
   // Request the slot read in the cycle the job is taken, so its data follows
   assign seq_ing_read_valid = job_load || (next_valid_q && !next_requested_q);
-  assign seq_ing_read_half = next_valid_q ? next_job_q.half : jobs_input_half;
-  assign seq_ing_read_slot = next_valid_q ? next_job_q.slot : jobs_input_slot;
+  assign seq_ing_read_half = next_valid_q ? next_read_q.half : jobs_input_half;
+  assign seq_ing_read_slot = next_valid_q ? next_read_q.slot : jobs_input_slot;
   assign read_accept = seq_ing_read_valid && ing_seq_read_ready;
 
   // Offer the post-processing streams in turn, the Doppler reader first.
@@ -154,7 +156,9 @@ module mrs_sequencer_input (
       (ro_fft_advance || post_discard);
 
   // Start the waiting range job when the active one has sent its last sample
-  assign promote = next_valid_q && next_requested_q && (!active_valid_q || active_end);
+  // and the descriptor, one cycle behind the job, has arrived
+  assign promote = next_valid_q && next_requested_q && next_described_q &&
+      (!active_valid_q || active_end);
 
   // Take samples on advancing cycles, or drain a discarded job at full rate
   assign active_ready = active_valid_q && (active_discard_q || ro_fft_advance);
@@ -198,26 +202,36 @@ module mrs_sequencer_input (
     if (!rst_n) begin
       next_valid_q <= 1'b0;
       next_requested_q <= 1'b0;
+      next_described_q <= 1'b0;
     end else begin
       if (job_load) begin
         next_valid_q <= 1'b1;
         next_requested_q <= read_accept;
+        next_described_q <= 1'b0;
       end else if (promote) begin
         next_valid_q <= 1'b0;
         next_requested_q <= 1'b0;
-      end else if (read_accept) begin
-        next_requested_q <= 1'b1;
+        next_described_q <= 1'b0;
+      end else begin
+        if (read_accept) begin
+          next_requested_q <= 1'b1;
+        end
+        if (jobs_input_describe) begin
+          next_described_q <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (job_load) begin
-      next_job_q <= '{
-          xform: '{desc: jobs_input_desc, size: jobs_input_size, schedule: jobs_input_schedule},
-          half: jobs_input_half,
-          slot: jobs_input_slot
-      };
+      next_read_q <= '{half: jobs_input_half, slot: jobs_input_slot};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (jobs_input_describe) begin
+      next_job_q <= '{desc: jobs_input_desc, size: jobs_input_size, schedule: jobs_input_schedule};
     end
   end
 
@@ -232,7 +246,7 @@ module mrs_sequencer_input (
       if (promote) begin
         active_valid_q   <= 1'b1;
         active_source_q  <= SourceRange;
-        active_discard_q <= frames_input_aborted[next_job_q.xform.desc.frame];
+        active_discard_q <= frames_input_aborted[next_job_q.desc.frame];
         active_first_q   <= 1'b1;
       end else if (post_start) begin
         active_valid_q   <= !post_last;
@@ -249,7 +263,7 @@ module mrs_sequencer_input (
 
   always_ff @(posedge clk) begin
     if (promote) begin
-      active_job_q <= next_job_q.xform;
+      active_job_q <= next_job_q;
     end else if (post_start) begin
       active_job_q <= post_job;
     end

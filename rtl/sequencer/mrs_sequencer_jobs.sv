@@ -16,9 +16,11 @@ module mrs_sequencer_jobs (
     output logic                                                 jobs_input0_valid,
     input  logic                                                 input0_jobs_ready,
     input  logic                                                 input0_jobs_idle,
+    output logic                                                 jobs_input0_describe,
     output logic                                                 jobs_input1_valid,
     input  logic                                                 input1_jobs_ready,
     input  logic                                                 input1_jobs_idle,
+    output logic                                                 jobs_input1_describe,
     output mrs_pkg::xform_desc_t                                 jobs_input_desc,
     output mrs_pkg::size_code_t                                  jobs_input_size,
     output mrs_pkg::fft_schedule_t                               jobs_input_schedule,
@@ -30,20 +32,18 @@ module mrs_sequencer_jobs (
 
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueLevelWidth = $clog2(QueueDepth + 1);
-  localparam int unsigned InFlightWidth = QueueLevelWidth + 1;
-
-  typedef struct packed {
-    xform_desc_t desc;
-    size_code_t size;
-    fft_schedule_t schedule;
-    logic half;
-    logic [ChirpSlotWidth-1:0] slot;
-  } queue_entry_t;
 
   typedef struct packed {
     logic half;
     logic [FrameIdWidth-1:0] frame;
     logic [ChirpSlotWidth-1:0] slot;
+    logic [TxSlotWidth-1:0] tx_slot;
+    logic [LoopWidth-1:0] loop;
+    logic [3:0] lane_rank;
+  } queue_entry_t;
+
+  typedef struct packed {
+    logic [FrameIdWidth-1:0] frame;
     logic [LoopWidth-1:0] loop;
     logic [3:0] lane_rank;
   } job_fields_t;
@@ -56,14 +56,8 @@ module mrs_sequencer_jobs (
     logic [BinCountWidth-1:0] bin_count;
   } range_profile_t;
 
-  // Stage 1: job, the fields of its frame and TX slot times lane count
-  logic valid_s1;
-  job_fields_t job_s1;
-  range_profile_t frame_s1;
-  logic [ChannelWidth-1:0] product_s1;
-
-  queue_entry_t entry_s1;
-  // The credit check keeps the queue from filling, the checker watches in_ready
+  queue_entry_t offered;
+  // The level check keeps the queue from filling, the checker watches in_ready
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -78,64 +72,30 @@ module mrs_sequencer_jobs (
   logic pick_q;
   logic pick_input1;
 
-  // Accept a job only when the queue has room for everything in flight
-  assign seq_ing_job_ready = (InFlightWidth'(queue_level) + InFlightWidth'(valid_s1)) <
-      InFlightWidth'(QueueDepth);
+  // Stage 1: the fields of the dispatched job's frame and TX slot times lane count
+  logic [1:0] describe_s1;
+  job_fields_t job_s1;
+  range_profile_t frame_s1;
+  logic [ChannelWidth-1:0] product_s1;
+
+  // Accept a job while the queue has room
+  assign seq_ing_job_ready = queue_level < QueueLevelWidth'(QueueDepth);
   assign job_accept = ing_seq_job_valid && seq_ing_job_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1 <= 1'b0;
-    end else begin
-      valid_s1 <= job_accept;
-    end
-  end
-
-  // Look up the frame and multiply in one stage. The TX slot and the lane
-  // count are only 4 and 5 bits wide.
-  always_ff @(posedge clk) begin
-    if (job_accept) begin
-      job_s1 <= '{
+  assign offered = '{
           half: ing_seq_job.half,
           frame: ing_seq_job.frame,
           slot: ing_seq_job.slot,
+          tx_slot: ing_seq_job.tx_slot,
           loop: ing_seq_job.loop,
           lane_rank: ing_seq_job.lane_rank
       };
-      product_s1 <= ChannelWidth'(ing_seq_job.tx_slot) *
-          ChannelWidth'(seq_frames[ing_seq_job.frame].rx_count);
-      frame_s1 <= '{
-          range_size: seq_frames[ing_seq_job.frame].range_size,
-          range_schedule: seq_frames[ing_seq_job.frame].range_schedule,
-          range_out_shift: seq_frames[ing_seq_job.frame].range_out_shift,
-          bin_start: seq_frames[ing_seq_job.frame].bin_start,
-          bin_count: seq_frames[ing_seq_job.frame].bin_count
-      };
-    end
-  end
 
-  // Build the transform, channel v = t x R + r
-  always_comb begin
-    entry_s1 = '0;
-    entry_s1.desc.job = JobRange;
-    entry_s1.desc.frame = job_s1.frame;
-    entry_s1.desc.channel = product_s1 + ChannelWidth'(job_s1.lane_rank);
-    entry_s1.desc.index = IndexWidth'(job_s1.loop);
-    entry_s1.desc.aux = '0;
-    entry_s1.desc.fft_shift = '0;
-    entry_s1.desc.out_shift = frame_s1.range_out_shift;
-    entry_s1.desc.bin_start = frame_s1.bin_start;
-    entry_s1.desc.bin_count = frame_s1.bin_count;
-    entry_s1.size = frame_s1.range_size;
-    entry_s1.schedule = frame_s1.range_schedule;
-    entry_s1.half = job_s1.half;
-    entry_s1.slot = job_s1.slot;
-  end
-
-  // Pass a job straight to an engine when the queue is empty
-  assign head_valid = queue_out_valid || valid_s1;
-  assign head_entry = queue_out_valid ? queue_head : entry_s1;
-  assign queue_push = valid_s1 && (queue_out_valid || !queue_pop);
+  // Pass the offered job straight to an engine when the queue is empty, so
+  // the engine requests its chirp-buffer slot in the cycle of the offer
+  assign head_valid = queue_out_valid || job_accept;
+  assign head_entry = queue_out_valid ? queue_head : offered;
+  assign queue_push = job_accept && (queue_out_valid || !queue_pop);
 
   mrs_fifo #(
       .Width($bits(queue_entry_t)),
@@ -145,7 +105,7 @@ module mrs_sequencer_jobs (
       .rst_n    (rst_n),
       .in_valid (queue_push),
       .in_ready (queue_in_ready),
-      .in_data  (entry_s1),
+      .in_data  (offered),
       .out_valid(queue_out_valid),
       .out_ready(queue_pop),
       .out_data (queue_head),
@@ -169,6 +129,8 @@ module mrs_sequencer_jobs (
   assign jobs_input1_valid = head_valid && pick_input1;
   assign queue_pop = (jobs_input0_valid && input0_jobs_ready) ||
       (jobs_input1_valid && input1_jobs_ready);
+  assign jobs_input_half = head_entry.half;
+  assign jobs_input_slot = head_entry.slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,10 +140,48 @@ module mrs_sequencer_jobs (
     end
   end
 
-  assign jobs_input_desc = head_entry.desc;
-  assign jobs_input_size = head_entry.size;
-  assign jobs_input_schedule = head_entry.schedule;
-  assign jobs_input_half = head_entry.half;
-  assign jobs_input_slot = head_entry.slot;
+  // Look up the frame and multiply in the stage after dispatch. The TX slot
+  // and the lane count are only 4 and 5 bits wide. The engine starts the
+  // transform only once it holds the descriptor, which is well before its
+  // first sample arrives from the chirp buffer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      describe_s1 <= '0;
+    end else begin
+      describe_s1 <= {jobs_input1_valid && input1_jobs_ready, jobs_input0_valid && input0_jobs_ready};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      job_s1 <= '{frame: head_entry.frame, loop: head_entry.loop, lane_rank: head_entry.lane_rank};
+      product_s1 <= ChannelWidth'(head_entry.tx_slot) *
+          ChannelWidth'(seq_frames[head_entry.frame].rx_count);
+      frame_s1 <= '{
+          range_size: seq_frames[head_entry.frame].range_size,
+          range_schedule: seq_frames[head_entry.frame].range_schedule,
+          range_out_shift: seq_frames[head_entry.frame].range_out_shift,
+          bin_start: seq_frames[head_entry.frame].bin_start,
+          bin_count: seq_frames[head_entry.frame].bin_count
+      };
+    end
+  end
+
+  // Build the transform, channel v = t x R + r
+  always_comb begin
+    jobs_input_desc = '0;
+    jobs_input_desc.job = JobRange;
+    jobs_input_desc.frame = job_s1.frame;
+    jobs_input_desc.channel = product_s1 + ChannelWidth'(job_s1.lane_rank);
+    jobs_input_desc.index = IndexWidth'(job_s1.loop);
+    jobs_input_desc.out_shift = frame_s1.range_out_shift;
+    jobs_input_desc.bin_start = frame_s1.bin_start;
+    jobs_input_desc.bin_count = frame_s1.bin_count;
+  end
+
+  assign jobs_input_size = frame_s1.range_size;
+  assign jobs_input_schedule = frame_s1.range_schedule;
+  assign jobs_input0_describe = describe_s1[0];
+  assign jobs_input1_describe = describe_s1[1];
 
 endmodule

@@ -65,6 +65,10 @@ module mrs_sequencer_input_tb
 
   frame_desc_t [NumFrameSlots-1:0] frames;
   xform_desc_t jobs_desc;
+  logic describe_q;
+  xform_desc_t jobs_desc_q;
+  size_code_t jobs_size_q;
+  fft_schedule_t jobs_schedule_q;
   xform_desc_t dr_desc;
   xform_desc_t ang_desc;
   fft_tag_t fft_tag;
@@ -96,15 +100,33 @@ module mrs_sequencer_input_tb
     ang_desc.index = ang_seq_index;
   end
 
+  // Hand over the descriptor one cycle after the job, as the job stage does
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      describe_q <= 1'b0;
+    end else begin
+      describe_q <= jobs_input_valid && input_jobs_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (jobs_input_valid && input_jobs_ready) begin
+      jobs_desc_q <= jobs_desc;
+      jobs_size_q <= size_code_t'(jobs_input_size);
+      jobs_schedule_q <= fft_schedule_t'(jobs_input_schedule);
+    end
+  end
+
   mrs_sequencer_input u_input (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .jobs_input_valid          (jobs_input_valid),
       .input_jobs_ready          (input_jobs_ready),
       .input_jobs_idle           (input_jobs_idle),
-      .jobs_input_desc           (jobs_desc),
-      .jobs_input_size           (jobs_input_size),
-      .jobs_input_schedule       (jobs_input_schedule),
+      .jobs_input_describe       (describe_q),
+      .jobs_input_desc           (jobs_desc_q),
+      .jobs_input_size           (jobs_size_q),
+      .jobs_input_schedule       (jobs_schedule_q),
       .jobs_input_half           (jobs_input_half),
       .jobs_input_slot           (jobs_input_slot),
       .frames_input_aborted      (frames_input_aborted),
