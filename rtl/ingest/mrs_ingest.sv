@@ -149,6 +149,7 @@ module mrs_ingest (
   logic [NumPorts-1:0][2:0] read_buffer_bank;
   logic [NumPorts-1:0][10:0] read_buffer_row;
   logic [NumPorts-1:0][TagWidth-1:0] read_buffer_tag;
+  logic [NumPorts-1:0] read_buffer_first;
   logic [NumPorts-1:0] buffer_read_grant;
   logic [NumPorts-1:0] buffer_read_valid;
   logic [NumPorts-1:0][1:0][EccWordWidth-1:0] buffer_read_code;
@@ -334,6 +335,7 @@ module mrs_ingest (
       .read_buffer_bank   (read_buffer_bank),
       .read_buffer_row    (read_buffer_row),
       .read_buffer_tag    (read_buffer_tag),
+      .read_buffer_first  (read_buffer_first),
       .buffer_read_grant  (buffer_read_grant),
       .buffer_read_valid  (buffer_read_valid),
       .buffer_read_code   (buffer_read_code),
@@ -357,6 +359,7 @@ module mrs_ingest (
       .read_buffer_bank   (read_buffer_bank[0]),
       .read_buffer_row    (read_buffer_row[0]),
       .read_buffer_tag    (read_buffer_tag[0]),
+      .read_buffer_first  (read_buffer_first[0]),
       .buffer_read_grant  (buffer_read_grant[0]),
       .buffer_read_valid  (buffer_read_valid[0]),
       .buffer_read_code   (buffer_read_code[0]),
@@ -385,6 +388,7 @@ module mrs_ingest (
       .read_buffer_bank   (read_buffer_bank[1]),
       .read_buffer_row    (read_buffer_row[1]),
       .read_buffer_tag    (read_buffer_tag[1]),
+      .read_buffer_first  (read_buffer_first[1]),
       .buffer_read_grant  (buffer_read_grant[1]),
       .buffer_read_valid  (buffer_read_valid[1]),
       .buffer_read_code   (buffer_read_code[1]),

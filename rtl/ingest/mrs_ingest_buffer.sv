@@ -17,6 +17,7 @@ module mrs_ingest_buffer #(
     input  logic [1:0][                      2:0]                            read_buffer_bank,
     input  logic [1:0][                     10:0]                            read_buffer_row,
     input  logic [1:0][             TagWidth-1:0]                            read_buffer_tag,
+    input  logic [1:0]                                                       read_buffer_first,
     output logic [1:0]                                                       buffer_read_grant,
     output logic [1:0]                                                       buffer_read_valid,
     output logic [1:0][                      1:0][mrs_pkg::EccWordWidth-1:0] buffer_read_code,
@@ -35,6 +36,7 @@ module mrs_ingest_buffer #(
   localparam logic [BankWidth-1:0] BankFar = BankWidth'(NumBanks - 1);
 
   logic conflict;
+  logic favour_port1;
   logic [BankWidth-1:0] bank_distance;
   logic priority_q;
   logic [1:0] inject_q;
@@ -50,19 +52,23 @@ module mrs_ingest_buffer #(
   logic [NumPorts-1:0][TagWidth-1:0] tag_r2;
   logic [EccWordWidth-1:0] bank_rdata[NumHalves][NumBanks];
 
-  // Let one port wait when both need a bank of the same half
+  // Let one port wait when both need a bank of the same half. The first pair
+  // of a slot goes ahead, because its port starts its transform on that pair
+  // alone while the other port holds pairs in hand.
   assign bank_distance = read_buffer_bank[0] - read_buffer_bank[1];
   assign conflict = (&read_buffer_request) && (read_buffer_half[0] == read_buffer_half[1]) &&
       (bank_distance == '0 || bank_distance == BankNear || bank_distance == BankFar);
-  assign buffer_read_grant[0] = read_buffer_request[0] && (!conflict || !priority_q);
-  assign buffer_read_grant[1] = read_buffer_request[1] && (!conflict || priority_q);
+  assign favour_port1 = (read_buffer_first[0] != read_buffer_first[1]) ? read_buffer_first[1] :
+      priority_q;
+  assign buffer_read_grant[0] = read_buffer_request[0] && (!conflict || !favour_port1);
+  assign buffer_read_grant[1] = read_buffer_request[1] && (!conflict || favour_port1);
 
   // Hand priority to the port that waited
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       priority_q <= 1'b0;
     end else if (conflict) begin
-      priority_q <= !priority_q;
+      priority_q <= !favour_port1;
     end
   end
 

@@ -17,6 +17,7 @@ module mrs_ingest_read (
     output logic [2:0] read_buffer_bank,
     output logic [10:0] read_buffer_row,
     output logic [1:0] read_buffer_tag,
+    output logic read_buffer_first,
     input logic buffer_read_grant,
     input logic buffer_read_valid,
     input logic [1:0][mrs_pkg::EccWordWidth-1:0] buffer_read_code,
@@ -41,9 +42,8 @@ module mrs_ingest_read (
   localparam int unsigned TagLast = 0;
   localparam int unsigned TagHalf = 1;
 
-  // Pairs held ahead of the consumer, and the level at which a slot may start
+  // Pairs held ahead of the consumer
   localparam int unsigned FifoDepth = 8;
-  localparam int unsigned StartPairs = 2;
   localparam int unsigned LevelWidth = $clog2(FifoDepth + 1);
   localparam int unsigned FlightWidth = LevelWidth;
 
@@ -81,12 +81,9 @@ module mrs_ingest_read (
   logic fifo_pop;
   pair_t fifo_head;
   logic [LevelWidth-1:0] fifo_level;
-  logic [LevelWidth-1:0] last_count_q;
-  logic [LevelWidth:0] start_level;
 
   // Output side
   logic phase_q;
-  logic progress_q;
   logic take;
 
   // Accept a request once every pair of the previous slot is fetched
@@ -103,6 +100,7 @@ module mrs_ingest_read (
   assign fetch_last = (fetch_pair_q == fetch_pair_last_q);
   assign read_buffer_tag[TagLast] = fetch_last;
   assign read_buffer_tag[TagHalf] = fetch_half_q;
+  assign read_buffer_first = (fetch_pair_q == '0);
 
   // Step through the slot, two samples in two banks per pair
   always_ff @(posedge clk or negedge rst_n) begin
@@ -187,21 +185,11 @@ module mrs_ingest_read (
       .level    (fifo_level)
   );
 
-  // Count the slot ends held in the FIFO
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_count_q <= '0;
-    end else begin
-      last_count_q <= last_count_q + LevelWidth'(decode_valid_s4 && decode_pair_s4.last) -
-          LevelWidth'(fifo_pop && fifo_head.last);
-    end
-  end
-
-  // Start a slot only with a margin of pairs or with its end in hand. The pair
-  // entering the FIFO counts toward the margin, which saves a cycle of latency.
-  assign start_level = (LevelWidth + 1)'(fifo_level) + (LevelWidth + 1)'(decode_valid_s4);
-  assign ing_seq_data_valid = fifo_out_valid &&
-      (progress_q || start_level >= (LevelWidth + 1)'(StartPairs) || last_count_q != '0);
+  // Start a slot as soon as its first pair is at the head. The bank arbiter
+  // grants a slot's first pair ahead of the other port and never lets a port
+  // wait two cycles in a row, so each later pair arrives by the time it is
+  // needed and no bubble enters the transform.
+  assign ing_seq_data_valid = fifo_out_valid;
   assign ing_seq_data = fifo_head.sample[phase_q];
   assign ing_seq_data_last = fifo_head.last && phase_q;
   assign take = ing_seq_data_valid && seq_ing_data_ready;
@@ -210,10 +198,8 @@ module mrs_ingest_read (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= 1'b0;
-      progress_q <= 1'b0;
     end else if (take) begin
       phase_q <= !phase_q;
-      progress_q <= !ing_seq_data_last;
     end
   end
 
