@@ -140,20 +140,27 @@ engine is still waiting for its first sample, from the cycle after that
 sample. It is taken in the cycle its first sample leaves the chirp-buffer read
 port, into the pipeline or dropped for an aborted frame. Counted in cycles in
 which that pipeline advances, a ready range transform is taken within 4,112
-cycles: one 4,096-point transform and an input path of 16 cycles (the read
-request, the chirp-buffer grant and read, the decode stage, the prefetch FIFO
-and its start level of two pairs). A post-processing transform delays a ready
+cycles: one 4,096-point transform and an allowance of 16 cycles for the input
+path (the read request, the chirp-buffer grant and read, the decode stage and
+the prefetch FIFO). A post-processing transform delays a ready
 range transform by at most 512 samples, because a post-processing transform
 starts only while no range transform is held or offered. The sequencer
 checker asserts the bound in every top-level test.
 
-The range queue passes a transform straight to an engine when the queue is
-empty, and the engine requests the chirp-buffer slot in the cycle it takes the
-transform. The read port starts a slot once two pairs are in the prefetch FIFO
-or entering it. With the read port and the banks free, the first sample of a
-range transform therefore reaches the pipeline 8 cycles after the ingest offers
-it: the job stage, the read request, two cycles of bank read, the read
-register, the decode stage, the prefetch FIFO and the pipeline input register.
+When the range queue is empty, the sequencer passes a range transform to an
+engine in the cycle the ingest offers it, and the engine requests the
+chirp-buffer slot in that cycle. The frame lookup that completes the
+descriptor follows one cycle later, before any sample can arrive. The read
+port starts a slot as soon as its first pair is at the head of the prefetch
+FIFO. When both read ports need neighbouring banks of one half, the first read
+of a slot goes first, otherwise the port that waited last. No port then waits
+two cycles in a row, so one pair in hand is enough to stream a transform
+without a bubble. With the read port free, the first sample of a range
+transform reaches the pipeline 7 cycles after the ingest offers it: the read
+request, two cycles of bank read, the read register, the decode stage, the
+prefetch FIFO and the pipeline input register. The ingest offers one
+transform per cycle, so when a group closes while both pipelines are idle,
+the second pipeline starts 8 cycles after the first offer.
 
 The sharing targets are measured at the pipeline inputs. Work is queued for a
 pipeline while the ingest offers a range transform (``ing_seq_job``), while a

@@ -769,7 +769,8 @@ Requests that meet
    * - Ingest writes and the two range read ports on one chirp-buffer half
      - cannot meet, because a half is never written while it is being read
    * - Both range read ports on one chirp-buffer bank
-     - one waits, with rotating priority, and no data is lost
+     - one waits and no data is lost. The first read of a slot goes first,
+       otherwise the port that waited last goes first
    * - Both pipelines writing the detection map
      - cannot meet, because the banks differ by range bin parity
 
