@@ -298,25 +298,25 @@ module mrs_sequencer
   );
 
   mrs_sequencer_jobs u_jobs (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ing_seq_job_valid  (ing_seq_job_valid),
-      .ing_seq_job        (ing_seq_job),
-      .seq_ing_job_ready  (seq_ing_job_ready),
-      .seq_frames         (seq_frames),
-      .jobs_input0_valid  (jobs_input0_valid),
-      .input0_jobs_ready  (input0_jobs_ready),
-      .input0_jobs_idle   (input0_jobs_idle),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ing_seq_job_valid   (ing_seq_job_valid),
+      .ing_seq_job         (ing_seq_job),
+      .seq_ing_job_ready   (seq_ing_job_ready),
+      .seq_frames          (seq_frames),
+      .jobs_input0_valid   (jobs_input0_valid),
+      .input0_jobs_ready   (input0_jobs_ready),
+      .input0_jobs_idle    (input0_jobs_idle),
       .jobs_input0_describe(jobs_input0_describe),
-      .jobs_input1_valid  (jobs_input1_valid),
-      .input1_jobs_ready  (input1_jobs_ready),
-      .input1_jobs_idle   (input1_jobs_idle),
+      .jobs_input1_valid   (jobs_input1_valid),
+      .input1_jobs_ready   (input1_jobs_ready),
+      .input1_jobs_idle    (input1_jobs_idle),
       .jobs_input1_describe(jobs_input1_describe),
-      .jobs_input_desc    (jobs_input_desc),
-      .jobs_input_size    (jobs_input_size),
-      .jobs_input_schedule(jobs_input_schedule),
-      .jobs_input_half    (jobs_input_half),
-      .jobs_input_slot    (jobs_input_slot)
+      .jobs_input_desc     (jobs_input_desc),
+      .jobs_input_size     (jobs_input_size),
+      .jobs_input_schedule (jobs_input_schedule),
+      .jobs_input_half     (jobs_input_half),
+      .jobs_input_slot     (jobs_input_slot)
   );
 
   mrs_sequencer_input u_input0 (

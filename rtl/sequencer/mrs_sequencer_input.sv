@@ -231,7 +231,11 @@ module mrs_sequencer_input (
 
   always_ff @(posedge clk) begin
     if (jobs_input_describe) begin
-      next_job_q <= '{desc: jobs_input_desc, size: jobs_input_size, schedule: jobs_input_schedule};
+      next_job_q <= '{
+          desc: jobs_input_desc,
+          size: jobs_input_size,
+          schedule: jobs_input_schedule
+      };
     end
   end
 

@@ -148,13 +148,19 @@ module mrs_sequencer_jobs (
     if (!rst_n) begin
       describe_s1 <= '0;
     end else begin
-      describe_s1 <= {jobs_input1_valid && input1_jobs_ready, jobs_input0_valid && input0_jobs_ready};
+      describe_s1 <= {
+        jobs_input1_valid && input1_jobs_ready, jobs_input0_valid && input0_jobs_ready
+      };
     end
   end
 
   always_ff @(posedge clk) begin
     if (queue_pop) begin
-      job_s1 <= '{frame: head_entry.frame, loop: head_entry.loop, lane_rank: head_entry.lane_rank};
+      job_s1 <= '{
+          frame: head_entry.frame,
+          loop: head_entry.loop,
+          lane_rank: head_entry.lane_rank
+      };
       product_s1 <= ChannelWidth'(head_entry.tx_slot) *
           ChannelWidth'(seq_frames[head_entry.frame].rx_count);
       frame_s1 <= '{
