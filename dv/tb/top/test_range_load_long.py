@@ -37,11 +37,7 @@ async def test_range_load_long_idle_gaps(dut):
     report(check_kept_gaps([f"range load {key}" for key in ("r16_80", "r16_84", "r15_83")]), "range load idle gaps")
 
 
-# Expected to fail: with the default seed, in the third frame pipeline 0 takes the last sample of an
-# elevation transform at cycle 321,549, the ingest offers the chirp's range transforms from the next cycle
-# on, and the first range sample enters pipeline 0 at cycle 321,560, after 10 idle cycles with work queued
-# where at most 8 are allowed.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_range_load_long_r13_81_idle_gaps(dut):
     """At most 8 idle cycles with work queued between two transforms, in the R = 13 case."""
     label = "range load r13_81"
