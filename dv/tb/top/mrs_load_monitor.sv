@@ -5,7 +5,8 @@ module mrs_load_monitor
 #(
     parameter int unsigned NumPipelines = 2,
     parameter int unsigned CountWidth = 32,
-    parameter int unsigned KindWidth = $bits(job_t) + SizeCodeWidth
+    parameter int unsigned KindWidth = $bits(job_t) + SizeCodeWidth,
+    parameter int unsigned NumJobKinds = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,6 +38,8 @@ module mrs_load_monitor
     output logic [NumPipelines-1:0] monitor_max_gap_range_ready,
     output logic [NumPipelines-1:0][CountWidth-1:0] monitor_fresh_starts,
     output logic [NumPipelines-1:0][CountWidth-1:0] monitor_max_fresh,
+    output logic [NumPipelines-1:0][NumJobKinds-1:0][CountWidth-1:0] monitor_next_ready,
+    output logic [NumPipelines-1:0][CountWidth-1:0] monitor_max_next_gap,
     output logic [CountWidth-1:0] monitor_post_offered,
     output logic [CountWidth-1:0] monitor_abut_range_doppler,
     output logic [CountWidth-1:0] monitor_abut_doppler_range,
@@ -64,6 +67,7 @@ module mrs_load_monitor
   logic [NumPipelines-1:0] gap_first_q;
   logic [NumPipelines-1:0] gap_waiting_q;
   logic [NumPipelines-1:0] gap_range_ready_q;
+  logic [NumPipelines-1:0] gap_next_q;
   logic [NumPipelines-1:0][CountWidth-1:0] gap_q;
   kind_t [NumPipelines-1:0] kind_q;
   kind_t [NumPipelines-1:0] gap_from_q;
@@ -171,6 +175,9 @@ module mrs_load_monitor
       monitor_max_gap_range_ready <= '0;
       monitor_fresh_starts <= '0;
       monitor_max_fresh <= '0;
+      monitor_next_ready <= '0;
+      monitor_max_next_gap <= '0;
+      gap_next_q <= '0;
       gap_q <= '0;
       kind_q <= '0;
       gap_from_q <= '0;
@@ -203,6 +210,16 @@ module mrs_load_monitor
           gap_open_q[pipe] <= 1'b0;
           if (gap_open_q[pipe] && (gap_first_q[pipe] || gap_waiting_q[pipe])) begin
             monitor_transitions[pipe] <= monitor_transitions[pipe] + 1'b1;
+            if (gap_next_q[pipe]) begin
+              monitor_next_ready[pipe][gap_from_q[pipe][KindWidth-1-:$bits(
+                  job_t
+              )]] <= monitor_next_ready[pipe][gap_from_q[pipe][KindWidth-1-:$bits(
+                  job_t
+              )]] + 1'b1;
+              if (gap_q[pipe] > monitor_max_next_gap[pipe]) begin
+                monitor_max_next_gap[pipe] <= gap_q[pipe];
+              end
+            end
             if (gap_q[pipe] > monitor_max_gap[pipe] || monitor_transitions[pipe] == '0) begin
               monitor_max_gap[pipe] <= gap_q[pipe];
               monitor_max_gap_cycle[pipe] <= monitor_cycle;
@@ -222,12 +239,16 @@ module mrs_load_monitor
           gap_open_q[pipe] <= 1'b1;
           gap_first_q[pipe] <= 1'b1;
           gap_range_ready_q[pipe] <= pending > 0;
+          gap_next_q[pipe] <= 1'b0;
           gap_q[pipe] <= '0;
           gap_from_q[pipe] <= kind_q[pipe];
         end else if (gap_open_q[pipe]) begin
           if (gap_first_q[pipe]) begin
-            gap_first_q[pipe]   <= 1'b0;
+            gap_first_q[pipe] <= 1'b0;
             gap_waiting_q[pipe] <= queued[pipe];
+
+            // Note a range transform that became ready in the cycle after the last sample
+            gap_next_q[pipe] <= !gap_range_ready_q[pipe] && pending > 0;
           end
           if (ro_fft_advance[pipe] && queued[pipe]) begin
             gap_q[pipe] <= gap_q[pipe] + 1'b1;

@@ -248,6 +248,8 @@ module mrs_top_tb
       .monitor_max_gap_range_ready(),
       .monitor_fresh_starts(),
       .monitor_max_fresh(),
+      .monitor_next_ready(),
+      .monitor_max_next_gap(),
       .monitor_post_offered(),
       .monitor_abut_range_doppler(),
       .monitor_abut_doppler_range(),
