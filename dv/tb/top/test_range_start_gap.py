@@ -20,7 +20,7 @@ READ_LATENCY = (60, 240)
 # The second frame starts once the first frame's last chirp has left the chirp buffer
 FRAME_GAPS = (64, 3000)
 ANGLE_RECORD_CYCLES = 400
-ANGLE_KINDS = (2, 3)
+ANGLE_KINDS = (JOB_NAMES.index("azimuth"), JOB_NAMES.index("elevation"))
 COUNT_BITS = 32
 
 
