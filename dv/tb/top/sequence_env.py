@@ -123,6 +123,8 @@ def angle_banks(profile, tables):
         return None
     if tables is None:
         raise ValueError("a frame with the angle pass needs its calibration and array-map words")
+    if isinstance(tables, dict):
+        return tables
     calibration, array_map = tables
     return {"calibration": {profile.calibration_bank: list(calibration)},
             "array_map": {profile.array_map_bank: list(array_map)}}
