@@ -67,7 +67,7 @@ uniq = $(if $1,$(firstword $1) $(call uniq,$(filter-out $(firstword $1),$1)))
 DESIGN_LISTS := $(call uniq,$(foreach top,$(TOPS),$(LISTS_$(top))))
 COMMON_MODULES := $(basename $(notdir $(shell grep -v -e '^[-+]' -e '^$$' $(ROOT)/rtl/mrs_common.f | grep -v '/pkg/')))
 
-.PHONY: help lint lint-lists lint-generated lint-common elab test test-jobs test-summary mutants mutants-check acceptance synth clean
+.PHONY: help lint lint-lists lint-generated lint-common elab test test-jobs test-summary mutants mutants-check acceptance synth pnr gate clean
 
 help:
 	@echo "Targets:"
@@ -78,6 +78,8 @@ help:
 	@echo "  mutants-check  list mutant rows whose line no longer matches"
 	@echo "  acceptance     long top-level acceptance runs, outside CI"
 	@echo "  synth          synthesis and slow-corner timing of BLOCK (default mrs_fft), outside CI"
+	@echo "  pnr            layout of BLOCK to detailed route, routing, DRC and two-corner timing verdict, outside CI"
+	@echo "  gate           Icarus simulation of the netlist of BLOCK from X through reset, outside CI"
 	@echo "  clean          remove $(BUILD)"
 	@echo "Shipped builds: $(TOPS)"
 
@@ -250,12 +252,18 @@ acceptance:
 	@$(MAKE) --no-print-directory -C dv/tb/top long BUILD_DIR=$(TOP_BUILD)
 
 # ---------------------------------------------------------------------------
-# Synthesis and timing of one block, outside CI
+# Synthesis, timing, layout and gate-level start of one block, outside CI
 
 BLOCK ?= mrs_fft
 
 synth:
 	@$(MAKE) --no-print-directory -C syn synth BLOCK=$(BLOCK) BUILD=$(BUILD)
+
+pnr:
+	@$(MAKE) --no-print-directory -C syn pnr BLOCK=$(BLOCK) BUILD=$(BUILD)
+
+gate:
+	@$(MAKE) --no-print-directory -C syn gate BLOCK=$(BLOCK) BUILD=$(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -28,7 +28,12 @@ ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 export TMPDIR := $(SYN_WORK)/tmp
 export TERM := $(if $(filter-out dumb,$(TERM)),$(TERM),xterm)
 
-.PHONY: synth synth-only timing clean
+# Layout threads and the largest synthesized block laid out whole
+PNR_CORES ?= 2
+PNR_CELLS_MAX := 40000
+PNR_STAGES := floorplan place cts route
+
+.PHONY: synth synth-only timing pnr pnr-synth pnr-layout pnr-report gate clean
 
 synth: synth-only timing
 
@@ -52,6 +57,70 @@ timing:
 	  echo "timing: openroad exited with an error"
 	@grep -e '^timing:' -e 'ERROR' -e '^Error' $(LOGS)/timing.log
 	@grep -q '^timing: .* met$$' $(LOGS)/timing.log
+
+# Lay out the block and judge the routed result
+pnr: pnr-synth pnr-layout pnr-report
+
+# Synthesize once, then refuse a block too large to lay out whole
+pnr-synth:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
+	@mkdir -p $(TMPDIR)
+	@echo "pnr: $(BLOCK), work files in $(SYN_WORK), $(PNR_CORES) threads"
+	@start=$$(date +%s); \
+	$(ORFS) NUM_CORES=$(PNR_CORES) synth > $(SYN_WORK)/$(BLOCK)_pnr_synth.log 2>&1 || \
+	  { tail -n 20 $(SYN_WORK)/$(BLOCK)_pnr_synth.log; echo "pnr: $(BLOCK) synth failed"; exit 1; }; \
+	echo "pnr: $(BLOCK) synth done in $$(( $$(date +%s) - start )) s"
+	@$(PYTHON) $(SYN_DIR)/mem_check.py --max-bits $(FLOP_BITS_MAX) $(RESULTS)/mem.json
+	@cells=$$(awk '/ cells$$/ { print $$1; exit }' $(REPORTS)/synth_stat.txt); \
+	if [ -z "$$cells" ]; then echo "pnr: $(BLOCK) has no cell count in synth_stat.txt"; exit 1; fi; \
+	echo "pnr: $(BLOCK) $$cells cells after synthesis"; \
+	if [ "$$cells" -gt $(PNR_CELLS_MAX) ]; then \
+	  echo "pnr: $(BLOCK) is above $(PNR_CELLS_MAX) cells, lay out its units instead"; exit 1; \
+	fi
+
+# Run floorplan, placement, CTS and routing, one logged stage at a time
+pnr-layout: pnr-synth
+	@for stage in $(PNR_STAGES); do \
+	  start=$$(date +%s); \
+	  echo "pnr: $(BLOCK) $$stage"; \
+	  $(ORFS) NUM_CORES=$(PNR_CORES) $$stage > $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log 2>&1 || \
+	    { tail -n 20 $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log; \
+	      echo "pnr: $(BLOCK) $$stage failed, log in $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log"; exit 1; }; \
+	  echo "pnr: $(BLOCK) $$stage done in $$(( $$(date +%s) - start )) s"; \
+	done
+
+# Extract, time both corners and count nets, violations and cells
+pnr-report: pnr-layout
+	@echo "pnr: $(BLOCK) report, files in $(REPORTS)"
+	@rm -f $(LOGS)/pnr_report.log
+	@$(ORFS) NUM_CORES=$(PNR_CORES) run RUN_SCRIPT=$(SYN_DIR)/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
+	  > /dev/null 2>&1 || echo "pnr: openroad exited with an error"
+	@grep -e '^pnr:' -e 'ERROR' -e '^Error' $(LOGS)/pnr_report.log || true
+	@$(PYTHON) $(SYN_DIR)/pnr_check.py --block $(BLOCK) $(LOGS)/pnr_report.log
+
+# Simulate the synthesized netlist from X through reset
+GATE_WORK := $(BUILD)/gate/$(BLOCK)
+GATE_NETLIST := $(RESULTS)/1_2_yosys.v
+CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(addprefix $(CELL_MODEL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+MACRO_MODELS := $(wildcard $(SYN_DIR)/models/fakeram7_*.sv)
+
+# Leave out data outputs that are defined only after a read: the table read
+# data comes straight from the RAM macros, and the APB read data follows an
+# unreset decode register and counts only with PREADY in a read
+GATE_DATA_OUTPUTS_mrs_host := apb_prdata host_ing_window_coef host_dr_window_coef \
+  host_ang_calibration host_ang_array_map
+
+gate:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gate: FLOW_HOME is not set"; exit 1; fi
+	@if [ ! -f $(GATE_NETLIST) ]; then \
+	  echo "gate: no netlist of $(BLOCK), run make synth or make pnr BLOCK=$(BLOCK) first"; exit 1; \
+	fi
+	@$(PYTHON) $(SYN_DIR)/gate_sim.py --top $(BLOCK) --netlist $(GATE_NETLIST) --work $(GATE_WORK) \
+	  --cell-models $(CELL_MODELS) --macro-models $(MACRO_MODELS) \
+	  --data-outputs $(GATE_DATA_OUTPUTS_$(BLOCK))
 
 clean:
 	rm -rf $(SYN_WORK)

@@ -1,0 +1,105 @@
+#!/usr/bin/env python3
+"""Layout verdict of one block from its report log."""
+
+import argparse
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+
+def parse(lines):
+    figures = {}
+    patterns = {
+        "routed": r"^pnr: routed nets (\d+)$",
+        "unrouted": r"^pnr: unrouted nets (\d+)$",
+        "router_routed": r"^pnr: router reports the design (routed)$",
+        "drc": r"^pnr: DRC violations (\d+)$",
+        "drc_metric": r"^pnr: router DRC metric (\d+)$",
+        "check_setup": r"^pnr: check_setup lines (\d+)$",
+        "cells": r"^pnr: cells (\d+), macros (\d+), physical-only cells (\d+)$",
+        "area": r"^pnr: area ([0-9.]+) um2 in cells, ([0-9.]+) um2 in macros$",
+        "die": r"^pnr: die ([0-9.]+) x ([0-9.]+) um$",
+    }
+    for corner in CORNERS:
+        for check in CHECKS:
+            patterns[f"{corner} {check}"] = rf"^pnr: {corner} {check} slack (-?[0-9.]+) ps, "
+    for line in lines:
+        for key, pattern in patterns.items():
+            match = re.match(pattern, line)
+            if match:
+                figures[key] = match.groups()
+    return figures, list(patterns)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("log", help="output of pnr_report.tcl")
+    parser.add_argument("--block", required=True)
+    arguments = parser.parse_args()
+
+    try:
+        with open(arguments.log, encoding="utf-8", errors="replace") as handle:
+            lines = [line.rstrip("\n") for line in handle]
+    except OSError as error:
+        print(f"pnr: {arguments.block} report log unreadable: {error}")
+        return 1
+
+    figures, keys = parse(lines)
+    failures = []
+
+    # Treat a missing figure as a failure
+    for key in keys:
+        if key not in figures:
+            failures.append(f"no '{key}' figure in the report")
+
+    # Judge the routing
+    if "unrouted" in figures and int(figures["unrouted"][0]) != 0:
+        failures.append(f"{figures['unrouted'][0]} unrouted nets")
+    if "routed" in figures and int(figures["routed"][0]) == 0:
+        failures.append("no routed net")
+    if "drc" in figures and int(figures["drc"][0]) != 0:
+        failures.append(f"{figures['drc'][0]} DRC violations")
+    if "drc_metric" in figures and int(figures["drc_metric"][0]) != 0:
+        failures.append(f"router metric gives {figures['drc_metric'][0]} DRC violations")
+    if "check_setup" in figures and int(figures["check_setup"][0]) != 0:
+        failures.append(f"check_setup reported {figures['check_setup'][0]} lines")
+
+    # Judge the slack at both corners
+    for corner in CORNERS:
+        for check in CHECKS:
+            key = f"{corner} {check}"
+            if key in figures and float(figures[key][0]) < 0.0:
+                failures.append(f"{corner} {check} slack {figures[key][0]} ps")
+
+    # Print the summary
+    block = arguments.block
+    if "routed" in figures and "unrouted" in figures:
+        print(f"pnr: {block} routed nets {figures['routed'][0]}, unrouted {figures['unrouted'][0]}")
+    if "drc" in figures:
+        print(f"pnr: {block} DRC violations {figures['drc'][0]}")
+    for corner in CORNERS:
+        slacks = [f"{check} {figures[f'{corner} {check}'][0]} ps" for check in CHECKS
+                  if f"{corner} {check}" in figures]
+        if slacks:
+            print(f"pnr: {block} {corner} worst " + ", ".join(slacks))
+    if "cells" in figures and "area" in figures:
+        cells, macros, _ = figures["cells"]
+        cell_area, macro_area = figures["area"]
+        print(f"pnr: {block} {cells} cells, {macros} macros, "
+              f"{cell_area} um2 in cells, {macro_area} um2 in macros")
+    if "die" in figures:
+        print(f"pnr: {block} die {figures['die'][0]} x {figures['die'][1]} um")
+
+    # Give the verdict
+    for failure in failures:
+        print(f"pnr: {block} FAIL, {failure}")
+    if failures:
+        return 1
+    print(f"pnr: {block} passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
