@@ -113,6 +113,13 @@ MACRO_MODELS := $(wildcard $(SYN_DIR)/models/fakeram7_*.sv)
 GATE_DATA_OUTPUTS_mrs_host := apb_prdata host_ing_window_coef host_dr_window_coef \
   host_ang_calibration host_ang_array_map
 
+# Leave out payloads that are read only with their valid, open or start, and
+# the descriptors of frame slots, which are read only for a slot in use
+GATE_DATA_OUTPUTS_mrs_sequencer := seq_ing_read0_half seq_ing_read0_slot seq_ing_read1_half \
+  seq_ing_read1_slot seq_frames seq_frame_numbers seq_frame_cubes seq_frame_lists \
+  seq_fft0_data seq_fft0_desc seq_fft1_data seq_fft1_desc seq_dr_open_frame seq_cw_header \
+  seq_cw_header_frame
+
 gate:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gate: FLOW_HOME is not set"; exit 1; fi
 	@if [ ! -f $(GATE_NETLIST) ]; then \

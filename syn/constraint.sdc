@@ -6,6 +6,12 @@ set clock_port [get_ports clk]
 create_clock -name clk -period $clk_period $clock_port
 
 # Set the budgets outside the block
+# Every unit boundary runs flop to flop on this clock, so the neighbour gets a
+# fifth of the period (500 ps) for its clock-to-output or setup and the wire.
+# The minimum input delay of 20 ps is below the fastest clock-to-output of an
+# ASAP7 flop at the fast corner (34 ps), which leaves the rest for clock skew.
+# The minimum output delay is 0 because the receiving flop's hold time at the
+# fast corner is within a few picoseconds of zero.
 set input_delay_max [expr {$clk_period * 0.2}]
 set input_delay_min 20
 set output_delay_max [expr {$clk_period * 0.2}]
@@ -19,18 +25,30 @@ foreach port [all_inputs -no_clocks] {
   }
 }
 
+# Take the port delays from a leaf of the clock tree
+# The neighbour's flops sit on the same balanced tree as this block's, so its
+# launch and capture edges arrive with this block's insertion delay, not at
+# the clock port. The delays are therefore measured from the clock pin of one
+# register, the first by name. Before CTS that pin sees the ideal clock, and
+# from CTS on it carries the propagated insertion delay at each corner.
+set register_clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend register_clock_pins [get_full_name $pin]
+}
+set reference_pin [get_pins [lindex [lsort $register_clock_pins] 0]]
+
 # Apply the data port delays
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay -min $input_delay_min -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin [all_outputs]
 
 # Time the reset release
 # Reset asserts asynchronously but is released by a synchronizer on clk, so
 # the release is held to the same budget as a data input. Its recovery and
 # removal checks belong to the placed design, once the reset tree exists.
-set_input_delay -max $input_delay_max -clock clk [get_ports rst_n]
-set_input_delay -min $input_delay_min -clock clk [get_ports rst_n]
+set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin [get_ports rst_n]
+set_input_delay -min $input_delay_min -clock clk -reference_pin $reference_pin [get_ports rst_n]
 
 # Model the neighbours
 # The reset port is left without a driving cell because its fan-out of
