@@ -194,6 +194,129 @@ reorder bit-exactly. Every transform size has the same latency, so transforms
 of any sizes follow back to back and the pipeline advances with invalid
 samples between them. Only the reorder's skid buffer can hold a pipeline.
 
+Layout
+------
+
+The block is laid out with the stock OpenROAD flow on ASAP7, from the one
+configuration and constraint file that also serve synthesis (``syn/config.mk``
+and ``syn/constraint.sdc``). At about 900,000 cells the whole block is too
+large for one layout run on a 24 GB machine, so it is laid out unit by unit.
+You run ``make pnr BLOCK=<unit>`` to take one unit through synthesis,
+floorplan, placement, CTS, global and detailed routing at two threads, and
+then through a report step. Units above 40,000 cells after synthesis are
+refused, and for those and for the whole block ``make synth`` is the check.
+
+Every port except the clock has its own minimum and maximum delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Clock ``clk``
+     - 2,500 ps
+     - 400 MHz
+   * - Input and output delay, maximum
+     - 500 ps
+     - The neighbouring unit gets a fifth of the period for its
+       clock-to-output or setup time and the wire
+   * - Input delay, minimum
+     - 20 ps
+     - Below the fastest flop clock-to-output at the fast corner (34 ps)
+   * - Output delay, minimum
+     - 0 ps
+     - The receiving flop's hold time at the fast corner is within a few
+       picoseconds of zero
+   * - Delay reference
+     - Clock pin of the first register by name
+     - The neighbour's flops sit on the same balanced clock tree, so its
+       edges arrive with the insertion delay, not at the clock port
+   * - ``rst_n``
+     - As a data input, no driving cell
+     - The release comes from a synchronizer on ``clk``, and the flow
+       buffers the reset net as a tree
+
+The timing is read at two corners, WC (slow cells, 0.63 V, 100 C) and BC
+(fast cells, 0.77 V, 25 C). The fakeram macros have one timing model, which
+is used at both corners. Post-synthesis timing leaves out reset recovery and
+removal, because the reset net has no buffer tree before placement. The
+layout report checks them.
+
+The report step extracts the routed parasitics with OpenRCX and then counts
+and times the routed unit. A failure is any of the following:
+
+- a signal net with two or more pins and no wire, or the router's own
+  check finding an unrouted net
+- a violation in the detailed router's DRC report or in its DRC metric
+- negative setup or hold slack at either corner
+- a line from ``check_setup``, such as an unconstrained endpoint
+- a figure that the report does not contain
+
+The host port (``mrs_host``, 33,260 cells and 28 macros after synthesis) is
+the first unit laid out. Its die is 191 um square at 40 % core utilization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time (s)
+     - Result
+   * - Synthesis
+     - 205
+     - 33,260 cells, 12 fakeram7_128x64 and 16 fakeram7_256x32 macros
+   * - Floorplan and macro placement
+     - 408
+     -
+   * - Placement
+     - 615
+     -
+   * - CTS and timing repair
+     - 254
+     - 1,120 hold buffers, worst hold slack +0.04 ps after repair with
+       placement parasitics
+   * - Global and detailed routing
+     - not finished
+     - no routed figures yet
+
+These times were measured with ``make pnr BLOCK=mrs_host`` at two threads on
+an 8-core machine shared with other jobs. The routed figures (nets, DRC, slack
+at both corners) of this unit and the layout of the other units are still
+open. Before repair the worst hold endpoints were the write data pins of the
+table macros, whose single timing model asks for 50 ps of hold at both
+corners.
+
+Gate-level reset
+~~~~~~~~~~~~~~~~
+
+You run ``make gate BLOCK=<unit>`` after ``make synth`` or ``make pnr`` to
+simulate the synthesized netlist of a unit in Icarus Verilog. The ASAP7 cell
+models of the platform, whose flops are UDPs that keep X, are copied into the
+build folder at run time, and the macros use the models in ``syn/models``.
+Every flop starts at X. ``rst_n`` is unknown for 4 cycles, low for 16 cycles
+and then high, and every data input is held at zero. From the last cycle of
+reset on, every output must be free of X and Z at each falling clock edge
+for 256 cycles. Data outputs that are defined only after a read are left out
+of the check and listed in ``syn/Makefile``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Outputs checked
+     - Data outputs left out
+     - Result
+   * - ``mrs_host``
+     - 11
+     - ``apb_prdata`` (follows an unreset decode register and counts only
+       with PREADY in a read), the four table read data outputs (straight
+       from the RAM macros)
+     - Passed, 5 of 11 outputs unknown before reset
+
+The routed netlist is not simulated, because its buffered clock tree races
+in a simulation without delays. No whole-block netlist runs a top-level
+test.
+
 Where the design differs from the plan of record
 ------------------------------------------------
 

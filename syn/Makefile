@@ -80,14 +80,16 @@ pnr-synth:
 
 # Run floorplan, placement, CTS and routing, one logged stage at a time
 pnr-layout: pnr-synth
-	@for stage in $(PNR_STAGES); do \
+	@layout_start=$$(date +%s); \
+	for stage in $(PNR_STAGES); do \
 	  start=$$(date +%s); \
 	  echo "pnr: $(BLOCK) $$stage"; \
 	  $(ORFS) NUM_CORES=$(PNR_CORES) $$stage > $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log 2>&1 || \
 	    { tail -n 20 $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log; \
 	      echo "pnr: $(BLOCK) $$stage failed, log in $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log"; exit 1; }; \
 	  echo "pnr: $(BLOCK) $$stage done in $$(( $$(date +%s) - start )) s"; \
-	done
+	done; \
+	echo "pnr: $(BLOCK) layout done in $$(( $$(date +%s) - layout_start )) s"
 
 # Extract, time both corners and count nets, violations and cells
 pnr-report: pnr-layout

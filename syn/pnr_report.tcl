@@ -137,7 +137,7 @@ foreach instance [$block_db getInsts] {
     incr macro_count
     set macro_area [expr {$macro_area + $master_area}]
   } elseif {[$master getType] in {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL ENDCAP ENDCAP_PRE ENDCAP_POST}
-    || [string match "DECAP*" [$master getName]] || [string match "FILLER*" [$master getName]]} {
+    || [regexp {^(DECAP|FILLER|TAPCELL)} [$master getName]]} {
     incr physical_count
   } else {
     incr cell_count
