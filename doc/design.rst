@@ -276,8 +276,9 @@ the first unit laid out. Its die is 191 um square at 40 % core utilization.
      - 1,120 hold buffers, worst hold slack +0.04 ps after repair with
        placement parasitics
    * - Global and detailed routing
-     - not finished
-     - no routed figures yet
+     - stopped after 4,300
+     - The first pass of the detailed router left 10,400 violations, and
+       the run was stopped during the second pass
 
 These times were measured with ``make pnr BLOCK=mrs_host`` at two threads on
 an 8-core machine shared with other jobs. The routed figures (nets, DRC, slack
