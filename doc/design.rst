@@ -276,7 +276,7 @@ the first unit laid out. Its die is 191 um square at 40 % core utilization.
      - 1,120 hold buffers, worst hold slack +0.04 ps after repair with
        placement parasitics
    * - Global and detailed routing
-     - stopped after 4,300
+     - 671 global, stopped after 3,700 detailed
      - The first pass of the detailed router left 10,400 violations, and
        the run was stopped during the second pass
 
