@@ -222,13 +222,19 @@ cycles. The following are left free in every cycle, within the limits given:
      - once started, a transform is offered without a gap and ends within 16
        samples
    * - Requests of the other read port, any half, bank and row
-     - none
+     - a first pair of a slot at most once per four pairs granted to that
+       port, as a real port steps through a slot of at least 8 points
+   * - A range transform's descriptor
+     - given in the cycle after the transform is taken, as the job queue
+       gives it
    * - Chirp-buffer read data
      - none
 
 The engine's read port sits on either port of the chirp buffer, chosen freely
 at reset, and the other port is replaced by free requests, so every pattern of
-bank conflicts and either arbitration priority is covered. The proof is bounded: no assertion fails within 45
+bank conflicts and either arbitration priority is covered. Without the limit
+on its first pairs, the other port could win every conflict, which no real
+port can do. The proof is bounded: no assertion fails within 45
 cycles of reset. An unbounded proof with ``abc pdr`` did not close. Because a
 wait must start by cycle 12 to pass the bound within 45 cycles, the proof
 covers only the waits that begin early after reset. A cover run of the same

@@ -19,6 +19,7 @@ module mrs_sequencer_range_wait_fv (
     input logic                   [                        1:0] post_last,
     input mrs_pkg::xform_desc_t   [                        1:0] post_desc,
     input logic                                                 other_request,
+    input logic                                                 other_first,
     input logic                                                 other_half,
     input logic                   [                        2:0] other_bank,
     input logic                   [                       10:0] other_row
@@ -61,6 +62,7 @@ module mrs_sequencer_range_wait_fv (
   logic data_last;
   logic data_ready;
   logic own_request;
+  logic own_first;
   logic own_half;
   logic [2:0] own_bank;
   logic [10:0] own_row;
@@ -118,11 +120,23 @@ module mrs_sequencer_range_wait_fv (
     end
   end
 
+  // Describe a taken job in the next cycle, as the job queue does
+  logic input_ready;
+  logic describe_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      describe_q <= 1'b0;
+    end else begin
+      describe_q <= jobs_input_valid && input_ready;
+    end
+  end
+
   mrs_sequencer_input u_input (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .jobs_input_valid          (jobs_input_valid),
-      .input_jobs_ready          (),
+      .input_jobs_ready          (input_ready),
+      .jobs_input_describe       (describe_q),
       .input_jobs_idle           (),
       .jobs_input_desc           (jobs_input_desc),
       .jobs_input_size           (jobs_input_size),
@@ -175,6 +189,7 @@ module mrs_sequencer_range_wait_fv (
       .seq_ing_data_ready (data_ready),
       .jobs_read_log_size (jobs_read_log_size),
       .read_buffer_request(own_request),
+      .read_buffer_first  (own_first),
       .read_buffer_half   (own_half),
       .read_buffer_bank   (own_bank),
       .read_buffer_row    (own_row),
@@ -191,6 +206,32 @@ module mrs_sequencer_range_wait_fv (
   );
 
   // Let the other port ask for any bank in any cycle
+  // Let the other port ask for a slot's first pair only after the pairs of
+  // its last slot, at least four at the smallest size, so it cannot win
+  // every bank conflict, as a real read port cannot
+  localparam int unsigned MinPairs = (1 << MinLogSize) / 2;
+  logic [NumPorts-1:0] buffer_first;
+  logic [2:0] other_pairs_q;
+  logic other_granted;
+  logic other_first_legal;
+
+  assign other_granted = buffer_grant[!port_q];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      other_pairs_q <= 3'(MinPairs);
+    end else if (other_granted && other_first) begin
+      other_pairs_q <= 3'd1;
+    end else if (other_granted && other_pairs_q < 3'(MinPairs)) begin
+      other_pairs_q <= other_pairs_q + 3'd1;
+    end
+  end
+  assign other_first_legal = !other_first || other_pairs_q >= 3'(MinPairs);
+
+  always_comb begin
+    assume (other_first_legal);
+  end
+
+  assign buffer_first = port_q ? {own_first, other_first} : {other_first, own_first};
   assign buffer_request = port_q ? {own_request, other_request} : {other_request, own_request};
   assign buffer_half = port_q ? {own_half, other_half} : {other_half, own_half};
   assign buffer_bank = port_q ? {own_bank, other_bank} : {other_bank, own_bank};
@@ -211,6 +252,7 @@ module mrs_sequencer_range_wait_fv (
       .lanes_buffer_code  ('0),
       .host_ing_inject    ('0),
       .read_buffer_request(buffer_request),
+      .read_buffer_first  (buffer_first),
       .read_buffer_half   (buffer_half),
       .read_buffer_bank   (buffer_bank),
       .read_buffer_row    (buffer_row),
