@@ -47,15 +47,16 @@ sequencer: frame descriptors, job queues, scheduling     host port: APB4, shadow
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | RTL by unit, file lists `rtl/*.f`, bound checkers in `rtl/checkers` |
-| `dv/` | reference model (`dv/model`), testbenches (`dv/tb`), mutation table (`dv/mutants`) |
+| `dv/` | reference model (`dv/model`), testbenches (`dv/tb`), proof harnesses (`dv/formal`), coverage exclusions (`dv/coverage`), mutation table (`dv/mutants`) |
 | `doc/` | specification in reStructuredText, starting at `doc/index.rst` |
 | `include/` | register header `mrs_regs.h` |
-| `scripts/` | lint, elaboration, twiddle table generator and mutation scripts |
-| `syn/` | synthesis and layout set-up |
+| `scripts/` | lint, elaboration, constant-table generators, proof, coverage and mutation scripts |
+| `syn/` | synthesis, layout and gate-level set-up |
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
+yices and abc, Python 3.11 with
 the packages in `dv/requirements.txt` (cocotb 2.1, cocotbext-axi,
 cocotbext-apb, NumPy, pytest).
 
@@ -63,11 +64,15 @@ cocotbext-apb, NumPy, pytest).
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets |
+| `make formal` | SymbiYosys proofs of the three invariants at reduced sizes |
 | `make test` | model tests, unit tests and testbenches |
+| `make coverage` | the jobs of `make test` on coverage builds, then line, branch and cover-property figures |
 | `make mutants` | planted faults of the mutation table against their tests |
-| `bash .ci/run` | installs the Python packages and runs the four targets above |
+| `bash .ci/run` | installs the Python packages and runs lint, elab, formal, coverage (in place of test) and mutants |
 | `make acceptance` | the long top-level groups (4,096-point range frame, 200-scene runs, full-length load, mode-change and frame-sequence runs, list overflow), outside CI |
 | `make synth BLOCK=<top>` | ORFS synthesis and slow-corner timing of one block, outside CI |
+| `make pnr BLOCK=<unit>` | stock ORFS layout of one unit of at most 40,000 cells, with a routing and two-corner timing verdict, outside CI |
+| `make gate BLOCK=<unit>` | Icarus simulation of a unit's synthesized netlist from X through reset, outside CI |
 
 ## Measured results
 
@@ -116,27 +121,45 @@ figures are from an earlier release and were not run again.
 
 Not run or partly run:
 
-- The CI run takes 1,125 s on this 8-core machine, above its ten-minute aim.
-  The top-level groups take up to 318 s each (`test_review_cases`) and the 38
-  mutants about 520 s. No long run was moved to `make acceptance` yet.
-- Now that every unit runs at the top level, the coverage and formal targets
-  belong in CI, and neither is built: no SymbiYosys proof of the three
-  invariants, no coverage run, no layout (`make pnr`) and no gate-level
-  simulation. The invariants are asserted in simulation only (the range-job
-  bound also as a one-expression counter assertion for a later proof).
+- No unit has been laid out to the end. `make pnr BLOCK=mrs_host` went
+  through synthesis, floorplan, placement and CTS (setup +532.1 ps at the
+  slow corner after CTS), but detailed routing was stopped after about 62
+  minutes with 10,400 violations left after its first pass, so there are no
+  routed, DRC or post-route slack figures, and the report step has never read
+  a routed design. The host CTS needed 1,120 hold buffers for the 50 ps hold
+  of the fakeram models, and macro clock pins arrive 196 ps after the flops.
+  The port delays are taken from the clock pin of one register, which should
+  be reviewed.
+- The gate-level reset check (`make gate`) has been run on the host port and
+  the sequencer netlists only (both pass), on synthesized rather than routed
+  netlists, and the outputs it leaves out were chosen by reading the design.
+  No top-level test has been run on a netlist.
+- The proofs are small and mostly bounded. Only `fft_flow` (16-point build)
+  is unbounded. `reorder_flow_bmc34` reaches only the first transform (no
+  ring wrap, 8-point transforms). `ingest_half_writes` at depth 96 does not
+  reach the end of the drain after a full chirp (depth 107 would), so a drain
+  cut short is not caught by it. `sequencer_range_wait` at depth 45 covers
+  only waits that begin early after reset. `ingest_half_reads` assumes the
+  write property, shortens the drain to 2 cycles and has no Doppler or angle
+  streams. The FFT descriptor pairing is asserted in simulation only, and
+  the reduced FFT builds are not checked numerically.
 - The RAM delay line of the FFT was checked against a shift register by a
   bounded proof of 16 steps at length 6 only, outside the repository.
 - The shared round-and-clamp stage of the FFT multiplier was proved equal to
   the old one with Yosys at one resolution. The same proof for the W8 rotator
   was undecided after 900 s. Both pass every FFT test bit-exact.
+- Three cover properties that are not part of the required set are never
+  hit: the CFAR output held by the peak stage, the cube writer at its limit
+  of outstanding write bursts, and a Doppler transform dropped at its start
+  because its frame was aborted. Coverage exclusions are given by line
+  number and go stale when the RTL moves.
 - Counter saturation at 2^32 - 1 is tested at a reduced width (8 bits) in a
   unit test of the counter only.
-- The calibration and array-map tables are not rewritten frame by frame under
-  traffic, and no range-load test queues angle work, only Doppler work.
-- No top-level test makes an angle transform clamp, stalls AW or W during an
-  angle pass, or runs blanking together with the angle pass.
-- The mutation table has no rows on the new blanking, gather, read-return,
-  shared address and shared rounding modules.
+- The whole-block synthesis figure below was taken before the change of the
+  range job hand-over (range jobs dispatched in the cycle they are offered);
+  the sequencer and ingest were synthesized again after it.
+- Of `make acceptance`, only the full-length load run was run after the
+  range job hand-over change. The other long groups were last run before it.
 
 Weaknesses:
 
@@ -165,7 +188,33 @@ Weaknesses:
 - Some logic is still repeated where a shared module could serve: the element
   counters of the cube writer's tiles and beats, and the first-found loops over
   frame slots in the sequencer. In the testbenches, the Makefiles of the unit
-  testbenches repeat the same lines, and a few helpers of the top-level abort
-  tests are repeated between test modules.
+  testbenches repeat the same lines, and the read-burst checks of the two
+  top-level abort tests are still written twice.
 - Two mutants of the sequencer's choice between two free pipelines survive and
   are waived, because that choice is free in the specification.
+- The mutation table has no row on the Doppler reader's read-return module or
+  on the chirp-buffer bank arbitration that lets a slot's first pair win.
+- The case of a range job becoming ready on the cycle after an angle
+  transform ends is hit only once or twice per run of `test_range_start_gap`,
+  and when both pipelines are idle as a group closes, the second starts
+  exactly 8 cycles after the offer, with no margin. That the new bank
+  arbitration never starves a read port is asserted in simulation and
+  argued, not proved.
+- A 24-bit clamp in an azimuth transform is reached only with A = 256 and
+  V = 192, and only 0.03 % over the limit. Elevation transforms of at most 32
+  points cannot clamp at 24 bits, so only their 16-bit output clamp is tested.
+- The specification gives no minimum frame period. Frames of a few thousand
+  cycles with post-processing queue behind each other (each pass adds about
+  4,200 cycles of pipeline latency whatever its size) until the abort rule
+  applies.
+- Under 80 to 84 % range load the angle pass moves only 1.06 to 1.65
+  detections per microsecond, so the load cases in which post-processing
+  fits keep 48 and 64 range bins. Their spare margin is printed, not checked.
+  In the full-length 83 and 84 % runs the loaded frame after the first sees
+  only Doppler work, the angle work of that frame arrives in the next. The
+  load cases use linear arrays only.
+- The top-level testbench assumes that the n-th write of a range-Doppler beat
+  belongs to the n-th frame, which does not hold when consecutive frames have
+  different cube sizes, so those tests keep equal cube sizes.
+- The host's shadow-write and commit covers at frame-start are hit only in the
+  host unit testbench.
