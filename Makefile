@@ -316,7 +316,7 @@ coverage-report:
 
 mutants:
 	@cd $(ROOT) && $(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants \
-	  --passed-tests $(TEST_DIR)
+	  --passed-tests $(BUILD)/test $(BUILD)/coverage/test
 
 mutants-check:
 	@cd $(ROOT) && $(PYTHON) scripts/mutants.py check

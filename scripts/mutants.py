@@ -554,10 +554,14 @@ def test_job(test):
     return bench if group in (bench, "all") else None
 
 
-def passed_in_make_test(test, results):
-    """Tell whether make test passed this row's test on the present sources."""
+def passed_in_make_test(test, folders):
+    """Tell whether make test passed this row's test on the present sources, in any of the folders."""
+    return any(passed_in_folder(test, folder) for folder in folders)
+
+
+def passed_in_folder(test, results):
     job = test_job(test)
-    if job is None or results is None:
+    if job is None:
         return False
     status_file = results / f"{job}.status"
     log_file = results / f"{job}.log"
@@ -603,7 +607,7 @@ def command_run(args):
     tests = sorted({row["test"] for row in selected})
     baseline = {}
 
-    results = Path(args.passed_tests) if args.passed_tests else None
+    results = [Path(folder) for folder in args.passed_tests]
 
     def run_baseline(index_and_test):
         index, test = index_and_test
@@ -693,9 +697,9 @@ def main():
     run.add_argument("--timeout", type=int, default=900)
     run.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     run.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
-    run.add_argument("--passed-tests", default="",
-                     help="make test results folder; a test that passed there on the present sources is not run again "
-                     "as a baseline")
+    run.add_argument("--passed-tests", nargs="*", default=[],
+                     help="make test results folders; a test that passed in one of them on the present sources is not "
+                     "run again as a baseline")
 
     args = parser.parse_args()
     handlers = {"draw": command_draw, "check": command_check, "run": command_run}

@@ -88,12 +88,13 @@ cocotbext-apb, NumPy, pytest).
 | 4,096-point range transforms with queued 256-point transforms | no idle input cycle | 0 idle, advance never low | `make test` (`test_fft_rate`) |
 | Range frame, 4 RX x 3 TX x 16 loops at 256 points, backpressure, 1 us latency, write errors | every kept bin bit-exact | 49,152 and 79,872 words exact | `make test` (`test_range_accept`) |
 | The same at 4,096 points | every kept bin bit-exact | exact, 636 s | `make acceptance` (`test_range_accept4k`) |
-| Chirps dropped at 80 to 84 % range load (R = 16, 15 and 13 at 1,024 points) with Doppler work queued | none | none, every kept bin and list exact | `make test` (`test_range_load`, `_84`, `_83`, `_81`), `make acceptance` (`test_range_load_long`) |
-| Idle cycles between transforms with work queued, at the top, in those cases | at most 8 | at most 7 in CI and in the full-length runs | `make test` (`*_idle_gaps`), `make acceptance` (`test_range_load_long_idle_gaps`) |
-| Busy cycles against the ideal sample count over a frame, at the top | within 5 % | +0.03 to +0.78 % per frame in the load cases, +0.11 % in the Doppler lockstep frame | `make test` (`test_range_load*`, `test_doppler_lockstep`) |
+| Chirps dropped at 80 to 84 % range load (R = 16, 15 and 13 at 1,024 points) with the previous frame's Doppler and angle passes queued | none | none, every kept bin, list, header and angle record exact (185 to 564 detections per frame) | `make test` (`test_range_load`, `_84`, `_83`, `_81`), `make acceptance` (`test_range_load_long`) |
+| Idle cycles between transforms with work queued, at the top, in those cases | at most 8 | 1 to 6 in CI, 1 to 7 in the full-length runs | `make test` (`*_idle_gaps`), `make acceptance` (`test_range_load_long_idle_gaps`, `_r13_81_idle_gaps`) |
+| Idle cycles when a range transform becomes ready just after an azimuth or elevation transform, or while a pipeline idles | at most 8 | 8 and 7 (10 before the range job hand-over change) | `make test` (`test_range_start_gap`) |
+| Busy cycles against the ideal sample count over a frame, at the top | within 5 % | +0.24 to +0.45 % per frame in the load cases, +0.11 % in the Doppler lockstep frame | `make test` (`test_range_load*`, `test_doppler_lockstep`) |
 | Doppler pass with both pipelines ending each block together | within 5 % of the ideal | 4,100 cycles for an ideal 4,096, +0.10 % | `make test` (`test_doppler_rate`) |
 | Longest wait of a ready range job, advancing cycles | at most 4,112 (one 4,096-point transform plus the input path) | 1,023 at 1,024 points, 4,095 at 4,096 points | `make test` (sequencer checker), `make acceptance` (`test_range_accept4k`) |
-| Chirps dropped at 60 % load with a short last group and no frame gap | none | none, 36,864 tiles exact | `make test` (`test_review_cases`) |
+| Chirps dropped at 60 % load with a short last group and no frame gap | none | none, 18,432 tiles exact at L = 16, 36,864 at L = 32 | `make test` (`test_review_cases`), `make acceptance` (`test_review_cases_long`) |
 | Full frames to the detection list, range cube, range-Doppler cube, list and header | bit-exact | 0 words differ, 2 frames with 1 us read latency and long write backpressure | `make test` (`test_frame_exact`) |
 | Full frames with the angle pass, every record field | bit-exact | 0 words differ, 2 frames and an empty list | `make test` (`test_angle_exact`) |
 | Angle pass with a long list while the next frame runs range at 80 % load | no chirp dropped, records exact, no lasting hold | 246 detections, hold 0 cycles; 1,257 detections, hold 0 cycles | `make test` (`test_angle_load`), `make acceptance` (`test_angle_load_long`) |
@@ -102,20 +103,24 @@ cocotbext-apb, NumPy, pytest).
 | Point targets at 18 dB post-integration SNR within one bin in range and Doppler, 200 scenes | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_frame_scenes_long`, 1,921 s) |
 | The same with the angle pass, also within one azimuth bin | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_angle_scenes_long`, 1,983 s) |
 | APB table read wait while a unit reads the same bank in every cycle | at most 1 cycle | 1 cycle | `make test` (`test_host`, `test_table_read_wait`) |
-| Whole block post-synthesis setup slack, slow corner, data pins | at least 0 | 205.4 ps (900,664 cells, 717 macros, 452,782 um2) | `make synth BLOCK=mrs_top` |
+| Whole block post-synthesis setup slack, slow corner, data pins | at least 0 | 205.4 ps (898,640 cells, 717 macros, 452,609 um2, 48 minutes) | `make synth BLOCK=mrs_top` |
 | Angle unit post-synthesis setup slack, slow corner | at least 0 | 520.2 ps (242,849 cells, 113 macros) | `make synth BLOCK=mrs_angle` |
-| Host port, CFAR, ingest, sequencer, cube writer, FFT post-synthesis setup slack, slow corner | at least 0 | 1,007.0, 994.5, 1,110.0, 1,050.2, 989.0 and 703.3 ps | `make synth BLOCK=mrs_host` (and `mrs_cfar`, `mrs_ingest`, `mrs_sequencer`, `mrs_cube_writer`, `mrs_fft`) |
+| Host port, CFAR, cube writer, FFT post-synthesis setup slack, slow corner | at least 0 | 1,007.0, 994.5, 989.0 and 703.3 ps | `make synth BLOCK=mrs_host` (and `mrs_cfar`, `mrs_cube_writer`, `mrs_fft`) |
+| Ingest and sequencer post-synthesis setup slack, slow corner, after the range job hand-over change | at least 0 | 1,023.4 ps (85,596 cells) and 998.2 ps (19,840 cells) | `make synth BLOCK=mrs_ingest` (and `mrs_sequencer`) |
 | Reorder and peak grouping post-synthesis setup slack, slow corner | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
-| CI run on a clean clone (lint, elab, test, mutants) | about 10 minutes | 1,125 s on this 8-core machine with 8 jobs, above the aim (see known issues) | `bash .ci/run` |
-| Mutation table, 38 deliberate test bugs | every one killed, at most 2 waived | 36 killed, 2 waived | `make mutants` |
+| SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 5 of 5: `fft_flow` unbounded, `reorder_flow_bmc34` to depth 34, `ingest_half_writes` to 96, `ingest_half_reads` to 30, `sequencer_range_wait` to 45 (see known issues) | `make formal` |
+| Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.2 % of lines, 99.2 % of branches, 28 of 28 hit | `make coverage` |
+| Gate-level start from X, control outputs known after reset | every one known | host port and sequencer netlists pass, other units not run | `make gate BLOCK=mrs_host` (and `mrs_sequencer`) |
+| CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | CI_SECONDS s on this 8-core machine with 8 jobs | `bash .ci/run` |
+| Mutation table, 44 deliberate test bugs | every one killed, at most 2 waived | MUTANT_RESULT | `make mutants` |
 
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model.
-The acceptance runs other than the full-length load runs, the whole-block
-synthesis and the unit syntheses were run before the last two design changes
-of this release (the range input path and
-the chirps of a frame that finds no slot). The reorder and peak grouping
-figures are from an earlier release and were not run again.
+The acceptance runs other than the full-length load runs and the 60 % case,
+the whole-block synthesis and the unit syntheses other than the ingest and
+sequencer were run before the range job hand-over change of this release.
+The reorder and peak grouping figures are from an earlier release and were
+not run again.
 
 ## Known issues
 
