@@ -281,7 +281,12 @@ Test plan
      - passing
    * - The same in the full-length R = 13 case
      - ``test_range_load_long_r13_81_idle_gaps`` (``make acceptance``)
-     - failing, 10 cycles, marked as expected to fail (see the README)
+     - passing
+   * - A range transform that becomes ready on the cycle after an azimuth or
+       elevation transform ends, or while a pipeline idles, starts within 8
+       idle cycles
+     - ``test_range_start_gap``
+     - passing
    * - A ready range job is taken within 4,112 advancing cycles
      - sequencer checker, every top-level test
      - passing
