@@ -214,3 +214,13 @@ and were not part of a separate review of those additions.
        sample of the previous one.
      - ``make test``: ``test_doppler_lockstep`` and ``test_doppler_rate`` in
        ``test_frame_abort``
+   * - Range transforms that became ready as a pipeline finished an angle
+       transform waited 10 idle cycles at 81 % load: the sequencer took a job
+       a cycle after it was offered, the second engine a cycle later, and the
+       two read ports then lost a cycle each to a chirp-buffer bank conflict.
+     - medium
+     - A range job goes to an engine in the cycle it is offered, with its
+       descriptor one cycle later. A read port starts a slot on its first
+       pair, and that pair wins a bank conflict.
+     - ``make test``: ``test_range_start_gap``. ``make acceptance``:
+       ``test_range_load_long_r13_81_idle_gaps``
