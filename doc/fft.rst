@@ -488,7 +488,7 @@ advancing cycles. The first active position of a size-n transform becomes
 ``(LogMaxSize + 1 - n) >> 1`` and the FFT shift sums the schedule entries up to
 position ``LogMaxSize / 2``.
 
-The harness ``fft_flow_top`` leaves every input free in every cycle:
+The harness ``mrs_fft_flow_fv`` leaves every input free in every cycle:
 ``ro_fft_advance``, the data, the tag, the descriptor and the reset. It assumes
 only that reset is asserted in the first cycle and that the input follows the
 rules of the FFT ports section. The properties are one-expression assertions
@@ -555,7 +555,7 @@ The region store keeps at least eight records whatever the ring size, because
 it holds back a margin of four. In the proof build the ring holds two 8-point
 regions, so the third transform already wraps around it.
 
-The harness ``reorder_flow_top`` leaves the FFT output, ``ro_sink_ready`` and
+The harness ``mrs_reorder_flow_fv`` leaves the FFT output, ``ro_sink_ready`` and
 the reset free. It assumes the FFT output follows the input rules of the FFT
 ports section, that sizes are 8 points and that every range window keeps the
 rule of the reorder section. It also sets ``host_ro_inject`` to 0. The bound

@@ -7,12 +7,12 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL --top fft_flow_top -f rtl/mrs_common.f -f rtl/mrs_fft.f rtl/checkers/mrs_fft_flow_chk.sv rtl/checkers/mrs_fft_flow_bind.sv fft_flow_top.sv
-prep -top fft_flow_top
+read_slang -D FORMAL --top mrs_fft_flow_fv -f rtl/mrs_common.f -f rtl/mrs_fft.f rtl/checkers/mrs_fft_flow_chk.sv rtl/checkers/mrs_fft_flow_bind.sv fft_flow.sv
+prep -top mrs_fft_flow_fv
 
 # Leave the descriptor property to simulation, PDR does not close it
 chformal -assert -remove c:*a_flow_slot_desc
 
 [files]
 rtl
-dv/formal/fft_flow_top.sv
+dv/formal/fft_flow.sv

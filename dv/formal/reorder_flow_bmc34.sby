@@ -9,9 +9,9 @@ depth 34
 abc bmc3
 
 [script]
-read_slang -D FORMAL --top reorder_flow_top -f rtl/mrs_common.f -f rtl/mrs_reorder.f rtl/checkers/mrs_reorder_flow_chk.sv rtl/checkers/mrs_reorder_flow_bind.sv reorder_flow_top.sv
-prep -top reorder_flow_top
+read_slang -D FORMAL --top mrs_reorder_flow_fv -f rtl/mrs_common.f -f rtl/mrs_reorder.f rtl/checkers/mrs_reorder_flow_chk.sv rtl/checkers/mrs_reorder_flow_bind.sv reorder_flow.sv
+prep -top mrs_reorder_flow_fv
 
 [files]
 rtl
-dv/formal/reorder_flow_top.sv
+dv/formal/reorder_flow.sv

@@ -1,6 +1,6 @@
 // FFT sample flow proof harness
 
-module fft_flow_top
+module mrs_fft_flow_fv
   import mrs_pkg::*;
 #(
     parameter int unsigned LogMaxSize  = 4,

@@ -1,6 +1,6 @@
 // Reorder sample flow proof harness
 
-module reorder_flow_top
+module mrs_reorder_flow_fv
   import mrs_pkg::*;
 #(
     parameter int unsigned LogMaxSize = 3,
