@@ -193,8 +193,10 @@ Weaknesses:
 - Some logic is still repeated where a shared module could serve: the element
   counters of the cube writer's tiles and beats, and the first-found loops over
   frame slots in the sequencer. In the testbenches, the Makefiles of the unit
-  testbenches repeat the same lines, and the read-burst checks of the two
-  top-level abort tests are still written twice.
+  testbenches repeat the same lines, the read-burst checks of the two
+  top-level abort tests are still written twice, and the FFT and reorder flow
+  checkers each hold their own sample-picking LFSR, as the proof harnesses
+  repeat parts of their set-up.
 - Two mutants of the sequencer's choice between two free pipelines survive and
   are waived, because that choice is free in the specification.
 - The mutation table has no row on the Doppler reader's read-return module or
