@@ -103,7 +103,7 @@ cocotbext-apb, NumPy, pytest).
 | Point targets at 18 dB post-integration SNR within one bin in range and Doppler, 200 scenes | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_frame_scenes_long`, 1,921 s) |
 | The same with the angle pass, also within one azimuth bin | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_angle_scenes_long`, 1,983 s) |
 | APB table read wait while a unit reads the same bank in every cycle | at most 1 cycle | 1 cycle | `make test` (`test_host`, `test_table_read_wait`) |
-| Whole block post-synthesis setup slack, slow corner, data pins | at least 0 | 205.4 ps (898,640 cells, 717 macros, 452,609 um2, 48 minutes) | `make synth BLOCK=mrs_top` |
+| Whole block post-synthesis setup slack, slow corner, data pins | at least 0 | 205.4 ps (900,620 cells, 717 macros, 452,643 um2, 56 minutes) | `make synth BLOCK=mrs_top` |
 | Angle unit post-synthesis setup slack, slow corner | at least 0 | 520.2 ps (242,849 cells, 113 macros) | `make synth BLOCK=mrs_angle` |
 | Host port, CFAR, cube writer, FFT post-synthesis setup slack, slow corner | at least 0 | 1,007.0, 994.5, 989.0 and 703.3 ps | `make synth BLOCK=mrs_host` (and `mrs_cfar`, `mrs_cube_writer`, `mrs_fft`) |
 | Ingest and sequencer post-synthesis setup slack, slow corner, after the range job hand-over change | at least 0 | 1,023.4 ps (85,596 cells) and 998.2 ps (19,840 cells) | `make synth BLOCK=mrs_ingest` (and `mrs_sequencer`) |
@@ -116,11 +116,10 @@ cocotbext-apb, NumPy, pytest).
 
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model.
-The acceptance runs other than the full-length load runs and the 60 % case,
-the whole-block synthesis and the unit syntheses other than the ingest and
-sequencer were run before the range job hand-over change of this release.
-The reorder and peak grouping figures are from an earlier release and were
-not run again.
+The 4,096-point range frame, the 200-scene runs and the unit syntheses other
+than the ingest and sequencer were run before the range job hand-over change
+of this release. The reorder and peak grouping figures are from an earlier
+release and were not run again.
 
 ## Known issues
 
@@ -160,11 +159,10 @@ Not run or partly run:
   number and go stale when the RTL moves.
 - Counter saturation at 2^32 - 1 is tested at a reduced width (8 bits) in a
   unit test of the counter only.
-- The whole-block synthesis figure below was taken before the change of the
-  range job hand-over (range jobs dispatched in the cycle they are offered);
-  the sequencer and ingest were synthesized again after it.
-- Of `make acceptance`, only the full-length load run was run after the
-  range job hand-over change. The other long groups were last run before it.
+- Of `make acceptance`, the full-length load, mode-change, frame-sequence,
+  angle-load and 60 % runs were run after the range job hand-over change of
+  this release (all pass). The 4,096-point range frame, the two 200-scene
+  runs and the list overflow run were last run before it.
 
 Weaknesses:
 
