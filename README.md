@@ -111,7 +111,7 @@ cocotbext-apb, NumPy, pytest).
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 5 of 5: `fft_flow` unbounded, `reorder_flow_bmc34` to depth 34, `ingest_half_writes` to 96, `ingest_half_reads` to 30, `sequencer_range_wait` to 45 (see known issues) | `make formal` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.2 % of lines, 99.2 % of branches, 28 of 28 hit | `make coverage` |
 | Gate-level start from X, control outputs known after reset | every one known | host port and sequencer netlists pass, other units not run | `make gate BLOCK=mrs_host` (and `mrs_sequencer`) |
-| CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | 1,384 s on this 8-core machine with 8 jobs (lint and elab 79 s, formal 229 s, coverage 503 s, mutants 573 s), with a synthesis running beside it | `bash .ci/run` |
+| CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | 1,276 s on this 8-core machine with 8 jobs (lint and elab 71 s, formal 242 s, coverage 496 s, mutants 467 s) | `bash .ci/run` |
 | Mutation table, 44 deliberate test bugs | every one killed, at most 2 waived | 42 killed, 2 waived | `make mutants` |
 
 The synthesis figures come from the ORFS synthesis step with no wire load and
