@@ -49,7 +49,13 @@ export ADDITIONAL_LIBS = $(foreach macro,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Keep 5 um of standard-cell-free space around every macro, so the dense M4
+# pins on the macro's edge can escape before they meet standard-cell pins
+export MACRO_PLACE_HALO = 5 5
+
+# Global routing with more spare tracks than the platform keeps
+export FASTROUTE_TCL = $(SYN_DIR)/fastroute.tcl
 
 # Floorplan defaults for later stages
 export CORE_UTILIZATION ?= 40

@@ -29,11 +29,16 @@ foreach port [all_inputs -no_clocks] {
 # The neighbour's flops sit on the same balanced tree as this block's, so its
 # launch and capture edges arrive with this block's insertion delay, not at
 # the clock port. The delays are therefore measured from the clock pin of one
-# register, the first by name. Before CTS that pin sees the ideal clock, and
-# from CTS on it carries the propagated insertion delay at each corner.
+# standard-cell flop (ASAP7 DFF cells), the first by name. RAM macros are left
+# out because their clock pins sit behind their own insertion delay. Before
+# CTS that pin sees the ideal clock, and from CTS on it carries the propagated
+# insertion delay at each corner.
 set register_clock_pins {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
-  lappend register_clock_pins [get_full_name $pin]
+  set register_cell [get_cells -of_objects $pin]
+  if {[string match "DFF*" [get_property $register_cell ref_name]]} {
+    lappend register_clock_pins [get_full_name $pin]
+  }
 }
 set reference_pin [get_pins [lindex [lsort $register_clock_pins] 0]]
 
