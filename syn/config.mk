@@ -57,6 +57,14 @@ export MACRO_PLACE_HALO = 5 5
 # Global routing with more spare tracks than the platform keeps
 export FASTROUTE_TCL = $(SYN_DIR)/fastroute.tcl
 
+# Per-unit floorplan values
+# The peak stage holds its detection map in 80 macros, which with their halos
+# need more than the whole core of a 40 % floorplan
+PEAK_CORE_UTILIZATION = 25
+ifeq ($(BLOCK),mrs_peak)
+export CORE_UTILIZATION = $(PEAK_CORE_UTILIZATION)
+endif
+
 # Floorplan defaults for later stages
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60

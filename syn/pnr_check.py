@@ -21,6 +21,7 @@ def parse(lines):
         "cells": r"^pnr: cells (\d+), macros (\d+), physical-only cells (\d+)$",
         "area": r"^pnr: area ([0-9.]+) um2 in cells, ([0-9.]+) um2 in macros$",
         "die": r"^pnr: die ([0-9.]+) x ([0-9.]+) um$",
+        "reference": r"^pnr: port delay reference (\S+), (\S+), (macro|standard cell)$",
     }
     for corner in CORNERS:
         for check in CHECKS:
@@ -66,6 +67,12 @@ def main():
     if "check_setup" in figures and int(figures["check_setup"][0]) != 0:
         failures.append(f"check_setup reported {figures['check_setup'][0]} lines")
 
+    # Accept only a standard-cell flop as the port delay reference
+    if "reference" in figures:
+        _, master, kind = figures["reference"]
+        if kind != "standard cell" or not master.startswith("DFF"):
+            failures.append(f"port delay reference is a {kind} ({master}), not a flop")
+
     # Judge the slack at both corners
     for corner in CORNERS:
         for check in CHECKS:
@@ -89,6 +96,8 @@ def main():
         cell_area, macro_area = figures["area"]
         print(f"pnr: {block} {cells} cells, {macros} macros, "
               f"{cell_area} um2 in cells, {macro_area} um2 in macros")
+    if "reference" in figures:
+        print(f"pnr: {block} port delay reference {figures['reference'][0]} ({figures['reference'][1]})")
     if "die" in figures:
         print(f"pnr: {block} die {figures['die'][0]} x {figures['die'][1]} um")
 

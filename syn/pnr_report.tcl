@@ -20,6 +20,21 @@ read_sdc $results_dir/5_route.sdc
 source $::env(SET_RC_TCL)
 set_propagated_clock [all_clocks]
 
+# Name the port-delay reference pin and its cell
+set sdc_handle [open $results_dir/5_route.sdc r]
+set sdc_text [read $sdc_handle]
+close $sdc_handle
+set reference_names [lsort -unique [regexp -all -inline {\-reference_pin \[get_pins \{[^\}]+\}\]} $sdc_text]]
+if {[llength $reference_names] == 1} {
+  regexp {\{([^\}]+)\}} [lindex $reference_names 0] -> reference_name
+  set reference_cell [get_cells -of_objects [get_pins $reference_name]]
+  set reference_master [[sta::sta_to_db_inst $reference_cell] getMaster]
+  set reference_kind [expr {[$reference_master isBlock] ? "macro" : "standard cell"}]
+  puts "pnr: port delay reference $reference_name, [$reference_master getName], $reference_kind"
+} else {
+  puts "pnr: port delay reference pins found [llength $reference_names]"
+}
+
 # Check reset recovery and removal, which post-synthesis timing leaves out
 # because the reset net has its buffer tree only from placement on
 sta::set_recovery_removal_checks_enabled 1
