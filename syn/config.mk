@@ -57,16 +57,16 @@ export MACRO_PLACE_HALO = 5 5
 # Global routing with more spare tracks than the platform keeps
 export FASTROUTE_TCL = $(SYN_DIR)/fastroute.tcl
 
-# Per-unit floorplan values
-# The peak stage holds its detection map in 80 macros, which with their halos
-# need more than the whole core of a 40 % floorplan
-PEAK_CORE_UTILIZATION = 25
-ifeq ($(BLOCK),mrs_peak)
-export CORE_UTILIZATION = $(PEAK_CORE_UTILIZATION)
-endif
+# Place I/O pins on every track of M4 and M5, because a small unit's buses
+# run to several thousand pins, more than its edge holds at every second track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Floorplan defaults for later stages
-export CORE_UTILIZATION ?= 40
+# Size the core for the macros with their halos
+# The flow counts macro area but not halo area in the utilization, so a unit
+# whose macros are small and many (the NCI holds 260, the peak stage 80) needs
+# a quarter of the core for cells and macros to leave room for the halos.
+# Units with few or no macros only spread their cells wider at this value.
+export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.60
 
 # Let constant tables and fixed-index registers through the flow memory check,
