@@ -30,6 +30,7 @@ export TERM := $(if $(filter-out dumb,$(TERM)),$(TERM),xterm)
 
 # Layout threads and the largest synthesized block laid out whole
 PNR_CORES ?= 2
+PNR_ORFS = $(ORFS) NUM_CORES=$(PNR_CORES) LAYOUT=1
 PNR_CELLS_MAX := 40000
 PNR_STAGES := floorplan place cts route
 
@@ -61,13 +62,15 @@ timing:
 # Lay out the block and judge the routed result
 pnr: pnr-synth pnr-layout pnr-report
 
-# Synthesize once, then refuse a block too large to lay out whole
+# Synthesize at the layout size, then refuse a block too large to lay out
+# whole. The old netlist is removed first, because it may be a full-size one.
 pnr-synth:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
 	@mkdir -p $(TMPDIR)
 	@echo "pnr: $(BLOCK), work files in $(SYN_WORK), $(PNR_CORES) threads"
+	@$(PNR_ORFS) clean_synth > /dev/null
 	@start=$$(date +%s); \
-	$(ORFS) NUM_CORES=$(PNR_CORES) synth > $(SYN_WORK)/$(BLOCK)_pnr_synth.log 2>&1 || \
+	$(PNR_ORFS) synth > $(SYN_WORK)/$(BLOCK)_pnr_synth.log 2>&1 || \
 	  { tail -n 20 $(SYN_WORK)/$(BLOCK)_pnr_synth.log; echo "pnr: $(BLOCK) synth failed"; exit 1; }; \
 	echo "pnr: $(BLOCK) synth done in $$(( $$(date +%s) - start )) s"
 	@$(PYTHON) $(SYN_DIR)/mem_check.py --max-bits $(FLOP_BITS_MAX) $(RESULTS)/mem.json
@@ -75,7 +78,7 @@ pnr-synth:
 	if [ -z "$$cells" ]; then echo "pnr: $(BLOCK) has no cell count in synth_stat.txt"; exit 1; fi; \
 	echo "pnr: $(BLOCK) $$cells cells after synthesis"; \
 	if [ "$$cells" -gt $(PNR_CELLS_MAX) ]; then \
-	  echo "pnr: $(BLOCK) is above $(PNR_CELLS_MAX) cells, lay out its units instead"; exit 1; \
+	  echo "pnr: $(BLOCK) is above $(PNR_CELLS_MAX) cells, give it a reduced size in config.mk"; exit 1; \
 	fi
 
 # Run floorplan, placement, CTS and routing, one logged stage at a time
@@ -84,7 +87,7 @@ pnr-layout: pnr-synth
 	for stage in $(PNR_STAGES); do \
 	  start=$$(date +%s); \
 	  echo "pnr: $(BLOCK) $$stage"; \
-	  $(ORFS) NUM_CORES=$(PNR_CORES) $$stage > $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log 2>&1 || \
+	  $(PNR_ORFS) $$stage > $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log 2>&1 || \
 	    { tail -n 20 $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log; \
 	      echo "pnr: $(BLOCK) $$stage failed, log in $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log"; exit 1; }; \
 	  echo "pnr: $(BLOCK) $$stage done in $$(( $$(date +%s) - start )) s"; \
@@ -95,7 +98,7 @@ pnr-layout: pnr-synth
 pnr-report: pnr-layout
 	@echo "pnr: $(BLOCK) report, files in $(REPORTS)"
 	@rm -f $(LOGS)/pnr_report.log
-	@$(ORFS) NUM_CORES=$(PNR_CORES) run RUN_SCRIPT=$(SYN_DIR)/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
+	@$(PNR_ORFS) run RUN_SCRIPT=$(SYN_DIR)/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
 	  > /dev/null 2>&1 || echo "pnr: openroad exited with an error"
 	@grep -e '^pnr:' -e 'ERROR' -e '^Error' $(LOGS)/pnr_report.log || true
 	@$(PYTHON) $(SYN_DIR)/pnr_check.py --block $(BLOCK) $(LOGS)/pnr_report.log

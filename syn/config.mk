@@ -29,6 +29,18 @@ export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell cat $(LIST_FILES) | gre
 export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(REPO_ROOT)/%,$(shell cat $(LIST_FILES) | grep "^+incdir+"))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
+# Reduced sizes for layout
+# A unit above 40,000 cells after synthesis is laid out with smaller
+# parameters of the same RTL. make pnr sets LAYOUT = 1, make synth keeps the
+# full size.
+CFAR_LAYOUT_MAX_TRAIN = 16
+ifeq ($(LAYOUT),1)
+ifeq ($(BLOCK),mrs_cfar)
+# Halve the training window, whose ordered-statistic slots hold most cells
+export VERILOG_TOP_PARAMS = MaxTrain $(CFAR_LAYOUT_MAX_TRAIN)
+endif
+endif
+
 # Read SystemVerilog with slang, the ORFS script defines SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 

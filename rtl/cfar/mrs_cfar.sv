@@ -2,7 +2,9 @@
 
 module mrs_cfar
   import mrs_pkg::*;
-(
+#(
+    parameter int unsigned MaxTrain = 32
+) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              seq_cfar_start,
@@ -19,7 +21,6 @@ module mrs_cfar
 );
 
   localparam int unsigned ValueWidth = MapValueWidth;
-  localparam int unsigned MaxTrain = 32;
   localparam int unsigned MaxGuard = 8;
   localparam int unsigned MaxOffset = MapValueWidth;
   localparam int unsigned MainLength = MaxTrain + 2 * MaxGuard + 2;
@@ -213,7 +214,9 @@ module mrs_cfar
       .flags_ctrl_busy     (flags_busy)
   );
 
-  mrs_cfar_window u_window (
+  mrs_cfar_window #(
+      .MaxTrain(MaxTrain)
+  ) u_window (
       .clk                 (clk),
       .rst_n               (rst_n),
       .scan_window_start   (launch),
@@ -239,7 +242,9 @@ module mrs_cfar
       .window_reciprocal_s0(reciprocal_s0)
   );
 
-  mrs_cfar_average u_average (
+  mrs_cfar_average #(
+      .MaxTrain(MaxTrain)
+  ) u_average (
       .clk                         (clk),
       .window_average_advance      (shift_s2 && mode_q == CfarCellAverage),
       .window_average_main_value   (main_value),
@@ -250,7 +255,9 @@ module mrs_cfar
       .average_statistic           (average_statistic)
   );
 
-  mrs_cfar_order u_order (
+  mrs_cfar_order #(
+      .MaxTrain(MaxTrain)
+  ) u_order (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .window_order_start        (launch),

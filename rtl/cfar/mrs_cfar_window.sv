@@ -2,7 +2,7 @@
 
 module mrs_cfar_window #(
     localparam int unsigned ValueWidth = mrs_pkg::MapValueWidth,
-    localparam int unsigned MaxTrain = 32,
+    parameter  int unsigned MaxTrain = 32,
     localparam int unsigned MaxGuard = 8,
     localparam int unsigned MaxOffset = mrs_pkg::MapValueWidth,
     localparam int unsigned MainLength = MaxTrain + 2 * MaxGuard + 2,
