@@ -39,6 +39,7 @@ module mrs_cfar_average #(
   logic [Count1-1:0][Width1-1:0] sum_s1;
   logic [Count2-1:0][Width2-1:0] sum_s2;
   logic [Count3-1:0][Width3-1:0] sum_s3;
+  logic [SumWidth-1:0] sum_last_s3;
   logic [SumWidth-1:0] sum_s4;
   logic [SumStage-1:0][ReciprocalWidth-1:0] reciprocal_q;
   // The fraction of the product is dropped
@@ -57,6 +58,15 @@ module mrs_cfar_average #(
       masked_s1[MaxTrain+slot] = window_average_left_mask_s0[slot] ?
           window_average_left_value[slot] : '0;
     end
+  end
+
+  // Add the last two group sums, or pass the only one of a 16-cell window
+  if (Count3 == 2) begin : g_last_pair
+    assign sum_last_s3 = SumWidth'(sum_s3[0]) + SumWidth'(sum_s3[1]);
+  end else if (Count3 == 1) begin : g_last_single
+    assign sum_last_s3 = SumWidth'(sum_s3[0]);
+  end else begin : g_bad_window
+    $error("mrs_cfar_average supports 16 or 32 training cells per side");
   end
 
   // Add pairs
@@ -79,7 +89,7 @@ module mrs_cfar_average #(
         sum_s3[group] <= (Width3'(sum_s2[4*group]) + Width3'(sum_s2[4*group+1])) +
             (Width3'(sum_s2[4*group+2]) + Width3'(sum_s2[4*group+3]));
       end
-      sum_s4 <= SumWidth'(sum_s3[0]) + SumWidth'(sum_s3[1]);
+      sum_s4 <= sum_last_s3;
     end
   end
 
