@@ -134,7 +134,7 @@ module mrs_host
 
   // Writable bits and reset values of the shadow words, 0 where unmapped
   localparam logic [ApbDataWidth-1:0] ScheduleMask = 32'h000F_3FFF;
-  localparam logic [ApbDataWidth-1:0] CfarWindowMask = 32'h003F_0F3F;
+  localparam logic [ApbDataWidth-1:0] CfarWindowMask = 32'h007F_0F3F;
   localparam logic [ApbDataWidth-1:0] BaseLowMask = 32'hFFFF_F000;
   localparam logic [ApbDataWidth-1:0] BaseHighMask = 32'hFFFF_FFFF;
   localparam logic [ApbDataWidth-1:0] ShadowMask[NumShadowWords] = '{
@@ -552,13 +552,13 @@ module mrs_host
     shadow_profile.cfar_range = '{
         train: shadow_q[ShadowCfarRangeWindow][5:0],
         guard: shadow_q[ShadowCfarRangeWindow][11:8],
-        rank: shadow_q[ShadowCfarRangeWindow][21:16],
+        rank: shadow_q[ShadowCfarRangeWindow][22:16],
         offset: shadow_q[ShadowCfarRangeOffset][15:0]
     };
     shadow_profile.cfar_doppler = '{
         train: shadow_q[ShadowCfarDopplerWindow][5:0],
         guard: shadow_q[ShadowCfarDopplerWindow][11:8],
-        rank: shadow_q[ShadowCfarDopplerWindow][21:16],
+        rank: shadow_q[ShadowCfarDopplerWindow][22:16],
         offset: shadow_q[ShadowCfarDopplerOffset][15:0]
     };
     shadow_profile.angle_enable = shadow_q[ShadowAngleCtrl][0];

@@ -95,7 +95,7 @@ module mrs_host_check
   function automatic logic window_error(cfar_window_t window);
     return (window.train < 6'(MinTrain)) || (window.train > 6'(MaxTrain)) ||
         (window.guard > 4'(MaxGuard)) || (window.rank == '0) ||
-        (7'(window.rank) > {window.train, 1'b0});
+        (window.rank > {window.train, 1'b0});
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

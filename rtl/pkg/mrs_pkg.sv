@@ -67,6 +67,9 @@ package mrs_pkg;
   localparam int unsigned MapCells = 65536;
   localparam int unsigned MaxDetections = 4096;
   localparam int unsigned MapValueWidth = 16;
+  localparam int unsigned CfarTrainWidth = 6;
+  localparam int unsigned CfarGuardWidth = 4;
+  localparam int unsigned CfarRankWidth = 7;
 
   typedef logic signed [SampleWidth-1:0] sample_word_t;
   typedef logic signed [FftWidth-1:0] fft_word_t;
@@ -160,9 +163,9 @@ package mrs_pkg;
 
   // Per-direction CFAR window
   typedef struct packed {
-    logic [5:0] train;
-    logic [3:0] guard;
-    logic [5:0] rank;
+    logic [CfarTrainWidth-1:0] train;
+    logic [CfarGuardWidth-1:0] guard;
+    logic [CfarRankWidth-1:0] rank;
     logic [15:0] offset;
   } cfar_window_t;
 
