@@ -19,7 +19,6 @@ THRESHOLD_WIDTH = MAP_VALUE_WIDTH + 1
 FRACTION_BITS = 8
 MAX_TRAIN = 32
 MAX_GUARD = 8
-MAX_RANK = 63
 MAX_DETECTIONS = 4096
 RECORD_WIDTH = 256
 
@@ -51,7 +50,7 @@ class Window:
             raise ValueError(f"TRAIN {self.train} out of range")
         if not 0 <= self.guard <= MAX_GUARD:
             raise ValueError(f"GUARD {self.guard} out of range")
-        if not 1 <= self.rank <= min(2 * self.train, MAX_RANK):
+        if not 1 <= self.rank <= 2 * self.train:
             raise ValueError(f"RANK {self.rank} out of range")
         if not 0 <= self.offset <= MAP_VALUE_MASK:
             raise ValueError(f"OFFSET {self.offset} out of range")

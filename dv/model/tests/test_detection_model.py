@@ -10,6 +10,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from mrs_model import detection as det  # noqa: E402
+from mrs_model import frame  # noqa: E402
 
 CA = det.MODE_CELL_AVERAGE
 OS = det.MODE_ORDERED_STATISTIC
@@ -181,6 +182,24 @@ def test_doppler_pass_wraps():
     assert statistic[4, 0] == 700
     _, statistic = det.doppler_pass(value, det.Window(train=2, guard=1, rank=1, offset=0), OS)
     assert statistic[4, 0] == 100
+
+
+def test_rank_limit():
+    # RANK runs from 1 to 2 x TRAIN, and 64 fills the 7-bit field at bits 22:16
+    for train, rank, allowed in ((32, 64, True), (32, 65, False), (32, 0, False), (1, 2, True), (1, 3, False),
+                                 (20, 40, True), (20, 41, False)):
+        window = det.Window(train=train, guard=1, rank=rank, offset=0)
+        if allowed:
+            window.check()
+        else:
+            with pytest.raises(ValueError):
+                window.check()
+    assert frame.window_register(det.Window(train=32, guard=8, rank=64, offset=0)) == 0x0040_0820
+    refused = frame.FrameProfile(cfar=det.CfarSettings(range_window=det.Window(train=32, guard=1, rank=65)))
+    assert refused.violations() == ["RANK 65 out of range"]
+    taken = frame.FrameProfile(cfar=det.CfarSettings(range_window=det.Window(train=32, guard=1, rank=64),
+                                                     doppler_window=det.Window(train=32, guard=1, rank=64)))
+    assert taken.violations() == []
 
 
 def test_doppler_window_wider_than_loops():
