@@ -383,8 +383,8 @@ set.
    * - 0x12C
      - ``CFAR_RANGE_WINDOW``
      - 0x0008_0208
-     - TRAIN [5:0] (1 to 32), GUARD [11:8] (0 to 8), RANK [21:16] (1 to
-       2 x TRAIN, at most 63)
+     - TRAIN [5:0] (1 to 32), GUARD [11:8] (0 to 8), RANK [22:16] (1 to
+       2 x TRAIN)
    * - 0x130
      - ``CFAR_RANGE_OFFSET``
      - 0x0000_0300

@@ -106,8 +106,11 @@
 #define MRS_CFAR_MODE_ORDERED                  (1u << 0)
 #define MRS_CFAR_DOPPLER_ENABLE                (1u << 1)
 #define MRS_CFAR_TRAIN_SHIFT                   0
+#define MRS_CFAR_TRAIN_MASK                    (0x3Fu << 0)
 #define MRS_CFAR_GUARD_SHIFT                   8
+#define MRS_CFAR_GUARD_MASK                    (0xFu << 8)
 #define MRS_CFAR_RANK_SHIFT                    16
+#define MRS_CFAR_RANK_MASK                     (0x7Fu << 16)
 #define MRS_ANGLE_ENABLE                       (1u << 0)
 #define MRS_FRAME_POST_ENABLE                  (1u << 0)
 #define MRS_ANGLE_AZIMUTH_LOG_SIZE_SHIFT       4

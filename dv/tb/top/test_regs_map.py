@@ -61,9 +61,9 @@ def check_header(registers) -> list:
         if defines.get(macro) != 1 << bit:
             errors.append(f"header {macro} is {defines.get(macro)}, expected bit {bit}")
 
-    # Single-bit fields of the control registers and the drop causes
+    # Fields of the control registers, the drop causes and the CFAR windows
     prefixes = {"CTRL": "MRS_CTRL_", "COMMIT": "MRS_COMMIT_", "STATUS": "MRS_STATUS_", "ERR_INJECT": "MRS_ERR_INJECT_",
-                "DROP_CAUSE": "MRS_DROP_", "INGEST_CTRL": "MRS_INGEST_"}
+                "DROP_CAUSE": "MRS_DROP_", "INGEST_CTRL": "MRS_INGEST_", "CFAR_RANGE_WINDOW": "MRS_CFAR_"}
     by_name = {register.name: register for register in registers.values()}
     checked = 0
     for register_name, prefix in prefixes.items():
@@ -79,6 +79,11 @@ def check_header(registers) -> list:
                 checked += 1
                 if defines[macro + "_MASK"] != bits:
                     errors.append(f"header {macro}_MASK is {defines[macro + '_MASK']:#x}, expected {bits:#x}")
+            if bits and macro + "_SHIFT" in defines:
+                checked += 1
+                low = (bits & -bits).bit_length() - 1
+                if defines[macro + "_SHIFT"] != low:
+                    errors.append(f"header {macro}_SHIFT is {defines[macro + '_SHIFT']}, expected {low}")
     if defines.get("MRS_ID_VALUE") != by_name["ID"].reset:
         errors.append(f"header MRS_ID_VALUE {defines.get('MRS_ID_VALUE')}, expected {by_name['ID'].reset:#x}")
 
