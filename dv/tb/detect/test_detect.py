@@ -37,6 +37,7 @@ def load_package():
 
 PKG = load_package()
 NUM_SLOTS = PKG["NumFrameSlots"]
+WINDOW_WIDTH = PKG["CfarTrainWidth"] + PKG["CfarGuardWidth"] + PKG["CfarRankWidth"] + PKG["MapValueWidth"]
 SLOT_FIELDS = {
     "rx_count": 5,
     "tx_slots": PKG["TxSlotWidth"],
@@ -46,15 +47,18 @@ SLOT_FIELDS = {
     "bin_count": PKG["BinCountWidth"],
     "cfar_mode": 1,
     "cfar_doppler_enable": 1,
-    "cfar_range": 32,
-    "cfar_doppler": 32,
+    "cfar_range": WINDOW_WIDTH,
+    "cfar_doppler": WINDOW_WIDTH,
 }
 SAMPLE_MASK = (1 << PKG["SampleWidth"]) - 1
 
 
 def window_code(window: det.Window) -> int:
     """Pack cfar_window_t, train in the top bits."""
-    return window.train << 26 | window.guard << 22 | window.rank << 16 | window.offset
+    rank_shift = PKG["MapValueWidth"]
+    guard_shift = rank_shift + PKG["CfarRankWidth"]
+    train_shift = guard_shift + PKG["CfarGuardWidth"]
+    return window.train << train_shift | window.guard << guard_shift | window.rank << rank_shift | window.offset
 
 
 @dataclass
@@ -592,6 +596,7 @@ async def test_ordered_statistic_ties_and_edges(dut):
         ("window over the cube", 16, 32, (32, 0, 63, 0x020), (3, 0, 1, 0x020), (200, 200, 900)),
         ("one value everywhere", 32, 16, (7, 3, 7, 0x000), (1, 8, 2, 0x000), (700,)),
         ("edges with guard 8", 48, 16, (9, 8, 18, 0x010), (6, 1, 12, 0x010), (0, 0, 50, 2500)),
+        ("RANK 64 at TRAIN 32", 80, 64, (32, 1, 64, 0x020), (32, 1, 64, 0x020), (0, 300, 300, 900, 2000)),
     ]
     for number, (label, bins, loops, range_window, doppler_window, levels) in enumerate(cases):
         profile = Profile(bins, loops, 2, 1, 3, settings_of(OS, True, range_window, doppler_window))
