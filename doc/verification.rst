@@ -293,6 +293,12 @@ Test plan
    * - CFAR window at the cube edges in a full frame, both modes
      - ``test_frame_edges``
      - passing
+   * - Ordered statistic at RANK = 2 x TRAIN with TRAIN = 32 in both
+       directions, with the full 64-cell range window, with the range window
+       cut at both cube edges and with the Doppler window wrapping, then a
+       set with RANK above 2 x TRAIN and a set with RANK 0 refused
+     - ``test_frame_rank``
+     - passing
    * - AXI read error while chirps keep coming
      - ``test_frame_read_error``
      - passing

@@ -7,11 +7,11 @@ SEED ?= 7
 
 # Groups run by CI, and the long ones outside it
 GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact \
-  frame_drops frame_read_error frame_edges frame_scenes frame_abort angle_exact angle_load \
+  frame_drops frame_read_error frame_edges frame_rank frame_scenes frame_abort angle_exact angle_load \
   angle_read_error angle_abort angle_scenes regs_map irq ecc_traffic header_bits blanking \
   table_read_wait range_load range_load_84 range_load_83 range_load_81 start_gap frame_modes frame_sequence \
   requests_meet angle_numeric angle_traffic
-NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges \
+NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_rank \
   frame_scenes frame_abort frame_scenes_long angle_exact angle_load angle_read_error angle_abort \
   angle_scenes angle_load_long angle_scenes_long regs_map irq ecc_traffic header_bits blanking \
   table_read_wait header_overflow range_load range_load_84 range_load_83 range_load_81 frame_modes \
