@@ -96,7 +96,9 @@ In cell-averaging mode the statistic is the average of the n training cells::
 
 In ordered-statistic mode the statistic is the RANK-th smallest of the n
 training cells (RANK 1 is the smallest), or the largest one when n is below
-RANK. A cell with n = 0 has no statistic and is never detected.
+RANK. With RANK = 2 x TRAIN (64 at TRAIN = 32) the statistic is therefore
+the largest training cell of every window, full or truncated. A cell with
+n = 0 has no statistic and is never detected.
 
 The threshold of a pass is the statistic plus that direction's ``OFFSET``, and
 a cell passes when its map value is strictly greater than the threshold
