@@ -151,8 +151,7 @@ module mrs_cfar_window #(
       window_value_s0 <= main_value_q[cut_index];
       window_flag_s0 <= main_flag_q[cut_index];
       window_occupied_s0 <= (cell_count != '0);
-      window_rank_s0 <= (cell_count < scan_window_rank) ? cell_count :
-          scan_window_rank;
+      window_rank_s0 <= (cell_count < scan_window_rank) ? cell_count : scan_window_rank;
       window_left_count_s0 <= left_count;
       for (int unsigned slot = 0; slot < MaxTrain; slot++) begin
         window_right_mask_s0[slot] <= (TrainWidth'(slot) < right_count);
