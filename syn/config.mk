@@ -66,6 +66,12 @@ export GDS_ALLOW_EMPTY = fake.*
 # pins on the macro's edge can escape before they meet standard-cell pins
 export MACRO_PLACE_HALO = 5 5
 
+# Place the macros by script in rows from the top of the core, snapped so
+# their M4 pins sit on tracks. The flow's macro placer took over half an hour
+# for the few dozen macros of the host port and did not finish the 260 of the
+# NCI, and the units' macros are many copies of a few RAMs that need no search.
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_grid.tcl
+
 # Global routing with more spare tracks than the platform keeps
 export FASTROUTE_TCL = $(SYN_DIR)/fastroute.tcl
 
