@@ -205,17 +205,14 @@ module mrs_ingest_front (
   assign half_ok = group_has_half_take || acquire;
   assign take_half = group_has_half_take ? group_half_q : next_half;
 
-  // Record the first cause of a drop
+  // Collect every cause that applies to the chirp
   always_comb begin
     take_cause = '0;
-    if (!half_ok) begin
-      take_cause[CauseNoBuffer] = 1'b1;
-    end else if (fe_tx_slot_s1 >= tx_slots_q) begin
-      take_cause[CauseTxSlot] = 1'b1;
-    end
+    take_cause[CauseNoBuffer] = !half_ok;
+    take_cause[CauseTxSlot] = (fe_tx_slot_s1 >= tx_slots_q);
     base_cause = chirp_take ? take_cause : chirp_cause_q;
-    cause_now  = base_cause;
-    if (base_cause == '0 && sample_valid && spacing_bad) begin
+    cause_now = base_cause;
+    if (sample_valid && spacing_bad) begin
       cause_now[CauseSpacing] = 1'b1;
     end
   end
@@ -225,9 +222,7 @@ module mrs_ingest_front (
     chirp_stored = 1'b0;
     if (chirp_short) begin
       ending_cause = chirp_cause_q;
-      if (chirp_cause_q == '0) begin
-        ending_cause[CauseShort] = 1'b1;
-      end
+      ending_cause[CauseShort] = 1'b1;
     end else if (sample_last) begin
       ending_cause = cause_now;
       chirp_stored = (cause_now == '0);
