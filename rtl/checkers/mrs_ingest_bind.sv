@@ -38,7 +38,7 @@ bind mrs_ingest mrs_ingest_chk u_ingest_chk (
     .read_slot     (u_blank.read_slot_q),
     .flush_load    (u_blank.take_s2 && u_blank.last_s2),
     .flush_left    (u_blank.flush_left_q),
-    .blanked_count (ing_seq_blanked)
+    .blanked_count (lanes_blanked_count)
 );
 
 bind mrs_ingest mrs_ingest_half_write_chk u_half_write_chk (

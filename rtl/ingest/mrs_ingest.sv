@@ -27,7 +27,7 @@ module mrs_ingest (
     output logic                  [      mrs_pkg::FrameIdWidth-1:0] ing_seq_chirp_frame,
     output logic                  [         mrs_pkg::LoopWidth-1:0] ing_seq_chirp_loop,
     output logic                  [       mrs_pkg::TxSlotWidth-1:0] ing_seq_chirp_tx,
-    output logic                  [                            1:0] ing_seq_blanked,
+    output logic                  [ mrs_pkg::ChirpBlankedWidth-1:0] ing_seq_blanked,
     output logic                  [      mrs_pkg::FrameIdWidth-1:0] ing_seq_blanked_frame,
     output logic                                                    ing_seq_ecc_double,
     output logic                  [      mrs_pkg::FrameIdWidth-1:0] ing_seq_ecc_frame,
@@ -59,6 +59,7 @@ module mrs_ingest (
   import mrs_pkg::NumFrameSlots;
   import mrs_pkg::ChirpSlotWidth;
   import mrs_pkg::ChirpPositionWidth;
+  import mrs_pkg::ChirpBlankedWidth;
   import mrs_pkg::LoopWidth;
   import mrs_pkg::LogMaxFftSize;
   import mrs_pkg::EccWordWidth;
@@ -133,6 +134,11 @@ module mrs_ingest (
   logic [NumLanes-1:0][1:0][SampleWidth:0] blank_lanes_value;
   logic [NumLanes-1:0][2:0] blank_lanes_level;
   logic [1:0] lanes_blanked_count;
+  logic lanes_blanked_restart;
+  logic lanes_blanked_commit;
+  logic [ChirpBlankedWidth-1:0] chirp_blanked_q;
+  logic [ChirpBlankedWidth-1:0] blanked_report_q;
+  logic [FrameIdWidth-1:0] blanked_frame_q;
   logic [FrameIdWidth-1:0] lanes_blanked_frame;
 
   // Lanes to the chirp buffer
@@ -309,6 +315,8 @@ module mrs_ingest (
       .blank_lanes_level        (blank_lanes_level),
       .host_ing_window_coef     (host_ing_window_coef),
       .lanes_blanked_count      (lanes_blanked_count),
+      .lanes_blanked_restart    (lanes_blanked_restart),
+      .lanes_blanked_commit     (lanes_blanked_commit),
       .lanes_blanked_frame      (lanes_blanked_frame),
       .lanes_buffer_write       (lanes_buffer_write),
       .lanes_buffer_half        (lanes_buffer_half),
@@ -467,9 +475,30 @@ module mrs_ingest (
     end
   end
 
+  // Hold the blanked samples of a chirp until its final flush pass, so a
+  // chirp dropped after its first writes never counts them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chirp_blanked_q  <= '0;
+      blanked_report_q <= '0;
+      blanked_frame_q  <= '0;
+    end else begin
+      blanked_report_q <= '0;
+      if (lanes_blanked_commit) begin
+        chirp_blanked_q  <= '0;
+        blanked_report_q <= chirp_blanked_q + ChirpBlankedWidth'(lanes_blanked_count);
+        blanked_frame_q  <= lanes_blanked_frame;
+      end else if (lanes_blanked_restart) begin
+        chirp_blanked_q <= ChirpBlankedWidth'(lanes_blanked_count);
+      end else begin
+        chirp_blanked_q <= chirp_blanked_q + ChirpBlankedWidth'(lanes_blanked_count);
+      end
+    end
+  end
+
   assign ing_seq_ecc_double = ecc_double_q;
-  assign ing_seq_blanked = lanes_blanked_count;
-  assign ing_seq_blanked_frame = lanes_blanked_frame;
+  assign ing_seq_blanked = blanked_report_q;
+  assign ing_seq_blanked_frame = blanked_frame_q;
   assign ing_seq_ecc_frame = ecc_frame_q;
 
   // Report the chirp, ECC and blanking events, every other field is 0
@@ -483,7 +512,7 @@ module mrs_ingest (
     ing_host_event.extra_chirp = front_event_extra_chirp;
     ing_host_event.ecc_single[0] = ecc_single_q;
     ing_host_event.ecc_double[0] = ecc_double_q;
-    ing_host_event.blanked = lanes_blanked_count;
+    ing_host_event.blanked = blanked_report_q;
   end
 
 endmodule

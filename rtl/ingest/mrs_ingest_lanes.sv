@@ -26,6 +26,8 @@ module mrs_ingest_lanes (
     input logic [mrs_pkg::NumLanes-1:0][2:0] blank_lanes_level,
     input logic [mrs_pkg::WindowCoefWidth-1:0] host_ing_window_coef,
     output logic [1:0] lanes_blanked_count,
+    output logic lanes_blanked_restart,
+    output logic lanes_blanked_commit,
     output logic [mrs_pkg::FrameIdWidth-1:0] lanes_blanked_frame,
     output logic lanes_buffer_write,
     output logic lanes_buffer_half,
@@ -111,6 +113,8 @@ module mrs_ingest_lanes (
   logic [FrameIdWidth-1:0] engine_frame_q;
   logic [NumLanes-1:0][RankWidth-1:0] engine_table_q;
   logic engine_window_enable_q;
+  logic engine_chirp_first_q;
+  logic engine_chirp_final_q;
   logic [CoefWait-1:0] coef_wait_q;
   logic [WindowCoefWidth-1:0] coef_s3;
   logic [WindowCoefWidth-1:0] coef_q;
@@ -125,17 +129,23 @@ module mrs_ingest_lanes (
   logic [IndexWidth-1:0] index_p1;
   size_code_t log_size_p1;
   logic [FrameIdWidth-1:0] frame_p1;
+  logic restart_p1;
+  logic commit_p1;
   diff_t diff_p1[PairLanes][NumParts];
   logic [LevelWidth-1:0] level_p1[PairLanes];
   logic valid_p2;
   place_t place_p2;
   logic [FrameIdWidth-1:0] frame_p2;
+  logic restart_p2;
+  logic commit_p2;
   biased_t biased_p2[PairLanes][NumParts];
   logic [LevelWidth-1:0] level_p2[PairLanes];
   logic [PairLanes-1:0] nonzero_p2;
   logic valid_p3;
   place_t place_p3;
   logic [FrameIdWidth-1:0] frame_p3;
+  logic restart_p3;
+  logic commit_p3;
   diff_t blanked_p3[PairLanes][NumParts];
   logic [PairLanes-1:0] changed_p3;
   logic valid_p4;
@@ -302,6 +312,9 @@ module mrs_ingest_lanes (
       engine_frame_q <= blank_lanes_frame;
       engine_table_q <= blank_lanes_flush ? flush_table_q : lane_of_rank_q;
       engine_window_enable_q <= blank_lanes_window_enable;
+      engine_chirp_first_q <= !blank_lanes_flush && (blank_lanes_index == '0);
+      engine_chirp_final_q <= blank_lanes_flush &&
+          (blank_lanes_index == IndexWidth'((1 << blank_lanes_log_size) - 1));
     end
   end
 
@@ -344,6 +357,8 @@ module mrs_ingest_lanes (
       index_p1 <= engine_index_q;
       log_size_p1 <= engine_log_size_q;
       frame_p1 <= engine_frame_q;
+      restart_p1 <= engine_chirp_first_q && (engine_pair_q == '0);
+      commit_p1 <= engine_chirp_final_q && (engine_pair_q == engine_pair_last_q);
       level_p1[0] <= blank_lanes_level[engine_table_q[rank_first]];
       level_p1[1] <= blank_lanes_level[engine_table_q[rank_second]];
       for (int unsigned part = 0; part < NumParts; part++) begin
@@ -385,6 +400,8 @@ module mrs_ingest_lanes (
       place_p2.row[1] <= ((slot_p1 << (log_size_p1 - size_code_t'(MinLogSize))) +
           row_step) | row_base;
       frame_p2 <= frame_p1;
+      restart_p2 <= restart_p1;
+      commit_p2 <= commit_p1;
       level_p2 <= level_p1;
     end
   end
@@ -414,6 +431,8 @@ module mrs_ingest_lanes (
     if (valid_p2) begin
       place_p3 <= place_p2;
       frame_p3 <= frame_p2;
+      restart_p3 <= restart_p2;
+      commit_p3 <= commit_p2;
       for (int unsigned lane = 0; lane < PairLanes; lane++) begin
         for (int unsigned part = 0; part < NumParts; part++) begin
           if (level_p2[lane] == LevelBurst) begin
@@ -427,15 +446,22 @@ module mrs_ingest_lanes (
     end
   end
 
-  // Count the changed lanes of the pair
+  // Count the changed lanes of the pair, and mark the first pair of a chirp
+  // and the last pair of its final flush pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lanes_blanked_count <= '0;
+      lanes_blanked_restart <= 1'b0;
+      lanes_blanked_commit <= 1'b0;
       lanes_blanked_frame <= '0;
     end else begin
       lanes_blanked_count <= '0;
+      lanes_blanked_restart <= 1'b0;
+      lanes_blanked_commit <= 1'b0;
       if (valid_p3) begin
         lanes_blanked_count <= 2'(changed_p3[0]) + 2'(changed_p3[1] && place_p3.second);
+        lanes_blanked_restart <= restart_p3;
+        lanes_blanked_commit <= commit_p3;
         lanes_blanked_frame <= frame_p3;
       end
     end

@@ -217,6 +217,9 @@ package mrs_pkg;
   localparam int unsigned ChirpPositionWidth = 13;
   localparam int unsigned LoopWidth = 9;
 
+  // Blanked lane samples of one chirp, at most R x N = ChirpHalfSamples
+  localparam int unsigned ChirpBlankedWidth = $clog2(ChirpHalfSamples) + 1;
+
   // Range transform ready in a closed chirp-buffer half
   typedef struct packed {
     logic half;
@@ -248,7 +251,7 @@ package mrs_pkg;
     logic frame_aborted;
     logic list_overflow;
     logic [1:0] busy;
-    logic [1:0] blanked;
+    logic [ChirpBlankedWidth-1:0] blanked;
   } host_event_t;
 
   localparam int unsigned MapKeyWidth = 12;

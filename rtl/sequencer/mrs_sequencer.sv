@@ -27,7 +27,7 @@ module mrs_sequencer
     input  logic        [            TxSlotWidth-1:0]       ing_seq_chirp_tx,
     input  logic                                            ing_seq_ecc_double,
     input  logic        [           FrameIdWidth-1:0]       ing_seq_ecc_frame,
-    input  logic        [                        1:0]       ing_seq_blanked,
+    input  logic        [      ChirpBlankedWidth-1:0]       ing_seq_blanked,
     input  logic        [           FrameIdWidth-1:0]       ing_seq_blanked_frame,
     input  logic                                            ing_seq_job_valid,
     input  range_job_t                                      ing_seq_job,

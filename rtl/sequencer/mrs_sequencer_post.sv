@@ -29,7 +29,7 @@ module mrs_sequencer_post
     input  logic         [           FrameIdWidth-1:0]                    ing_seq_chirp_frame,
     input  logic                                                          ing_seq_ecc_double,
     input  logic         [           FrameIdWidth-1:0]                    ing_seq_ecc_frame,
-    input  logic         [                        1:0]                    ing_seq_blanked,
+    input  logic         [      ChirpBlankedWidth-1:0]                    ing_seq_blanked,
     input  logic         [           FrameIdWidth-1:0]                    ing_seq_blanked_frame,
     input  logic         [           NumPipelines-1:0]                    route_post_ecc,
     input  logic         [           NumPipelines-1:0][ FrameIdWidth-1:0] route_post_ecc_frame,
@@ -112,7 +112,7 @@ module mrs_sequencer_post
   logic [NumFrameSlots-1:0][NumberWidth-1:0] beyond_q;
   logic [NumFrameSlots-1:0][NumberWidth-1:0] blanked_q;
   logic blanked_s1;
-  logic [1:0] blanked_count_s1;
+  logic [ChirpBlankedWidth-1:0] blanked_count_s1;
   logic [FrameIdWidth-1:0] blanked_frame_s1;
   logic [NumFrameSlots-1:0] header_sent_q;
   logic [NumFrameSlots-1:0] header_done_q;

@@ -128,7 +128,7 @@ module mrs_top
   logic [FrameIdWidth-1:0] ing_seq_ecc_frame;
   // Blanking counts without a sequencer input yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] ing_seq_blanked;
+  logic [ChirpBlankedWidth-1:0] ing_seq_blanked;
   logic [FrameIdWidth-1:0] ing_seq_blanked_frame;
   /* verilator lint_on UNUSEDSIGNAL */
   logic ing_seq_job_valid;

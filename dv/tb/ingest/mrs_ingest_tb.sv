@@ -35,9 +35,9 @@ module mrs_ingest_tb (
     output logic [                               15:0] data_i,
     output logic [                               15:0] data_q,
     output logic                                       data_last,
-    output logic [                                1:0] blanked,
+    output logic [           mrs_pkg::ChirpBlankedWidth-1:0] blanked,
     output logic [                                1:0] blanked_frame,
-    output logic [                                1:0] event_blanked,
+    output logic [           mrs_pkg::ChirpBlankedWidth-1:0] event_blanked,
     output logic                                       event_stored,
     output logic                                       event_dropped,
     output logic                                       frame_end

@@ -83,11 +83,10 @@ class Chain:
             d_i = [chirp["i"][n][lane] - mean[0] for n in range(taken)]
             d_q = [chirp["q"][n][lane] - mean[1] for n in range(taken)]
             b_i, b_q, changed = blank_lane(d_i, d_q, profile["blank_enable"], profile["threshold"])
+
+            # Count the blanked samples of a stored chirp only
             if taken == size:
-                written = size
-            else:
-                written = max(0, taken - LOOKAHEAD)
-            blanked += sum(changed[:written])
+                blanked += sum(changed)
             outputs[rank] = [
                 (
                     sat16(rhe(b_i[n] * window_coef(profile, n, size), 17)),
@@ -408,7 +407,7 @@ async def test_odd_lanes_minimum_size(dut):
 
 @cocotb.test()
 async def test_short_chirp_counts(dut):
-    """A chirp cut after m valids counts its samples 0 to m - 4 and no others."""
+    """A chirp cut after m valids writes its samples 0 to m - 4 and counts none of them as blanked."""
     bench = Bench(dut)
     await bench.start()
     cocotb.start_soon(bench.watchdog(60000))

@@ -18,7 +18,7 @@ module mrs_sequencer_tb
     input  logic                      frame_end,
     input  logic                      chirp_stored,
     input  logic [  FrameIdWidth-1:0] chirp_frame,
-    input  logic [               1:0] blanked,
+    input  logic [ChirpBlankedWidth-1:0] blanked,
     input  logic [  FrameIdWidth-1:0] blanked_frame,
     input  logic                      job_valid,
     output logic                      job_ready,
