@@ -14,7 +14,6 @@ WINDOW_ENTRIES = 2048
 MIN_VALID_SPACING = 8
 BLANK_RAMP = 3
 BLANK_FAR = BLANK_RAMP + 1
-BLANK_LOOKAHEAD = 3
 
 # Shift of rhe(d, s) by distance to the nearest burst sample, None for zero
 BLANK_SHIFTS = {1: 3, 2: 2, 3: 1}
@@ -137,7 +136,7 @@ def blank(d_i, d_q, threshold: int):
 
 
 def first_close_valid(chirp: "Chirp", n_points: int) -> int | None:
-    """Return the index of the first of the N valids that came too soon, or None."""
+    """Return the index of the first of the chirp's valids up to the Nth that came too soon, or None."""
     counted = chirp.gaps[1:n_points]
     close = np.flatnonzero(counted < MIN_VALID_SPACING)
     return int(close[0]) + 1 if close.size else None
@@ -148,7 +147,9 @@ class IngestModel:
 
     The mean of every lane follows every chirp that reaches its Nth valid,
     stored or not. A chirp-start that the block ignores (outside a frame or
-    beyond T x L) is given no position and does not touch the means.
+    beyond T x L) is given no position and does not touch the means. A
+    dropped chirp records every cause that applies to it, and only a stored
+    chirp counts blanked samples.
     """
 
     def __init__(self):
@@ -180,13 +181,18 @@ class IngestModel:
             b_i, b_q, changed = blank(d_i, d_q, profile.blank_threshold)
         else:
             b_i, b_q, changed = d_i, d_q, np.zeros(d_i.shape, dtype=bool)
-        no_write = no_buffer or chirp.tx_slot >= profile.tx_slots
+
+        # Find the drop causes of the chirp itself
+        if no_buffer:
+            fate.causes.add(CAUSE_NO_BUFFER)
+        if chirp.tx_slot >= profile.tx_slots:
+            fate.causes.add(CAUSE_TX_SLOT)
+        if first_close_valid(chirp, n_points) is not None:
+            fate.causes.add(CAUSE_SPACING)
 
         # Leave the means alone for a chirp cut off before its Nth valid
         if chirp.valids < n_points:
             fate.causes.add(CAUSE_SHORT)
-            if not no_write:
-                fate.blanked = partial_blanked(changed[ranks], chirp.valids)
             return fate
 
         # Condition with the old means, then update them
@@ -198,18 +204,8 @@ class IngestModel:
         self.mean_i = chirp_mean(raw_i, profile.log_size)
         self.mean_q = chirp_mean(raw_q, profile.log_size)
 
-        # Find the drop causes of the chirp itself
-        if no_buffer:
-            fate.causes.add(CAUSE_NO_BUFFER)
-        if chirp.tx_slot >= profile.tx_slots:
-            fate.causes.add(CAUSE_TX_SLOT)
-        close = first_close_valid(chirp, n_points)
-        if close is not None:
-            fate.causes.add(CAUSE_SPACING)
         fate.extra_samples = chirp.valids - n_points
         if fate.causes:
-            if not no_write:
-                fate.blanked = partial_blanked(changed[ranks], close)
             return fate
 
         fate.stored = True
@@ -217,12 +213,6 @@ class IngestModel:
         fate.y_i = y_i[ranks]
         fate.y_q = y_q[ranks]
         return fate
-
-
-def partial_blanked(changed, taken: int) -> int:
-    """Count the changed samples 0 to taken - 4 that a cut chirp still writes."""
-    written = max(0, taken - BLANK_LOOKAHEAD)
-    return int(np.asarray(changed)[:, :written].sum())
 
 
 def groups(positions: int, group_chirps: int) -> list[range]:

@@ -152,24 +152,27 @@ def test_stored_chirp_counts_stored_lanes():
     assert list(fate.y_i[0][4:13]) == [100, 50, 25, 12, 0, 12, 25, 50, 100]
 
 
-def test_cut_chirps_count_written_samples():
-    print("short and spacing drops count samples 0 to m - 4, NO_BUFFER and TX_SLOT none")
+def test_dropped_chirps_count_nothing():
+    print("a chirp dropped for any cause counts none of its blanked samples")
     profile = blank_profile()
-    lanes = 2
 
-    # Burst at 5 with 7 valids: samples 0 to 3 are written, 2 to 3 are ramps
+    # Burst at 5 with 7 valids: samples 0 to 3 are written, 2 and 3 are ramps
     fate = ingest.IngestModel().take(burst_chirp(16, [5], valids=7), 0, profile, None)
-    assert ingest.CAUSE_SHORT in fate.causes and fate.blanked == lanes * 2
+    assert fate.causes == {ingest.CAUSE_SHORT} and fate.blanked == 0
 
     # Valid 9 comes too soon: samples 0 to 5 are written, 2 to 5 are ramps or the burst
     gaps = [4] + [SPACING] * 8 + [3] + [SPACING] * 6
     fate = ingest.IngestModel().take(burst_chirp(16, [5], gaps=gaps), 0, profile, None)
-    assert fate.causes == {ingest.CAUSE_SPACING} and fate.blanked == lanes * 4
+    assert fate.causes == {ingest.CAUSE_SPACING} and fate.blanked == 0
 
     fate = ingest.IngestModel().take(burst_chirp(16, [5]), 0, profile, None, no_buffer=True)
-    assert fate.blanked == 0
+    assert fate.causes == {ingest.CAUSE_NO_BUFFER} and fate.blanked == 0
     fate = ingest.IngestModel().take(burst_chirp(16, [5], tx_slot=1), 0, profile, None)
-    assert ingest.CAUSE_TX_SLOT in fate.causes and fate.blanked == 0
+    assert fate.causes == {ingest.CAUSE_TX_SLOT} and fate.blanked == 0
+
+    print("the same chirp stored counts its ramps and burst")
+    fate = ingest.IngestModel().take(burst_chirp(16, [5]), 0, profile, None)
+    assert fate.stored and fate.blanked == 2 * 7
 
 
 def test_disabled_blanking_is_identity():

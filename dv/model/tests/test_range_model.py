@@ -155,6 +155,15 @@ def test_spacing_extra_and_short():
     chirp.gaps = gaps
     print("valids closer than 8 cycles drop the chirp")
     assert state.take(chirp, 0, profile, None).causes == {ingest.CAUSE_SPACING}
+    print("a chirp records every cause that applies to it")
+    short = constant_chirp(3, 5, 1)
+    short.gaps = np.array([0, SPACING, 2, SPACING, SPACING])
+    fate = ingest.IngestModel().take(short, 0, profile, None, no_buffer=True)
+    assert fate.causes == {ingest.CAUSE_NO_BUFFER, ingest.CAUSE_SHORT, ingest.CAUSE_TX_SLOT, ingest.CAUSE_SPACING}
+    fate = ingest.IngestModel().take(constant_chirp(0, 5, 1), 0, profile, None, no_buffer=True)
+    assert fate.causes == {ingest.CAUSE_NO_BUFFER, ingest.CAUSE_SHORT}
+    fate = ingest.IngestModel().take(constant_chirp(2, 8, 1), 0, profile, None, no_buffer=True)
+    assert fate.causes == {ingest.CAUSE_NO_BUFFER, ingest.CAUSE_TX_SLOT}
     print("valids beyond N are counted and the chirp is kept")
     fate = state.take(constant_chirp(1, 11, 1), 1, profile, None)
     assert fate.stored and fate.extra_samples == 3
