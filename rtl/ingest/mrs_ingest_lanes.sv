@@ -429,10 +429,10 @@ module mrs_ingest_lanes (
   // but 0, so a lane changes when it is on a ramp and not all zero
   always_ff @(posedge clk) begin
     if (valid_p2) begin
-      place_p3 <= place_p2;
-      frame_p3 <= frame_p2;
+      place_p3   <= place_p2;
+      frame_p3   <= frame_p2;
       restart_p3 <= restart_p2;
-      commit_p3 <= commit_p2;
+      commit_p3  <= commit_p2;
       for (int unsigned lane = 0; lane < PairLanes; lane++) begin
         for (int unsigned part = 0; part < NumParts; part++) begin
           if (level_p2[lane] == LevelBurst) begin
@@ -450,19 +450,19 @@ module mrs_ingest_lanes (
   // and the last pair of its final flush pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lanes_blanked_count <= '0;
+      lanes_blanked_count   <= '0;
       lanes_blanked_restart <= 1'b0;
-      lanes_blanked_commit <= 1'b0;
-      lanes_blanked_frame <= '0;
+      lanes_blanked_commit  <= 1'b0;
+      lanes_blanked_frame   <= '0;
     end else begin
-      lanes_blanked_count <= '0;
+      lanes_blanked_count   <= '0;
       lanes_blanked_restart <= 1'b0;
-      lanes_blanked_commit <= 1'b0;
+      lanes_blanked_commit  <= 1'b0;
       if (valid_p3) begin
-        lanes_blanked_count <= 2'(changed_p3[0]) + 2'(changed_p3[1] && place_p3.second);
+        lanes_blanked_count   <= 2'(changed_p3[0]) + 2'(changed_p3[1] && place_p3.second);
         lanes_blanked_restart <= restart_p3;
-        lanes_blanked_commit <= commit_p3;
-        lanes_blanked_frame <= frame_p3;
+        lanes_blanked_commit  <= commit_p3;
+        lanes_blanked_frame   <= frame_p3;
       end
     end
   end
