@@ -155,6 +155,7 @@ module mrs_sequencer_frames
   logic [NumFrameSlots-1:0] free;
   logic [NumFrameSlots-1:0] abortable;
   logic [NumFrameSlots-1:0] oldest;
+  logic [NumFrameSlots-1:0] cube_held;
   logic retire_found;
   logic [FrameIdWidth-1:0] retire_slot;
   logic retire_done;
@@ -165,6 +166,7 @@ module mrs_sequencer_frames
   logic take_frame;
   logic commit_take;
   logic abort_frame;
+  logic abort_cube;
   frame_desc_t start_profile;
   logic [BankBusyWidth-1:0] bank_busy;
   logic [LiveWidth-1:0] live_count;
@@ -262,10 +264,18 @@ module mrs_sequencer_frames
     end
   end
 
+  // Find a frame that still holds the range cube of the next frame. A frame
+  // that was not taken still used a number, so this can be a live frame even
+  // when a slot is free.
+  for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_cube_held
+    assign cube_held[slot] = abortable[slot] && !free[slot] && (cube_q[slot] == cube_next_q);
+  end
+
   // Decide the frame-start
   assign take_frame = start_s1 && free_found;
   assign commit_take = take_frame && commit_pending_s1 && commit_valid_s1;
   assign abort_frame = start_s1 && !free_found && oldest_found;
+  assign abort_cube = take_frame && (cube_held != '0);
   assign start_profile = commit_take ? profile_s1 : kept_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -277,7 +287,7 @@ module mrs_sequencer_frames
     end else begin
       seq_host_commit_taken <= commit_take;
       seq_host_commit_refused <= take_frame && commit_pending_s1 && !commit_valid_s1;
-      frames_host_aborted <= abort_frame;
+      frames_host_aborted <= abort_frame || abort_cube;
       frames_host_done <= retire_done || post_frames_finish;
     end
   end
@@ -330,7 +340,7 @@ module mrs_sequencer_frames
         if (ing_seq_frame_end && range_open_q && range_slot_q == FrameIdWidth'(slot)) begin
           end_seen_q[slot] <= 1'b1;
         end
-        if (abort_frame && oldest_slot == FrameIdWidth'(slot)) begin
+        if ((abort_frame && oldest_slot == FrameIdWidth'(slot)) || (take_frame && cube_held[slot])) begin
           aborted_q[slot] <= 1'b1;
         end
         if (retire_found && retire_slot == FrameIdWidth'(slot)) begin
