@@ -98,16 +98,24 @@ differs from d in I, in Q or in both. It counts once. Since ``rhe(d, s)``
 differs from d for every d other than 0, a sample at a distance of 3 or less is
 blanked unless dI and dQ are both 0. Every burst sample is blanked.
 
-Blanked samples are counted when they are written to the chirp buffer. A
-stored chirp writes all N samples of each stored lane. A chirp dropped with
-cause NO_BUFFER or TX_SLOT writes none. A chirp dropped with cause SHORT or
-SPACING after m valids had been taken for it (the valids before the cut or
-before the valid that broke the spacing) writes its samples 0 to m - 4, with
-the values that the complete chirp would have given them, and no others.
+Only stored chirps count blanked samples, because the count describes the
+data that the range transforms receive. A stored chirp counts the blanked
+samples of all N samples of each stored lane, and a dropped chirp counts none,
+whatever its causes.
 
-The count of blanked samples is added to ``BLANKED_SAMPLES`` and to the list
-header of the frame that the chirp belongs to (bits 159:128). Header bit 55 is
-set when that count is not 0.
+A dropped chirp can still write part of itself to the chirp buffer. A chirp
+dropped with cause NO_BUFFER or TX_SLOT writes nothing. A chirp dropped with
+cause SHORT or SPACING after m valids had been taken for it (the valids before
+the cut or before the valid that broke the spacing) writes its samples 0 to
+m - 4, with the values that the complete chirp would have given them. These
+writes are never read, and their blanked samples are discarded when the chirp
+ends.
+
+The ingest holds the count of the chirp being written and adds it to
+``BLANKED_SAMPLES`` and to the list header of the chirp's frame (bits
+159:128) in one step, after the last sample of the chirp is written and
+before the range jobs of its half are offered. Header bit 55 is set when the
+frame's count is not 0.
 
 Latency
 ~~~~~~~

@@ -169,17 +169,25 @@ chirp positions.
 
 A chirp ends at its Nth valid. Valids after the Nth and before the next
 ``fe_chirp_start`` are discarded and counted in ``EXTRA_SAMPLES``, and the
-chirp is kept. A chirp is dropped, counted in ``CHIRPS_DROPPED``, its cause
-recorded in ``DROP_CAUSE`` and ``IRQ_STATUS.CHIRP_DROP`` raised, when:
+chirp is kept. A chirp is dropped when one or more of these causes apply to
+it:
 
 * no chirp-buffer half can take it at its ``fe_chirp_start`` (cause
   NO_BUFFER),
 * the next ``fe_chirp_start``, ``fe_frame_start`` or an ``END_FRAME`` command
   comes before its Nth valid (cause SHORT),
 * its TX slot is T or above (cause TX_SLOT),
-* two of its valids are closer than 8 cycles (cause SPACING),
+* two of its valids up to its Nth valid or its cut are closer than 8 cycles
+  (cause SPACING),
 * the frame ends before its position is reached (cause MISSING, one count per
   missing position).
+
+A dropped chirp counts once in ``CHIRPS_DROPPED`` and raises
+``IRQ_STATUS.CHIRP_DROP``, and every cause that applies to it is recorded in
+``DROP_CAUSE``. A short chirp with a TX slot of T or above, for example, sets
+both SHORT and TX_SLOT, and a chirp that finds no free half also records any
+of the other causes. The causes point to different faults (buffer load,
+front-end timing, TX-slot set-up), so no cause hides another from the host.
 
 A frame ends after its T x L chirp positions, at the next ``fe_frame_start``,
 or on ``CTRL.END_FRAME``, whichever comes first. A dropped or missing chirp
@@ -482,7 +490,7 @@ cause NO_BUFFER, even though the load of either frame is low.
    * - 0x208
      - ``DROP_CAUSE``
      - sticky causes NO_BUFFER [0], SHORT [1], TX_SLOT [2], SPACING [3],
-       MISSING [4] (any write clears)
+       MISSING [4], every cause of every dropped chirp (any write clears)
    * - 0x20C
      - ``EXTRA_SAMPLES``
      - discarded valids that belong to no chirp
@@ -534,11 +542,12 @@ cause NO_BUFFER, even though the load of either frame is low.
      - the same for pipeline 1
    * - 0x254
      - ``BLANKED_SAMPLES``
-     - lane samples changed by interference blanking
+     - lane samples of stored chirps changed by interference blanking
 
 Counters saturate at 2\ :sup:`32` - 1. A clearing write and an event in the
 same cycle leave the counter at the count of that event, which is 1 for a
-single event and up to 2 per source for ``BLANKED_SAMPLES``. A read returns
+single event and the blanked samples of one chirp for ``BLANKED_SAMPLES``. A
+read returns
 the value before any event of the same cycle.
 
 .. list-table:: Table windows (RW)
@@ -636,14 +645,14 @@ counts frame-starts from 0 after reset and is taken into the descriptor.
    * - 54
      - FFT overflow in the frame
    * - 55
-     - interference blanking changed a sample of the frame
+     - interference blanking changed a sample of a stored chirp of the frame
    * - 95:64
      - dropped and missing chirps in the frame
    * - 127:96
      - peaks beyond 4,096
    * - 159:128
-     - lane samples of the frame changed by blanking, saturating at
-       2\ :sup:`32` - 1
+     - lane samples of the frame's stored chirps changed by blanking,
+       saturating at 2\ :sup:`32` - 1
    * - 255:160
      - 0
 
@@ -697,8 +706,9 @@ Errors
    * - Event
      - Outcome
    * - Chirp dropped or missing
-     - counted, cause recorded, CHIRP_DROP raised, tiles unwritten, zero used
-       by the Doppler pass, header bit 53
+     - counted once, every cause recorded, CHIRP_DROP raised, tiles
+       unwritten, zero used by the Doppler pass, no blanked sample counted,
+       header bit 53
    * - Write response SLVERR or DECERR
      - counted, first address captured in response order, AXI_WRITE_ERROR
        raised, header bit 50, processing continues, the write not retried

@@ -63,10 +63,10 @@ Ingest
      - pulse with loop, TX slot
      - a chirp of the frame was stored
    * - ``ing_seq_blanked``, ``ing_seq_blanked_frame``
-     - count [1:0] and slot
-     - lane samples of the frame changed by blanking in this cycle (0 to 2),
-       for the list header. Every count of a chirp comes before the range
-       jobs of its half.
+     - count [14:0] and slot
+     - lane samples of one stored chirp changed by blanking (0 to 16,384),
+       for the list header, in one cycle after the chirp's last sample is
+       written. The count of a chirp comes before the range jobs of its half.
    * - ``ing_seq_job``
      - stream of ``range_job_t``
      - one range transform per stored chirp and lane of a closed half, in slot

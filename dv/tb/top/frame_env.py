@@ -35,6 +35,16 @@ def post_budget(profile, frames=1) -> int:
     return frame_budget(profile, frames) + frames * POST_CYCLES
 
 
+def hold_reads(bursts, count, state):
+    """Let count read bursts through, then hold arready low until released."""
+    while len(bursts) < count:
+        yield False
+    while state["hold"]:
+        yield True
+    while True:
+        yield False
+
+
 def long_stalls(rng, stall=(100, 250), opening=(20, 60)):
     """Yield long runs of pauses with short openings between them."""
     while True:

@@ -5,7 +5,7 @@ from collections import Counter, defaultdict
 import cocotb
 
 from frame_env import (DOPPLER_CUBE_BASE, LIST_BASES, MAX_READ_BURSTS, FrameEnv, check_frames, expected_irq,
-                       frame_profile, post_budget, random_targets, scene_events, write_burst_errors)
+                       frame_profile, hold_reads, post_budget, random_targets, scene_events, write_burst_errors)
 from load_env import BUSY_MARGIN, LoadSnapshot, check_gaps, check_window, snapshot, window
 from mrs_model import detection as det
 from mrs_model import frame as fm
@@ -46,16 +46,6 @@ def doppler_beats(found):
     for address, word in found.words.items():
         beats[address - address % fm.BEAT_BYTES] |= word << (address % fm.BEAT_BYTES * 8)
     return dict(beats)
-
-
-def hold_reads(bursts, count, state):
-    """Let count read bursts through, then hold arready low until released."""
-    while len(bursts) < count:
-        yield False
-    while state["hold"]:
-        yield True
-    while True:
-        yield False
 
 
 def log_doppler_writes(env):
