@@ -732,14 +732,29 @@ Errors
    * - APB access to an unmapped address, a read-only register or a busy bank
      - PSLVERR, no effect
 
-A frame is aborted when a new frame needs a resource that it still holds: its
-range cube (three frames later) or its descriptor slot. Its list header is
-written with bit 49 set and a count of 0 once its work in flight has drained,
-and FRAME_DONE follows the header's response as for any frame. If no slot is free at
-a frame-start, the oldest frame is aborted, the new frame is not taken and
-its chirps are dropped with cause NO_BUFFER. No new transform of
-an aborted frame is issued, transforms already issued drain normally, and its
-list header is written with bit 49 set.
+A frame is aborted when a new frame needs a resource that it still holds.
+The block decides this at every frame-start, and a slot whose frame finishes
+in that cycle counts as free:
+
+* When no descriptor slot is free, the oldest frame that is not aborted yet
+  is aborted, the new frame is not taken and its chirps are dropped with
+  cause NO_BUFFER.
+* When a slot is free, the new frame is taken. A live frame that is not
+  aborted yet and uses the same range cube (its frame number differs from the
+  new one by a multiple of 3) is aborted. This happens only after a frame
+  that was not taken, or after a range-only frame that finished early.
+
+No new transform of an aborted frame is issued, and transforms already issued
+drain normally. Its list header is written with bit 49 set and a count of 0
+once its work in flight has drained, and FRAME_DONE follows the header's
+response as for any frame. Every abort is counted in ``FRAMES_ABORTED`` and
+raises FRAME_OVERRUN.
+
+Frames that come faster than post-processing can finish them wait in their
+slots. The shortest frame period at which post-processing keeps up is given
+in the design chapter, section Frame period. Below it the three slots fill
+(one frame in range processing, one waiting, one in post-processing), and
+from then on the two rules above abort frames or leave them untaken.
 
 A frame that is not taken has no chirp positions. Every ``fe_chirp_start``
 from its frame-start up to the next ``fe_frame_start`` or ``END_FRAME`` is one

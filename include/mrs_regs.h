@@ -137,6 +137,7 @@
 #define MRS_BUSY_CYCLES_1           0x250u
 #define MRS_BLANKED_SAMPLES         0x254u
 
+/* DROP_CAUSE bits, a dropped chirp sets every cause that applies to it */
 #define MRS_DROP_NO_BUFFER          (1u << 0)
 #define MRS_DROP_SHORT              (1u << 1)
 #define MRS_DROP_TX_SLOT            (1u << 2)

@@ -1,0 +1,316 @@
+"""Short frames against the shortest frame period"""
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from frame_env import FrameEnv, frame_profile, random_targets, scene_chirps
+from mrs_model import detection as det
+from mrs_model import frame as fm
+from mrs_model import range_path as rp
+from sequence_env import BeatLog, check_sequence, doppler_regions, range_regions
+from top_env import CUBE_BASES, ChirpStart, FrameStart, TopEnv, apply_events, report, seed_for
+
+REG_FRAMES_ABORTED = 0x240
+TARGETS = 2
+SNR_DB = (22.0, 28.0)
+
+# Frames of 16 chirps of 16 points on four lanes, K = 16, each about 2,400 cycles long at the shortest
+PERIOD_PROFILE = frame_profile(lane_mask=0x0C03, log_size=4, tx_slots=1, log_loops=4, bin_start=0, bin_count=16,
+                               group_chirps=16, group_count=1)
+
+# Pipeline latency of one post-processing pass, and the fixed cycles of the Doppler, CFAR and list steps, from
+# the chapter on the design, section Frame period
+PASS_LATENCY = 4200
+POST_FIXED = 300
+
+# Valids 8 cycles apart and a fixed gap before each chirp, so the period is exact
+VALID_GAP = 8
+FIRST_VALID_GAP = 2
+CHIRP_GAP = 20
+
+# Frame periods of the two tests: below the shortest, and within 5 % above it
+BELOW_PERIOD = 2400
+ABOVE_MARGIN = 0.05
+BELOW_FRAMES = 10
+ABOVE_FRAMES = 6
+DRAIN_CYCLES = 60_000
+
+PHASES = ("idle", "range", "wait", "Doppler", "detect", "angle", "list")
+PHASE_BITS = 3
+NUMBER_BITS = 32
+NUM_SLOTS = 3
+
+
+def shortest_period(profile, detections=0):
+    """Return the shortest frame period at which post-processing keeps up, without the angle pass.
+
+    One pass latency, the Doppler samples and the range samples of the next frame on two pipelines, the two
+    CFAR scans of the map and the fixed steps. The list records are written during the CFAR pass, one beat each.
+    """
+    doppler = profile.bin_count * profile.channels * profile.loops
+    range_samples = profile.channels * profile.loops * profile.points
+    cfar = 2 * profile.bin_count * profile.loops
+    return PASS_LATENCY + (doppler + range_samples) // 2 + cfar + detections + POST_FIXED
+
+
+def chirp_cycles(profile):
+    return profile.positions * (CHIRP_GAP + FIRST_VALID_GAP + (profile.points - 1) * VALID_GAP)
+
+
+def period_frames(rng, profile, count, period):
+    """Return frames of scene chirps whose frame-starts are exactly period cycles apart, and their targets."""
+    frames, scenes = [], []
+    gap = period - chirp_cycles(profile)
+    if gap < CHIRP_GAP:
+        raise ValueError(f"a frame of {profile.positions} chirps needs more than {period} cycles")
+    for _ in range(count):
+        targets = random_targets(rng, profile, TARGETS, SNR_DB)
+        events = [FrameStart(gap)]
+        for chirp in scene_chirps(rng, profile, targets):
+            chirp.gaps[:] = VALID_GAP
+            chirp.gaps[0] = FIRST_VALID_GAP
+            events.append(ChirpStart(chirp, CHIRP_GAP))
+        frames.append(events)
+        scenes.append(targets)
+    return frames, scenes
+
+
+def slot_fields(value, width):
+    return [value >> (width * slot) & ((1 << width) - 1) for slot in range(NUM_SLOTS)]
+
+
+class SlotMonitor:
+    """Phase changes of the descriptor slots and the outcome of every frame-start."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.frames = dut.u_top.u_sequencer.u_frames
+        self.phases = {}
+        self.starts = []
+
+    def state(self):
+        frames = self.frames
+        return (slot_fields(int(frames.phase_q.value), PHASE_BITS), int(frames.aborted_q.value),
+                slot_fields(int(frames.number_q.value), NUMBER_BITS))
+
+    async def run(self):
+        dut = self.dut
+        previous = None
+        start = None
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = int(dut.cycle_count.value)
+            phases, aborted, numbers = self.state()
+
+            # Read the outcome of the frame-start of the cycle before
+            if start is not None:
+                taken = [slot for slot in range(NUM_SLOTS) if numbers[slot] == start["number"]
+                         and phases[slot] == PHASES.index("range")]
+                start["taken"] = bool(taken)
+                start["aborted"] = sorted(numbers[slot] for slot in range(NUM_SLOTS)
+                                          if aborted >> slot & 1 and not start["aborted_before"] >> slot & 1
+                                          and slot not in taken)
+                self.starts.append(start)
+                start = None
+            if int(self.frames.start_s1.value):
+                start = {"cycle": cycle, "number": int(self.frames.number_next_q.value),
+                         "free": int(self.frames.free.value), "phases": phases, "aborted_before": aborted,
+                         "numbers": numbers}
+
+            # Note the cycle at which each frame enters each phase
+            if previous is not None and (phases, numbers) != previous:
+                for slot in range(NUM_SLOTS):
+                    if phases[slot] != previous[0][slot] and phases[slot] != 0:
+                        self.phases.setdefault(numbers[slot], {})[PHASES[phases[slot]]] = cycle
+                    if phases[slot] == 0 and previous[0][slot] != 0:
+                        self.phases.setdefault(previous[1][slot], {})["idle"] = cycle
+            previous = (phases, numbers)
+
+    def expected(self, start):
+        """Apply the abort rule to the slots seen at a frame-start: (taken, aborted frame numbers)."""
+        live = [slot for slot in range(NUM_SLOTS) if start["phases"][slot] != 0
+                and not start["aborted_before"] >> slot & 1]
+        if not start["free"]:
+            oldest = min(live, key=lambda slot: start["numbers"][slot], default=None)
+            return False, [] if oldest is None else [start["numbers"][oldest]]
+        held = [start["numbers"][slot] for slot in live if not start["free"] >> slot & 1
+                and start["numbers"][slot] % len(CUBE_BASES) == start["number"] % len(CUBE_BASES)]
+        return True, held
+
+
+def post_times(monitor, number):
+    """Return the cycles a frame spent waiting, in its Doppler pass and in its CFAR pass, or None."""
+    seen = monitor.phases.get(number, {})
+    if not all(name in seen for name in ("wait", "Doppler", "detect", "list")):
+        return None
+    return seen["Doppler"] - seen["wait"], seen["detect"] - seen["Doppler"], seen["list"] - seen["detect"]
+
+
+async def play(env, label, frames):
+    """Play the frames with a monitor of the slots, and return the monitor."""
+    monitor = SlotMonitor(env.dut)
+    task = cocotb.start_soon(monitor.run())
+    await env.start_frames(PERIOD_PROFILE, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
+    env.progress(f"{label}: {len(frames)} frames of {sum(frames[0][1].chirp.gaps) + CHIRP_GAP} cycles a chirp")
+    await env.play_segment([event for events in frames for event in events])
+    return monitor, task
+
+
+async def wait_idle(env, cycles, label):
+    """Wait until no slot is live, or fail after cycles."""
+    start = env.cycles()
+    while await env.read(rp.REG_STATUS) & 0xF:
+        if env.cycles() - start > cycles:
+            raise AssertionError(f"{label}: frames still live after {cycles} cycles")
+        await env.clock_cycles(256)
+    env.progress(f"{label}: every slot idle {env.cycles() - start} cycles after the last frame")
+
+
+def find_header(env, number):
+    for base, header, _, _ in env.lists:
+        if fm.unpack_header(header)["frame"] == number:
+            return base, header
+    return None, None
+
+
+def check_range_cubes(env, profiles):
+    """Compare the range cube regions with the range tiles of every modelled frame, in frame order."""
+    expected = TopEnv.expected_image(env)
+    actual = env.memory.words()
+    errors = []
+    for low, high in range_regions(profiles):
+        wrong = [index for index in range(low // 4, high // 4) if expected[index] != actual[index]]
+        for index in wrong[:4]:
+            errors.append(f"range cube word {index * 4:#x} ({env.locate(index * 4)}): expected "
+                          f"{int(expected[index]):#010x}, seen {int(actual[index]):#010x}")
+        if len(wrong) > 4:
+            errors.append(f"{len(wrong)} range cube words differ from {low:#x}")
+    return errors
+
+
+@cocotb.test()
+async def test_period_keeps_up(dut):
+    """Frames just above the shortest period: none aborted, every frame exact, no frame waits a period."""
+    env = FrameEnv(dut, seed_for("frame_period_above"))
+    await env.reset()
+    period = int(shortest_period(PERIOD_PROFILE) * (1 + ABOVE_MARGIN))
+    env.start_watchdog(ABOVE_FRAMES * period + DRAIN_CYCLES, "period above")
+    frames, _ = period_frames(env.rng, PERIOD_PROFILE, ABOVE_FRAMES, period)
+    profiles = [PERIOD_PROFILE] * ABOVE_FRAMES
+    log = BeatLog(env, range_regions(profiles) + doppler_regions(profiles))
+    env.progress(f"shortest period {shortest_period(PERIOD_PROFILE)} cycles, frames {period} cycles apart")
+    monitor, task = await play(env, "period above", frames)
+    for events in frames:
+        apply_events(env.model, events)
+    await wait_idle(env, DRAIN_CYCLES, "period above")
+    task.cancel()
+
+    errors = await check_sequence(env, profiles, log)
+    for start in monitor.starts:
+        if not start["taken"] or start["aborted"]:
+            errors.append(f"frame {start['number']}: taken {start['taken']}, aborted {start['aborted']}")
+    for number in range(ABOVE_FRAMES):
+        times = post_times(monitor, number)
+        if times is None:
+            errors.append(f"frame {number}: phases seen {monitor.phases.get(number)}")
+            continue
+        wait, doppler, detect = times
+        env.progress(f"frame {number}: waited {wait}, Doppler pass {doppler}, CFAR and peak pass {detect} cycles")
+        if wait > period:
+            errors.append(f"frame {number} waited {wait} cycles for post-processing, more than a period")
+        if doppler + detect > period:
+            errors.append(f"frame {number}: Doppler and CFAR passes took {doppler + detect} cycles, more than the "
+                          f"period {period} that the formula gives")
+    env.stop_watchdog()
+    report(errors, "period above")
+
+
+def check_aborted_header(env, number):
+    """Check that an aborted frame wrote its header with bit 49, no record, and the model's other fields."""
+    _, header = find_header(env, number)
+    if header is None:
+        return [f"frame {number}: aborted, but no list header was written"]
+    frame = env.model.frames[number]
+    flags = det.HeaderFlags(aborted=True, dropped_chirps=frame.dropped, fft_overflow=number in env.range_overflow,
+                            blanked=frame.blanked)
+    expected = fm.unpack_header(det.header(number, 0, 0, flags))
+    seen = fm.unpack_header(header)
+
+    # A partial Doppler pass may or may not have clamped
+    expected["fft_overflow"] = seen["fft_overflow"]
+    changed = {name: (expected[name], seen[name]) for name in seen if seen[name] != expected[name]}
+    return [f"frame {number}: aborted header fields (expected, seen) {changed}"] if changed else []
+
+
+@cocotb.test()
+async def test_period_below(dut):
+    """Frames below the shortest period: the slots fill, then the abort rule, completed frames exact."""
+    env = FrameEnv(dut, seed_for("frame_period_below"))
+    await env.reset()
+    env.start_watchdog(BELOW_FRAMES * BELOW_PERIOD + DRAIN_CYCLES, "period below")
+    frames, _ = period_frames(env.rng, PERIOD_PROFILE, BELOW_FRAMES, BELOW_PERIOD)
+    env.progress(f"shortest period {shortest_period(PERIOD_PROFILE)} cycles, frames {BELOW_PERIOD} cycles apart")
+    monitor, task = await play(env, "period below", frames)
+    await wait_idle(env, DRAIN_CYCLES, "period below")
+    task.cancel()
+
+    # Check every frame-start against the rule, from the slots seen in its cycle
+    errors = []
+    starts = monitor.starts
+    if [start["number"] for start in starts] != list(range(BELOW_FRAMES)):
+        errors.append(f"frame-starts seen for frames {[start['number'] for start in starts]}")
+    for start in starts:
+        taken, aborted = monitor.expected(start)
+        live = [(start["numbers"][slot], PHASES[start["phases"][slot]]) for slot in range(NUM_SLOTS)
+                if start["phases"][slot]]
+        env.progress(f"frame {start['number']} at cycle {start['cycle']}: live {live}, taken {start['taken']}, "
+                     f"aborted {start['aborted']}")
+        if (start["taken"], start["aborted"]) != (taken, aborted):
+            errors.append(f"frame {start['number']}: taken {start['taken']} and aborted {start['aborted']}, the "
+                          f"rule gives {taken} and {aborted}")
+
+    # Model the frames with the slots that the block gave them
+    for start, events in zip(starts, frames):
+        events[0].taken = start["taken"]
+    for events in frames:
+        apply_events(env.model, events)
+    taken = [start["number"] for start in starts if start["taken"]]
+    untaken = [start["number"] for start in starts if not start["taken"]]
+    aborted = sorted(number for start in starts for number in start["aborted"])
+    completed = [number for number in taken if number not in aborted]
+    env.progress(f"completed {completed}, aborted {aborted}, not taken {untaken}")
+    if not (completed and aborted and untaken):
+        errors.append("stimulus: the frames should give completed, aborted and untaken frames")
+
+    # Check the lists of completed frames, the headers of aborted ones and no header for the others
+    for number in completed:
+        errors += env.check_captured(number)
+        if not env.result(number).records:
+            errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
+    for number in aborted:
+        errors += check_aborted_header(env, number)
+    for number in untaken:
+        if find_header(env, number)[1] is not None:
+            errors.append(f"frame {number} was not taken but wrote a list header")
+    errors += check_range_cubes(env, [PERIOD_PROFILE])
+
+    # Check the counters and the interrupts
+    seen = await env.read_counters()
+    model = env.model.counters
+    for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps", "config_errors"):
+        if seen[name] != model[name]:
+            errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
+    if seen["frames_done"] != len(taken):
+        errors.append(f"FRAMES_DONE {seen['frames_done']}, expected {len(taken)}, one per frame taken")
+    frames_aborted = await env.read(REG_FRAMES_ABORTED)
+    if frames_aborted != len(aborted):
+        errors.append(f"FRAMES_ABORTED {frames_aborted}, expected {len(aborted)}")
+    status = await env.read(rp.REG_IRQ_STATUS)
+    wanted = rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN | rp.IRQ_CHIRP_DROP
+    if status & wanted != wanted:
+        errors.append(f"IRQ_STATUS {status:#x} lacks {wanted:#x}")
+    env.progress(f"FRAMES_DONE {seen['frames_done']}, FRAMES_ABORTED {frames_aborted}, CHIRPS_DROPPED "
+                 f"{seen['chirps_dropped']}, DROP_CAUSE {seen['drop_cause']:#x}, IRQ_STATUS {status:#x}")
+    env.stop_watchdog()
+    report(errors, "period below")
