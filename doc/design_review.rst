@@ -224,3 +224,39 @@ and were not part of a separate review of those additions.
        pair, and that pair wins a bank conflict.
      - ``make test``: ``test_range_start_gap``. ``make acceptance``:
        ``test_range_load_long_r13_81_idle_gaps``
+   * - After a frame that found no descriptor slot, the next frame took a
+       free slot and the range cube of a live frame, and overwrote that cube
+       during the live frame's Doppler pass without aborting it. Found by
+       reading the sequencer against the abort rule.
+     - high
+     - At a frame-start that is taken, a live frame with the same range cube
+       is aborted, as the interface chapter requires.
+     - ``make test``: ``test_period_below`` in ``test_frame_period`` checks
+       every frame-start against the rule (frame 5 aborts frame 2 by its
+       cube in that run) and every completed frame exact
+   * - The specification gave no shortest frame period, and frames of a few
+       thousand cycles queued behind post-processing until frames were
+       aborted.
+     - medium
+     - The design chapter gives the shortest period as a formula with an
+       example, and what the abort rule does below it.
+     - ``make test``: ``test_period_keeps_up`` (six frames at the period,
+       none aborted, all exact) and ``test_period_below`` in
+       ``test_frame_period``
+   * - A chirp that found no free half and was also short or had a TX slot
+       of T or above recorded only NO_BUFFER, so a front-end or TX-slot fault
+       stayed hidden while the buffer was overloaded. The other causes also
+       hid each other.
+     - medium
+     - Every cause that applies to a dropped chirp is recorded in
+       ``DROP_CAUSE``, and the chirp counts once.
+     - ``make test``: ``test_causes_in_taken_frame`` and
+       ``test_causes_without_buffer`` in ``test_drop_causes``
+   * - A SHORT or SPACING chirp counted its blanked samples up to the cut,
+       although none of its samples reached a range transform.
+     - low
+     - The ingest holds the count of the chirp being written and adds it
+       only when the chirp is stored, in one step.
+     - ``make test``: ``test_drop_causes``, ``test_blanking`` (short, spacing
+       and TX-slot drops with bursts), ``test_short_chirp_counts`` in
+       ``test_ingest``

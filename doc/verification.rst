@@ -176,6 +176,11 @@ Test plan
        closer than 8 cycles, missing positions
      - ``test_range_drops``, ``test_range_no_buffer``
      - passing
+   * - Causes that meet in one chirp (short, TX slot of T, close valids, no
+       free half in a frame without a slot): every cause in ``DROP_CAUSE``,
+       one count, CHIRP_DROP; no blanked sample of a dropped chirp counted
+     - ``test_drop_causes``
+     - passing
    * - A frame that finds no descriptor slot loses every chirp as
        NO_BUFFER, with more and with fewer chirps than T x L
      - ``test_frame_abort``, ``test_angle_abort``
@@ -229,9 +234,16 @@ Test plan
      - ``test_frame_sequence``, ``test_frame_sequence_long`` (``make
        acceptance``)
      - passing
+   * - Frames at the shortest frame period all complete exact with no wait
+       of a period; frames below it: every frame-start against the slot and
+       range-cube abort rules, completed frames exact, aborted frames' headers
+       and counts, untaken frames' chirps as NO_BUFFER drops
+     - ``test_frame_period``
+     - passing
    * - Interference blanking: burst lengths, single and all lanes, chirp
        edges, overlapping ramps, threshold changed by commit, header bit 55
-       and count, scene with bursts
+       and count, scene with bursts, dropped chirps with bursts counting
+       nothing
      - ``test_ingest``, ``test_blanking``
      - passing
    * - ECC injection into the chirp buffer and both reorder rings under

@@ -133,9 +133,9 @@ async def test_blank_bursts(dut):
     errors += env.check_memory()
     errors += await env.check_counters()
     short = env.model.frames[1].fates[9]
-    env.progress(f"short chirp: causes {short.causes}, {short.blanked} samples blanked before the cut")
-    if ingest.CAUSE_SHORT not in short.causes or short.blanked == 0:
-        errors.append("the short chirp is not dropped as SHORT with blanked samples in the model")
+    env.progress(f"short chirp with a burst before the cut: causes {short.causes}, {short.blanked} samples counted")
+    if short.causes != {ingest.CAUSE_SHORT} or short.blanked:
+        errors.append("the short chirp is not dropped as SHORT alone with no blanked sample counted in the model")
     await check_blanked(env, errors, "two frames")
     env.stop_watchdog()
     report(errors, "blank bursts")
@@ -173,7 +173,7 @@ async def test_blank_threshold_shadow(dut):
 
 @cocotb.test()
 async def test_blank_header(dut):
-    """Header bit 55 and bits 159:128, with a spacing drop and a TX slot drop that carry bursts."""
+    """Header bit 55 and bits 159:128, with a spacing drop and a TX slot drop whose bursts are not counted."""
     env = FrameEnv(dut, seed_for("blank_header"))
     await env.reset()
     env.start_watchdog(post_budget(POST, 2), "blank header")
@@ -200,8 +200,8 @@ async def test_blank_header(dut):
     first, second = (fm.unpack_header(env.result(number).header) for number in (0, 1))
     env.progress(f"model header counts: frame 0 {first['blanked_count']}, frame 1 {second['blanked_count']}")
     fates = env.model.frames[0].fates
-    if (not (first["blanked"] and first["blanked_count"]) or second["blanked"] or fates[7].blanked == 0
-            or fates[11].blanked):
+    if (not (first["blanked"] and first["blanked_count"]) or second["blanked"] or fates[7].stored
+            or fates[7].blanked or fates[11].stored or fates[11].blanked):
         errors.append(f"stimulus does not give the intended counts: {first}, {second}, drops "
                       f"{fates[7].blanked}, {fates[11].blanked}")
     await check_blanked(env, errors, "frames 0 and 1")

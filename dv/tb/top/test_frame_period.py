@@ -18,19 +18,17 @@ SNR_DB = (22.0, 28.0)
 PERIOD_PROFILE = frame_profile(lane_mask=0x0C03, log_size=4, tx_slots=1, log_loops=4, bin_start=0, bin_count=16,
                                group_chirps=16, group_count=1)
 
-# Pipeline latency of one post-processing pass, and the fixed cycles of the Doppler, CFAR and list steps, from
-# the chapter on the design, section Frame period
+# Pipeline latency of one post-processing pass, and the other fixed cycles of the Doppler and CFAR passes
 PASS_LATENCY = 4200
-POST_FIXED = 300
+POST_FIXED = 550
 
 # Valids 8 cycles apart and a fixed gap before each chirp, so the period is exact
 VALID_GAP = 8
 FIRST_VALID_GAP = 2
 CHIRP_GAP = 20
 
-# Frame periods of the two tests: below the shortest, and within 5 % above it
+# Frames below the shortest period come as fast as their chirps allow
 BELOW_PERIOD = 2400
-ABOVE_MARGIN = 0.05
 BELOW_FRAMES = 10
 ABOVE_FRAMES = 6
 DRAIN_CYCLES = 60_000
@@ -41,16 +39,16 @@ NUMBER_BITS = 32
 NUM_SLOTS = 3
 
 
-def shortest_period(profile, detections=0):
+def shortest_period(profile):
     """Return the shortest frame period at which post-processing keeps up, without the angle pass.
 
     One pass latency, the Doppler samples and the range samples of the next frame on two pipelines, the two
-    CFAR scans of the map and the fixed steps. The list records are written during the CFAR pass, one beat each.
+    CFAR scans of the map and the fixed cycles.
     """
     doppler = profile.bin_count * profile.channels * profile.loops
     range_samples = profile.channels * profile.loops * profile.points
     cfar = 2 * profile.bin_count * profile.loops
-    return PASS_LATENCY + (doppler + range_samples) // 2 + cfar + detections + POST_FIXED
+    return PASS_LATENCY + (doppler + range_samples) // 2 + cfar + POST_FIXED
 
 
 def chirp_cycles(profile):
@@ -191,19 +189,19 @@ def check_range_cubes(env, profiles):
 
 @cocotb.test()
 async def test_period_keeps_up(dut):
-    """Frames just above the shortest period: none aborted, every frame exact, no frame waits a period."""
+    """Frames at the shortest period: none aborted, every frame exact, no frame waits a period."""
     env = FrameEnv(dut, seed_for("frame_period_above"))
     await env.reset()
-    period = int(shortest_period(PERIOD_PROFILE) * (1 + ABOVE_MARGIN))
-    env.start_watchdog(ABOVE_FRAMES * period + DRAIN_CYCLES, "period above")
+    period = shortest_period(PERIOD_PROFILE)
+    env.start_watchdog(ABOVE_FRAMES * period + DRAIN_CYCLES, "at the period")
     frames, _ = period_frames(env.rng, PERIOD_PROFILE, ABOVE_FRAMES, period)
     profiles = [PERIOD_PROFILE] * ABOVE_FRAMES
     log = BeatLog(env, range_regions(profiles) + doppler_regions(profiles))
     env.progress(f"shortest period {shortest_period(PERIOD_PROFILE)} cycles, frames {period} cycles apart")
-    monitor, task = await play(env, "period above", frames)
+    monitor, task = await play(env, "at the period", frames)
     for events in frames:
         apply_events(env.model, events)
-    await wait_idle(env, DRAIN_CYCLES, "period above")
+    await wait_idle(env, DRAIN_CYCLES, "at the period")
     task.cancel()
 
     errors = await check_sequence(env, profiles, log)
@@ -223,7 +221,7 @@ async def test_period_keeps_up(dut):
             errors.append(f"frame {number}: Doppler and CFAR passes took {doppler + detect} cycles, more than the "
                           f"period {period} that the formula gives")
     env.stop_watchdog()
-    report(errors, "period above")
+    report(errors, "at the period")
 
 
 def check_aborted_header(env, number):
