@@ -101,12 +101,13 @@ shortest frame period P\ :sub:`min`, in cycles, is::
 * LAT is the latency of one pass through a pipeline and its reorder, about
   4,200 cycles for transforms of any size.
 * V x L x K / 2 is the Doppler input on the two pipelines. V x L x N / 2 is
-  the range input of the next frame, which has priority and can fall inside
-  the Doppler pass.
+  the range input of the next frame, which has priority and in the worst case
+  falls inside the Doppler pass.
 * 2 x K x L is the two CFAR scans of the map at one cell per cycle.
-* C is about 550 cycles for the first range-tile reads, the last NCI and map
-  writes, the CFAR window fill and peak grouping, with a memory that answers
-  within a few cycles. Add the read latency of your memory to it.
+* C covers the first range-tile reads, the last NCI and map writes, the CFAR
+  window fill and peak grouping. It is about 550 cycles, taken from the
+  measured example below with a memory that answers within a few cycles. Add
+  the read latency of your memory to it.
 
 With the angle pass, add LAT + D x t\ :sub:`det`, where D is the list length
 and t\ :sub:`det` the cycles per detection of the angle pass (about 150 at
