@@ -233,7 +233,10 @@ and were not part of a separate review of those additions.
        is aborted, as the interface chapter requires.
      - ``make test``: ``test_period_below`` in ``test_frame_period`` checks
        every frame-start against the rule (frame 5 aborts frame 2 by its
-       cube in that run) and every completed frame exact
+       cube in that run) and every completed frame exact. A copy of the RTL
+       without the cube abort, built once as a deliberate test bug, fails it
+       at frames 5 and 8. In that run both overwritten frames were aborted
+       later by the slot rule, so only the rule check caught it.
    * - The specification gave no shortest frame period, and frames of a few
        thousand cycles queued behind post-processing until frames were
        aborted.

@@ -18,6 +18,10 @@ SNR_DB = (22.0, 28.0)
 PERIOD_PROFILE = frame_profile(lane_mask=0x0C03, log_size=4, tx_slots=1, log_loops=4, bin_start=0, bin_count=16,
                                group_chirps=16, group_count=1)
 
+# Four times the Doppler samples and the CFAR cells, 32 chirps of 32 points
+LARGER_PROFILE = frame_profile(lane_mask=0x0C03, log_size=5, tx_slots=1, log_loops=5, bin_start=0, bin_count=32,
+                               group_chirps=32, group_count=1)
+
 # Pipeline latency of one post-processing pass, and the other fixed cycles of the Doppler and CFAR passes
 PASS_LATENCY = 4200
 POST_FIXED = 550
@@ -145,11 +149,11 @@ def post_times(monitor, number):
     return seen["Doppler"] - seen["wait"], seen["detect"] - seen["Doppler"], seen["list"] - seen["detect"]
 
 
-async def play(env, label, frames):
+async def play(env, label, frames, profile=PERIOD_PROFILE):
     """Play the frames with a monitor of the slots, and return the monitor."""
     monitor = SlotMonitor(env.dut)
     task = cocotb.start_soon(monitor.run())
-    await env.start_frames(PERIOD_PROFILE, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
+    await env.start_frames(profile, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
     env.progress(f"{label}: {len(frames)} frames of {sum(frames[0][1].chirp.gaps) + CHIRP_GAP} cycles a chirp")
     await env.play_segment([event for events in frames for event in events])
     return monitor, task
@@ -187,21 +191,21 @@ def check_range_cubes(env, profiles):
     return errors
 
 
-@cocotb.test()
-async def test_period_keeps_up(dut):
-    """Frames at the shortest period: none aborted, every frame exact, no frame waits a period."""
-    env = FrameEnv(dut, seed_for("frame_period_above"))
+async def run_at_period(dut, profile, label, seed_name):
+    """Play frames at the shortest period of a profile: none aborted, every frame exact, none waits a period."""
+    env = FrameEnv(dut, seed_for(seed_name))
     await env.reset()
-    period = shortest_period(PERIOD_PROFILE)
-    env.start_watchdog(ABOVE_FRAMES * period + DRAIN_CYCLES, "at the period")
-    frames, _ = period_frames(env.rng, PERIOD_PROFILE, ABOVE_FRAMES, period)
-    profiles = [PERIOD_PROFILE] * ABOVE_FRAMES
+    period = shortest_period(profile)
+    env.start_watchdog(ABOVE_FRAMES * period + DRAIN_CYCLES, label)
+    frames, _ = period_frames(env.rng, profile, ABOVE_FRAMES, period)
+    profiles = [profile] * ABOVE_FRAMES
     log = BeatLog(env, range_regions(profiles) + doppler_regions(profiles))
-    env.progress(f"shortest period {shortest_period(PERIOD_PROFILE)} cycles, frames {period} cycles apart")
-    monitor, task = await play(env, "at the period", frames)
+    env.progress(f"{label}: V {profile.channels}, L {profile.loops}, K {profile.bin_count}, N {profile.points}, "
+                 f"shortest period {period} cycles, frames {period} cycles apart")
+    monitor, task = await play(env, label, frames, profile)
     for events in frames:
         apply_events(env.model, events)
-    await wait_idle(env, DRAIN_CYCLES, "at the period")
+    await wait_idle(env, DRAIN_CYCLES, label)
     task.cancel()
 
     errors = await check_sequence(env, profiles, log)
@@ -220,8 +224,24 @@ async def test_period_keeps_up(dut):
         if doppler + detect > period:
             errors.append(f"frame {number}: Doppler and CFAR passes took {doppler + detect} cycles, more than the "
                           f"period {period} that the formula gives")
+        if number == 0:
+            terms = PASS_LATENCY + profile.bin_count * profile.loops * (profile.channels // 2 + 2)
+            env.progress(f"{label}: the passes took {doppler + detect - terms} cycles beyond the latency, Doppler "
+                         f"and CFAR terms of the formula, which allows {POST_FIXED}")
     env.stop_watchdog()
-    report(errors, "at the period")
+    report(errors, label)
+
+
+@cocotb.test()
+async def test_period_keeps_up(dut):
+    """Frames at the shortest period: none aborted, every frame exact, no frame waits a period."""
+    await run_at_period(dut, PERIOD_PROFILE, "at the period", "frame_period_above")
+
+
+@cocotb.test()
+async def test_period_keeps_up_larger(dut):
+    """The same at 32 points, 32 loops and K = 32, four times the Doppler samples and CFAR cells."""
+    await run_at_period(dut, LARGER_PROFILE, "at the period, larger frames", "frame_period_larger")
 
 
 def check_aborted_header(env, number):
