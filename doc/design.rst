@@ -93,27 +93,33 @@ Frame period
 Post-processing works on one frame at a time. A frame holds it from the start
 of its Doppler pass until its CFAR and peak pass has released the detection
 map, and until its angle pass has ended when the frame has one. Post-processing
-keeps up when this time fits in one frame period. Without the angle pass the
-shortest frame period P\ :sub:`min`, in cycles, is::
+keeps up when this time fits in one frame period. Without the angle pass, and
+with ``CFAR_CTRL.DOPPLER_ENABLE`` set, the shortest frame period
+P\ :sub:`min` in cycles is::
 
-    Pmin = LAT + V x L x (K + N) / 2 + 2 x K x L + C
+    Pmin = LAT + V x L x (K + N) / 2 + 2 x K x (L + TRAIN + GUARD) + K x V + C
 
 * LAT is the latency of one pass through a pipeline and its reorder, about
   4,200 cycles for transforms of any size.
 * V x L x K / 2 is the Doppler input on the two pipelines. V x L x N / 2 is
   the range input of the next frame, which has priority and in the worst case
   falls inside the Doppler pass.
-* 2 x K x L is the two CFAR scans of the map at one cell per cycle.
-* C covers the first range-tile reads, the last NCI and map writes, the CFAR
-  window fill and peak grouping. It is about 550 cycles, taken from the
-  measured example below with a memory that answers within a few cycles. Add
-  the read latency of your memory to it.
+* 2 x K x (L + TRAIN + GUARD) is the two CFAR scans of the map at one cell
+  per cycle. The Doppler scan reads TRAIN + GUARD cells of
+  ``CFAR_DOPPLER_WINDOW`` more on each side of every cyclic row.
+* K x V allows about one cycle per Doppler transform for the reads and
+  hand-overs of the Doppler pass.
+* C is about 250 cycles for the first read, the last map writes, the CFAR
+  flush and peak grouping, with a memory that answers within a few cycles.
+  Add the read latency of your memory to it.
 
-With the angle pass, add LAT + D x t\ :sub:`det`, where D is the list length
-and t\ :sub:`det` the cycles per detection of the angle pass (about 150 at
-V = 16, A = 16, E = 8 with 1 us read latency, from the measured 2.63
-detections per microsecond). The list header of a frame does not hold the next
-frame's Doppler pass.
+K x V and C were fitted to the two profiles of the table below, so treat
+P\ :sub:`min` as an estimate for other profiles. With the
+angle pass, add LAT + D x t\ :sub:`det`, where D is the list length and
+t\ :sub:`det` the cycles per detection of the angle pass (about 150 at V = 16,
+A = 16, E = 8 with 1 us read latency, from the measured 2.63 detections per
+microsecond). The list header of a frame does not hold the next frame's
+Doppler pass.
 
 A frame also holds its descriptor slot from its frame-start until its list
 header has its write response, and three slots must hold the frame in range
@@ -125,24 +131,27 @@ frame. It is weaker than the first condition unless the last group is long.
 .. list-table::
    :header-rows: 1
 
-   * - Profile
-     - P\ :sub:`min`
-     - Measured
-   * - R = 4, T = 1, N = 16, L = 16, K = 16, reset CFAR windows, no angle
-       pass
-     - 4,200 + 1,024 + 512 + 550 = 6,286 cycles (15.7 us)
-     - Doppler pass 4,770 and CFAR and peak pass 993 cycles per frame, every
-       frame exact and none waiting at a period of 6,286 cycles (``make
-       test``, ``test_frame_period``)
+   * - Profile (reset CFAR windows, no angle pass)
+     - P\ :sub:`min` (cycles)
+     - Measured per frame at a period of P\ :sub:`min`
+   * - R = 4, T = 1, N = 16, L = 16, K = 16
+     - 4,200 + 1,024 + 832 + 64 + 250 = 6,370 (15.9 us)
+     - Doppler pass 4,770 and CFAR and peak pass 993 cycles, every frame
+       exact, none waiting
+   * - R = 4, T = 1, N = 32, L = 32, K = 32
+     - 4,200 + 4,096 + 2,688 + 128 + 250 = 11,362 (28.4 us)
+     - Doppler pass 6,354 and CFAR and peak pass 2,881 cycles, every frame
+       exact, none waiting
 
-Below P\ :sub:`min` the frames wait in their slots. When a frame-start finds
-the three slots live, the abort rule of the interface chapter, section
-Errors, applies: the oldest frame not yet aborted is aborted and the new frame
-is not taken, so its chirps are NO_BUFFER drops. A frame taken later can then
-need the range cube of a live frame, which is aborted in turn. Frames that
-come as fast as their chirps allow (2,400 cycles at the profile above) give a
-steady pattern in which most frames are aborted or not taken, and in 10 such
-frames one completes.
+The measured figures come from ``make test`` (``test_frame_period``). Below
+P\ :sub:`min` the frames wait in their slots. When a frame-start finds the
+three slots live, the abort rule of the interface chapter, section Errors,
+applies: the oldest frame not yet aborted is aborted and the new frame is not
+taken, so its chirps are NO_BUFFER drops. A frame taken later can then need
+the range cube of a live frame, which is aborted in turn. Frames that come as
+fast as their chirps allow (2,400 cycles at the first profile) give a steady
+pattern in which most frames are aborted or not taken, and of 10 such frames
+one completes.
 
 AXI does not order reads after writes, so the sequencer counts each frame's
 outstanding writes. A frame's Doppler pass starts after the write responses

@@ -243,8 +243,9 @@ and were not part of a separate review of those additions.
      - medium
      - The design chapter gives the shortest period as a formula with an
        example, and what the abort rule does below it.
-     - ``make test``: ``test_period_keeps_up`` (six frames at the period,
-       none aborted, all exact) and ``test_period_below`` in
+     - ``make test``: ``test_period_keeps_up`` and
+       ``test_period_keeps_up_larger`` (six frames at the period of each of
+       two profiles, none aborted, all exact) and ``test_period_below`` in
        ``test_frame_period``
    * - A chirp that found no free half and was also short or had a TX slot
        of T or above recorded only NO_BUFFER, so a front-end or TX-slot fault

@@ -234,10 +234,11 @@ Test plan
      - ``test_frame_sequence``, ``test_frame_sequence_long`` (``make
        acceptance``)
      - passing
-   * - Frames at the shortest frame period all complete exact with no wait
-       of a period; frames below it: every frame-start against the slot and
-       range-cube abort rules, completed frames exact, aborted frames' headers
-       and counts, untaken frames' chirps as NO_BUFFER drops
+   * - Frames at the shortest frame period of two profiles all complete
+       exact with no wait of a period; frames below it: every frame-start
+       against the slot and range-cube abort rules, completed frames exact,
+       aborted frames' headers and counts, untaken frames' chirps as
+       NO_BUFFER drops
      - ``test_frame_period``
      - passing
    * - Interference blanking: burst lengths, single and all lanes, chirp

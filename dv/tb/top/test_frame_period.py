@@ -22,9 +22,9 @@ PERIOD_PROFILE = frame_profile(lane_mask=0x0C03, log_size=4, tx_slots=1, log_loo
 LARGER_PROFILE = frame_profile(lane_mask=0x0C03, log_size=5, tx_slots=1, log_loops=5, bin_start=0, bin_count=32,
                                group_chirps=32, group_count=1)
 
-# Pipeline latency of one post-processing pass, and the other fixed cycles of the Doppler and CFAR passes
+# Pipeline latency of one post-processing pass, and the fixed cycles of the Doppler and CFAR passes
 PASS_LATENCY = 4200
-POST_FIXED = 550
+POST_FIXED = 250
 
 # Valids 8 cycles apart and a fixed gap before each chirp, so the period is exact
 VALID_GAP = 8
@@ -47,12 +47,15 @@ def shortest_period(profile):
     """Return the shortest frame period at which post-processing keeps up, without the angle pass.
 
     One pass latency, the Doppler samples and the range samples of the next frame on two pipelines, the two
-    CFAR scans of the map and the fixed cycles.
+    CFAR scans of the map with the cyclic reach of the Doppler window on every row, one cycle per Doppler
+    transform and the fixed cycles.
     """
     doppler = profile.bin_count * profile.channels * profile.loops
     range_samples = profile.channels * profile.loops * profile.points
-    cfar = 2 * profile.bin_count * profile.loops
-    return PASS_LATENCY + (doppler + range_samples) // 2 + cfar + POST_FIXED
+    reach = profile.cfar.doppler_window.train + profile.cfar.doppler_window.guard
+    cfar = 2 * profile.bin_count * profile.loops + 2 * profile.bin_count * reach
+    transforms = profile.bin_count * profile.channels
+    return PASS_LATENCY + (doppler + range_samples) // 2 + cfar + transforms + POST_FIXED
 
 
 def chirp_cycles(profile):
@@ -225,9 +228,9 @@ async def run_at_period(dut, profile, label, seed_name):
             errors.append(f"frame {number}: Doppler and CFAR passes took {doppler + detect} cycles, more than the "
                           f"period {period} that the formula gives")
         if number == 0:
-            terms = PASS_LATENCY + profile.bin_count * profile.loops * (profile.channels // 2 + 2)
-            env.progress(f"{label}: the passes took {doppler + detect - terms} cycles beyond the latency, Doppler "
-                         f"and CFAR terms of the formula, which allows {POST_FIXED}")
+            range_term = profile.channels * profile.loops * profile.points // 2
+            env.progress(f"{label}: the passes took {doppler + detect} cycles, the formula gives "
+                         f"{period - range_term} without the range input of the next frame")
     env.stop_watchdog()
     report(errors, label)
 
