@@ -22,6 +22,7 @@ REG_FRAME_CTRL = 0x144
 REG_RANGE_BINS = 0x108
 REG_IRQ_ENABLE = 0x018
 REG_BLANKED_SAMPLES = 0x254
+CHIRP_BLANKED_MAX = 16384
 
 RANGE_DEPTH = 2048
 DOPPLER_DEPTH = 256
@@ -501,7 +502,7 @@ async def test_profile_write_wait(dut):
 
 @cocotb.test()
 async def test_blanked_samples(dut):
-    """BLANKED_SAMPLES adds 0 to 2 per cycle from every source and clears on a write."""
+    """BLANKED_SAMPLES adds every source's count, up to a whole chirp of 16,384 a cycle, and clears on a write."""
     env = HostEnv(dut, 0xB1A4C)
     env.start_watchdog(20_000, "blanked samples")
     await env.reset()
@@ -515,7 +516,7 @@ async def test_blanked_samples(dut):
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             for source in sources:
-                count = rng.choice((0, 0, 1, 2))
+                count = rng.choice((0, 0, 1, 2, rng.randrange(3, CHIRP_BLANKED_MAX + 1)))
                 source.value = count
                 total += count
         await FallingEdge(dut.clk)
