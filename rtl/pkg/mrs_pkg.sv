@@ -217,8 +217,9 @@ package mrs_pkg;
   localparam int unsigned ChirpPositionWidth = 13;
   localparam int unsigned LoopWidth = 9;
 
-  // Blanked lane samples of one chirp, at most R x N = ChirpHalfSamples
-  localparam int unsigned ChirpBlankedWidth = $clog2(ChirpHalfSamples) + 1;
+  // Blanked lane samples of one chirp, at most R x N = ChirpHalfSamples. The
+  // testbenches read these parameters as plain expressions, so no $clog2.
+  localparam int unsigned ChirpBlankedWidth = 15;
 
   // Range transform ready in a closed chirp-buffer half
   typedef struct packed {
