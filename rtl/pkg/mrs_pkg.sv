@@ -220,6 +220,10 @@ package mrs_pkg;
   localparam int unsigned ChirpPositionWidth = 13;
   localparam int unsigned LoopWidth = 9;
 
+  // Blanked lane samples of one chirp, at most R x N = ChirpHalfSamples. The
+  // testbenches read these parameters as plain expressions, so no $clog2.
+  localparam int unsigned ChirpBlankedWidth = 15;
+
   // Range transform ready in a closed chirp-buffer half
   typedef struct packed {
     logic half;
@@ -251,7 +255,7 @@ package mrs_pkg;
     logic frame_aborted;
     logic list_overflow;
     logic [1:0] busy;
-    logic [1:0] blanked;
+    logic [ChirpBlankedWidth-1:0] blanked;
   } host_event_t;
 
   localparam int unsigned MapKeyWidth = 12;
