@@ -55,6 +55,7 @@ bind mrs_ingest mrs_ingest_half_read_chk u_half_read_chk (
     .half_state  (jobs_front_state),
     .write_valid (lanes_buffer_write),
     .write_half  (lanes_buffer_half),
+    .read_request(read_buffer_request),
     .read_grant  (buffer_read_grant),
     .read_half   (read_buffer_half),
     .access_valid(u_buffer.grant_r1),

@@ -10,6 +10,7 @@ module mrs_ingest_half_read_chk (
     input mrs_pkg::half_state_t [1:0] half_state,
     input logic                       write_valid,
     input logic                       write_half,
+    input logic                 [1:0] read_request,
     input logic                 [1:0] read_grant,
     input logic                 [1:0] read_half,
     input logic                 [1:0] access_valid,
@@ -30,6 +31,17 @@ module mrs_ingest_half_read_chk (
 
   localparam int unsigned NumPorts = 2;
 
+  logic [NumPorts-1:0] refused_q;
+
+  // Remember the ports that lost a bank conflict
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_q <= '0;
+    end else begin
+      refused_q <= read_request & ~read_grant;
+    end
+  end
+
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     // Check that a read is granted only in the reading state of its half
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
@@ -49,6 +61,19 @@ module mrs_ingest_half_read_chk (
       $error(
           "mrs_ingest_half_read_chk: half %0d written during a read of port %0d", write_half, port
       );
+
+    // Check that a port refused a bank is granted in the next cycle it asks,
+    // counter form
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        !(refused_q[port] && read_request[port] && !read_grant[port]))
+    else $error("mrs_ingest_half_read_chk: port %0d refused two cycles in a row", port);
+
+`ifndef FORMAL
+    // Check the same bound, sequence form
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        read_request[port] && !read_grant[port] |=> !read_request[port] || read_grant[port])
+    else $error("mrs_ingest_half_read_chk: port %0d refused two cycles in a row", port);
+`endif
   end
 
 endmodule
