@@ -1,14 +1,14 @@
 # Chirp-buffer halves written only while writing
 
-# Bounded proof of 96 steps from reset. abc pdr did not close the unbounded
-# proof in the time it was given.
+# Unbounded proof by k-induction over 4 steps, with the helper invariants
+# asserted in the harness
 
 [options]
-mode bmc
-depth 96
+mode prove
+depth 4
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D FORMAL --top mrs_ingest_half_writes_fv rtl/pkg/mrs_pkg.sv rtl/common/mrs_fifo.sv rtl/common/mrs_secded_enc.sv rtl/common/mrs_secded_dec.sv ram.sv rtl/ingest/mrs_ingest_front.sv rtl/ingest/mrs_ingest_lanes.sv rtl/ingest/mrs_ingest_blank.sv rtl/ingest/mrs_ingest_buffer.sv rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_jobs.sv rtl/ingest/mrs_ingest.sv rtl/checkers/mrs_ingest_half_write_chk.sv harness.sv

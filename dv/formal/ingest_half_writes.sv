@@ -24,14 +24,17 @@ module mrs_ingest_half_writes_fv (
 
   import mrs_pkg::*;
 
-  // Small largest transform and small frames
-  localparam int unsigned MaxSize = 16;
-  localparam int unsigned LogMaxSize = $clog2(MaxSize);
+  // Profile limits of the interface chapter
   localparam int unsigned MinLogSize = 3;
-  localparam int unsigned MaxTxSlots = 2;
-  localparam int unsigned MaxLogLoops = 1;
-  localparam int unsigned MaxGroup = 2;
+  localparam int unsigned MaxTxSlots = 12;
+  localparam int unsigned MaxLogLoops = 9;
+  localparam int unsigned NumHalves = 2;
   localparam int unsigned NumPipelines = 2;
+  localparam int unsigned PassStages = 7;
+  localparam int unsigned PassSpacing = MinValidSpacing;
+  localparam int unsigned FlushPasses = 3;
+  localparam int unsigned DrainCycles = 47;
+  localparam int unsigned LatencyWidth = 7;
 
   // Hold reset for the first cycle only
   bit   boot_q = 1'b0;
@@ -48,17 +51,16 @@ module mrs_ingest_half_writes_fv (
   sample_t [NumPipelines-1:0] data;
   logic [NumPipelines-1:0] data_last;
 
-  // Keep every frame descriptor small, with any lane mask
+  // Keep every frame descriptor within the profile limits, any lane mask
   for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_slot
     logic size_legal;
     logic frame_legal;
 
     assign size_legal = seq_frames[slot].range_size >= size_code_t'(MinLogSize) &&
-        seq_frames[slot].range_size <= size_code_t'(LogMaxSize);
+        seq_frames[slot].range_size <= size_code_t'(LogMaxFftSize);
     assign frame_legal = seq_frames[slot].tx_slots != '0 &&
         seq_frames[slot].tx_slots <= TxSlotWidth'(MaxTxSlots) &&
-        seq_frames[slot].log_loops <= 4'(MaxLogLoops) && seq_frames[slot].group_chirps != '0 &&
-        seq_frames[slot].group_chirps <= 12'(MaxGroup);
+        seq_frames[slot].log_loops <= 4'(MaxLogLoops) && seq_frames[slot].group_chirps != '0;
 
     always_comb begin
       assume (size_legal);
@@ -127,22 +129,137 @@ module mrs_ingest_half_writes_fv (
       .seq_ing_data1_ready  (data_ready[1])
   );
 
+  // Helper invariants for the induction. Every pass on its way to the chirp
+  // buffer names a half in its writing state, and when that half has closed,
+  // its drain outlasts the cycles left until the last write of the pass.
+  half_state_t [NumHalves-1:0] half_state;
+  logic [NumHalves-1:0][5:0] drain;
+
+  assign half_state = u_ingest.u_jobs.state_q;
+  assign drain = u_ingest.u_jobs.drain_q;
+
+  function automatic logic pass_owned(input logic half, input logic [LatencyWidth-1:0] left);
+    return half_state[half] == HalfWriting && (drain[half] == '0 || drain[half] > 6'(left));
+  endfunction
+
+  function automatic logic [LatencyWidth-1:0] pair_last(input logic [4:0] lane_count);
+    return LatencyWidth'(3'((lane_count - 1'b1) >> 1));
+  endfunction
+
+  // Check the halves that no pass can use
+  for (genvar half = 0; half < NumHalves; half++) begin : g_half_inv
+    logic drain_owned;
+
+    assign drain_owned = drain[half] == '0 || half_state[half] == HalfWriting;
+
+    always_comb begin
+      if (rst_n) begin
+        assert (drain_owned);
+      end
+    end
+  end
+
+  // Check the open group and the chirp in progress
+  logic group_owned;
+  logic group_last_half;
+  logic chirp_owned;
+
+  assign group_owned = !u_ingest.u_front.group_has_half_q ||
+      (half_state[u_ingest.u_front.group_half_q] == HalfWriting &&
+       drain[u_ingest.u_front.group_half_q] == '0);
+  assign group_last_half = !u_ingest.u_front.group_has_half_q ||
+      u_ingest.u_front.group_half_q == u_ingest.u_front.last_half_q;
+  assign chirp_owned = !u_ingest.u_front.chirp_active_q ||
+      u_ingest.u_front.chirp_cause_q != '0 || u_ingest.u_front.group_has_half_q;
+
+  // Check the look-ahead stages and the flush
+  logic s1_owned;
+  logic s2_owned;
+  logic flush_owned;
+  logic [LatencyWidth-1:0] s1_left;
+  logic [LatencyWidth-1:0] s2_left;
+  logic [LatencyWidth-1:0] flush_left;
+
+  assign s2_left = pair_last(
+      u_ingest.u_blank.pass_s2.lane_count
+  ) + LatencyWidth
+      '(u_ingest.u_blank.last_s2 ? FlushPasses * PassSpacing + PassStages + 1 : PassStages + 1);
+  assign s1_left = pair_last(
+      u_ingest.u_blank.pass_s1.lane_count
+  ) + LatencyWidth
+      '(u_ingest.u_blank.last_s1 ? FlushPasses * PassSpacing + PassStages + 2 : PassStages + 2);
+  assign flush_left = pair_last(
+      u_ingest.u_blank.flush_pass_q.lane_count
+  ) + LatencyWidth'(u_ingest.u_blank.flush_wait_q) +
+      LatencyWidth'(u_ingest.u_blank.flush_left_q - 1'b1) * LatencyWidth'(PassSpacing) +
+      LatencyWidth'(PassStages + 1);
+  assign s1_owned = !u_ingest.u_blank.take_s1 || pass_owned(u_ingest.u_blank.pass_s1.half, s1_left);
+  assign s2_owned = !u_ingest.u_blank.take_s2 || pass_owned(u_ingest.u_blank.pass_s2.half, s2_left);
+  assign flush_owned = u_ingest.u_blank.flush_left_q == '0 || pass_owned(
+      u_ingest.u_blank.flush_pass_q.half, flush_left
+  );
+
+  // Check the lane engine and its pair stages
+  logic engine_owned;
+  logic [PassStages-1:0] stage_valid;
+  logic [PassStages-1:0] stage_half;
+  logic [PassStages-1:0] stage_owned;
+
+  assign engine_owned = !u_ingest.u_lanes.engine_active_q || pass_owned(
+      u_ingest.u_lanes.engine_half_q,
+      LatencyWidth'(3'(u_ingest.u_lanes.engine_pair_last_q -
+                                  u_ingest.u_lanes.engine_pair_q)) + LatencyWidth'(PassStages)
+  );
+  assign stage_valid = {
+    u_ingest.u_lanes.valid_p7,
+    u_ingest.u_lanes.valid_p6,
+    u_ingest.u_lanes.valid_p5,
+    u_ingest.u_lanes.valid_p4,
+    u_ingest.u_lanes.valid_p3,
+    u_ingest.u_lanes.valid_p2,
+    u_ingest.u_lanes.valid_p1
+  };
+  assign stage_half = {
+    u_ingest.u_lanes.place_p7.half,
+    u_ingest.u_lanes.place_p6.half,
+    u_ingest.u_lanes.place_p5.half,
+    u_ingest.u_lanes.place_p4.half,
+    u_ingest.u_lanes.place_p3.half,
+    u_ingest.u_lanes.place_p2.half,
+    u_ingest.u_lanes.half_p1
+  };
+  for (genvar stage = 0; stage < PassStages; stage++) begin : g_stage
+    assign stage_owned[stage] = !stage_valid[stage] || pass_owned(
+        stage_half[stage], LatencyWidth'(PassStages - 1 - stage)
+    );
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (group_owned);
+      assert (group_last_half);
+      assert (chirp_owned);
+      assert (s1_owned);
+      assert (s2_owned);
+      assert (flush_owned);
+      assert (engine_owned);
+      assert (&stage_owned);
+    end
+  end
+
   // Reach a write after its half closed, the close of a half on a stored
-  // chirp and a write 40 cycles after a close, which only a blanking flush
-  // makes. Run the file in cover mode to see them. The drain is the one of
-  // the shipped build.
-  localparam int unsigned DrainCycles = 47;
+  // chirp, a write 40 cycles after a close, which only a blanking flush
+  // makes, and a closed half that is freed and acquired again
   localparam int unsigned FlushDelay = 40;
 
   logic late_write;
   logic stored_close;
   logic flush_write;
 
-  assign late_write = u_ingest.lanes_buffer_write &&
-      u_ingest.u_jobs.drain_q[u_ingest.lanes_buffer_half] != '0;
+  assign late_write = u_ingest.lanes_buffer_write && drain[u_ingest.lanes_buffer_half] != '0;
   assign stored_close = u_ingest.front_jobs_close && u_ingest.front_jobs_record;
   assign flush_write = late_write &&
-      u_ingest.u_jobs.drain_q[u_ingest.lanes_buffer_half] <= DrainCycles - FlushDelay;
+      drain[u_ingest.lanes_buffer_half] <= 6'(DrainCycles - FlushDelay);
 
   always_comb begin
     cover (late_write);
