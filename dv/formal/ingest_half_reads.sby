@@ -1,17 +1,17 @@
 # Chirp-buffer halves read only while reading and never written during a read
 
-# Bounded proof of 30 steps from reset. abc pdr did not close the unbounded
-# proof in the time it was given.
+# Unbounded proof by k-induction over one step, with the helper invariants
+# asserted in the harness
 
 [options]
-mode bmc
-depth 30
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang -D FORMAL --top mrs_ingest_half_reads_fv rtl/pkg/mrs_pkg.sv rtl/common/mrs_fifo.sv rtl/common/mrs_secded_dec.sv ram.sv rtl/ingest/mrs_ingest_buffer.sv rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_jobs.sv rtl/sequencer/mrs_sequencer_jobs.sv rtl/sequencer/mrs_sequencer_input.sv rtl/checkers/mrs_ingest_half_read_chk.sv harness.sv
+read_slang -D FORMAL --top mrs_ingest_half_reads_fv rtl/pkg/mrs_pkg.sv rtl/common/mrs_fifo.sv rtl/common/mrs_secded_dec.sv ram.sv rtl/ingest/mrs_ingest_buffer.sv rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_jobs.sv rtl/sequencer/mrs_sequencer_jobs.sv rtl/sequencer/mrs_sequencer_input.sv rtl/checkers/mrs_ingest_half_read_chk.sv fifo_inv.sv harness.sv
 # Free the RAM read data before any optimisation, read_slang ties unassigned
 # variables to x
 setundef -undriven -anyseq
@@ -34,4 +34,5 @@ rtl/ingest/mrs_ingest_jobs.sv rtl/ingest/mrs_ingest_jobs.sv
 rtl/sequencer/mrs_sequencer_jobs.sv rtl/sequencer/mrs_sequencer_jobs.sv
 rtl/sequencer/mrs_sequencer_input.sv rtl/sequencer/mrs_sequencer_input.sv
 rtl/checkers/mrs_ingest_half_read_chk.sv rtl/checkers/mrs_ingest_half_read_chk.sv
+fifo_inv.sv dv/formal/ingest_fifo_inv.sv
 harness.sv dv/formal/ingest_half_reads.sv
