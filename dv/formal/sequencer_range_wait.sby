@@ -1,17 +1,17 @@
 # Range wait bound of a pipeline input engine
 
-# Bounded proof of 45 steps from reset. abc pdr did not close the unbounded
-# proof in the time it was given.
+# Unbounded proof by k-induction over 2 steps, with the helper invariants
+# asserted in the harness
 
 [options]
-mode bmc
-depth 45
+mode prove
+depth 2
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top mrs_sequencer_range_wait_fv rtl/pkg/mrs_pkg.sv rtl/common/mrs_fifo.sv rtl/common/mrs_secded_dec.sv ram.sv rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_buffer.sv rtl/sequencer/mrs_sequencer_input.sv rtl/checkers/mrs_sequencer_range_chk.sv harness.sv
+read_slang -D FORMAL --top mrs_sequencer_range_wait_fv rtl/pkg/mrs_pkg.sv rtl/common/mrs_fifo.sv rtl/common/mrs_secded_dec.sv ram.sv rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_buffer.sv rtl/sequencer/mrs_sequencer_input.sv rtl/checkers/mrs_sequencer_range_chk.sv fifo_inv.sv harness.sv
 # Free the RAM read data before any optimisation, read_slang ties unassigned
 # variables to x
 setundef -undriven -anyseq
@@ -32,4 +32,5 @@ rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_read.sv
 rtl/ingest/mrs_ingest_buffer.sv rtl/ingest/mrs_ingest_buffer.sv
 rtl/sequencer/mrs_sequencer_input.sv rtl/sequencer/mrs_sequencer_input.sv
 rtl/checkers/mrs_sequencer_range_chk.sv rtl/checkers/mrs_sequencer_range_chk.sv
+fifo_inv.sv dv/formal/ingest_fifo_inv.sv
 harness.sv dv/formal/sequencer_range_wait.sv

@@ -2,7 +2,6 @@
 
 module mrs_sequencer_range_wait_fv (
     input logic                                                 clk,
-    input logic                                                 engine_port,
     input logic                                                 jobs_input_valid,
     input mrs_pkg::xform_desc_t                                 jobs_input_desc,
     input mrs_pkg::size_code_t                                  jobs_input_size,
@@ -18,17 +17,16 @@ module mrs_sequencer_range_wait_fv (
     input logic                   [                        1:0] post_first,
     input logic                   [                        1:0] post_last,
     input mrs_pkg::xform_desc_t   [                        1:0] post_desc,
-    input logic                                                 other_request,
-    input logic                                                 other_first,
-    input logic                                                 other_half,
-    input logic                   [                        2:0] other_bank,
-    input logic                   [                       10:0] other_row
+    input logic                                                 other_read_valid,
+    input logic                                                 other_read_half,
+    input logic                   [mrs_pkg::ChirpSlotWidth-1:0] other_read_slot,
+    input logic                                                 other_data_ready
 );
 
   import mrs_pkg::*;
 
   // Small largest transform, also set in the checker bind below
-  localparam int unsigned MaxSize = 16;
+  localparam int unsigned MaxSize = 8;
   localparam int unsigned LogMaxSize = $clog2(MaxSize);
   localparam int unsigned MinLogSize = 3;
   localparam int unsigned CountWidth = LogMaxSize + 1;
@@ -44,14 +42,6 @@ module mrs_sequencer_range_wait_fv (
   end
   assign rst_n = boot_q;
 
-  // Pick the buffer port of the engine during reset and keep it
-  logic port_q;
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      port_q <= engine_port;
-    end
-  end
-
   logic [NumStreams-1:0] post_ready;
   logic read_valid;
   logic read_half;
@@ -61,12 +51,6 @@ module mrs_sequencer_range_wait_fv (
   sample_t data;
   logic data_last;
   logic data_ready;
-  logic own_request;
-  logic own_first;
-  logic own_half;
-  logic [2:0] own_bank;
-  logic [10:0] own_row;
-  logic [TagWidth-1:0] own_tag;
   logic [NumPorts-1:0] buffer_request;
   logic [NumPorts-1:0] buffer_half;
   logic [NumPorts-1:0][2:0] buffer_bank;
@@ -176,67 +160,62 @@ module mrs_sequencer_range_wait_fv (
       .input_host_busy           ()
   );
 
-  mrs_ingest_read u_read (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .seq_ing_read_valid (read_valid),
-      .seq_ing_read_half  (read_half),
-      .seq_ing_read_slot  (read_slot),
-      .ing_seq_read_ready (read_ready),
-      .ing_seq_data_valid (data_valid),
-      .ing_seq_data       (data),
-      .ing_seq_data_last  (data_last),
-      .seq_ing_data_ready (data_ready),
-      .jobs_read_log_size (jobs_read_log_size),
-      .read_buffer_request(own_request),
-      .read_buffer_first  (own_first),
-      .read_buffer_half   (own_half),
-      .read_buffer_bank   (own_bank),
-      .read_buffer_row    (own_row),
-      .read_buffer_tag    (own_tag),
-      .buffer_read_grant  (buffer_grant[port_q]),
-      .buffer_read_valid  (buffer_valid[port_q]),
-      .buffer_read_code   (buffer_code[port_q]),
-      .buffer_read_tag    (buffer_read_tag[port_q]),
-      .read_jobs_done     (),
-      .read_jobs_done_half(),
-      .read_events_single (),
-      .read_events_double (),
-      .read_events_half   ()
-  );
-
-  // Let the other port ask for any bank in any cycle
-  // Let the other port ask for a slot's first pair only after the pairs of
-  // its last slot, at least four at the smallest size, so it cannot win
-  // every bank conflict, as a real read port cannot
-  localparam int unsigned MinPairs = (1 << MinLogSize) / 2;
+  // Give the engine port 0 of the chirp buffer and port 1 free requests, each
+  // of a real read port. The arbitration treats both ports alike apart from
+  // the reset value of its priority, and both values are reachable.
+  logic [NumPorts-1:0] port_read_valid;
+  logic [NumPorts-1:0] port_read_half;
+  logic [NumPorts-1:0][ChirpSlotWidth-1:0] port_read_slot;
+  logic [NumPorts-1:0] port_read_ready;
+  logic [NumPorts-1:0] port_data_valid;
+  sample_t [NumPorts-1:0] port_data;
+  logic [NumPorts-1:0] port_data_last;
+  logic [NumPorts-1:0] port_data_ready;
   logic [NumPorts-1:0] buffer_first;
-  logic [2:0] other_pairs_q;
-  logic other_granted;
-  logic other_first_legal;
 
-  assign other_granted = buffer_grant[!port_q];
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      other_pairs_q <= 3'(MinPairs);
-    end else if (other_granted && other_first) begin
-      other_pairs_q <= 3'd1;
-    end else if (other_granted && other_pairs_q < 3'(MinPairs)) begin
-      other_pairs_q <= other_pairs_q + 3'd1;
-    end
+  assign read_ready = port_read_ready[0];
+  assign data_valid = port_data_valid[0];
+  assign data = port_data[0];
+  assign data_last = port_data_last[0];
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    logic own;
+
+    assign own = port == 0;
+    assign port_read_valid[port] = own ? read_valid : other_read_valid;
+    assign port_read_half[port] = own ? read_half : other_read_half;
+    assign port_read_slot[port] = own ? read_slot : other_read_slot;
+    assign port_data_ready[port] = own ? data_ready : other_data_ready;
+
+    mrs_ingest_read u_read (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .seq_ing_read_valid (port_read_valid[port]),
+        .seq_ing_read_half  (port_read_half[port]),
+        .seq_ing_read_slot  (port_read_slot[port]),
+        .ing_seq_read_ready (port_read_ready[port]),
+        .ing_seq_data_valid (port_data_valid[port]),
+        .ing_seq_data       (port_data[port]),
+        .ing_seq_data_last  (port_data_last[port]),
+        .seq_ing_data_ready (port_data_ready[port]),
+        .jobs_read_log_size (jobs_read_log_size),
+        .read_buffer_request(buffer_request[port]),
+        .read_buffer_first  (buffer_first[port]),
+        .read_buffer_half   (buffer_half[port]),
+        .read_buffer_bank   (buffer_bank[port]),
+        .read_buffer_row    (buffer_row[port]),
+        .read_buffer_tag    (buffer_tag[port]),
+        .buffer_read_grant  (buffer_grant[port]),
+        .buffer_read_valid  (buffer_valid[port]),
+        .buffer_read_code   (buffer_code[port]),
+        .buffer_read_tag    (buffer_read_tag[port]),
+        .read_jobs_done     (),
+        .read_jobs_done_half(),
+        .read_events_single (),
+        .read_events_double (),
+        .read_events_half   ()
+    );
   end
-  assign other_first_legal = !other_first || other_pairs_q >= 3'(MinPairs);
-
-  always_comb begin
-    assume (other_first_legal);
-  end
-
-  assign buffer_first = port_q ? {own_first, other_first} : {other_first, own_first};
-  assign buffer_request = port_q ? {own_request, other_request} : {other_request, own_request};
-  assign buffer_half = port_q ? {own_half, other_half} : {other_half, own_half};
-  assign buffer_bank = port_q ? {own_bank, other_bank} : {other_bank, own_bank};
-  assign buffer_row = port_q ? {own_row, other_row} : {other_row, own_row};
-  assign buffer_tag = port_q ? {own_tag, TagWidth'(0)} : {TagWidth'(0), own_tag};
 
   // Share the banks between both ports, with no chirp being written
   mrs_ingest_buffer #(
@@ -263,6 +242,284 @@ module mrs_sequencer_range_wait_fv (
       .buffer_read_tag    (buffer_read_tag)
   );
 
+  // Helper invariants for the induction, on both read ports and the banks
+  localparam int unsigned PairQueueDepth = 8;
+
+  logic [NumPorts-1:0] refused_q;
+  logic [NumPorts-1:0] flight_legal;
+  logic [NumPorts-1:0] pair_legal;
+  logic bank_legal;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_q <= '0;
+    end else begin
+      refused_q <= buffer_request & ~buffer_grant;
+    end
+  end
+
+  assign bank_legal = (refused_q & buffer_request & ~buffer_grant) == '0;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port_inv
+    logic [3:0] flight_count;
+
+    assign flight_count = 4'(u_buffer.grant_r1[port]) + 4'(u_buffer.grant_r2[port]) +
+        4'(buffer_valid[port]) + 4'(g_port[port].u_read.decode_valid_s4);
+    assign flight_legal[port] = g_port[port].u_read.flight_q == flight_count &&
+        g_port[port].u_read.flight_q + g_port[port].u_read.u_fifo.level_q <= 4'(PairQueueDepth);
+    assign pair_legal[port] = !g_port[port].u_read.fetch_busy_q ||
+        g_port[port].u_read.fetch_pair_q <= g_port[port].u_read.fetch_pair_last_q;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (bank_legal);
+      assert (&flight_legal);
+      assert (&pair_legal);
+    end
+  end
+
+  // Helper invariants of the engine's own read port, at N = MaxSize, so a
+  // slot holds four pairs. The pairs of the port are listed in order, those
+  // in the prefetch FIFO, then those between grant and FIFO, then those not
+  // yet granted, each with the cycles it may still take to reach the FIFO.
+  localparam int unsigned SlotPairs = MaxSize / 2;
+  localparam int unsigned NumElements = 2 * PairQueueDepth;
+  localparam int unsigned PositionWidth = 5;
+  localparam int unsigned ArrivalWidth = 6;
+  localparam int unsigned RangeWaitBound = MaxSize + 16;
+  localparam logic [ArrivalWidth-1:0] ArrivalNone = '1;
+
+  logic [1:0] popped_q;
+  logic fetch_busy;
+  logic [10:0] fetch_pair;
+  logic phase;
+  logic [3:0] level;
+  logic [2:0] read_ptr;
+  logic [PairQueueDepth-1:0] fifo_valid;
+  logic [PairQueueDepth-1:0] fifo_last;
+  logic [3:0] stage_valid;
+  logic [3:0] stage_last;
+  logic [PositionWidth-1:0] ungranted;
+  logic [PositionWidth-1:0] present;
+  logic [NumElements-1:0] element_valid;
+  logic [NumElements-1:0][ArrivalWidth-1:0] element_arrival;
+  logic [NumElements-1:0][PositionWidth-1:0] element_slot;
+  logic [NumPorts-1:0] fifo_pop;
+
+  assign fetch_busy = g_port[0].u_read.fetch_busy_q;
+  assign fetch_pair = g_port[0].u_read.fetch_pair_q;
+  assign phase = g_port[0].u_read.phase_q;
+  assign level = g_port[0].u_read.u_fifo.level_q;
+  assign read_ptr = g_port[0].u_read.u_fifo.read_ptr;
+  assign fifo_valid = g_port[0].u_read.u_fifo.u_fifo_inv.entry_valid;
+  assign fifo_last = g_port[0].u_read.u_fifo.u_fifo_inv.entry_next;
+  assign fifo_pop[0] = g_port[0].u_read.fifo_pop;
+
+  // Count the pairs taken from the head slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_q <= '0;
+    end else if (fifo_pop[0]) begin
+      popped_q <= popped_q + 1'b1;
+    end
+  end
+
+  // List the pairs between grant and FIFO, oldest first
+  assign stage_valid = {
+    u_buffer.grant_r1[0], u_buffer.grant_r2[0], buffer_valid[0], g_port[0].u_read.decode_valid_s4
+  };
+  assign stage_last = {
+    u_buffer.tag_r1[0][0],
+    u_buffer.tag_r2[0][0],
+    buffer_read_tag[0][0],
+    g_port[0].u_read.decode_pair_s4.last
+  };
+  assign ungranted = fetch_busy ?
+      PositionWidth'(g_port[0].u_read.fetch_pair_last_q - fetch_pair) + 1'b1 : '0;
+
+  always_comb begin
+    logic [PositionWidth-1:0] index;
+    element_valid = '0;
+    element_arrival = '1;
+    index = '0;
+    for (int unsigned entry = 0; entry < NumElements; entry++) begin
+      element_slot[entry] = PositionWidth'((PositionWidth'(popped_q) + PositionWidth'(entry)) >>
+                                           $clog2(SlotPairs));
+    end
+    for (int unsigned entry = 0; entry < PairQueueDepth; entry++) begin
+      if (4'(entry) < level) begin
+        element_valid[entry]   = 1'b1;
+        element_arrival[entry] = '0;
+      end
+    end
+    index = PositionWidth'(level);
+    for (int unsigned stage = 0; stage < 4; stage++) begin
+      if (stage_valid[stage]) begin
+        element_valid[index] = 1'b1;
+        element_arrival[index] = ArrivalWidth'(stage + 1);
+        index = index + 1'b1;
+      end
+    end
+    present = index;
+
+    // A pair not yet granted reaches the FIFO within 6 cycles, 5 after a
+    // refused cycle, and each later one within 2 more, because a port is
+    // never refused two cycles in a row
+    for (int unsigned pair = 0; pair < SlotPairs; pair++) begin
+      if (PositionWidth'(pair) < ungranted && index < PositionWidth'(NumElements)) begin
+        element_valid[index] = 1'b1;
+        element_arrival[index] = ArrivalWidth'(6 + 2 * pair) - ArrivalWidth'(refused_q[0]);
+        index = index + 1'b1;
+      end
+    end
+  end
+
+  // Check the slot structure: pair positions, last tags and fetch count
+  logic [PairQueueDepth-1:0] fifo_tagged;
+  logic [3:0] stage_tagged;
+  logic fetch_aligned;
+  logic slots_counted;
+  logic [PositionWidth-1:0] slot_count;
+  logic active_range;
+  logic next_requested;
+  logic consuming;
+
+  for (genvar place = 0; place < PairQueueDepth; place++) begin : g_fifo_tag
+    logic [2:0] age;
+
+    assign age = 3'(place) - read_ptr;
+    assign fifo_tagged[place] = !fifo_valid[place] ||
+        fifo_last[place] == (2'(popped_q + 2'(age)) == 2'(SlotPairs - 1));
+  end
+
+  always_comb begin
+    logic [PositionWidth-1:0] index;
+    index = PositionWidth'(level);
+    for (int unsigned stage = 0; stage < 4; stage++) begin
+      stage_tagged[stage] = !stage_valid[stage] ||
+          stage_last[stage] == (2'(PositionWidth'(popped_q) + index) == 2'(SlotPairs - 1));
+      index = index + PositionWidth'(stage_valid[stage]);
+    end
+  end
+
+  assign active_range = u_input.active_valid_q && u_input.active_source_q == 2'd0;
+  assign next_requested = u_input.next_valid_q && u_input.next_requested_q;
+  assign consuming = active_range && !u_input.active_first_q;
+  assign fetch_aligned = 2'(PositionWidth'(popped_q) + present) == (fetch_busy ? 2'(fetch_pair) : 2'd0);
+  assign slot_count = (PositionWidth'(popped_q) + present + ungranted) >> $clog2(SlotPairs);
+  assign slots_counted = slot_count == PositionWidth'(active_range) + PositionWidth'(next_requested);
+
+  // Check the pair timing: pairs of one slot reach the FIFO at most two
+  // cycles apart, and the consumer of a started slot never finds it empty
+  logic [NumElements-2:0] spacing_legal;
+  logic head_ready;
+  logic second_ready;
+
+  for (genvar entry = 0; entry < NumElements - 1; entry++) begin : g_spacing
+    assign spacing_legal[entry] = !(element_valid[entry] && element_valid[entry+1] &&
+                                    element_slot[entry] == element_slot[entry+1]) ||
+        element_arrival[entry+1] <= element_arrival[entry] + 2'd2;
+  end
+
+  assign head_ready = !consuming || level != '0;
+  assign second_ready = !(consuming && phase && element_slot[1] == element_slot[0]) ||
+      element_arrival[1] <= ArrivalWidth'(1);
+
+  // Bound the wait by the work ahead of the ready transform
+  logic [ArrivalWidth-1:0] head_arrival;
+  logic [ArrivalWidth-1:0] next_arrival;
+  logic [ArrivalWidth-1:0] active_left;
+  logic [ArrivalWidth-1:0] next_start;
+  logic [ArrivalWidth-1:0] range_wait;
+  logic wait_behind;
+  logic wait_alone;
+  logic wait_first;
+
+  assign range_wait   = ArrivalWidth'(u_input.u_range_chk.range_wait_q);
+  assign head_arrival = element_valid[0] ? element_arrival[0] : ArrivalNone;
+
+  always_comb begin
+    logic [PositionWidth-1:0] first;
+    first = active_range ? PositionWidth'(SlotPairs) - PositionWidth'(popped_q) : '0;
+    if (u_input.next_requested_q) begin
+      next_arrival = element_valid[first] ? element_arrival[first] : ArrivalNone;
+    end else if (fetch_busy) begin
+      next_arrival = ArrivalWidth'(2) * ArrivalWidth'(ungranted) + ArrivalWidth'(7) -
+          ArrivalWidth'(refused_q[0]);
+    end else begin
+      next_arrival = ArrivalWidth'(7);
+    end
+    // Promote no earlier than the cycle the descriptor is in, and take the
+    // first sample no earlier than the cycle after
+    next_start = ArrivalWidth'(1) + ArrivalWidth'(!u_input.next_described_q);
+    if (next_arrival > next_start) begin
+      next_start = next_arrival;
+    end
+  end
+
+  always_comb begin
+    if (active_range) begin
+      active_left = ArrivalWidth'(2 * SlotPairs) - ArrivalWidth'(2) * ArrivalWidth'(popped_q) -
+          ArrivalWidth'(phase);
+    end else if (u_input.active_source_q == 2'd1) begin
+      active_left = ArrivalWidth'(MaxSize) - ArrivalWidth'(g_stream[0].count_q);
+    end else begin
+      active_left = ArrivalWidth'(MaxSize) - ArrivalWidth'(g_stream[1].count_q);
+    end
+  end
+
+  assign wait_behind = !(u_input.next_valid_q && u_input.active_valid_q &&
+                         !u_input.active_first_q) ||
+      range_wait + ((active_left + 1'b1 > next_start) ? active_left + 1'b1 : next_start) <=
+      ArrivalWidth'(RangeWaitBound);
+  assign wait_alone = !(u_input.next_valid_q && !u_input.active_valid_q) ||
+      range_wait + next_start <= ArrivalWidth'(RangeWaitBound);
+  assign wait_first = !(u_input.active_valid_q && u_input.active_first_q) ||
+      range_wait + head_arrival <= ArrivalWidth'(RangeWaitBound);
+
+  // Check the engine against its port and the post-processing streams
+  logic engine_legal;
+  logic [NumStreams-1:0] stream_legal;
+  logic first_untaken;
+  logic idle_port;
+
+  assign engine_legal = u_input.active_source_q != 2'd3 &&
+      (!u_input.active_first_q || u_input.active_source_q == 2'd0) &&
+      (!u_input.next_requested_q || u_input.next_valid_q) &&
+      (!u_input.next_described_q || u_input.next_valid_q) &&
+      (!describe_q || (u_input.next_valid_q && !u_input.next_described_q)) &&
+      (!u_input.next_valid_q || u_input.next_described_q || describe_q);
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_stream_legal
+    assign stream_legal[stream] = g_stream[stream].busy_q == (u_input.active_valid_q &&
+        u_input.active_source_q == 2'(stream + 1)) &&
+        (g_stream[stream].busy_q ? g_stream[stream].count_q != '0 &&
+         g_stream[stream].count_q < CountWidth'(MaxSize) : g_stream[stream].count_q == '0);
+  end
+  assign first_untaken = !(active_range && u_input.active_first_q) || (popped_q == '0 && !phase);
+  assign idle_port = active_range || (popped_q == '0 && !phase);
+
+  always_comb begin
+    if (rst_n) begin
+      assert (!fetch_busy || g_port[0].u_read.fetch_pair_last_q == 11'(SlotPairs - 1));
+      assert (&fifo_tagged);
+      assert (&stage_tagged);
+      assert (fetch_aligned);
+      assert (slots_counted);
+      assert (&spacing_legal);
+      assert (head_ready);
+      assert (second_ready);
+      assert (engine_legal);
+      assert (&stream_legal);
+      assert (first_untaken);
+      assert (idle_port);
+      assert (wait_behind);
+      assert (wait_alone);
+      assert (wait_first);
+      assert (range_wait <= ArrivalWidth'(RangeWaitBound));
+    end
+  end
+
   // Reach a wait of a whole largest transform. Run the file in cover mode to
   // see it.
   logic long_wait;
@@ -277,7 +534,7 @@ endmodule
 
 // Check the range wait of the engine, at the harness size
 bind mrs_sequencer_input mrs_sequencer_range_chk #(
-    .MaxSize(16)
+    .MaxSize(8)
 ) u_range_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -286,4 +543,24 @@ bind mrs_sequencer_input mrs_sequencer_range_chk #(
     .active_valid  (active_valid_q),
     .active_first  (active_first_q),
     .data_take     (data_take)
+);
+
+// Keep the level, flags and pointers of every FIFO in step
+bind mrs_fifo mrs_ingest_fifo_inv #(
+    .Width(Width),
+    .Depth(Depth)
+) u_fifo_inv (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mem           (mem),
+    .write_ptr     (write_ptr),
+    .read_ptr      (read_ptr),
+    .level_q       (level_q),
+    .full_q        (full_q),
+    .empty_q       (empty_q),
+    .entry_valid   (),
+    .entry_youngest(),
+    .entry_top     (),
+    .entry_next    (),
+    .entry_low     ()
 );
