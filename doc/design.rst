@@ -203,9 +203,12 @@ engine. It counts the advancing cycles of a ready range transform and must
 never pass the largest transform plus the 16-cycle input path. The sequence
 form of the same bound sits beside it and runs in simulation only.
 
-The harness holds one input engine, its chirp-buffer read port and the chirp
-buffer, at a largest transform of 16 points, so the bound is 32 advancing
-cycles. The following are left free in every cycle, within the limits given:
+The harness holds one input engine, its chirp-buffer read port on port 0 of
+the chirp buffer and a second read port on port 1, so the bank arbitration is
+the real one, with a slot's first pair winning a conflict. The largest
+transform is 8 points, so the bound is 24 advancing cycles, and every range
+slot has 8 points (four pairs). The following are left free in every cycle,
+within the limits given:
 
 .. list-table::
    :header-rows: 1
@@ -214,33 +217,49 @@ cycles. The following are left free in every cycle, within the limits given:
      - Limits
    * - Range transforms offered to the engine, with any half and slot
      - none
-   * - Chirp size of each half
-     - 8 or 16 points
    * - Pipeline advance, aborted frames, frame descriptors
      - none
    * - Doppler and angle streams
-     - once started, a transform is offered without a gap and ends within 16
+     - once started, a transform is offered without a gap and ends within 8
        samples
-   * - Requests of the other read port, any half, bank and row
-     - a first pair of a slot at most once per four pairs granted to that
-       port, as a real port steps through a slot of at least 8 points
+   * - Read requests of the second port, any half and slot, and the readiness
+       of its consumer
+     - none
    * - A range transform's descriptor
      - given in the cycle after the transform is taken, as the job queue
        gives it
    * - Chirp-buffer read data
      - none
 
-The engine's read port sits on either port of the chirp buffer, chosen freely
-at reset, and the other port is replaced by free requests, so every pattern of
-bank conflicts and either arbitration priority is covered. Without the limit
-on its first pairs, the other port could win every conflict, which no real
-port can do. The proof is bounded: no assertion fails within 45
-cycles of reset. An unbounded proof with ``abc pdr`` did not close. Because a
-wait must start by cycle 12 to pass the bound within 45 cycles, the proof
-covers only the waits that begin early after reset. A cover run of the same
-harness reaches a wait of 16 advancing cycles at cycle 24, but a run with the
-bound lowered to 24 cycles found no failure within 41 cycles either, so the
-longest waits may lie beyond the depth.
+The proof is unbounded. It uses k-induction over 2 cycles with the
+``smtbmc`` engine and yices, so the bound holds for waits that begin in any
+reachable state. The harness asserts the helper invariants that the
+induction needs, and they are proved with the bound:
+
+* no read port is refused a bank two cycles in a row, the same property as
+  the bank wait of the ingest chapter,
+* the level, flags and pointers of every FIFO agree, and each read port
+  counts its pairs in flight,
+* the pairs of the engine's port sit in slots of four, with the last tag on
+  every fourth pair and the fetch counter in step with the pairs already
+  granted, and the port holds exactly the slots of the engine's active range
+  transform and of its requested next one,
+* the states of the engine agree with its port and with the Doppler and
+  angle streams,
+* pairs of one slot reach the prefetch FIFO at most two cycles apart, and a
+  slot whose first sample has been taken never finds the FIFO empty,
+* the wait counter plus the work ahead of the ready transform stays within
+  the bound. The work ahead is the samples left of the transform in front of
+  it, the cycles until the first pair of its own slot can reach the FIFO, and
+  the cycle that its descriptor may still need.
+
+The proof leaves out range slots of 16 points or more. With 8-point slots,
+the slots of the active and the next range transform fit in the prefetch
+FIFO together. With larger slots, the fetch of the next slot waits for room
+in the FIFO, and that case, like range transforms of different sizes back to
+back, is covered only by the range wait checker in simulation. Run once on a
+copy of the chirp buffer whose arbitration leaves the priority with the port
+that won, the proof fails, as it should.
 
 FFT pipeline and reorder
 ------------------------

@@ -171,8 +171,10 @@ Formal check of chirp-buffer ownership
 A half of the chirp buffer is never written while it is being read. A half
 is being read from the cycle a read port is granted one of its pairs to the
 cycle the banks are accessed for it, and a write in that cycle would take the
-bank from the read. Three one-expression assertions state the rule and are
-bound to the ingest in every simulation:
+bank from the read. Three one-expression assertions state the rule, and a
+fourth bounds the wait of a read port at the bank arbitration, in which the
+first pair of a slot wins a conflict and otherwise the port that waited last.
+All four are bound to the ingest in every simulation:
 
 .. list-table::
    :header-rows: 1
@@ -185,10 +187,16 @@ bound to the ingest in every simulation:
      - every read grant is for a half in the reading state
    * - ``mrs_ingest_half_read_chk``
      - no bank access of a read port meets a write of the same half
+   * - ``mrs_ingest_half_read_chk``
+     - a read port refused a bank is granted in the next cycle in which it
+       asks, so no port is refused two cycles in a row
 
-SymbiYosys checks them on two harnesses in ``dv/formal``, run by
-``make formal``. Both proofs are bounded, because ``abc pdr`` did not close
-the unbounded proofs.
+SymbiYosys proves them on two harnesses in ``dv/formal``, run by
+``make formal``. Both proofs are unbounded. They use k-induction with the
+``smtbmc`` engine and yices, and each harness asserts the helper invariants
+that make the assertions inductive. The helpers are proved together with the
+assertions, so the proofs hold in every reachable state and not only in the
+first cycles after reset.
 
 .. list-table::
    :header-rows: 1
@@ -196,44 +204,53 @@ the unbounded proofs.
    * - Proof
      - Checks
      - Harness
-     - Depth
+     - Induction depth
    * - ``ingest_half_writes``
      - write assertion
      - the whole ingest
-     - 96 cycles
+     - 4 cycles
    * - ``ingest_half_reads``
-     - both read assertions
+     - both read assertions and the bank wait
      - the halves and the job queue, the chirp buffer, both read ports, the
-       sequencer range queue and both input engines
-     - 30 cycles
+       sequencer range queue and both input engines with their Doppler and
+       angle streams
+     - 1 cycle
 
 The write proof leaves every input of the ingest free in every cycle: the
 front-end samples and strobes, ``END_FRAME``, the ECC injection, the window
 coefficients and the frame-start answer, which names one of the three slots.
 The sequencer side is free as well, so jobs are taken at any time and any
-half and slot is read. Every frame descriptor has N of 8 or 16, at most 2 TX
-slots, at most 2 loops and G of 1 or 2, with any lane mask. The chirp-buffer
-banks and the chirp records return free data.
-
-Note that the write proof does not reach the blanking flush of a full chirp
-followed by the end of its drain. The earliest half that closes on a stored
-chirp closes at cycle 64, and its drain ends 47 cycles later, past the
-depth. The proof does reach groups that close before a full chirp is stored,
-and the writes that follow such a close.
+half and slot is read. Every frame descriptor lies within the profile limits
+of the interface chapter (N of 8 to 4,096, 1 to 12 TX slots, ``LOG_LOOPS`` up
+to 9 and G not 0), with any lane mask. The chirp-buffer banks and the chirp
+records return free data. The helper invariants follow every pass of the
+blanking look-ahead on its way to the buffer, through the look-ahead stages,
+the flush, the lane engine and its seven pair stages. Each pass names a half
+in the writing state, and once that half has closed, its drain counter is
+larger than the cycles left until the last write of the pass. The last write
+of a chirp comes at most 41 cycles after its Nth valid, against a drain of 47
+cycles. The open group of the front end holds its half in the writing state
+with no drain running.
 
 The read proof replaces the front end with free acquire, record and close
 strobes that keep the front end's rules. Only a free half is acquired, only
 the open group of a half records and closes, and a close counts the record of
-its own cycle. A group holds at most 2 chirps of up to 2 lanes, with N of 8
-or 16. The writes are free but go only to a half in its writing state, which
-is the write proof's assertion. The drain is shortened to 2 cycles through
-the ``DrainCycles`` parameter of ``mrs_ingest_jobs`` (47 in the shipped
-build), so that within 30 cycles a half is filled, read, freed and acquired
-again. Both input engines run with no Doppler or angle stream, and the free
-pipeline advance and aborted frames give every pattern in which a range
-transform takes its samples.
+its own cycle. A group holds up to 2,048 chirps of 1 to 16 lanes, with N of 8
+to 4,096, and the drain is the shipped 47 cycles. The writes are free but go
+only to a half in its writing state, which the write proof shows for the
+whole ingest. Both input engines take free Doppler and angle streams, and the
+pipeline advance, the aborted frames and the frame descriptors are free. In
+the helper invariants, every range job of a half that has been taken and not
+yet read to its last sample holds exactly one token: in the sequencer queue,
+in an engine that has not yet requested its slot, in a read port that still
+fetches it, or as the last pair of its slot on its way to the consumer. The
+counts of jobs taken and slots read of a half differ by its tokens, so a half
+with a token is never freed. Further helpers keep the level, flags and
+pointers of every FIFO in step, count the pairs in flight of each read port
+and order the records of the job emitter.
 
-Cover runs of the same harnesses, with ``mode cover`` and the ``smtbmc``
-engine, show that the proofs reach the cases that matter: a write of one half during a read of the other at cycle 11, a half
-acquired again after it was read and freed at cycle 25, and a write after its
-half closed at cycle 42.
+Because the proofs are unbounded, they take in a whole chirp, its full drain,
+the hand-over of its half to the read side and the release of the half. Each
+proof was also run once on a copy of the RTL with a deliberate fault, and
+failed as it should: the write proof with a drain of 40 cycles, and the read
+proof with a half freed before its slots were read.

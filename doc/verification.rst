@@ -36,15 +36,20 @@ wait in the design chapter.
      - 8-point transforms, bounded at 34 cycles (first transform only)
    * - A chirp-buffer half is written only while it is being filled
      - ``ingest_half_writes``
-     - N of 8 or 16, bounded at 96 cycles
+     - every profile within the limits, unbounded (k-induction)
    * - A read is granted only for a half that is being read, and no read
        meets a write to the same half
      - ``ingest_half_reads``
-     - two chirps of up to two lanes, bounded at 30 cycles
+     - every profile within the limits, unbounded (k-induction)
+   * - A read port refused a chirp-buffer bank is granted in the next cycle
+       in which it asks
+     - ``ingest_half_reads``, and as a helper in ``sequencer_range_wait``
+     - every profile within the limits, unbounded (k-induction)
    * - A ready range job is taken within the largest transform plus 16
        advancing cycles
      - ``sequencer_range_wait``
-     - 16-point largest transform, bounded at 45 cycles
+     - 8-point range slots, Doppler and angle transforms of up to 8 samples,
+       unbounded (k-induction)
 
 Make targets
 ------------
