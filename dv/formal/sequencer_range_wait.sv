@@ -26,9 +26,8 @@ module mrs_sequencer_range_wait_fv (
   import mrs_pkg::*;
 
   // Small largest transform, also set in the checker bind below
-  localparam int unsigned MaxSize = 8;
+  localparam int unsigned MaxSize = 16;
   localparam int unsigned LogMaxSize = $clog2(MaxSize);
-  localparam int unsigned MinLogSize = 3;
   localparam int unsigned CountWidth = LogMaxSize + 1;
   localparam int unsigned NumStreams = 2;
   localparam int unsigned NumPorts = 2;
@@ -61,12 +60,11 @@ module mrs_sequencer_range_wait_fv (
   logic [NumPorts-1:0][1:0][EccWordWidth-1:0] buffer_code;
   logic [NumPorts-1:0][TagWidth-1:0] buffer_read_tag;
 
-  // Keep the chirp size of both halves within the small largest transform
+  // Give every range slot the size of the small largest transform
   for (genvar half = 0; half < 2; half++) begin : g_half
     logic size_legal;
 
-    assign size_legal = jobs_read_log_size[half] >= size_code_t'(MinLogSize) &&
-        jobs_read_log_size[half] <= size_code_t'(LogMaxSize);
+    assign size_legal = jobs_read_log_size[half] == size_code_t'(LogMaxSize);
 
     always_comb begin
       assume (size_legal);
@@ -279,18 +277,19 @@ module mrs_sequencer_range_wait_fv (
     end
   end
 
-  // Helper invariants of the engine's own read port, at N = MaxSize, so a
-  // slot holds four pairs. The pairs of the port are listed in order, those
+  // Helper invariants of the engine's own read port, with every slot of
+  // SlotPairs pairs. The pairs of the port are listed in order, those
   // in the prefetch FIFO, then those between grant and FIFO, then those not
   // yet granted, each with the cycles it may still take to reach the FIFO.
   localparam int unsigned SlotPairs = MaxSize / 2;
-  localparam int unsigned NumElements = 2 * PairQueueDepth;
+  localparam int unsigned PoppedWidth = $clog2(SlotPairs);
+  localparam int unsigned NumElements = 3 * PairQueueDepth;
   localparam int unsigned PositionWidth = 5;
   localparam int unsigned ArrivalWidth = 6;
   localparam int unsigned RangeWaitBound = MaxSize + 16;
   localparam logic [ArrivalWidth-1:0] ArrivalNone = '1;
 
-  logic [1:0] popped_q;
+  logic [PoppedWidth-1:0] popped_q;
   logic fetch_busy;
   logic [10:0] fetch_pair;
   logic phase;
@@ -304,7 +303,8 @@ module mrs_sequencer_range_wait_fv (
   logic [PositionWidth-1:0] present;
   logic [NumElements-1:0] element_valid;
   logic [NumElements-1:0][ArrivalWidth-1:0] element_arrival;
-  logic [NumElements-1:0][PositionWidth-1:0] element_slot;
+  logic [NumElements-1:0] element_granted;
+  logic blocked;
   logic [NumPorts-1:0] fifo_pop;
 
   assign fetch_busy = g_port[0].u_read.fetch_busy_q;
@@ -341,15 +341,13 @@ module mrs_sequencer_range_wait_fv (
   always_comb begin
     logic [PositionWidth-1:0] index;
     element_valid = '0;
+    element_granted = '0;
     element_arrival = '1;
     index = '0;
-    for (int unsigned entry = 0; entry < NumElements; entry++) begin
-      element_slot[entry] = PositionWidth'((PositionWidth'(popped_q) + PositionWidth'(entry)) >>
-                                           $clog2(SlotPairs));
-    end
     for (int unsigned entry = 0; entry < PairQueueDepth; entry++) begin
       if (4'(entry) < level) begin
         element_valid[entry]   = 1'b1;
+        element_granted[entry] = 1'b1;
         element_arrival[entry] = '0;
       end
     end
@@ -357,6 +355,7 @@ module mrs_sequencer_range_wait_fv (
     for (int unsigned stage = 0; stage < 4; stage++) begin
       if (stage_valid[stage]) begin
         element_valid[index] = 1'b1;
+        element_granted[index] = 1'b1;
         element_arrival[index] = ArrivalWidth'(stage + 1);
         index = index + 1'b1;
       end
@@ -390,7 +389,8 @@ module mrs_sequencer_range_wait_fv (
 
     assign age = 3'(place) - read_ptr;
     assign fifo_tagged[place] = !fifo_valid[place] ||
-        fifo_last[place] == (2'(popped_q + 2'(age)) == 2'(SlotPairs - 1));
+        fifo_last[place] == (PoppedWidth'(popped_q + PoppedWidth'(age)) ==
+                             PoppedWidth'(SlotPairs - 1));
   end
 
   always_comb begin
@@ -398,7 +398,8 @@ module mrs_sequencer_range_wait_fv (
     index = PositionWidth'(level);
     for (int unsigned stage = 0; stage < 4; stage++) begin
       stage_tagged[stage] = !stage_valid[stage] ||
-          stage_last[stage] == (2'(PositionWidth'(popped_q) + index) == 2'(SlotPairs - 1));
+          stage_last[stage] == (PoppedWidth'(PositionWidth'(popped_q) + index) ==
+                                PoppedWidth'(SlotPairs - 1));
       index = index + PositionWidth'(stage_valid[stage]);
     end
   end
@@ -406,25 +407,44 @@ module mrs_sequencer_range_wait_fv (
   assign active_range = u_input.active_valid_q && u_input.active_source_q == 2'd0;
   assign next_requested = u_input.next_valid_q && u_input.next_requested_q;
   assign consuming = active_range && !u_input.active_first_q;
-  assign fetch_aligned = 2'(PositionWidth'(popped_q) + present) == (fetch_busy ? 2'(fetch_pair) : 2'd0);
+  assign fetch_aligned = PoppedWidth'(PositionWidth'(popped_q) + present) ==
+      (fetch_busy ? PoppedWidth'(fetch_pair) : '0);
   assign slot_count = (PositionWidth'(popped_q) + present + ungranted) >> $clog2(SlotPairs);
   assign slots_counted = slot_count == PositionWidth'(active_range) + PositionWidth'(next_requested);
 
-  // Check the pair timing: pairs of one slot reach the FIFO at most two
-  // cycles apart, and the consumer of a started slot never finds it empty
-  logic [NumElements-2:0] spacing_legal;
+  // Check the pair timing. Each pair of the head slot reaches the FIFO by
+  // the time the consumer needs it at full rate, counted from the first pair.
+  // The slot behind it meets the same rule from its own first pair, or from
+  // the end of the head slot if that is later, except a pair held back by a
+  // full FIFO, which is needed only once the head slot has been read. A slot
+  // whose first sample has been taken never finds the FIFO empty.
+  logic [NumElements-1:0] arrival_legal;
+  logic [PositionWidth-1:0] second_first;
+  logic [ArrivalWidth-1:0] second_start;
   logic head_ready;
-  logic second_ready;
 
-  for (genvar entry = 0; entry < NumElements - 1; entry++) begin : g_spacing
-    assign spacing_legal[entry] = !(element_valid[entry] && element_valid[entry+1] &&
-                                    element_slot[entry] == element_slot[entry+1]) ||
-        element_arrival[entry+1] <= element_arrival[entry] + 2'd2;
+  assign blocked = fetch_busy && g_port[0].u_read.flight_q + level >= 4'(PairQueueDepth);
+  assign second_first = PositionWidth'(SlotPairs) - PositionWidth'(popped_q);
+
+  always_comb begin
+    second_start = ArrivalWidth'(2) * ArrivalWidth'(second_first) - ArrivalWidth'(phase);
+    if (element_arrival[second_first] > second_start) begin
+      second_start = element_arrival[second_first];
+    end
+  end
+
+  assign arrival_legal[0] = 1'b1;
+  for (genvar entry = 1; entry < NumElements; entry++) begin : g_arrival
+    assign arrival_legal[entry] = !element_valid[entry] ||
+        (PositionWidth'(entry) < second_first ?
+         element_arrival[entry] + ArrivalWidth'(phase) <=
+         element_arrival[0] + ArrivalWidth'(2 * entry) :
+         PositionWidth'(entry) == second_first || (!element_granted[entry] && blocked) ||
+         element_arrival[entry] <= second_start +
+         ArrivalWidth'(2) * ArrivalWidth'(PositionWidth'(entry) - second_first));
   end
 
   assign head_ready = !consuming || level != '0;
-  assign second_ready = !(consuming && phase && element_slot[1] == element_slot[0]) ||
-      element_arrival[1] <= ArrivalWidth'(1);
 
   // Bound the wait by the work ahead of the ready transform
   logic [ArrivalWidth-1:0] head_arrival;
@@ -444,6 +464,9 @@ module mrs_sequencer_range_wait_fv (
     first = active_range ? PositionWidth'(SlotPairs) - PositionWidth'(popped_q) : '0;
     if (u_input.next_requested_q) begin
       next_arrival = element_valid[first] ? element_arrival[first] : ArrivalNone;
+      if (element_valid[first] && !element_granted[first] && blocked) begin
+        next_arrival = active_left;
+      end
     end else if (fetch_busy) begin
       next_arrival = ArrivalWidth'(2) * ArrivalWidth'(ungranted) + ArrivalWidth'(7) -
           ArrivalWidth'(refused_q[0]);
@@ -506,9 +529,8 @@ module mrs_sequencer_range_wait_fv (
       assert (&stage_tagged);
       assert (fetch_aligned);
       assert (slots_counted);
-      assert (&spacing_legal);
+      assert (&arrival_legal);
       assert (head_ready);
-      assert (second_ready);
       assert (engine_legal);
       assert (&stream_legal);
       assert (first_untaken);
@@ -534,7 +556,7 @@ endmodule
 
 // Check the range wait of the engine, at the harness size
 bind mrs_sequencer_input mrs_sequencer_range_chk #(
-    .MaxSize(8)
+    .MaxSize(16)
 ) u_range_chk (
     .clk           (clk),
     .rst_n         (rst_n),
