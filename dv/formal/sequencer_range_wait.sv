@@ -28,6 +28,7 @@ module mrs_sequencer_range_wait_fv (
   // Small largest transform, also set in the checker bind below
   localparam int unsigned MaxSize = 16;
   localparam int unsigned LogMaxSize = $clog2(MaxSize);
+  localparam int unsigned MinLogSize = 3;
   localparam int unsigned CountWidth = LogMaxSize + 1;
   localparam int unsigned NumStreams = 2;
   localparam int unsigned NumPorts = 2;
@@ -60,11 +61,12 @@ module mrs_sequencer_range_wait_fv (
   logic [NumPorts-1:0][1:0][EccWordWidth-1:0] buffer_code;
   logic [NumPorts-1:0][TagWidth-1:0] buffer_read_tag;
 
-  // Give every range slot the size of the small largest transform
+  // Keep the chirp size of both halves within the small largest transform
   for (genvar half = 0; half < 2; half++) begin : g_half
     logic size_legal;
 
-    assign size_legal = jobs_read_log_size[half] == size_code_t'(LogMaxSize);
+    assign size_legal = jobs_read_log_size[half] >= size_code_t'(MinLogSize) &&
+        jobs_read_log_size[half] <= size_code_t'(LogMaxSize);
 
     always_comb begin
       assume (size_legal);
@@ -277,12 +279,15 @@ module mrs_sequencer_range_wait_fv (
     end
   end
 
-  // Helper invariants of the engine's own read port, with every slot of
-  // SlotPairs pairs. The pairs of the port are listed in order, those
-  // in the prefetch FIFO, then those between grant and FIFO, then those not
-  // yet granted, each with the cycles it may still take to reach the FIFO.
+  // Helper invariants of the engine's own read port. The port holds the
+  // slots of the engine's active range transform and of its requested next
+  // one, whose sizes are kept here. The pairs of the port are listed in
+  // order, those in the prefetch FIFO, then those between grant and FIFO,
+  // then those not yet granted, each with the cycles it may still take to
+  // reach the FIFO.
   localparam int unsigned SlotPairs = MaxSize / 2;
-  localparam int unsigned PoppedWidth = $clog2(SlotPairs);
+  localparam int unsigned MinPairs = (1 << MinLogSize) / 2;
+  localparam int unsigned PoppedWidth = $clog2(SlotPairs) + 1;
   localparam int unsigned NumElements = 3 * PairQueueDepth;
   localparam int unsigned PositionWidth = 5;
   localparam int unsigned ArrivalWidth = 6;
@@ -316,14 +321,45 @@ module mrs_sequencer_range_wait_fv (
   assign fifo_last = g_port[0].u_read.u_fifo.u_fifo_inv.entry_next;
   assign fifo_pop[0] = g_port[0].u_read.fifo_pop;
 
-  // Count the pairs taken from the head slot
+  // Keep the size of every slot in the port and count the pairs taken from
+  // the oldest
+  logic [1:0] slots_q;
+  logic [1:0][PoppedWidth-1:0] slot_pairs_q;
+  logic slot_done;
+  logic slot_taken;
+  logic [PoppedWidth-1:0] taken_pairs;
+  logic [PoppedWidth-1:0] head_pairs;
+  logic [PoppedWidth-1:0] second_pairs;
+  logic [PoppedWidth-1:0] fetch_pairs;
+
+  assign slot_done   = fifo_pop[0] && g_port[0].u_read.fifo_head.last;
+  assign slot_taken  = g_port[0].u_read.request_accept;
+  assign taken_pairs = PoppedWidth'(1) << (g_port[0].u_read.request_log_size - 1'b1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       popped_q <= '0;
-    end else if (fifo_pop[0]) begin
-      popped_q <= popped_q + 1'b1;
+      slots_q <= '0;
+      slot_pairs_q <= '0;
+    end else begin
+      if (slot_done) begin
+        popped_q <= '0;
+      end else if (fifo_pop[0]) begin
+        popped_q <= popped_q + 1'b1;
+      end
+      slots_q <= slots_q - 2'(slot_done) + 2'(slot_taken);
+      if (slot_done) begin
+        slot_pairs_q[0] <= slot_pairs_q[1];
+      end
+      if (slot_taken) begin
+        slot_pairs_q[slots_q-2'(slot_done)] <= taken_pairs;
+      end
     end
   end
+
+  assign head_pairs = slot_pairs_q[0] - popped_q;
+  assign second_pairs = slots_q == 2'd2 ? slot_pairs_q[1] : '0;
+  assign fetch_pairs = slots_q == 2'd2 ? slot_pairs_q[1] : slot_pairs_q[0];
 
   // List the pairs between grant and FIFO, oldest first
   assign stage_valid = {
@@ -389,8 +425,9 @@ module mrs_sequencer_range_wait_fv (
 
     assign age = 3'(place) - read_ptr;
     assign fifo_tagged[place] = !fifo_valid[place] ||
-        fifo_last[place] == (PoppedWidth'(popped_q + PoppedWidth'(age)) ==
-                             PoppedWidth'(SlotPairs - 1));
+        fifo_last[place] == (PositionWidth'(age) + 1'b1 == PositionWidth'(head_pairs) ||
+                             PositionWidth'(age) + 1'b1 ==
+                             PositionWidth'(head_pairs) + PositionWidth'(second_pairs));
   end
 
   always_comb begin
@@ -398,8 +435,9 @@ module mrs_sequencer_range_wait_fv (
     index = PositionWidth'(level);
     for (int unsigned stage = 0; stage < 4; stage++) begin
       stage_tagged[stage] = !stage_valid[stage] ||
-          stage_last[stage] == (PoppedWidth'(PositionWidth'(popped_q) + index) ==
-                                PoppedWidth'(SlotPairs - 1));
+          stage_last[stage] == (index + 1'b1 == PositionWidth'(head_pairs) ||
+                                index + 1'b1 ==
+                                PositionWidth'(head_pairs) + PositionWidth'(second_pairs));
       index = index + PositionWidth'(stage_valid[stage]);
     end
   end
@@ -407,10 +445,18 @@ module mrs_sequencer_range_wait_fv (
   assign active_range = u_input.active_valid_q && u_input.active_source_q == 2'd0;
   assign next_requested = u_input.next_valid_q && u_input.next_requested_q;
   assign consuming = active_range && !u_input.active_first_q;
-  assign fetch_aligned = PoppedWidth'(PositionWidth'(popped_q) + present) ==
-      (fetch_busy ? PoppedWidth'(fetch_pair) : '0);
-  assign slot_count = (PositionWidth'(popped_q) + present + ungranted) >> $clog2(SlotPairs);
-  assign slots_counted = slot_count == PositionWidth'(active_range) + PositionWidth'(next_requested);
+  assign fetch_aligned = present + ungranted == (slots_q == '0 ? '0 :
+      PositionWidth'(head_pairs) + PositionWidth'(second_pairs)) &&
+      (!fetch_busy || (slots_q != '0 && g_port[0].u_read.fetch_pair_last_q ==
+                       11'(fetch_pairs) - 1'b1)) &&
+      (slots_q != 2'd2 || !fetch_busy || present >= PositionWidth'(head_pairs)) &&
+      (slots_q == '0 ? popped_q == '0 : popped_q < slot_pairs_q[0]);
+  assign slot_count = PositionWidth'(slots_q);
+  assign slots_counted = slot_count == PositionWidth'(active_range) + PositionWidth'(next_requested) &&
+      (slots_q == '0 || slot_pairs_q[0] == PoppedWidth'(MinPairs) ||
+       slot_pairs_q[0] == PoppedWidth'(SlotPairs)) &&
+      (slots_q != 2'd2 || slot_pairs_q[1] == PoppedWidth'(MinPairs) ||
+       slot_pairs_q[1] == PoppedWidth'(SlotPairs));
 
   // Check the pair timing. Each pair of the head slot reaches the FIFO by
   // the time the consumer needs it at full rate, counted from the first pair.
@@ -424,7 +470,7 @@ module mrs_sequencer_range_wait_fv (
   logic head_ready;
 
   assign blocked = fetch_busy && g_port[0].u_read.flight_q + level >= 4'(PairQueueDepth);
-  assign second_first = PositionWidth'(SlotPairs) - PositionWidth'(popped_q);
+  assign second_first = PositionWidth'(head_pairs);
 
   always_comb begin
     second_start = ArrivalWidth'(2) * ArrivalWidth'(second_first) - ArrivalWidth'(phase);
@@ -461,7 +507,7 @@ module mrs_sequencer_range_wait_fv (
 
   always_comb begin
     logic [PositionWidth-1:0] first;
-    first = active_range ? PositionWidth'(SlotPairs) - PositionWidth'(popped_q) : '0;
+    first = active_range ? PositionWidth'(head_pairs) : '0;
     if (u_input.next_requested_q) begin
       next_arrival = element_valid[first] ? element_arrival[first] : ArrivalNone;
       if (element_valid[first] && !element_granted[first] && blocked) begin
@@ -483,8 +529,7 @@ module mrs_sequencer_range_wait_fv (
 
   always_comb begin
     if (active_range) begin
-      active_left = ArrivalWidth'(2 * SlotPairs) - ArrivalWidth'(2) * ArrivalWidth'(popped_q) -
-          ArrivalWidth'(phase);
+      active_left = ArrivalWidth'(2) * ArrivalWidth'(head_pairs) - ArrivalWidth'(phase);
     end else if (u_input.active_source_q == 2'd1) begin
       active_left = ArrivalWidth'(MaxSize) - ArrivalWidth'(g_stream[0].count_q);
     end else begin
@@ -524,7 +569,6 @@ module mrs_sequencer_range_wait_fv (
 
   always_comb begin
     if (rst_n) begin
-      assert (!fetch_busy || g_port[0].u_read.fetch_pair_last_q == 11'(SlotPairs - 1));
       assert (&fifo_tagged);
       assert (&stage_tagged);
       assert (fetch_aligned);
