@@ -206,9 +206,8 @@ form of the same bound sits beside it and runs in simulation only.
 The harness holds one input engine, its chirp-buffer read port on port 0 of
 the chirp buffer and a second read port on port 1, so the bank arbitration is
 the real one, with a slot's first pair winning a conflict. The largest
-transform is 8 points, so the bound is 24 advancing cycles, and every range
-slot has 8 points (four pairs). The following are left free in every cycle,
-within the limits given:
+transform is 16 points, so the bound is 32 advancing cycles. The following
+are left free in every cycle, within the limits given:
 
 .. list-table::
    :header-rows: 1
@@ -217,10 +216,12 @@ within the limits given:
      - Limits
    * - Range transforms offered to the engine, with any half and slot
      - none
+   * - Chirp size of each half
+     - 8 or 16 points
    * - Pipeline advance, aborted frames, frame descriptors
      - none
    * - Doppler and angle streams
-     - once started, a transform is offered without a gap and ends within 8
+     - once started, a transform is offered without a gap and ends within 16
        samples
    * - Read requests of the second port, any half and slot, and the readiness
        of its consumer
@@ -236,30 +237,33 @@ The proof is unbounded. It uses k-induction over 2 cycles with the
 reachable state. The harness asserts the helper invariants that the
 induction needs, and they are proved with the bound:
 
-* no read port is refused a bank two cycles in a row, the same property as
-  the bank wait of the ingest chapter,
-* the level, flags and pointers of every FIFO agree, and each read port
-  counts its pairs in flight,
-* the pairs of the engine's port sit in slots of four, with the last tag on
-  every fourth pair and the fetch counter in step with the pairs already
-  granted, and the port holds exactly the slots of the engine's active range
-  transform and of its requested next one,
-* the states of the engine agree with its port and with the Doppler and
-  angle streams,
-* pairs of one slot reach the prefetch FIFO at most two cycles apart, and a
-  slot whose first sample has been taken never finds the FIFO empty,
-* the wait counter plus the work ahead of the ready transform stays within
+* No read port is refused a bank two cycles in a row, the same property as
+  the bank wait of the ingest chapter.
+* The level, flags and pointers of every FIFO agree, and each read port
+  counts its pairs in flight.
+* The engine's port holds exactly the slots of its active range transform
+  and of its requested next one, each of 4 or 8 pairs, with the last tag on
+  the last pair of each and the fetch counter in step with the pairs already
+  granted.
+* The states of the engine agree with its port and with the Doppler and
+  angle streams.
+* Each pair reaches the prefetch FIFO by the time the consumer needs it at
+  full rate, counted from the first pair of its slot, or for the next slot
+  from the end of the active one. A pair of the next slot that waits for
+  room in the FIFO is exempt until the active slot has been read. A slot
+  whose first sample has been taken never finds the FIFO empty.
+* The wait counter plus the work ahead of the ready transform stays within
   the bound. The work ahead is the samples left of the transform in front of
-  it, the cycles until the first pair of its own slot can reach the FIFO, and
+  it, the cycles until the first pair of its own slot can reach the FIFO and
   the cycle that its descriptor may still need.
 
-The proof leaves out range slots of 16 points or more. With 8-point slots,
-the slots of the active and the next range transform fit in the prefetch
-FIFO together. With larger slots, the fetch of the next slot waits for room
-in the FIFO, and that case, like range transforms of different sizes back to
-back, is covered only by the range wait checker in simulation. Run once on a
-copy of the chirp buffer whose arbitration leaves the priority with the port
-that won, the proof fails, as it should.
+The proof leaves out range slots of 32 points or more, which only the range
+wait checker covers, in simulation. With 16-point slots the fetch of the next
+slot already waits for room in the prefetch FIFO, as it does for every larger
+size. Run once on a copy of the chirp buffer whose arbitration leaves the
+priority with the port that won, and once on a copy of the input engine that
+starts a Doppler transform while a range transform is held, the proof fails,
+as it should.
 
 FFT pipeline and reorder
 ------------------------
