@@ -206,7 +206,7 @@ form of the same bound sits beside it and runs in simulation only.
 The harness holds one input engine, its chirp-buffer read port on port 0 of
 the chirp buffer and a second read port on port 1, so the bank arbitration is
 the real one, with a slot's first pair winning a conflict. The largest
-transform is 16 points, so the bound is 32 advancing cycles. The following
+transform is 32 points, so the bound is 48 advancing cycles. The following
 are left free in every cycle, within the limits given:
 
 .. list-table::
@@ -217,11 +217,11 @@ are left free in every cycle, within the limits given:
    * - Range transforms offered to the engine, with any half and slot
      - none
    * - Chirp size of each half
-     - 8 or 16 points
+     - 8, 16 or 32 points
    * - Pipeline advance, aborted frames, frame descriptors
      - none
    * - Doppler and angle streams
-     - once started, a transform is offered without a gap and ends within 16
+     - once started, a transform is offered without a gap and ends within 32
        samples
    * - Read requests of the second port, any half and slot, and the readiness
        of its consumer
@@ -242,25 +242,27 @@ induction needs, and they are proved with the bound:
 * The level, flags and pointers of every FIFO agree, and each read port
   counts its pairs in flight.
 * The engine's port holds exactly the slots of its active range transform
-  and of its requested next one, each of 4 or 8 pairs, with the last tag on
-  the last pair of each and the fetch counter in step with the pairs already
-  granted.
+  and of its requested next one, each of 4, 8 or 16 pairs, with the last tag
+  on the last pair of each and the fetch counter in step with the pairs
+  already granted.
 * The states of the engine agree with its port and with the Doppler and
   angle streams.
 * Each pair reaches the prefetch FIFO by the time the consumer needs it at
   full rate, counted from the first pair of its slot, or for the next slot
-  from the end of the active one. A pair of the next slot that waits for
-  room in the FIFO is exempt until the active slot has been read. A slot
-  whose first sample has been taken never finds the FIFO empty.
+  from the end of the active one. A pair that waits for room in the FIFO is
+  exempt, because the FIFO then holds at least eight pairs ahead of it. A
+  slot whose first sample has been taken never finds the FIFO empty.
 * The wait counter plus the work ahead of the ready transform stays within
   the bound. The work ahead is the samples left of the transform in front of
   it, the cycles until the first pair of its own slot can reach the FIFO and
   the cycle that its descriptor may still need.
 
-The proof leaves out range slots of 32 points or more, which only the range
-wait checker covers, in simulation. With 16-point slots the fetch of the next
-slot already waits for room in the prefetch FIFO, as it does for every larger
-size. Run once on a copy of the chirp buffer whose arbitration leaves the
+The proof leaves out range slots of 64 points or more, which only the range
+wait checker covers, in simulation. The sizes it takes in already show the
+ways in which the prefetch FIFO shapes a wait. Two 8-point slots fit in the
+FIFO together, the fetch of the next 16-point slot waits for room, and a
+32-point slot does not fit on its own, so even the fetch of the active slot
+waits for room, as it does at every larger size. Run once on a copy of the chirp buffer whose arbitration leaves the
 priority with the port that won, and once on a copy of the input engine that
 starts a Doppler transform while a range transform is held, the proof fails,
 as it should.

@@ -48,7 +48,7 @@ wait in the design chapter.
    * - A ready range job is taken within the largest transform plus 16
        advancing cycles
      - ``sequencer_range_wait``
-     - 8- and 16-point range slots, Doppler and angle transforms of up to 16
+     - 8- to 32-point range slots, Doppler and angle transforms of up to 32
        samples, unbounded (k-induction)
 
 Make targets

@@ -26,7 +26,7 @@ module mrs_sequencer_range_wait_fv (
   import mrs_pkg::*;
 
   // Small largest transform, also set in the checker bind below
-  localparam int unsigned MaxSize = 16;
+  localparam int unsigned MaxSize = 32;
   localparam int unsigned LogMaxSize = $clog2(MaxSize);
   localparam int unsigned MinLogSize = 3;
   localparam int unsigned CountWidth = LogMaxSize + 1;
@@ -288,9 +288,9 @@ module mrs_sequencer_range_wait_fv (
   localparam int unsigned SlotPairs = MaxSize / 2;
   localparam int unsigned MinPairs = (1 << MinLogSize) / 2;
   localparam int unsigned PoppedWidth = $clog2(SlotPairs) + 1;
-  localparam int unsigned NumElements = 3 * PairQueueDepth;
-  localparam int unsigned PositionWidth = 5;
-  localparam int unsigned ArrivalWidth = 6;
+  localparam int unsigned NumElements = PairQueueDepth + 4 + SlotPairs;
+  localparam int unsigned PositionWidth = 6;
+  localparam int unsigned ArrivalWidth = 7;
   localparam int unsigned RangeWaitBound = MaxSize + 16;
   localparam logic [ArrivalWidth-1:0] ArrivalNone = '1;
 
@@ -416,6 +416,7 @@ module mrs_sequencer_range_wait_fv (
   logic fetch_aligned;
   logic slots_counted;
   logic [PositionWidth-1:0] slot_count;
+  logic [1:0] slot_size_legal;
   logic active_range;
   logic next_requested;
   logic consuming;
@@ -452,11 +453,13 @@ module mrs_sequencer_range_wait_fv (
       (slots_q != 2'd2 || !fetch_busy || present >= PositionWidth'(head_pairs)) &&
       (slots_q == '0 ? popped_q == '0 : popped_q < slot_pairs_q[0]);
   assign slot_count = PositionWidth'(slots_q);
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot_size
+    assign slot_size_legal[slot] = slot_pairs_q[slot] >= PoppedWidth'(MinPairs) &&
+        slot_pairs_q[slot] <= PoppedWidth'(SlotPairs) &&
+        (slot_pairs_q[slot] & (slot_pairs_q[slot] - 1'b1)) == '0;
+  end
   assign slots_counted = slot_count == PositionWidth'(active_range) + PositionWidth'(next_requested) &&
-      (slots_q == '0 || slot_pairs_q[0] == PoppedWidth'(MinPairs) ||
-       slot_pairs_q[0] == PoppedWidth'(SlotPairs)) &&
-      (slots_q != 2'd2 || slot_pairs_q[1] == PoppedWidth'(MinPairs) ||
-       slot_pairs_q[1] == PoppedWidth'(SlotPairs));
+      (slots_q == '0 || slot_size_legal[0]) && (slots_q != 2'd2 || slot_size_legal[1]);
 
   // Check the pair timing. Each pair of the head slot reaches the FIFO by
   // the time the consumer needs it at full rate, counted from the first pair.
@@ -482,10 +485,10 @@ module mrs_sequencer_range_wait_fv (
   assign arrival_legal[0] = 1'b1;
   for (genvar entry = 1; entry < NumElements; entry++) begin : g_arrival
     assign arrival_legal[entry] = !element_valid[entry] ||
-        (PositionWidth'(entry) < second_first ?
+        (!element_granted[entry] && blocked) || (PositionWidth'(entry) < second_first ?
          element_arrival[entry] + ArrivalWidth'(phase) <=
          element_arrival[0] + ArrivalWidth'(2 * entry) :
-         PositionWidth'(entry) == second_first || (!element_granted[entry] && blocked) ||
+         PositionWidth'(entry) == second_first ||
          element_arrival[entry] <= second_start +
          ArrivalWidth'(2) * ArrivalWidth'(PositionWidth'(entry) - second_first));
   end
@@ -514,7 +517,7 @@ module mrs_sequencer_range_wait_fv (
         next_arrival = active_left;
       end
     end else if (fetch_busy) begin
-      next_arrival = ArrivalWidth'(2) * ArrivalWidth'(ungranted) + ArrivalWidth'(7) -
+      next_arrival = blocked ? active_left : ArrivalWidth'(2) * ArrivalWidth'(ungranted) + ArrivalWidth'(7) -
           ArrivalWidth'(refused_q[0]);
     end else begin
       next_arrival = ArrivalWidth'(7);
@@ -600,7 +603,7 @@ endmodule
 
 // Check the range wait of the engine, at the harness size
 bind mrs_sequencer_input mrs_sequencer_range_chk #(
-    .MaxSize(16)
+    .MaxSize(32)
 ) u_range_chk (
     .clk           (clk),
     .rst_n         (rst_n),
