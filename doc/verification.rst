@@ -70,7 +70,8 @@ Make targets
        reader, detection chain, angle unit) and the top-level groups
    * - ``make formal``
      - the SymbiYosys proofs of ``dv/formal``, each failing on a failed,
-       undecided or timed-out proof
+       undecided or timed-out proof, and on a proof left with no assertion of
+       a checker in ``rtl/checkers``
    * - ``make coverage``
      - the jobs of ``make test`` on coverage builds, then line and branch
        coverage of ``rtl/`` against 90 % and every ``c_`` cover property of

@@ -64,6 +64,26 @@ def describe(sections, task):
     return mode, engines, claim
 
 
+def count_assertions(model):
+    """Count the assertions of a prepared model, and those from the checkers."""
+    total = 0
+    checked = 0
+    sources = []
+    for raw in model.read_text().splitlines():
+        line = raw.strip()
+        if line.startswith("attribute "):
+            match = re.match(r'attribute \\src "([^"]*)"', line)
+            if match:
+                sources.append(match.group(1))
+            continue
+        if line.startswith("cell $assert "):
+            total += 1
+            if any(source.startswith("rtl/checkers/") for source in sources):
+                checked += 1
+        sources = []
+    return total, checked
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("sby", type=Path, help="proof file, dv/formal/NAME.sby")
@@ -125,15 +145,18 @@ def main():
     engine_text = "; ".join(f"{engine} {verdict}" for engine, verdict in returned) or "no engine result"
     failed = re.findall(r"summary:\s+failed assertion (\S+)", text)
 
-    # A proof with no assertion left cannot fail, so it does not pass
+    # A proof with no assertion left cannot fail, so it does not pass. The
+    # harness helpers are assertions too, so the checker's own must remain.
     model = args.work / "model" / "design_prep.il"
-    assertions = model.read_text().count("cell $assert ") if model.exists() else 0
+    assertions, checked = count_assertions(model) if model.exists() else (0, 0)
     if status == "PASS" and assertions == 0:
         status = "NO-ASSERTION"
+    elif status == "PASS" and checked == 0:
+        status = "NO-CHECKER-ASSERTION"
 
     print(
         f"formal: {name} {status} in {seconds:.0f} s ({engine_text}, {claim}, "
-        f"{assertions} assertions), log {log_path}"
+        f"{assertions} assertions, {checked} from checkers), log {log_path}"
     )
     for assertion in failed:
         print(f"formal: {name} failed {assertion}")
