@@ -35,6 +35,17 @@ module mrs_ingest_tb (
     output logic [                               15:0] data_i,
     output logic [                               15:0] data_q,
     output logic                                       data_last,
+    input  logic                                       data_ready,
+    input  logic                                       read1_valid,
+    output logic                                       read1_ready,
+    input  logic                                       read1_half,
+    input  logic [                               10:0] read1_slot,
+    output logic                                       data1_valid,
+    output logic [                               15:0] data1_i,
+    output logic [                               15:0] data1_q,
+    output logic                                       data1_last,
+    input  logic                                       data1_ready,
+    output logic [                                1:0] buffer_refused,
     output logic [                                1:0] blanked,
     output logic [                                1:0] blanked_frame,
     output logic [                                1:0] event_blanked,
@@ -71,6 +82,7 @@ module mrs_ingest_tb (
   host_event_t host_event;
   range_job_t job;
   sample_t data;
+  sample_t data1;
 
   assign fe_i_lanes = fe_i;
   assign fe_q_lanes = fe_q;
@@ -151,15 +163,15 @@ module mrs_ingest_tb (
       .ing_seq_data0_valid  (data_valid),
       .ing_seq_data0        (data),
       .ing_seq_data0_last   (data_last),
-      .seq_ing_data0_ready  (1'b1),
-      .seq_ing_read1_valid  (1'b0),
-      .seq_ing_read1_half   (1'b0),
-      .seq_ing_read1_slot   ('0),
-      .ing_seq_read1_ready  (),
-      .ing_seq_data1_valid  (),
-      .ing_seq_data1        (),
-      .ing_seq_data1_last   (),
-      .seq_ing_data1_ready  (1'b1)
+      .seq_ing_data0_ready  (data_ready),
+      .seq_ing_read1_valid  (read1_valid),
+      .seq_ing_read1_half   (read1_half),
+      .seq_ing_read1_slot   (read1_slot),
+      .ing_seq_read1_ready  (read1_ready),
+      .ing_seq_data1_valid  (data1_valid),
+      .ing_seq_data1        (data1),
+      .ing_seq_data1_last   (data1_last),
+      .seq_ing_data1_ready  (data1_ready)
   );
 
   assign job_half = job.half;
@@ -170,6 +182,11 @@ module mrs_ingest_tb (
   assign job_rank = job.lane_rank;
   assign data_i = data.i;
   assign data_q = data.q;
+  assign data1_i = data1.i;
+  assign data1_q = data1.q;
+
+  // Show the ports that lose a chirp-buffer bank conflict
+  assign buffer_refused = u_ingest.read_buffer_request & ~u_ingest.buffer_read_grant;
   assign event_blanked = host_event.blanked;
   assign event_stored = host_event.chirp_stored;
   assign event_dropped = host_event.chirp_dropped;

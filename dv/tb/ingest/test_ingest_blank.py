@@ -1,4 +1,4 @@
-"""Ingest blanking unit tests."""
+"""Ingest unit tests: blanking, and both chirp-buffer read ports at small sizes."""
 
 import random
 from collections import deque
@@ -159,7 +159,9 @@ class Bench:
         self.chain = Chain()
         self.frame_count = 0
         self.jobs = deque()
-        self.samples = []
+        self.samples = [[], []]
+        self.refused = [0, 0]
+        self.backpressure = None
         self.expected = {}
         self.expected_blanked = [0] * NUM_SLOTS
         self.seen_blanked = [0] * NUM_SLOTS
@@ -173,19 +175,26 @@ class Bench:
         self.last_valid_cycle = 0
         self.last_write_cycle = 0
 
-    async def start(self):
+    async def start(self, ports=1, backpressure=None):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         for name in ("fe_valid", "fe_i", "fe_q", "fe_frame_start", "fe_chirp_start", "fe_tx_slot",
-                     "end_frame", "read_valid", "read_half", "read_slot"):
+                     "end_frame", "read_valid", "read_half", "read_slot", "read1_valid", "read1_half",
+                     "read1_slot"):
             getattr(dut, name).value = 0
         dut.job_ready.value = 1
+        dut.data_ready.value = 1
+        dut.data1_ready.value = 1
+        self.backpressure = backpressure
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 4)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
         cocotb.start_soon(self.monitor())
-        cocotb.start_soon(self.reader())
+        for port in range(ports):
+            cocotb.start_soon(self.reader(port))
+        if backpressure is not None:
+            cocotb.start_soon(self.stall())
 
     def set_profile(self, profile):
         dut = self.dut
@@ -236,33 +245,48 @@ class Bench:
                         f"frame slot {frame}: {self.seen_blanked[frame]} blanked samples by its last job, "
                         f"expected {self.expected_blanked[frame]}"
                     )
-            if int(dut.data_valid.value):
-                value_i = dut.data_i.value.to_signed()
-                value_q = dut.data_q.value.to_signed()
-                self.samples.append((value_i, value_q, int(dut.data_last.value)))
+            for port, prefix in enumerate(("data", "data1")):
+                valid = int(getattr(dut, f"{prefix}_valid").value)
+                if valid and int(getattr(dut, f"{prefix}_ready").value):
+                    value_i = getattr(dut, f"{prefix}_i").value.to_signed()
+                    value_q = getattr(dut, f"{prefix}_q").value.to_signed()
+                    last = int(getattr(dut, f"{prefix}_last").value)
+                    self.samples[port].append((value_i, value_q, last))
+            refused = int(dut.buffer_refused.value)
+            for port in range(2):
+                self.refused[port] += refused >> port & 1
 
-    async def reader(self):
+    async def stall(self):
+        """Hold the consumers of both read ports at random."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            dut.data_ready.value = int(self.backpressure.random() < 0.75)
+            dut.data1_ready.value = int(self.backpressure.random() < 0.75)
+
+    async def reader(self, port=0):
         """Read every offered range transform and compare it with the chain."""
         dut = self.dut
+        prefix = "read" if port == 0 else "read1"
         while True:
             await RisingEdge(dut.clk)
             if not self.jobs:
                 continue
             half, slot, key = self.jobs.popleft()
-            dut.read_valid.value = 1
-            dut.read_half.value = half
-            dut.read_slot.value = slot
+            getattr(dut, f"{prefix}_valid").value = 1
+            getattr(dut, f"{prefix}_half").value = half
+            getattr(dut, f"{prefix}_slot").value = slot
             while True:
                 await ReadOnly()
-                accepted = int(dut.read_ready.value)
+                accepted = int(getattr(dut, f"{prefix}_ready").value)
                 await RisingEdge(dut.clk)
                 if accepted:
                     break
-            dut.read_valid.value = 0
-            while not (self.samples and self.samples[-1][2]):
+            getattr(dut, f"{prefix}_valid").value = 0
+            while not (self.samples[port] and self.samples[port][-1][2]):
                 await RisingEdge(dut.clk)
-            got = [(value_i, value_q) for value_i, value_q, _ in self.samples]
-            self.samples = []
+            got = [(value_i, value_q) for value_i, value_q, _ in self.samples[port]]
+            self.samples[port] = []
             assert key in self.expected, f"job {key} was not expected"
             want = self.expected.pop(key)
             assert len(got) == len(want), f"job {key}: {len(got)} samples, expected {len(want)}"
@@ -444,3 +468,30 @@ async def test_flush_into_next_frame(dut):
     await bench.frame(first, chirps_first, MIN_SPACING, wait=False)
     await bench.frame(second, chirps_second, MIN_SPACING)
     assert bench.checked == 2 * NUM_LANES + 2 * 4
+
+
+@cocotb.test()
+async def test_two_ports_small_slots(dut):
+    """Both read ports share the banks of one half at N of 8, 16 and 32 with 1 and 2 lanes."""
+    bench = Bench(dut)
+    await bench.start(ports=2, backpressure=random.Random(23))
+    cocotb.start_soon(bench.watchdog(80000))
+    rng = random.Random(19)
+    expected = 0
+    for log_size, lane_mask in ((3, 0x0003), (4, 0x0001), (5, 0x0003), (3, 0x0001), (4, 0x0003)):
+        size = 1 << log_size
+        profile = profile_of(lane_mask=lane_mask, log_size=log_size, tx_slots=2, log_loops=2, group=4,
+                             threshold=5000)
+        chirps = []
+        for _ in range(8):
+            chirp = noise_chirp(rng, size, 1500, 200)
+            for lane in range(2):
+                for n in range(size):
+                    if rng.random() < 0.1:
+                        put(chirp, lane, n, burst_value(rng), burst_value(rng))
+            chirps.append(chirp)
+        await bench.frame(profile, chirps, MIN_SPACING, rng=rng)
+        expected += 8 * bin(lane_mask).count("1")
+    assert bench.checked == expected
+    dut._log.info(f"bank conflicts lost by port 0 and port 1: {bench.refused}")
+    assert bench.refused[0] > 0 and bench.refused[1] > 0, "the ports never met at the bank arbitration"
