@@ -262,10 +262,13 @@ wait checker covers, in simulation. The sizes it takes in already show the
 ways in which the prefetch FIFO shapes a wait. Two 8-point slots fit in the
 FIFO together, the fetch of the next 16-point slot waits for room, and a
 32-point slot does not fit on its own, so even the fetch of the active slot
-waits for room, as it does at every larger size. Run once on a copy of the chirp buffer whose arbitration leaves the
-priority with the port that won, and once on a copy of the input engine that
-starts a Doppler transform while a range transform is held, the proof fails,
-as it should.
+waits for room, as it does at every larger size. Both read ports run at
+these sizes against the model in ``test_two_ports_small_slots`` of the ingest
+unit testbench, and the input engine runs with its real read port in the
+top-level tests, at larger sizes. Run once on a copy of the chirp buffer
+whose arbitration leaves the priority with the port that won, and once on a
+copy of the input engine that starts a Doppler transform while a range
+transform is held, the proof fails, as it should.
 
 FFT pipeline and reorder
 ------------------------

@@ -240,6 +240,11 @@ Test plan
        and count, scene with bursts
      - ``test_ingest``, ``test_blanking``
      - passing
+   * - Both chirp-buffer read ports reading one half at N of 8, 16 and 32
+       with 1 and 2 lanes and random consumer stalls, every sample exact,
+       bank conflicts lost by both ports, no port refused two cycles in a row
+     - ``test_two_ports_small_slots`` (ingest unit testbench)
+     - passing
    * - ECC injection into the chirp buffer and both reorder rings under
        traffic, single-bit corrected and exact, double-bit counted and marked
      - ``test_ecc_traffic``
