@@ -504,8 +504,8 @@ module mrs_ingest_half_reads_fv (
     end
   end
 
-  // Reach a write of one half during a read of the other, and a half read,
-  // freed and acquired again. Run the file in cover mode to see them.
+  // Cover a write of one half during a read of the other, and a half read,
+  // freed and acquired again, for a cover run of this file
   logic [NumHalves-1:0] freed_q;
   logic write_during_read;
   logic reused;

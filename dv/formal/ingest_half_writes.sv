@@ -247,9 +247,9 @@ module mrs_ingest_half_writes_fv (
     end
   end
 
-  // Reach a write after its half closed, the close of a half on a stored
-  // chirp, a write 40 cycles after a close, which only a blanking flush
-  // makes, and a closed half that is freed and acquired again
+  // Cover a write after its half closed, the close of a half on a stored
+  // chirp and a write 40 cycles after a close, which only a blanking flush
+  // makes, for a cover run of this file
   localparam int unsigned FlushDelay = 40;
 
   logic late_write;

@@ -589,8 +589,7 @@ module mrs_sequencer_range_wait_fv (
     end
   end
 
-  // Reach a wait of a whole largest transform. Run the file in cover mode to
-  // see it.
+  // Cover a wait of a whole largest transform, for a cover run of this file
   logic long_wait;
 
   assign long_wait = u_input.u_range_chk.range_wait_q >= MaxSize;
