@@ -269,9 +269,11 @@ engine. It counts the advancing cycles of a ready range transform and must
 never pass the largest transform plus the 16-cycle input path. The sequence
 form of the same bound sits beside it and runs in simulation only.
 
-The harness holds one input engine, its chirp-buffer read port and the chirp
-buffer, at a largest transform of 16 points, so the bound is 32 advancing
-cycles. The following are left free in every cycle, within the limits given:
+The harness holds one input engine, its chirp-buffer read port on port 0 of
+the chirp buffer and a second read port on port 1, so the bank arbitration is
+the real one, with a slot's first pair winning a conflict. The largest
+transform is 32 points, so the bound is 48 advancing cycles. The following
+are left free in every cycle, within the limits given:
 
 .. list-table::
    :header-rows: 1
@@ -281,32 +283,58 @@ cycles. The following are left free in every cycle, within the limits given:
    * - Range transforms offered to the engine, with any half and slot
      - none
    * - Chirp size of each half
-     - 8 or 16 points
+     - 8, 16 or 32 points
    * - Pipeline advance, aborted frames, frame descriptors
      - none
    * - Doppler and angle streams
-     - once started, a transform is offered without a gap and ends within 16
+     - once started, a transform is offered without a gap and ends within 32
        samples
-   * - Requests of the other read port, any half, bank and row
-     - a first pair of a slot at most once per four pairs granted to that
-       port, as a real port steps through a slot of at least 8 points
+   * - Read requests of the second port, any half and slot, and the readiness
+       of its consumer
+     - none
    * - A range transform's descriptor
      - given in the cycle after the transform is taken, as the job queue
        gives it
    * - Chirp-buffer read data
      - none
 
-The engine's read port sits on either port of the chirp buffer, chosen freely
-at reset, and the other port is replaced by free requests, so every pattern of
-bank conflicts and either arbitration priority is covered. Without the limit
-on its first pairs, the other port could win every conflict, which no real
-port can do. The proof is bounded: no assertion fails within 45
-cycles of reset. An unbounded proof with ``abc pdr`` did not close. Because a
-wait must start by cycle 12 to pass the bound within 45 cycles, the proof
-covers only the waits that begin early after reset. A cover run of the same
-harness reaches a wait of 16 advancing cycles at cycle 24, but a run with the
-bound lowered to 24 cycles found no failure within 41 cycles either, so the
-longest waits may lie beyond the depth.
+The proof is unbounded. It uses k-induction over 2 cycles with the
+``smtbmc`` engine and yices, so the bound holds for waits that begin in any
+reachable state. The harness asserts the helper invariants that the
+induction needs, and they are proved with the bound:
+
+* No read port is refused a bank two cycles in a row, the same property as
+  the bank wait of the ingest chapter.
+* The level, flags and pointers of every FIFO agree, and each read port
+  counts its pairs in flight.
+* The engine's port holds exactly the slots of its active range transform
+  and of its requested next one, each of 4, 8 or 16 pairs, with the last tag
+  on the last pair of each and the fetch counter in step with the pairs
+  already granted.
+* The states of the engine agree with its port and with the Doppler and
+  angle streams.
+* Each pair reaches the prefetch FIFO by the time the consumer needs it at
+  full rate, counted from the first pair of its slot, or for the next slot
+  from the end of the active one. A pair that waits for room in the FIFO is
+  exempt, because the FIFO then holds at least eight pairs ahead of it. A
+  slot whose first sample has been taken never finds the FIFO empty.
+* The wait counter plus the work ahead of the ready transform stays within
+  the bound. The work ahead is the samples left of the transform in front of
+  it, the cycles until the first pair of its own slot can reach the FIFO and
+  the cycle that its descriptor may still need.
+
+The proof leaves out range slots of 64 points or more, which only the range
+wait checker covers, in simulation. The sizes it takes in already show the
+ways in which the prefetch FIFO shapes a wait. Two 8-point slots fit in the
+FIFO together, the fetch of the next 16-point slot waits for room, and a
+32-point slot does not fit on its own, so even the fetch of the active slot
+waits for room, as it does at every larger size. Both read ports run at
+these sizes against the model in ``test_two_ports_small_slots`` of the ingest
+unit testbench, and the input engine runs with its real read port in the
+top-level tests, at larger sizes. Run once on a copy of the chirp buffer
+whose arbitration leaves the priority with the port that won, and once on a
+copy of the input engine that starts a Doppler transform while a range
+transform is held, the proof fails, as it should.
 
 FFT pipeline and reorder
 ------------------------

@@ -36,15 +36,20 @@ wait in the design chapter.
      - 8-point transforms, bounded at 34 cycles (first transform only)
    * - A chirp-buffer half is written only while it is being filled
      - ``ingest_half_writes``
-     - N of 8 or 16, bounded at 96 cycles
+     - every profile within the limits, unbounded (k-induction)
    * - A read is granted only for a half that is being read, and no read
        meets a write to the same half
      - ``ingest_half_reads``
-     - two chirps of up to two lanes, bounded at 30 cycles
+     - every profile within the limits, unbounded (k-induction)
+   * - A read port refused a chirp-buffer bank is granted in the next cycle
+       in which it asks
+     - ``ingest_half_reads``, and as a helper in ``sequencer_range_wait``
+     - every profile within the limits, unbounded (k-induction)
    * - A ready range job is taken within the largest transform plus 16
        advancing cycles
      - ``sequencer_range_wait``
-     - 16-point largest transform, bounded at 45 cycles
+     - 8- to 32-point range slots, Doppler and angle transforms of up to 32
+       samples, unbounded (k-induction)
 
 Make targets
 ------------
@@ -65,7 +70,8 @@ Make targets
        reader, detection chain, angle unit) and the top-level groups
    * - ``make formal``
      - the SymbiYosys proofs of ``dv/formal``, each failing on a failed,
-       undecided or timed-out proof
+       undecided or timed-out proof, and on a proof left with no assertion of
+       a checker in ``rtl/checkers``
    * - ``make coverage``
      - the jobs of ``make test`` on coverage builds, then line and branch
        coverage of ``rtl/`` against 90 % and every ``c_`` cover property of
@@ -246,6 +252,11 @@ Test plan
        and count, scene with bursts, dropped chirps with bursts counting
        nothing
      - ``test_ingest``, ``test_blanking``
+     - passing
+   * - Both chirp-buffer read ports reading one half at N of 8, 16 and 32
+       with 1 and 2 lanes and random consumer stalls, every sample exact,
+       bank conflicts lost by both ports, no port refused two cycles in a row
+     - ``test_two_ports_small_slots`` (ingest unit testbench)
      - passing
    * - ECC injection into the chirp buffer and both reorder rings under
        traffic, single-bit corrected and exact, double-bit counted and marked
