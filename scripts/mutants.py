@@ -349,9 +349,18 @@ def shuf(items, count, source):
     return result.stdout.split("\n")[: min(count, len(items))]
 
 
+def line_range(text):
+    """Parse FIRST-LAST into a range of line numbers."""
+    match = re.fullmatch(r"(\d+)-(\d+)", text or "")
+    if not match or int(match.group(1)) > int(match.group(2)):
+        sys.exit(f"mutants: --lines needs FIRST-LAST, got '{text}'")
+    return range(int(match.group(1)), int(match.group(2)) + 1)
+
+
 def command_draw(args):
     header, rows = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
+    lines = line_range(args.lines) if args.lines else None
     pools = {"control": [], "data": []}
     candidates = {}
     for name in args.files:
@@ -360,7 +369,7 @@ def command_draw(args):
             sys.exit(f"mutants: {name} not found")
         relative = path.resolve().relative_to(ROOT).as_posix()
         for number, text in enumerate(path.read_text(encoding="utf-8").split("\n"), start=1):
-            if (relative, number) in taken:
+            if (relative, number) in taken or (lines is not None and number not in lines):
                 continue
             options = mutations(text)
             if not options:
@@ -684,6 +693,7 @@ def main():
     draw.add_argument("--files", nargs="+", required=True)
     draw.add_argument("--test", required=True, help="make arguments, e.g. '-C dv/tb/fft GROUP TESTCASE=NAME'")
     draw.add_argument("--seed", type=int, default=1)
+    draw.add_argument("--lines", help="draw only from lines FIRST-LAST of the files, e.g. one block")
     draw.add_argument("--dry-run", action="store_true")
 
     check = commands.add_parser("check", help="report rows whose line is gone or that do not build")
