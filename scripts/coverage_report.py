@@ -2,6 +2,7 @@
 """Line, branch and cover property figures of the RTL."""
 
 import argparse
+import fnmatch
 import re
 import subprocess
 import sys
@@ -105,17 +106,35 @@ def cover_name(source, line):
     return "unnamed"
 
 
+ANCHOR = re.compile(r"^(first|last|line):\s*(.*)$")
+
+
 def parse_exclusions(path):
-    """List the coverage_off lines of the exclusion file with the comment above each group."""
+    """List the coverage_off lines of the exclusion file with their reason and the text they name.
+
+    The reason is the comment above a group of exclusions. Each exclusion
+    names the text of its first and last line, or of its only line, in
+    comments of the form "first: TEXT", "last: TEXT" or "line: TEXT".
+    """
     exclusions = []
     comment = []
+    anchors = {}
     after_exclusion = False
     for number, text in enumerate(path.read_text().splitlines(), 1):
         text = text.strip()
         if text.startswith("//"):
+            body = text[2:].strip()
+            anchor = ANCHOR.match(body)
+            if anchor:
+                if anchor.group(1) in anchors:
+                    fail(f"{path}:{number}: second '{anchor.group(1)}:' for one exclusion")
+                anchors[anchor.group(1)] = anchor.group(2).strip()
+                continue
+            if anchors:
+                fail(f"{path}:{number}: comment between an exclusion's text and its coverage_off line")
             if after_exclusion:
                 comment = []
-            comment.append(text[2:].strip())
+            comment.append(body)
             after_exclusion = False
         elif text.startswith("coverage_off"):
             match = re.match(r'coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?$', text)
@@ -126,14 +145,50 @@ def parse_exclusions(path):
                 fail(f"{path}:{number}: exclusion without a reason")
             first = int(match.group(2))
             last = int(match.group(3) or first)
-            exclusions.append((match.group(1), first, last, reason))
+            if last < first:
+                fail(f"{path}:{number}: line range {first}-{last} runs backwards")
+            if first == last:
+                if set(anchors) != {"line"}:
+                    fail(f"{path}:{number}: a one-line exclusion needs a 'line:' comment with the text of its line")
+                named = {first: anchors["line"]}
+            else:
+                if set(anchors) != {"first", "last"}:
+                    fail(f"{path}:{number}: an exclusion of lines {first}-{last} needs 'first:' and 'last:' "
+                         "comments with the text of those lines")
+                named = {first: anchors["first"], last: anchors["last"]}
+            exclusions.append((match.group(1), first, last, reason, named))
+            anchors = {}
             after_exclusion = True
         elif not text:
+            if anchors:
+                fail(f"{path}:{number}: text named for no exclusion")
             comment = []
             after_exclusion = False
         elif text != "`verilator_config":
             fail(f"{path}:{number}: unexpected line '{text}'")
+    if anchors:
+        fail(f"{path}: text named for no exclusion at the end of the file")
     return exclusions
+
+
+def exclusion_errors(exclusions):
+    """Check that each exclusion's file exists once and still holds the named text at its lines."""
+    sources = [path for path in RTL.rglob("*.sv")]
+    errors = []
+    for pattern, first, last, _, named in exclusions:
+        matches = [path for path in sources if fnmatch.fnmatchcase(path.as_posix(), pattern)]
+        if len(matches) != 1:
+            errors.append(f"exclusion {pattern} matches {len(matches)} files of rtl/, not one")
+            continue
+        text = matches[0].read_text().splitlines()
+        if last > len(text):
+            errors.append(f"exclusion {pattern} lines {first}-{last}: the file has {len(text)} lines")
+            continue
+        for line, expected in sorted(named.items()):
+            seen = text[line - 1].strip()
+            if seen != expected:
+                errors.append(f"exclusion {pattern} line {line} holds '{seen}', the exclusion names '{expected}'")
+    return errors
 
 
 def unit_of(source):
@@ -149,11 +204,21 @@ def main():
     parser.add_argument("--dir", type=Path, required=True, help="coverage build folder")
     parser.add_argument("--threshold", type=float, required=True, help="least line and branch percentage")
     parser.add_argument("--exclusions", type=Path, required=True, help="Verilator configuration file of exclusions")
+    parser.add_argument("--exclusions-only", action="store_true",
+                        help="check only that every exclusion still names its text, without coverage data")
     args = parser.parse_args()
 
     out = args.dir.resolve()
     tb_root = out / "tb"
     exclusions = parse_exclusions(args.exclusions)
+    stale = exclusion_errors(exclusions)
+    if args.exclusions_only:
+        for error in stale:
+            print(f"coverage: FAIL {error}")
+        if stale:
+            sys.exit(1)
+        print(f"coverage: {len(exclusions)} exclusions in {args.exclusions} name their text")
+        return
 
     # Merge the data files and annotate the sources
     data, missing = find_data(tb_root)
@@ -222,7 +287,7 @@ def main():
 
     # List the exclusions
     print(f"coverage: {len(exclusions)} exclusions in {args.exclusions}")
-    for pattern, first, last, reason in exclusions:
+    for pattern, first, last, reason, _ in exclusions:
         print(f"  {pattern} lines {first}-{last}: {reason}")
 
     # List the cover points of the checkers
@@ -240,10 +305,7 @@ def main():
     errors = []
     for path in missing:
         errors.append(f"data file {path} is missing")
-    for pattern, first, last, _ in exclusions:
-        target = ROOT / pattern.lstrip("*")
-        if not target.is_file() or last > len(target.read_text().splitlines()):
-            errors.append(f"exclusion {pattern} lines {first}-{last} names no such lines")
+    errors.extend(stale)
     if not required:
         errors.append(f"no cover property named {REQUIRED_PREFIX}* found in the checkers")
     for (source, line, name), _ in cold_covers:
