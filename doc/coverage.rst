@@ -26,9 +26,10 @@ Figures
 Lines and branches are counted in ``rtl/`` only. Checkers, testbenches and
 macro models are left out, and so is every region of the exclusion file. The
 check fails when either figure is below the limit, when a test job left no
-data file, or when a cover property labelled ``c_`` was never hit. A branch is
-one arm of an ``if``, a ``case`` or a conditional operator, counted once for
-all instances of its module.
+data file, when an exclusion no longer matches the text it names (see
+Exclusions below), or when a cover property labelled ``c_`` was never hit.
+A branch is one arm of an ``if``, a ``case`` or a conditional operator,
+counted once for all instances of its module.
 
 .. list-table::
    :header-rows: 1
@@ -147,8 +148,25 @@ Exclusions are ``coverage_off`` lines of a Verilator configuration file,
 file and a line range and has a comment above it that gives the reason. A
 region is excluded only when no legal stimulus can reach it, for example a
 ``default`` arm of a fully decoded case or a path that only a checker can see.
-Line numbers move with the RTL, so an exclusion must be checked again whenever
-its file changes.
+
+Because Verilator takes line numbers, every exclusion also names the text of
+the lines it excludes, in comments directly above its ``coverage_off`` line::
+
+    // first: default: begin
+    // last: end
+    coverage_off -file "*rtl/cfar/mrs_cfar.sv" -lines 166-168
+
+A one-line exclusion has a single ``line:`` comment instead. The text is
+compared with the file after leading and trailing blanks are removed. The
+report fails when the pattern does not match exactly one file of ``rtl/``,
+when the range runs past the end of the file, or when the first or last line
+no longer holds the named text, so an exclusion whose lines have moved can
+never silently exclude other code. When this happens, find the block again
+and correct the line numbers, not the text. You can run the check alone,
+without coverage data, with::
+
+    python3 scripts/coverage_report.py --dir build/coverage --threshold 90 \
+      --exclusions dv/coverage/exclusions.vlt --exclusions-only
 
 Cover properties
 ----------------
