@@ -136,9 +136,18 @@ are these:
 * the saturation of the ECC pending counts in the ingest and of the blanking
   count in the sequencer.
 
-Three unlabelled cover properties were never hit: a CFAR cell held by the
-peak stage, the cube writer at its limit of outstanding write bursts, and a
-Doppler transform dropped at its start because its frame was aborted.
+Three unlabelled cover properties were never hit in that run: a CFAR cell
+held by the peak stage, the cube writer at its limit of outstanding write
+bursts, and a Doppler transform dropped at its start because its frame was
+aborted. The top-level groups ``write_limit`` and ``abort_offer`` were added
+for the last two, and a coverage build of these two groups alone hits them
+(6,941 cycles at 128 outstanding bursts, and one dropped transform on each
+pipeline). The held CFAR cell is still never hit. The group ``cfar_hold``
+runs a long list followed by a small frame, but the sequencer starts the
+small frame's Doppler pass only after the peak grouping has sent the last
+record of the list, so the CFAR never meets a busy peak grouping at the top
+level, and the group fails and runs by name only. The full ``make coverage``
+has not been run again with the new groups.
 
 Exclusions
 ----------

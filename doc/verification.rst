@@ -301,9 +301,29 @@ Test plan
        block together, Doppler input and frame busy cycles within 5 %
      - ``test_frame_abort``
      - passing
+   * - Abort while a Doppler transform of the aborted frame is offered and
+       waits behind range transforms: it starts and is dropped, no other
+       transform of the pass starts, no busy cycle is counted for it, the
+       next frames exact
+     - ``test_abort_offer``
+     - passing
+   * - Cube writer at its limit of 128 write bursts outstanding under 1,400
+       to 1,600 cycles of B latency, never more, range cube exact
+     - ``test_write_limit``
+     - passing
+   * - Peak grouping holding the CFAR cells of a small frame while it still
+       sends the long list of the frame before, both frames exact
+     - ``test_cfar_hold`` (by name only, not in ``make test``)
+     - failing: both frames are exact, but no cell is held, because the
+       next frame's Doppler pass starts only after the peak grouping's
+       ``pk_seq_done``
    * - Angle gathers of 1 to 192 beats across 512-byte boundaries with read
        errors and 1 us latency, Doppler pass with gathers, aborts
      - ``test_doppler_reader``
+     - passing
+   * - Doppler buffer held full by slow pipelines against fast reads,
+       transforms, gathers and the end of the pass exact
+     - ``test_buffer_full`` (Doppler reader testbench)
      - passing
    * - Sequencer angle phase, angle sizes and schedules, transforms back to
        back, range priority, blanking count in the header
@@ -387,3 +407,12 @@ its row. A fault is killed when that test fails, including by its cycle
 watchdog. A build error or a wall-clock time-out is not a kill. A unit's rows
 join ``make mutants`` when its own tests pass. Rows are only added, and a
 row leaves the table only when its line is gone or it does not build.
+
+Rows are drawn with ``scripts/mutants.py draw``, which takes candidate lines
+from the files given, or only from one block of them when you give
+``--lines FIRST-LAST``, half of them control lines and half data lines,
+and one operator for each. Commit the drawn rows before you run them. Run
+some rows alone with ``scripts/mutants.py run --units UNIT --ids "ID ..."``
+and an absolute ``--work`` folder, or ``make mutants MUTANT_UNITS=UNIT``.
+A row that survives gets a new or a stronger test, and its test column then
+names the test that kills it.
