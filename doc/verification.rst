@@ -325,6 +325,10 @@ Test plan
        transforms, gathers and the end of the pass exact
      - ``test_buffer_full`` (Doppler reader testbench)
      - passing
+   * - Abort with 32 read bursts in flight and none answered: the pass ends
+       only after the last beat of every burst, the next pass exact
+     - ``test_abort_latency`` (Doppler reader testbench)
+     - passing
    * - Sequencer angle phase, angle sizes and schedules, transforms back to
        back, range priority, blanking count in the header
      - ``test_sequencer_input``, ``test_sequencer_frames``

@@ -4,7 +4,7 @@ REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 TB_DIR := $(REPO_ROOT)/dv/tb/doppler_reader
 BUILD_DIR ?= $(REPO_ROOT)/build/tb_doppler_reader
 SEED ?= 7
-GROUPS := doppler_reader buffer_full
+GROUPS := doppler_reader buffer_full abort_latency
 
 .PHONY: all compile clean $(GROUPS)
 
