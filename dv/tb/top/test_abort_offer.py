@@ -15,8 +15,8 @@ SNR_DB = (20.0, 28.0)
 TARGETS = 3
 PIPELINES = 2
 
-# Frame 3 starts while the range transforms of frame 2's only group still hold both pipelines (about 2,000
-# cycles), and the reads released at the end of frame 2 have filled a Doppler block of frame 0 by then
+# Frame 3 starts while the range transforms of frame 2's only group (about 2,000 cycles of work) still go
+# ahead of frame 0's Doppler transforms, which the reads released at the end of frame 2 keep offering
 ABORT_DELAY = 900
 
 # Cycles after the last frame is done in which nothing more may be written
