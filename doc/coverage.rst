@@ -26,9 +26,10 @@ Figures
 Lines and branches are counted in ``rtl/`` only. Checkers, testbenches and
 macro models are left out, and so is every region of the exclusion file. The
 check fails when either figure is below the limit, when a test job left no
-data file, or when a cover property labelled ``c_`` was never hit. A branch is
-one arm of an ``if``, a ``case`` or a conditional operator, counted once for
-all instances of its module.
+data file, when an exclusion no longer matches the text it names (see
+Exclusions below), or when a cover property labelled ``c_`` was never hit.
+A branch is one arm of an ``if``, a ``case`` or a conditional operator,
+counted once for all instances of its module.
 
 .. list-table::
    :header-rows: 1
@@ -135,9 +136,18 @@ are these:
 * the saturation of the ECC pending counts in the ingest and of the blanking
   count in the sequencer.
 
-Three unlabelled cover properties were never hit: a CFAR cell held by the
-peak stage, the cube writer at its limit of outstanding write bursts, and a
-Doppler transform dropped at its start because its frame was aborted.
+Three unlabelled cover properties were never hit in that run: a CFAR cell
+held by the peak stage, the cube writer at its limit of outstanding write
+bursts, and a Doppler transform dropped at its start because its frame was
+aborted. The top-level groups ``write_limit`` and ``abort_offer`` were added
+for the last two, and a coverage build of these two groups alone hits them
+(6,941 cycles at 128 outstanding bursts, and one dropped transform on each
+pipeline). The held CFAR cell is still never hit. The group ``cfar_hold``
+runs a long list followed by a small frame, but the sequencer starts the
+small frame's Doppler pass only after the peak grouping has sent the last
+record of the list, so the CFAR never meets a busy peak grouping at the top
+level, and the group fails and runs by name only. The full ``make coverage``
+has not been run again with the new groups.
 
 Exclusions
 ----------
@@ -147,8 +157,25 @@ Exclusions are ``coverage_off`` lines of a Verilator configuration file,
 file and a line range and has a comment above it that gives the reason. A
 region is excluded only when no legal stimulus can reach it, for example a
 ``default`` arm of a fully decoded case or a path that only a checker can see.
-Line numbers move with the RTL, so an exclusion must be checked again whenever
-its file changes.
+
+Because Verilator takes line numbers, every exclusion also names the text of
+the lines it excludes, in comments directly above its ``coverage_off`` line::
+
+    // first: default: begin
+    // last: end
+    coverage_off -file "*rtl/cfar/mrs_cfar.sv" -lines 166-168
+
+A one-line exclusion has a single ``line:`` comment instead. The text is
+compared with the file after leading and trailing blanks are removed. The
+report fails when the pattern does not match exactly one file of ``rtl/``,
+when the range runs past the end of the file, or when the first or last line
+no longer holds the named text, so an exclusion whose lines have moved can
+never silently exclude other code. When this happens, find the block again
+and correct the line numbers, not the text. You can run the check alone,
+without coverage data, with::
+
+    python3 scripts/coverage_report.py --dir build/coverage --threshold 90 \
+      --exclusions dv/coverage/exclusions.vlt --exclusions-only
 
 Cover properties
 ----------------
