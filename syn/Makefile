@@ -69,6 +69,7 @@ pnr-synth:
 	@mkdir -p $(TMPDIR)
 	@echo "pnr: $(BLOCK), work files in $(SYN_WORK), $(PNR_CORES) threads"
 	@$(PNR_ORFS) clean_synth > /dev/null
+	@date +%s > $(SYN_WORK)/$(BLOCK)_pnr_start
 	@start=$$(date +%s); \
 	$(PNR_ORFS) synth > $(SYN_WORK)/$(BLOCK)_pnr_synth.log 2>&1 || \
 	  { tail -n 20 $(SYN_WORK)/$(BLOCK)_pnr_synth.log; echo "pnr: $(BLOCK) synth failed"; exit 1; }; \
@@ -101,7 +102,8 @@ pnr-report: pnr-layout
 	@$(PNR_ORFS) run RUN_SCRIPT=$(SYN_DIR)/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
 	  > /dev/null 2>&1 || echo "pnr: openroad exited with an error"
 	@grep -e '^pnr:' -e 'ERROR' -e '^Error' $(LOGS)/pnr_report.log || true
-	@$(PYTHON) $(SYN_DIR)/pnr_check.py --block $(BLOCK) $(LOGS)/pnr_report.log
+	@$(PYTHON) $(SYN_DIR)/pnr_check.py --block $(BLOCK) --start-file $(SYN_WORK)/$(BLOCK)_pnr_start \
+	  $(LOGS)/pnr_report.log
 
 # Simulate the synthesized netlist from X through reset
 GATE_WORK := $(BUILD)/gate/$(BLOCK)

@@ -4,6 +4,7 @@
 import argparse
 import re
 import sys
+import time
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
@@ -22,6 +23,7 @@ def parse(lines):
         "area": r"^pnr: area ([0-9.]+) um2 in cells, ([0-9.]+) um2 in macros$",
         "die": r"^pnr: die ([0-9.]+) x ([0-9.]+) um$",
         "reference": r"^pnr: port delay reference (\S+), (\S+), (macro|standard cell)$",
+        "utilization": r"^pnr: utilization ([0-9.]+) % of a ([0-9.]+) um2 core$",
     }
     for corner in CORNERS:
         for check in CHECKS:
@@ -38,6 +40,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("log", help="output of pnr_report.tcl")
     parser.add_argument("--block", required=True)
+    parser.add_argument("--start-file", required=True,
+                        help="file holding the layout's start time in seconds since the epoch")
     arguments = parser.parse_args()
 
     try:
@@ -49,6 +53,14 @@ def main():
 
     figures, keys = parse(lines)
     failures = []
+
+    # Read the wall time from the start of synthesis
+    try:
+        with open(arguments.start_file, encoding="utf-8") as handle:
+            wall_time = int(time.time()) - int(handle.read().strip())
+    except (OSError, ValueError) as error:
+        wall_time = None
+        failures.append(f"no start time: {error}")
 
     # Treat a missing figure as a failure
     for key in keys:
@@ -100,6 +112,10 @@ def main():
         print(f"pnr: {block} port delay reference {figures['reference'][0]} ({figures['reference'][1]})")
     if "die" in figures:
         print(f"pnr: {block} die {figures['die'][0]} x {figures['die'][1]} um")
+    if "utilization" in figures:
+        print(f"pnr: {block} utilization {figures['utilization'][0]} % of the core")
+    if wall_time is not None:
+        print(f"pnr: {block} wall time {wall_time} s from synthesis to report")
 
     # Give the verdict
     for failure in failures:

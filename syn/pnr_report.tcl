@@ -161,6 +161,10 @@ foreach instance [$block_db getInsts] {
 }
 puts "pnr: cells $cell_count, macros $macro_count, physical-only cells $physical_count"
 puts [format "pnr: area %.1f um2 in cells, %.1f um2 in macros" $cell_area $macro_area]
+set core [$block_db getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+puts [format "pnr: utilization %.1f %% of a %.1f um2 core" \
+  [expr {100.0 * ($cell_area + $macro_area) / $core_area}] $core_area]
 set die [$block_db getDieArea]
 puts [format "pnr: die %.2f x %.2f um" [expr {double([$die dx]) / $dbu}] \
   [expr {double([$die dy]) / $dbu}]]
