@@ -10,6 +10,7 @@ import cocotb
 from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 from cocotbext.axi.constants import AxiBurstType, AxiResp
 
+from attribution import Burst, list_base, words_to_beats
 from mrs_model import angle as angle_model
 from mrs_model import detection as det
 from mrs_model import frame as fm
@@ -68,6 +69,7 @@ class LatencyRead(CountingRamRead):
         self._queued = Event()
         self._server = None
         self._last_due = 0
+        self.resets = 0
 
     def _now(self) -> int:
         return int(self.cycle_signal.value)
@@ -79,6 +81,7 @@ class LatencyRead(CountingRamRead):
     def _handle_reset(self, state):
         super()._handle_reset(state)
         if state:
+            self.resets += 1
             if self._server is not None:
                 self._server.cancel()
                 self._server = None
@@ -103,7 +106,7 @@ class LatencyRead(CountingRamRead):
             self._check(address % AXI_BEAT_BYTES == 0, f"unaligned read burst {address:#x}")
             self._check(address // 4096 == (address + beats * AXI_BEAT_BYTES - 1) // 4096,
                         f"read burst crosses 4 KiB at {address:#x}")
-            self.bursts.append((address, beats))
+            self.bursts.append(Burst(address, beats, self._now(), epoch=self.resets))
 
             # Queue the burst behind the earlier ones
             low, high = self.latency
@@ -449,10 +452,6 @@ class FrameEnv(TopEnv):
         self.bus = BusMonitor(dut)
         self.error_beats = {}
         self.results = {}
-        self.lists = []
-        self.cubes = []
-        self._cube_writes = {}
-        self._open_lists = {}
         self._image = None
         self._image_frames = 0
         self.range_overflow = set()
@@ -467,40 +466,41 @@ class FrameEnv(TopEnv):
                 self.range_overflow.add(frame.number)
 
         self.model._store = tracked_store
-        memory_write = self.memory.write
-
-        def capture(address, data):
-            self._capture(address, data)
-            memory_write(address, data)
-
-        self.memory.write = capture
 
     async def reset(self, cycles=5):
         self.bus.stop()
         await super().reset(cycles)
         self.bus.start()
 
-    def _capture(self, address, data):
-        """Keep the beats of every range-Doppler cube and of every list, one list per header."""
-        offset = address - DOPPLER_CUBE_BASE
-        if 0 <= offset < LIST_BASES[0] - DOPPLER_CUBE_BASE:
-            # Every frame writes each beat of the cube once, so the nth write of a beat is the nth frame's
-            index = self._cube_writes.get(address, 0)
-            self._cube_writes[address] = index + 1
-            while len(self.cubes) <= index:
-                self.cubes.append({})
-            self.cubes[index][address] = int.from_bytes(data, "little")
-        for base in LIST_BASES:
-            offset = address - base
-            if 0 <= offset < (det.MAX_DETECTIONS + 1) * fm.BEAT_BYTES:
-                beat = int.from_bytes(data, "little")
-                records = self._open_lists.setdefault(base, {})
-                if offset:
-                    records[offset // fm.BEAT_BYTES - 1] = beat
-                else:
-                    count = fm.unpack_header(beat)["count"]
-                    self.lists.append((base, beat, [records.get(index) for index in range(count)], dict(records)))
-                    self._open_lists[base] = {}
+    def read_log(self):
+        return [burst for burst in self.reader.bursts if burst.epoch == self.reader.resets]
+
+    @property
+    def lists(self):
+        """Return (base, header, records up to the count, every record by index) per list header, in write order.
+
+        A header written where no live frame owns it is listed with no records.
+        """
+        owners = self.attribution()
+        entries = []
+        for number, header in owners.headers.items():
+            _, records = owners.list_of(number)
+            value = header.beat(0)
+            count = fm.unpack_header(value)["count"]
+            entries.append((header.cycle, header.address, value, [records.get(index) for index in range(count)],
+                            records))
+        bases = {list_base(frame.profile, frame.number) for frame in self.model.frames if frame.profile.post_enable}
+        for _, burst in owners.unowned:
+            if burst.address in bases:
+                entries.append((burst.cycle, burst.address, burst.beat(0), [], {}))
+        return [entry[1:] for entry in sorted(entries, key=lambda entry: entry[0])]
+
+    @property
+    def cubes(self):
+        """Return the range-Doppler beats given to each frame, by frame number."""
+        owners = self.attribution()
+        return {number: owners.doppler_beats(number)[0] for number, frame in owners.frames.items()
+                if frame.profile.post_enable}
 
     # set-up
 
@@ -629,7 +629,7 @@ class FrameEnv(TopEnv):
             errors.append(f"... {wrong.size} words differ in all")
 
         # Check every burst once with its length
-        return errors + write_burst_errors(self, self.expected_bursts(), [])
+        return errors + write_burst_errors(self, self.expected_bursts(), []) + self.range_tile_errors()
 
     def check_reads(self, numbers):
         """Compare the read bursts with those of the Doppler passes of the given frames."""
@@ -651,23 +651,25 @@ class FrameEnv(TopEnv):
     def check_list_order(self, number, since_cycle):
         """Check that the header follows every record response and FRAME_DONE follows the header.
 
-        The first header written to the frame's list base from since_cycle on is taken as the frame's.
+        The frame's header is the one given to it by address, and its records are the writes to its record
+        addresses from since_cycle up to the header's AW.
         """
         errors = []
         found = self.result(number)
-        records = set(found.record_addresses())
-        record_responses = []
+        header = self.attribution().headers.get(number)
+        if header is None:
+            return [f"frame {number}: no header write seen"]
         header_index = None
         for index, (cycle, address) in enumerate(self.bus.aw):
-            if cycle < since_cycle:
-                continue
-            if address in records:
-                record_responses.append(self.bus.response_cycle(index))
-            elif address == found.list_base:
-                header_index = index
+            if cycle > header.cycle:
                 break
+            if address == found.list_base and cycle >= since_cycle:
+                header_index = index
         if header_index is None:
-            return [f"frame {number}: no header write seen"]
+            return [f"frame {number}: no header AW seen from cycle {since_cycle} to {header.cycle}"]
+        records = set(found.record_addresses())
+        record_responses = [self.bus.response_cycle(index) for index, (cycle, address) in enumerate(self.bus.aw)
+                            if since_cycle <= cycle and index < header_index and address in records]
         header_cycle = self.bus.aw[header_index][0]
         last_record = max((cycle for cycle in record_responses if cycle is not None), default=None)
         if None in record_responses:
@@ -686,17 +688,13 @@ class FrameEnv(TopEnv):
                       f"header AW at {header_cycle}, response at {header_response}, irq at {rises[:1]}")
         return errors
 
-    def check_cube(self, number):
+    def check_cube(self, number, owners=None):
         """Compare the range-Doppler cube written by the number-th frame with post-processing."""
         found = self.result(number)
-        index = post_numbers(self).index(number)
-        if index >= len(self.cubes):
+        seen, repeated = (owners or self.attribution()).doppler_beats(number)
+        if not seen:
             return [f"frame {number}: no range-Doppler cube written"]
-        beats = {}
-        for address, word in found.words.items():
-            beat = address - address % fm.BEAT_BYTES
-            beats[beat] = beats.get(beat, 0) | word << (address % fm.BEAT_BYTES * 8)
-        seen = self.cubes[index]
+        beats = words_to_beats(found.words)
         wrong = sorted(address for address in beats if seen.get(address) != beats[address])
         errors = [f"frame {number}: range-Doppler beat {address:#x} ({self.locate(address)}): expected "
                   f"{beats[address]:#066x}, seen {seen.get(address, 0):#066x}" for address in wrong[:4]]
@@ -705,17 +703,24 @@ class FrameEnv(TopEnv):
         extra = set(seen) - set(beats)
         if extra:
             errors.append(f"frame {number}: {len(extra)} range-Doppler beats outside the cube, first {min(extra):#x}")
+        if repeated:
+            errors.append(f"frame {number}: {len(repeated)} range-Doppler beats written more than once, first "
+                          f"{repeated[0]:#x}")
         return errors
 
     def check_captured(self, number):
         """Compare the list captured for a frame with the model, field by field."""
         found = self.result(number)
-        for base, header, records, _ in self.lists:
-            if base == found.list_base and fm.unpack_header(header)["frame"] == number:
-                break
-        else:
-            return [f"frame {number}: no list header with this frame number was written"]
+        header_burst, written = self.attribution().list_of(number)
+        if header_burst is None:
+            return [f"frame {number}: no list header was written"]
+        header = header_burst.beat(0)
+        records = [written.get(index) for index in range(fm.unpack_header(header)["count"])]
         errors = []
+        beyond = sorted(index for index in written if not 0 <= index < len(found.records))
+        if beyond:
+            errors.append(f"frame {number}: {len(beyond)} records written beyond the expected {len(found.records)}, "
+                          f"first at index {beyond[0]}")
         if header != found.header:
             seen, expected = fm.unpack_header(header), fm.unpack_header(found.header)
             changed = {name: (expected[name], seen[name]) for name in seen if seen[name] != expected[name]}
@@ -745,20 +750,19 @@ class FrameEnv(TopEnv):
             await self.clock_cycles(POLL_CYCLES)
 
     def captured_records(self, number):
-        """Return every record that the block wrote for a frame, or None."""
-        base = self.result(number).list_base
-        for list_base_seen, header, records, _ in self.lists:
-            if list_base_seen == base and fm.unpack_header(header)["frame"] == number:
-                return [record for record in records if record is not None]
-        return None
+        """Return the records up to the header's count that the block wrote for a frame, or None."""
+        header, written = self.attribution().list_of(number)
+        if header is None:
+            return None
+        count = fm.unpack_header(header.beat(0))["count"]
+        return [written[index] for index in range(count) if index in written]
 
     def captured_cells(self, number):
         """Return (range bin, Doppler bin) of every record that the block wrote for a frame, or None."""
-        base = self.result(number).list_base
-        for list_base_seen, header, records, _ in self.lists:
-            if list_base_seen == base and fm.unpack_header(header)["frame"] == number:
-                return [(record & 0xFFFF, record >> 16 & 0xFFFF) for record in records if record is not None]
-        return None
+        records = self.captured_records(number)
+        if records is None:
+            return None
+        return [(record & 0xFFFF, record >> 16 & 0xFFFF) for record in records]
 
     def report_targets(self, number, targets):
         """Match the records that the block wrote with the targets and print the misses."""
@@ -797,6 +801,7 @@ def write_burst_errors(env, expected, numbers):
         errors.append(f"unexpected burst of {beats} beats at {address:#x} ({env.locate(address)}), {count} times")
     for (address, beats), count in sorted((expected - seen).items())[:6]:
         errors.append(f"missing burst of {beats} beats at {address:#x} ({env.locate(address)}), {count} times")
+    errors += env.owner_errors()
     errors += [f"AXI write rule: {message}" for message in env.memory.violations]
     errors += [f"AXI read rule: {message}" for message in env.reader.violations]
     errors += [f"AXI bus: {message}" for message in env.bus.violations]

@@ -1,11 +1,10 @@
 """Frame sequences with changing profiles"""
 
-from collections import defaultdict
-
 import numpy as np
 
 import cocotb
 
+from attribution import RANGE
 from frame_env import DOPPLER_WINDOW_ENTRIES, FrameEnv, doppler_window_address, random_targets, scene_chirps
 from load_env import snapshot, start_snapshots
 from mrs_model import detection as det
@@ -18,53 +17,6 @@ RANGE_WINDOW_STRIDE = 0x2000
 REG_FRAMES_ABORTED = 0x240
 STATUS_ACTIVE_MASK = 0xF
 ANGLE_RECORD_CYCLES = 400
-
-
-class BeatLog:
-    """Every 256-bit beat written inside the given address ranges, in order per address."""
-
-    def __init__(self, env: FrameEnv, regions):
-        self.regions = list(regions)
-        self.beats = defaultdict(list)
-        previous = env.memory.write
-
-        def logged(address, data):
-            if inside(address, self.regions):
-                self.beats[address].append(int.from_bytes(data, "little"))
-            previous(address, data)
-
-        env.memory.write = logged
-
-
-def words_to_beats(words):
-    beats = defaultdict(int)
-    for address, word in words.items():
-        beats[address - address % fm.BEAT_BYTES] |= word << (address % fm.BEAT_BYTES * 8)
-    return beats
-
-
-def check_beat_order(seen, expected_by_frame, label):
-    """Match the nth write of each beat with the nth frame, in frame order, that writes that beat."""
-    owners = defaultdict(list)
-    for number, beats in expected_by_frame:
-        for address, value in beats.items():
-            owners[address].append((number, value))
-    errors, compared = [], 0
-    for address in sorted(set(owners) | set(seen)):
-        writes = seen.get(address, [])
-        frames = owners.get(address, [])
-        if len(writes) != len(frames):
-            errors.append(f"{label}: beat {address:#x} written {len(writes)} times, expected "
-                          f"{len(frames)} (frames {[number for number, _ in frames]})")
-        for (number, value), written in zip(frames, writes):
-            compared += 1
-            if written != value:
-                errors.append(f"{label}: frame {number} beat {address:#x}: expected {value:#066x}, "
-                              f"seen {written:#066x}")
-        if len(errors) > 12:
-            errors.append(f"{label}: further mismatches not listed")
-            break
-    return errors, compared
 
 
 def range_regions(profiles):
@@ -80,20 +32,20 @@ def inside(address, regions):
     return any(low <= address < high for low, high in regions)
 
 
-def check_cubes(env, log, profiles, numbers):
-    """Check the range cube and the range-Doppler cube of every frame, write by write."""
+def check_cubes(env, owners, profiles, numbers):
+    """Check the range-Doppler cube of every frame against the writes given to it by address."""
     ranges, dopplers = range_regions(profiles), doppler_regions(profiles)
     if any(inside(low, ranges) or inside(high - 1, ranges) for low, high in dopplers):
         return ["stimulus: a range-Doppler cube overlaps a range cube"]
-    range_beats = [(number, words_to_beats(env.model.frames[number].words)) for number in numbers]
-    seen = {address: beats for address, beats in log.beats.items() if inside(address, ranges)}
-    errors, range_count = check_beat_order(seen, range_beats, "range cube")
-    doppler = [(number, words_to_beats(env.result(number).words)) for number in numbers
-               if env.model.frames[number].profile.post_enable]
-    seen = {address: beats for address, beats in log.beats.items() if inside(address, dopplers)}
-    doppler_errors, doppler_count = check_beat_order(seen, doppler, "range-Doppler cube")
-    env.progress(f"cubes: {range_count} range beats and {doppler_count} range-Doppler beats compared")
-    return errors + doppler_errors
+    errors = []
+    for number in numbers:
+        if env.model.frames[number].profile.post_enable:
+            errors += env.check_cube(number, owners)
+    tiles = sum(len(owners.bursts(number, RANGE)) for number in numbers)
+    beats = sum(len(owners.doppler_beats(number)[0]) for number in numbers)
+    env.progress(f"cubes: {tiles} range tiles and {beats} range-Doppler beats given to frames {numbers[0]} to "
+                 f"{numbers[-1]}")
+    return errors
 
 
 def spaced_events(rng, profile, chirps, spacing, chirp_gap, frame_gap):
@@ -228,19 +180,21 @@ async def run_sequence(env, label, profiles, spacing, chirp_gap=(16, 40), fracti
                        snr_db=(20.0, 28.0), frame_gaps=None, angle_tables=None, scenes=None):
     """Play frames back to back with the host committing each next profile during the frame before.
 
+    targets is the number of point targets of every frame, or a list with one number per frame.
     frame_gaps gives the cycles before each frame-start, a short chirp gap when None. angle_tables gives each
     frame's (calibration, array map) words, which the host writes to the banks that the profile names unless
     they already hold them. scenes gives each frame's chirps, random point targets where it is None.
 
-    Returns the errors, the monitor snapshots at every frame-start and at the end of the input, and the
-    cycle at which every frame was done.
+    Returns the errors, the monitor snapshots at every frame-start and at the end of the input, the snapshot
+    once every frame was done, and the frame owners of every write by then.
     """
     # Build the frames, their tables and the model
     angle_tables = angle_tables or [None] * len(profiles)
     scenes = scenes or [None] * len(profiles)
+    counts = list(targets) if isinstance(targets, (list, tuple)) else [targets] * len(profiles)
     frames, range_tables, doppler_tables = [], [], []
     for number, profile in enumerate(profiles):
-        chosen = random_targets(env.rng, profile, targets, snr_db) if scenes[number] is None else None
+        chosen = random_targets(env.rng, profile, counts[number], snr_db) if scenes[number] is None else None
         gap = int(env.rng.integers(*chirp_gap)) if frame_gaps is None else frame_gaps[number]
         if chosen is not None:
             array_map = angle_tables[number][1] if profile.angle_enable and angle_tables[number] else None
@@ -255,7 +209,6 @@ async def run_sequence(env, label, profiles, spacing, chirp_gap=(16, 40), fracti
                      f"{profile.loops}, K {profile.bin_count} from {profile.bin_start}, CFAR mode "
                      f"{profile.cfar.mode}, angle pass {'on' if profile.angle_enable else 'off'}, {scene}")
     model_sequence(env, profiles, frames, range_tables, doppler_tables, angle_tables)
-    log = BeatLog(env, range_regions(profiles) + doppler_regions(profiles))
     start_records, cycles = [0], [0]
     for events in frames:
         start_records.append(start_records[-1] + len(player_records(events)))
@@ -282,7 +235,7 @@ async def run_sequence(env, label, profiles, spacing, chirp_gap=(16, 40), fracti
     budget += sum(ANGLE_RECORD_CYCLES * len(env.result(number).records) for number, profile in enumerate(profiles)
                   if profile.angle_enable)
     await wait_done_or_idle(env, len(profiles), budget, label)
-    return errors, taken, snapshot(env.dut), log
+    return errors, taken, snapshot(env.dut), env.attribution()
 
 
 async def wait_done_or_idle(env, count, cycles, label, poll=256):
@@ -318,11 +271,11 @@ async def print_state(env):
     env.progress(f"monitor: {final.aborts} aborts, last at cycle {final.abort_cycle}, now cycle {final.cycle}")
 
 
-async def check_sequence(env, profiles, log):
+async def check_sequence(env, profiles, owners):
     """Check memory, cubes, reads, lists, headers and counters of a sequence with no abort."""
     numbers = list(range(len(profiles)))
     errors = env.check_memory()
-    errors += check_cubes(env, log, profiles, numbers)
+    errors += check_cubes(env, owners, profiles, numbers)
     errors += env.check_reads(numbers)
     errors += env.check_list_order(0, 0)
     for number in numbers:

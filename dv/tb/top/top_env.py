@@ -18,6 +18,7 @@ from cocotbext.axi.axi_slave import AxiSlaveWrite
 from cocotbext.axi.constants import AxiBurstType, AxiResp
 from cocotbext.axi.memory import Memory
 
+from attribution import Attribution, Burst
 from mrs_model import ingest
 from mrs_model import range_path as rp
 
@@ -243,6 +244,7 @@ class TileMemory(AxiSlaveWrite, Memory):
         self._response_event = Event()
         self._responder = None
         self._last_due = 0
+        self.resets = 0
         super().__init__(bus, clock, reset, reset_active_level=False, size=size, mem=bytearray(size))
         logging.getLogger(self.log.name).setLevel(logging.WARNING)
 
@@ -263,6 +265,7 @@ class TileMemory(AxiSlaveWrite, Memory):
     def _handle_reset(self, state):
         super()._handle_reset(state)
         if state:
+            self.resets += 1
             if self._responder is not None:
                 self._responder.cancel()
                 self._responder = None
@@ -298,14 +301,16 @@ class TileMemory(AxiSlaveWrite, Memory):
 
             # Take the beats, write unless the burst fails
             failing = address in self.error_addresses
+            data = []
             for beat in range(beats):
                 w = await self.w_channel.recv()
                 strobes = int(w.wstrb)
                 self._check(strobes == (1 << AXI_BEAT_BYTES) - 1, f"wstrb {strobes:#x} at {address:#x}")
                 self._check(int(w.wlast) == (beat == beats - 1), f"wlast wrong on beat {beat} at {address:#x}")
+                data.append(int(w.wdata).to_bytes(AXI_BEAT_BYTES, "little"))
                 if not failing and address + (beat + 1) * AXI_BEAT_BYTES <= self.size:
-                    self.write(address + beat * AXI_BEAT_BYTES, int(w.wdata).to_bytes(AXI_BEAT_BYTES, "little"))
-            self.log_entries.append((address, beats))
+                    self.write(address + beat * AXI_BEAT_BYTES, data[-1])
+            self.log_entries.append(Burst(address, beats, self._now(), b"".join(data), self.resets))
 
             # Queue the response behind the earlier ones
             low, high = self.latency
@@ -388,8 +393,29 @@ class TopEnv:
         self.fill = self.memory.words().copy()
         self.watchdog = None
         self.player_file = cocotb.plusargs.get("player_file", "player.hex")
+        self.frame_starts = []
+        self._owners = (None, None)
+        cocotb.start_soon(self._watch_frame_starts())
+        cocotb.start_soon(self._forget_frame_starts())
 
     # time and reset
+
+    async def _watch_frame_starts(self):
+        """Keep the cycle of every fe_frame_start since the last reset, one per high cycle."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.fe_frame_start)
+            await FallingEdge(dut.clk)
+            while int(dut.fe_frame_start.value):
+                if int(dut.rst_n.value):
+                    self.frame_starts.append(self.cycles())
+                await FallingEdge(dut.clk)
+
+    async def _forget_frame_starts(self):
+        """Restart the frame numbers at each reset, as the block does."""
+        while True:
+            await FallingEdge(self.dut.rst_n)
+            self.frame_starts.clear()
 
     def cycles(self) -> int:
         return int(self.dut.cycle_count.value)
@@ -575,6 +601,37 @@ class TopEnv:
                 return f"frame {frame.number} bin {kept} channel {channel} loop {loop}"
         return "outside every cube"
 
+    def read_log(self):
+        """Return the read bursts since the last reset, none on this read side."""
+        return []
+
+    def write_log(self):
+        """Return the write bursts since the last reset, in bus order."""
+        return [burst for burst in self.memory.log_entries if burst.epoch == self.memory.resets]
+
+    def attribution(self) -> Attribution:
+        """Give every write burst so far to its frame, computed again only when something was added."""
+        frames = self.model.frames
+        writes, reads = self.write_log(), self.read_log()
+        key = (len(frames), frames[0].number if frames else None, len(self.frame_starts), len(writes), len(reads))
+        if self._owners[0] != key:
+            self._owners = (key, Attribution(frames, self.frame_starts, writes, reads))
+        return self._owners[1]
+
+    def owner_errors(self):
+        """Return the writes with no owner or with two."""
+        owners = self.attribution()
+        self.progress(f"write owners: {owners.summary()}")
+        return [f"owner: {message}" for message in owners.errors]
+
+    def range_tile_errors(self):
+        """Compare the range tiles given to each frame with the model, tile by tile."""
+        owners = self.attribution()
+        errors = []
+        for number in sorted(owners.frames):
+            errors += owners.range_errors(number)
+        return errors
+
     def check_memory(self, error_tiles=()):
         """Compare the whole memory with the model and the write log with the tiles."""
         errors = []
@@ -591,26 +648,11 @@ class TopEnv:
         if wrong.size > 12:
             errors.append(f"... {wrong.size} words differ in all")
 
-        # Check every tile once, as one 2-beat burst
-        tiles = {}
-        for frame in self.model.frames:
-            for address in frame.tiles:
-                tiles[address] = tiles.get(address, 0) + 1
-        written = {}
-        for address, beats in self.memory.log_entries:
-            written[address] = written.get(address, 0) + 1
-            if beats != 2:
-                errors.append(f"burst at {address:#x} has {beats} beats")
-        extra = sorted(set(written) - set(tiles))
-        missing = sorted(set(tiles) - set(written))
-        repeated = sorted(address for address, count in written.items() if count > 1)
-        self.progress(f"{len(self.memory.log_entries)} write bursts seen, {len(tiles)} tiles expected")
-        if extra:
-            errors.append(f"{len(extra)} unexpected bursts, first {extra[0]:#x} ({self.locate(extra[0])})")
-        if missing:
-            errors.append(f"{len(missing)} tiles never written, first {missing[0]:#x} ({self.locate(missing[0])})")
-        if repeated:
-            errors.append(f"{len(repeated)} tiles written more than once, first {repeated[0]:#x}")
+        # Give every burst to its frame and check each frame's tiles
+        self.progress(f"{len(self.memory.log_entries)} write bursts seen, "
+                      f"{sum(len(frame.tiles) for frame in self.model.frames)} tiles expected")
+        errors += self.owner_errors()
+        errors += self.range_tile_errors()
         errors.extend(f"AXI rule: {message}" for message in self.memory.violations)
         return errors
 
