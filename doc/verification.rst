@@ -224,6 +224,13 @@ Test plan
        rewritten during each frame, CA and OS alternating
      - ``test_frame_modes``, ``test_frame_modes_long`` (``make acceptance``)
      - passing
+   * - Consecutive full frames with other N, K and L, range-Doppler cubes
+       of 12, 8, 4 and 12 KiB on one base or inside a larger one, a range
+       cube inside an older one, a list base inside an older list's span and
+       lists of different lengths, every frame's range cube, range-Doppler
+       cube, list and header exact
+     - ``test_frame_sizes``
+     - passing
    * - Long frame followed by short frames, every frame completes and none
        is aborted
      - ``test_frame_sequence``, ``test_frame_sequence_long`` (``make
@@ -355,6 +362,48 @@ Test plan
      - ``test_angle_scenes``, ``test_angle_scenes_long`` (``make
        acceptance``)
      - passing
+
+Frame owners of writes
+----------------------
+
+The top-level testbench gives every AXI write to the frame that owns its
+address, and never goes by the order in which writes arrive. A frame owns the
+regions below, placed at the bases that its descriptor took at its
+frame-start (see the memory formats in the interface chapter). Frame f is the
+f-th frame-start after reset, and the testbench records the cycle of each
+``fe_frame_start``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Bytes
+     - Live
+   * - Range cube
+     - K x V x L x 4 from ``RANGE_CUBE_BASE_0`` to ``_2`` by f mod 3
+     - from the frame-start of f to the frame-start of the next frame whose
+       range cube overlaps it
+   * - Range-Doppler cube
+     - K x V x L x 4 from ``DOPPLER_CUBE_BASE``
+     - from the first read of the Doppler pass of f, up to and including the
+       list header of f
+   * - Detection list
+     - 4,097 x 32 from ``LIST_BASE_0`` or ``_1`` by f mod 2
+     - as the range-Doppler cube
+
+The live spans follow the frame flow of the design chapter. A Doppler pass
+reads only after the responses of all range tiles of its frame, one frame at
+a time is in post-processing, and the list header is the last write of a
+frame. A frame that was aborted before its Doppler pass has never read, so it
+owns only the first header at its list base after its frame-start that no
+other frame owns.
+
+A write that lies in no live region or in two, and a burst that runs past the
+end of its region, fail the test. Each frame's range tiles, range-Doppler
+beats, records and header are then compared with the model write by write,
+each expected once. A later frame that overwrites part of an older cube
+therefore cannot hide an error of the older frame, which a check of the final
+memory alone would miss.
 
 Point-target scenes
 -------------------
