@@ -59,11 +59,6 @@ class Region:
     def covers(self, address) -> bool:
         return self.low <= address < self.high
 
-    def holds(self, index, burst) -> bool:
-        return (self.covers(burst.address) and burst.cycle >= self.opened
-                and (self.closed is None or burst.cycle < self.closed)
-                and (self.last_index is None or index <= self.last_index))
-
     def describe(self) -> str:
         return f"frame {self.number} {self.kind} {self.low:#x} to {self.high:#x}"
 
@@ -115,6 +110,8 @@ class Attribution:
         self.owned = defaultdict(lambda: defaultdict(list))
         self.headers = {}
         self.errors = []
+        self.readless = []
+        self.unowned = []
         self._place(starts, writes, reads)
         self._attribute(writes)
 
@@ -147,7 +144,6 @@ class Attribution:
         for index, burst in enumerate(writes):
             if burst.address in bases:
                 at_base[burst.address].append((burst.cycle, index))
-        self.readless = []
         for number in ranges:
             profile = self.frames[number].profile
             if not profile.post_enable:
