@@ -381,8 +381,8 @@ f-th frame-start after reset, and the testbench records the cycle of each
      - Live
    * - Range cube
      - K x V x L x 4 from ``RANGE_CUBE_BASE_0`` to ``_2`` by f mod 3
-     - from the frame-start of f to the frame-start of the next frame whose
-       range cube overlaps it
+     - from the frame-start of f to the frame-start of the next taken frame
+       whose range cube overlaps it
    * - Range-Doppler cube
      - K x V x L x 4 from ``DOPPLER_CUBE_BASE``
      - from the first read of the Doppler pass of f, up to and including the
@@ -399,11 +399,11 @@ owns only the first header at its list base after its frame-start that no
 other frame owns.
 
 A write that lies in no live region or in two, and a burst that runs past the
-end of its region, fail the test. Each frame's range tiles, range-Doppler
-beats, records and header are then compared with the model write by write,
-each expected once. A later frame that overwrites part of an older cube
-therefore cannot hide an error of the older frame, which a check of the final
-memory alone would miss.
+end of its region, fail every test that checks the memory or the write
+bursts. Each frame's range tiles, range-Doppler beats, records and header are
+then compared with the model write by write, each expected once. A later
+frame that overwrites part of an older cube therefore cannot hide an error of
+the older frame, which a check of the final memory alone would miss.
 
 Point-target scenes
 -------------------
