@@ -16,13 +16,17 @@ MAX_LISTED = 6
 
 
 class Burst(tuple):
-    """An AXI burst that counts and compares as (address, beats), with its cycle, data and reset count."""
+    """An AXI burst that counts and compares as (address, beats), with its cycle, data and reset count.
 
-    def __new__(cls, address, beats, cycle, data=b"", epoch=0):
+    failed marks a write answered with an error, which memory did not store.
+    """
+
+    def __new__(cls, address, beats, cycle, data=b"", epoch=0, failed=False):
         burst = super().__new__(cls, (address, beats))
         burst.cycle = cycle
         burst.data = data
         burst.epoch = epoch
+        burst.failed = failed
         return burst
 
     @property
@@ -172,7 +176,7 @@ class Attribution:
                 if burst.address + burst.beats * fm.BEAT_BYTES > region.high:
                     self.errors.append(f"burst of {burst.beats} beats at {burst.address:#x} (cycle {burst.cycle}) "
                                        f"runs past the end of {region.describe()}")
-                if region.kind == LIST and burst.address == region.low:
+                if region.kind == LIST and burst.address == region.low and not burst.failed:
                     self.headers[region.number] = burst
             elif owners:
                 shared.append((burst, owners))
@@ -182,7 +186,7 @@ class Attribution:
         # Give a frame without a Doppler read the first free header at its list base
         for number, base, opened in self.readless:
             for position, (index, burst) in enumerate(unowned):
-                if burst.address == base and burst.cycle >= opened:
+                if burst.address == base and burst.cycle >= opened and not burst.failed:
                     self.owned[number][LIST].append((index, burst))
                     self.headers[number] = burst
                     del unowned[position]
@@ -239,9 +243,11 @@ class Attribution:
                                       if len(errors) > MAX_LISTED else [])
 
     def doppler_beats(self, number):
-        """Return the range-Doppler beats given to a frame by address, and the addresses written twice."""
+        """Return the stored range-Doppler beats given to a frame by address, and the addresses written twice."""
         beats, repeated = {}, []
         for burst in self.bursts(number, DOPPLER):
+            if burst.failed:
+                continue
             for index in range(burst.beats):
                 address = burst.address + index * fm.BEAT_BYTES
                 if address in beats:
@@ -254,7 +260,7 @@ class Attribution:
         records = {}
         header = self.headers.get(number)
         for burst in self.bursts(number, LIST):
-            if burst is not header:
+            if burst is not header and not burst.failed:
                 records[(burst.address - list_base(self.frames[number].profile, number)) // fm.BEAT_BYTES - 1] = \
                     burst.beat(0)
         return header, records

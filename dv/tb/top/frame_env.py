@@ -477,7 +477,7 @@ class FrameEnv(TopEnv):
 
     @property
     def lists(self):
-        """Return (base, header, records up to the count, every record by index) per list header, in write order.
+        """Return (base, header, records up to the count, every record by index) per stored header, in write order.
 
         A header written where no live frame owns it is listed with no records.
         """
@@ -491,7 +491,7 @@ class FrameEnv(TopEnv):
                             records))
         bases = {list_base(frame.profile, frame.number) for frame in self.model.frames if frame.profile.post_enable}
         for _, burst in owners.unowned:
-            if burst.address in bases:
+            if burst.address in bases and not burst.failed:
                 entries.append((burst.cycle, burst.address, burst.beat(0), [], {}))
         return [entry[1:] for entry in sorted(entries, key=lambda entry: entry[0])]
 

@@ -310,7 +310,7 @@ class TileMemory(AxiSlaveWrite, Memory):
                 data.append(int(w.wdata).to_bytes(AXI_BEAT_BYTES, "little"))
                 if not failing and address + (beat + 1) * AXI_BEAT_BYTES <= self.size:
                     self.write(address + beat * AXI_BEAT_BYTES, data[-1])
-            self.log_entries.append(Burst(address, beats, self._now(), b"".join(data), self.resets))
+            self.log_entries.append(Burst(address, beats, self._now(), b"".join(data), self.resets, failing))
 
             # Queue the response behind the earlier ones
             low, high = self.latency
