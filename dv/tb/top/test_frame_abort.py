@@ -4,7 +4,7 @@ from collections import Counter, defaultdict
 
 import cocotb
 
-from frame_env import (DOPPLER_CUBE_BASE, LIST_BASES, MAX_READ_BURSTS, FrameEnv, check_frames, expected_irq,
+from frame_env import (LIST_BASES, MAX_READ_BURSTS, FrameEnv, check_frames, expected_irq,
                        frame_profile, post_budget, random_targets, scene_events, write_burst_errors)
 from load_env import BUSY_MARGIN, LoadSnapshot, check_gaps, check_window, snapshot, window
 from mrs_model import detection as det
@@ -58,20 +58,6 @@ def hold_reads(bursts, count, state):
         yield False
 
 
-def log_doppler_writes(env):
-    """Keep every beat written to the range-Doppler cube, in order, per address."""
-    writes = defaultdict(list)
-    previous = env.memory.write
-
-    def logged(address, data):
-        if DOPPLER_CUBE_BASE <= address < LIST_BASES[0]:
-            writes[address].append(int.from_bytes(data, "little"))
-        previous(address, data)
-
-    env.memory.write = logged
-    return writes
-
-
 def find_header(env, base, number):
     for list_base, header, _, records in env.lists:
         if list_base == base and fm.unpack_header(header)["frame"] == number:
@@ -100,41 +86,30 @@ def check_aborted_header(env, overflow_possible):
     return errors
 
 
-def check_doppler_writes(env, writes, numbers):
-    """Split the range-Doppler writes into frame 0's partial pass and the full passes of the given frames.
+def check_doppler_writes(env, numbers):
+    """Compare frame 0's partial pass and the full passes of the given frames with the model, each by owner.
 
-    Frames after the abort write every beat of their cube once, so the last writes of a beat belong to them
-    and any write before those to frame 0. A frame-0 write must carry the model's value for that beat.
+    Every frame-0 write must carry the model's value for its beat, and each beat is written at most once.
     """
-    errors = []
+    owners = env.attribution()
     aborted = doppler_beats(env.result(0))
-    full = [doppler_beats(env.result(number)) for number in numbers]
-    covered = set().union(*full)
-    partial = {}
-    for address in sorted(set(writes) | covered):
-        values = writes.get(address, [])
-        later = [beats for beats in full if address in beats]
-        early = values[:len(values) - len(later)]
-        if len(values) < len(later) or len(early) > 1:
-            errors.append(f"range-Doppler beat {address:#x} ({env.locate(address)}) written {len(values)} times, "
-                          f"{len(later)} frames after the abort cover it")
-            continue
-        if early:
-            partial[address] = early[0]
-            if address not in aborted:
-                errors.append(f"frame 0 wrote range-Doppler beat {address:#x} outside its cube")
-            elif early[0] != aborted[address]:
-                errors.append(f"frame 0 range-Doppler beat {address:#x}: expected {aborted[address]:#066x}, "
-                              f"seen {early[0]:#066x}")
-        for number, beats, value in zip(numbers, later, values[len(early):]):
-            if value != beats[address]:
-                errors.append(f"frame {number} range-Doppler beat {address:#x} ({env.locate(address)}): expected "
-                              f"{beats[address]:#066x}, seen {value:#066x}")
-        if len(errors) > 12:
-            errors.append("further range-Doppler mismatches not listed")
+    partial, repeated = owners.doppler_beats(0)
+    errors = []
+    for address, value in sorted(partial.items()):
+        if address not in aborted:
+            errors.append(f"frame 0 wrote range-Doppler beat {address:#x} outside its cube")
+        elif value != aborted[address]:
+            errors.append(f"frame 0 range-Doppler beat {address:#x}: expected {aborted[address]:#066x}, "
+                          f"seen {value:#066x}")
+        if len(errors) > 8:
+            errors.append("further frame 0 range-Doppler mismatches not listed")
             break
+    if repeated:
+        errors.append(f"frame 0 wrote {len(repeated)} range-Doppler beats more than once, first {repeated[0]:#x}")
+    for number in numbers:
+        errors += env.check_cube(number, owners)
     env.progress(f"range-Doppler writes: {len(partial)} beats of frame 0 (of {len(aborted)}), "
-                 f"{sum(map(len, full))} beats of frames {numbers}")
+                 f"{sum(len(owners.doppler_beats(number)[0]) for number in numbers)} beats of frames {numbers}")
     return errors, partial
 
 
@@ -254,7 +229,6 @@ async def test_abort_mid_doppler(dut):
     env = FrameEnv(dut, seed_for("frame_abort"))
     await env.reset()
     env.start_watchdog(post_budget(LONG, 4) + SETTLE_CYCLES, "abort mid Doppler")
-    writes = log_doppler_writes(env)
     await env.start_frames(LONG, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
 
     # Hold AR once frame 0 has issued part of its first range block
@@ -272,8 +246,7 @@ async def test_abort_mid_doppler(dut):
         targets = random_targets(env.rng, SHORT, TARGETS, SNR_DB)
         frame_events = scene_events(env.rng, SHORT, targets)
         if number == 3:
-            for event in frame_events[1:]:
-                event.no_buffer = True
+            frame_events[0].taken = False
         events += frame_events
         env.progress(f"frame {number}: V {SHORT.channels}, targets " + ", ".join(f"k {t.k} d {t.d}" for t in targets))
     await env.run(events)
@@ -305,7 +278,7 @@ async def test_abort_mid_doppler(dut):
     # Check frame 0's header and everything written after the abort
     overflow_possible = bool(env.result(0).overflow.any())
     errors += check_aborted_header(env, overflow_possible)
-    doppler_errors, partial = check_doppler_writes(env, writes, numbers)
+    doppler_errors, partial = check_doppler_writes(env, numbers)
     errors += doppler_errors
     errors += check_abort_memory(env, partial, numbers)
     errors += check_abort_reads(env, numbers)

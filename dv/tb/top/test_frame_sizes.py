@@ -52,7 +52,7 @@ def order_errors(env, owners, profiles):
     if any(first == second for first, second in zip(counts, counts[1:])):
         errors.append(f"stimulus: consecutive frames list the same number of records {counts}")
 
-    # Count the frame-2 beats that are the second write of their address, which the old rule gave to frame 1
+    # Count the frame-2 beats that write order would give to frame 1, as the second write of their address
     first_writers = set(owners.doppler_beats(0)[0])
     moved = sum(1 for address in owners.doppler_beats(2)[0]
                 if address in first_writers and address not in owners.doppler_beats(1)[0])
