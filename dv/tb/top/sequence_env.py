@@ -5,7 +5,7 @@ import numpy as np
 import cocotb
 
 from attribution import RANGE
-from frame_env import DOPPLER_WINDOW_ENTRIES, FrameEnv, doppler_window_address, random_targets, scene_chirps
+from frame_env import DOPPLER_WINDOW_ENTRIES, doppler_window_address, random_targets, scene_chirps
 from load_env import snapshot, start_snapshots
 from mrs_model import detection as det
 from mrs_model import frame as fm
