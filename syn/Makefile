@@ -12,6 +12,9 @@ PYTHON ?= python3
 
 BLOCK ?= mrs_fft
 
+# Build the full size, or the reduced size of config.mk that make pnr lays out
+SIZE ?= full
+
 # Limit of a RAM built from flops, as in mrs_ram_sp
 FLOP_BITS_MAX := 4096
 
@@ -21,7 +24,7 @@ REPORTS := $(subst %s,reports,$(ORFS_DIRS))
 LOGS := $(subst %s,logs,$(ORFS_DIRS))
 
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(SYN_DIR)/config.mk BLOCK=$(BLOCK) WORK_HOME=$(SYN_WORK)
+  DESIGN_CONFIG=$(SYN_DIR)/config.mk BLOCK=$(BLOCK) SIZE=$(SIZE) WORK_HOME=$(SYN_WORK)
 
 # Keep the abc temporary folder short and give abc a terminal type, because
 # abc can hang with a long TMPDIR or with TERM unset or dumb
@@ -41,7 +44,7 @@ synth: synth-only timing
 synth-only:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
 	@mkdir -p $(TMPDIR)
-	@echo "synth: $(BLOCK), work files in $(SYN_WORK)"
+	@echo "synth: $(BLOCK), $(SIZE) size, work files in $(SYN_WORK)"
 	@$(ORFS) clean_synth > /dev/null
 	@$(ORFS) synth > $(SYN_WORK)/$(BLOCK)_synth.log 2>&1 || \
 	  { tail -n 20 $(SYN_WORK)/$(BLOCK)_synth.log; echo "synth: $(BLOCK) failed, log in $(SYN_WORK)/$(BLOCK)_synth.log"; exit 1; }
@@ -58,14 +61,15 @@ timing:
 	@grep -e '^timing:' -e 'ERROR' -e '^Error' $(LOGS)/timing.log
 	@grep -q '^timing: .* met$$' $(LOGS)/timing.log
 
-# Lay out the block and judge the routed result
+# Lay out the block at its reduced size and judge the routed result
 pnr: pnr-synth pnr-layout pnr-report
+pnr pnr-synth pnr-layout pnr-report: SIZE = reduced
 
 # Synthesize once, then refuse a block too large to lay out whole
 pnr-synth:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
 	@mkdir -p $(TMPDIR)
-	@echo "pnr: $(BLOCK), work files in $(SYN_WORK), $(PNR_CORES) threads"
+	@echo "pnr: $(BLOCK), $(SIZE) size, work files in $(SYN_WORK), $(PNR_CORES) threads"
 	@start=$$(date +%s); \
 	$(ORFS) NUM_CORES=$(PNR_CORES) synth > $(SYN_WORK)/$(BLOCK)_pnr_synth.log 2>&1 || \
 	  { tail -n 20 $(SYN_WORK)/$(BLOCK)_pnr_synth.log; echo "pnr: $(BLOCK) synth failed"; exit 1; }; \

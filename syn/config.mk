@@ -29,6 +29,22 @@ export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell cat $(LIST_FILES) | gre
 export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(REPO_ROOT)/%,$(shell cat $(LIST_FILES) | grep "^+incdir+"))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
+# Reduced sizes for layout
+# make pnr builds with SIZE=reduced, because the stock flow lays out at most
+# 40,000 cells. Every other target builds the full size of the RTL defaults.
+SIZE ?= full
+REDUCED_PARAMS :=
+ifeq ($(BLOCK),mrs_fft)
+# 16 points, the largest transform size below 40,000 cells
+FFT_LOG_MAX_SIZE := 4
+REDUCED_PARAMS := LogMaxSize $(FFT_LOG_MAX_SIZE)
+endif
+ifeq ($(SIZE),reduced)
+export VERILOG_TOP_PARAMS = $(REDUCED_PARAMS)
+else ifneq ($(SIZE),full)
+$(error SIZE must be full or reduced, not $(SIZE))
+endif
+
 # Read SystemVerilog with slang, the ORFS script defines SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 

@@ -69,8 +69,7 @@ module mrs_fft_cmul #(
   logic signed [SumWidth-1:0] imag_sum_s3;
   logic [SideWidth-1:0] side_s3;
 
-  if (LogResolution != 12 && LogResolution != 11 && LogResolution != 9 && LogResolution != 7 &&
-      LogResolution != 5 && LogResolution != 4) begin : g_resolution_check
+  if (LogResolution < 4 || LogResolution > 12) begin : g_resolution_check
     $error("mrs_fft_cmul: no twiddle ROM for LogResolution %0d", LogResolution);
   end
 
@@ -119,6 +118,19 @@ module mrs_fft_cmul #(
         .in_index(imag_index_s0),
         .out_magnitude(imag_mag_s1)
     );
+  end else if (LogResolution == 10) begin : g_rom_1024
+    mrs_fft_twiddle_rom_1024 u_real_rom (
+        .clk(clk),
+        .advance(advance),
+        .in_index(real_index_s0),
+        .out_magnitude(real_mag_s1)
+    );
+    mrs_fft_twiddle_rom_1024 u_imag_rom (
+        .clk(clk),
+        .advance(advance),
+        .in_index(imag_index_s0),
+        .out_magnitude(imag_mag_s1)
+    );
   end else if (LogResolution == 9) begin : g_rom_512
     mrs_fft_twiddle_rom_512 u_real_rom (
         .clk(clk),
@@ -132,6 +144,19 @@ module mrs_fft_cmul #(
         .in_index(imag_index_s0),
         .out_magnitude(imag_mag_s1)
     );
+  end else if (LogResolution == 8) begin : g_rom_256
+    mrs_fft_twiddle_rom_256 u_real_rom (
+        .clk(clk),
+        .advance(advance),
+        .in_index(real_index_s0),
+        .out_magnitude(real_mag_s1)
+    );
+    mrs_fft_twiddle_rom_256 u_imag_rom (
+        .clk(clk),
+        .advance(advance),
+        .in_index(imag_index_s0),
+        .out_magnitude(imag_mag_s1)
+    );
   end else if (LogResolution == 7) begin : g_rom_128
     mrs_fft_twiddle_rom_128 u_real_rom (
         .clk(clk),
@@ -140,6 +165,19 @@ module mrs_fft_cmul #(
         .out_magnitude(real_mag_s1)
     );
     mrs_fft_twiddle_rom_128 u_imag_rom (
+        .clk(clk),
+        .advance(advance),
+        .in_index(imag_index_s0),
+        .out_magnitude(imag_mag_s1)
+    );
+  end else if (LogResolution == 6) begin : g_rom_64
+    mrs_fft_twiddle_rom_64 u_real_rom (
+        .clk(clk),
+        .advance(advance),
+        .in_index(real_index_s0),
+        .out_magnitude(real_mag_s1)
+    );
+    mrs_fft_twiddle_rom_64 u_imag_rom (
         .clk(clk),
         .advance(advance),
         .in_index(imag_index_s0),
