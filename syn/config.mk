@@ -38,6 +38,10 @@ ifeq ($(BLOCK),mrs_fft)
 # 16 points, the largest transform size below 40,000 cells
 FFT_LOG_MAX_SIZE := 4
 REDUCED_PARAMS := LogMaxSize $(FFT_LOG_MAX_SIZE)
+else ifeq ($(BLOCK),mrs_ingest)
+# 4 of 16 lanes, the fewest the pair engine takes, still above 40,000 cells
+INGEST_LANES := 4
+REDUCED_PARAMS := NumLanes $(INGEST_LANES)
 endif
 ifeq ($(SIZE),reduced)
 export VERILOG_TOP_PARAMS = $(REDUCED_PARAMS)

@@ -1,6 +1,8 @@
 // Checker bind for the ingest
 
-bind mrs_ingest mrs_ingest_chk u_ingest_chk (
+bind mrs_ingest mrs_ingest_chk #(
+    .NumLanes(NumLanes)
+) u_ingest_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .half_state    (jobs_front_state),

@@ -1,11 +1,13 @@
 // Sample ingest
 
-module mrs_ingest (
+module mrs_ingest #(
+    parameter int unsigned NumLanes = mrs_pkg::NumLanes
+) (
     input  logic                                                    clk,
     input  logic                                                    rst_n,
     input  logic                                                    fe_valid,
-    input  mrs_pkg::sample_word_t [          mrs_pkg::NumLanes-1:0] fe_i,
-    input  mrs_pkg::sample_word_t [          mrs_pkg::NumLanes-1:0] fe_q,
+    input  mrs_pkg::sample_word_t [                   NumLanes-1:0] fe_i,
+    input  mrs_pkg::sample_word_t [                   NumLanes-1:0] fe_q,
     input  logic                                                    fe_frame_start,
     input  logic                                                    fe_chirp_start,
     input  logic                  [       mrs_pkg::TxSlotWidth-1:0] fe_tx_slot,
@@ -52,7 +54,6 @@ module mrs_ingest (
     input  logic                                                    seq_ing_data1_ready
 );
 
-  import mrs_pkg::NumLanes;
   import mrs_pkg::SampleWidth;
   import mrs_pkg::TxSlotWidth;
   import mrs_pkg::FrameIdWidth;
@@ -70,6 +71,16 @@ module mrs_ingest (
   localparam int unsigned TagWidth = 2;
   localparam int unsigned PendingWidth = 4;
   localparam logic [PendingWidth-1:0] PendingMax = '1;
+
+  // Lanes go through the pair engine two at a time and are ranked by index
+  localparam bit LanesValid = NumLanes >= 4 && NumLanes <= mrs_pkg::NumLanes &&
+      (NumLanes & (NumLanes - 1)) == 0;
+
+  if (!LanesValid) begin : g_lanes_check
+    $error(
+        "mrs_ingest: NumLanes %0d is not a power of two from 4 to %0d", NumLanes, mrs_pkg::NumLanes
+    );
+  end
 
   // Registered front end
   logic fe_valid_s1;
@@ -193,7 +204,9 @@ module mrs_ingest (
     end
   end
 
-  mrs_ingest_front u_front (
+  mrs_ingest_front #(
+      .NumLanes(NumLanes)
+  ) u_front (
       .clk                          (clk),
       .rst_n                        (rst_n),
       .fe_valid_s1                  (fe_valid_s1),
@@ -250,7 +263,9 @@ module mrs_ingest (
       .front_event_extra_chirp      (front_event_extra_chirp)
   );
 
-  mrs_ingest_blank u_blank (
+  mrs_ingest_blank #(
+      .NumLanes(NumLanes)
+  ) u_blank (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .lanes_blank_diff         (lanes_blank_diff),
@@ -283,7 +298,9 @@ module mrs_ingest (
       .blank_lanes_level        (blank_lanes_level)
   );
 
-  mrs_ingest_lanes u_lanes (
+  mrs_ingest_lanes #(
+      .NumLanes(NumLanes)
+  ) u_lanes (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .fe_i_s1                  (fe_i_s1),

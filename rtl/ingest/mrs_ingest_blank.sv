@@ -1,9 +1,11 @@
 // Ingest blanking look-ahead
 
-module mrs_ingest_blank (
+module mrs_ingest_blank #(
+    parameter int unsigned NumLanes = mrs_pkg::NumLanes
+) (
     input logic clk,
     input logic rst_n,
-    input logic [mrs_pkg::NumLanes-1:0][1:0][mrs_pkg::SampleWidth:0] lanes_blank_diff,
+    input logic [NumLanes-1:0][1:0][mrs_pkg::SampleWidth:0] lanes_blank_diff,
     input logic front_lanes_write_start,
     input logic front_lanes_sample_first,
     input logic front_lanes_sample_last,
@@ -29,11 +31,10 @@ module mrs_ingest_blank (
     output logic [4:0] blank_lanes_lane_count,
     output logic [mrs_pkg::FrameIdWidth-1:0] blank_lanes_frame,
     output logic blank_lanes_window_enable,
-    output logic [mrs_pkg::NumLanes-1:0][1:0][mrs_pkg::SampleWidth:0] blank_lanes_value,
-    output logic [mrs_pkg::NumLanes-1:0][2:0] blank_lanes_level
+    output logic [NumLanes-1:0][1:0][mrs_pkg::SampleWidth:0] blank_lanes_value,
+    output logic [NumLanes-1:0][2:0] blank_lanes_level
 );
 
-  import mrs_pkg::NumLanes;
   import mrs_pkg::SampleWidth;
   import mrs_pkg::ChirpSlotWidth;
   import mrs_pkg::LogMaxFftSize;

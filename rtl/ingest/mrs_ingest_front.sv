@@ -1,6 +1,8 @@
 // Ingest front-end control
 
-module mrs_ingest_front (
+module mrs_ingest_front #(
+    parameter int unsigned NumLanes = mrs_pkg::NumLanes
+) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
     input  logic                                                   fe_valid_s1,
@@ -23,7 +25,7 @@ module mrs_ingest_front (
     output logic                                                   front_lanes_sample_last,
     output logic                                                   front_lanes_write_start,
     output mrs_pkg::size_code_t                                    front_lanes_log_size,
-    output logic                 [          mrs_pkg::NumLanes-1:0] front_lanes_lane_mask,
+    output logic                 [                   NumLanes-1:0] front_lanes_lane_mask,
     output logic                                                   front_lanes_dc_enable,
     output logic                                                   front_blank_half,
     output logic                 [    mrs_pkg::ChirpSlotWidth-1:0] front_blank_slot,
@@ -58,7 +60,6 @@ module mrs_ingest_front (
 );
 
   import mrs_pkg::FrameIdWidth;
-  import mrs_pkg::NumLanes;
   import mrs_pkg::TxSlotWidth;
   import mrs_pkg::LoopWidth;
   import mrs_pkg::ChirpSlotWidth;
@@ -295,7 +296,7 @@ module mrs_ingest_front (
       frame_slot_q <= seq_ing_frame_slot;
       log_size_q <= desc.range_size;
       lane_count_q <= desc_lane_count;
-      lane_mask_q <= desc.lane_mask;
+      lane_mask_q <= desc.lane_mask[NumLanes-1:0];
       tx_slots_q <= desc.tx_slots;
       total_q <= ChirpPositionWidth'(desc.tx_slots) << desc.log_loops;
       index_last_q <= IndexWidth'((1 << desc.range_size) - 1);

@@ -1,18 +1,20 @@
 // Ingest lane datapath
 
-module mrs_ingest_lanes (
+module mrs_ingest_lanes #(
+    parameter int unsigned NumLanes = mrs_pkg::NumLanes
+) (
     input logic clk,
     input logic rst_n,
-    input mrs_pkg::sample_word_t [mrs_pkg::NumLanes-1:0] fe_i_s1,
-    input mrs_pkg::sample_word_t [mrs_pkg::NumLanes-1:0] fe_q_s1,
+    input mrs_pkg::sample_word_t [NumLanes-1:0] fe_i_s1,
+    input mrs_pkg::sample_word_t [NumLanes-1:0] fe_q_s1,
     input logic front_lanes_sample_valid,
     input logic front_lanes_sample_first,
     input logic front_lanes_sample_last,
     input logic front_lanes_write_start,
     input mrs_pkg::size_code_t front_lanes_log_size,
-    input logic [mrs_pkg::NumLanes-1:0] front_lanes_lane_mask,
+    input logic [NumLanes-1:0] front_lanes_lane_mask,
     input logic front_lanes_dc_enable,
-    output logic [mrs_pkg::NumLanes-1:0][1:0][mrs_pkg::SampleWidth:0] lanes_blank_diff,
+    output logic [NumLanes-1:0][1:0][mrs_pkg::SampleWidth:0] lanes_blank_diff,
     input logic blank_lanes_start,
     input logic blank_lanes_flush,
     input logic blank_lanes_half,
@@ -22,8 +24,8 @@ module mrs_ingest_lanes (
     input logic [4:0] blank_lanes_lane_count,
     input logic [mrs_pkg::FrameIdWidth-1:0] blank_lanes_frame,
     input logic blank_lanes_window_enable,
-    input logic [mrs_pkg::NumLanes-1:0][1:0][mrs_pkg::SampleWidth:0] blank_lanes_value,
-    input logic [mrs_pkg::NumLanes-1:0][2:0] blank_lanes_level,
+    input logic [NumLanes-1:0][1:0][mrs_pkg::SampleWidth:0] blank_lanes_value,
+    input logic [NumLanes-1:0][2:0] blank_lanes_level,
     input logic [mrs_pkg::WindowCoefWidth-1:0] host_ing_window_coef,
     output logic [1:0] lanes_blanked_count,
     output logic [mrs_pkg::FrameIdWidth-1:0] lanes_blanked_frame,
@@ -35,7 +37,6 @@ module mrs_ingest_lanes (
     output logic [1:0][mrs_pkg::EccWordWidth-1:0] lanes_buffer_code
 );
 
-  import mrs_pkg::NumLanes;
   import mrs_pkg::SampleWidth;
   import mrs_pkg::ChirpSlotWidth;
   import mrs_pkg::LogMaxFftSize;
@@ -47,8 +48,8 @@ module mrs_ingest_lanes (
 
   localparam int unsigned NumParts = 2;
   localparam int unsigned PairLanes = 2;
-  localparam int unsigned RankWidth = 4;
-  localparam int unsigned PairWidth = 3;
+  localparam int unsigned RankWidth = $clog2(NumLanes);
+  localparam int unsigned PairWidth = $clog2(NumLanes / PairLanes);
   localparam int unsigned LaneCountWidth = 5;
   localparam int unsigned IndexWidth = LogMaxFftSize;
   localparam int unsigned RowWidth = 11;
