@@ -42,6 +42,10 @@ else ifeq ($(BLOCK),mrs_ingest)
 # 4 of 16 lanes, the fewest the pair engine takes, still above 40,000 cells
 INGEST_LANES := 4
 REDUCED_PARAMS := NumLanes $(INGEST_LANES)
+else ifeq ($(BLOCK),mrs_angle)
+# 16-point azimuth transforms, the power lines shrink but the unit stays above 40,000 cells
+ANGLE_LOG_MAX_AZIMUTH := 4
+REDUCED_PARAMS := LogMaxAzimuth $(ANGLE_LOG_MAX_AZIMUTH)
 endif
 ifeq ($(SIZE),reduced)
 export VERILOG_TOP_PARAMS = $(REDUCED_PARAMS)

@@ -2,7 +2,9 @@
 
 module mrs_angle
   import mrs_pkg::*;
-(
+#(
+    parameter int unsigned LogMaxAzimuth = mrs_pkg::LogMaxAzimuthSize
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     input  frame_desc_t  [NumFrameSlots-1:0] seq_frames,
@@ -59,6 +61,19 @@ module mrs_angle
   localparam int unsigned BaseWidth = 64;
   localparam int unsigned CountWidth = $clog2(MaxDetections + 1);
   localparam int unsigned OutstandingWidth = 5;
+
+  // The power line takes four banks of at least two bins
+  localparam bit AzimuthValid = LogMaxAzimuth >= LogMinFftSize &&
+      LogMaxAzimuth <= mrs_pkg::LogMaxAzimuthSize;
+
+  if (!AzimuthValid) begin : g_azimuth_check
+    $error(
+        "mrs_angle: LogMaxAzimuth %0d is not from %0d to %0d",
+        LogMaxAzimuth,
+        LogMinFftSize,
+        mrs_pkg::LogMaxAzimuthSize
+    );
+  end
 
   // Profile fields of the frame in its angle pass
   typedef struct packed {
@@ -327,7 +342,9 @@ module mrs_angle
     assign beat_here = intake_valid && !pass_halt && intake_tag[GatherTagWidth-1] == lane[0];
     assign send_here = send && send_lane == lane[0];
 
-    mrs_angle_lane u_lane (
+    mrs_angle_lane #(
+        .LogMaxAzimuth(LogMaxAzimuth)
+    ) u_lane (
         .clk                     (clk),
         .rst_n                   (rst_n),
         .pass_start              (seq_ang_start),

@@ -3,6 +3,7 @@
 module mrs_angle_lane
   import mrs_pkg::*;
 #(
+    parameter int unsigned LogMaxAzimuth = mrs_pkg::LogMaxAzimuthSize,
     localparam int unsigned NumContexts = 32,
     localparam int unsigned ContextWidth = $clog2(NumContexts),
     localparam int unsigned SeqWidth = ContextWidth + 1,
@@ -260,7 +261,9 @@ module mrs_angle_lane
   );
 
   // Take the outputs
-  mrs_angle_spectra u_spectra (
+  mrs_angle_spectra #(
+      .LogMaxAzimuth(LogMaxAzimuth)
+  ) u_spectra (
       .clk              (clk),
       .rst_n            (rst_n),
       .pass_start       (pass_start),

@@ -3,6 +3,7 @@
 module mrs_angle_spectra
   import mrs_pkg::*;
 #(
+    parameter int unsigned LogMaxAzimuth = mrs_pkg::LogMaxAzimuthSize,
     localparam int unsigned NumContexts = 32,
     localparam int unsigned ContextWidth = $clog2(NumContexts),
     localparam int unsigned NumRows = 1 << ElevationRowWidth,
@@ -43,7 +44,7 @@ module mrs_angle_spectra
 
   localparam int unsigned LineBankBits = 2;
   localparam int unsigned LineBanks = 1 << LineBankBits;
-  localparam int unsigned LineDepth = (1 << LogMaxAzimuthSize) / LineBanks;
+  localparam int unsigned LineDepth = (1 << LogMaxAzimuth) / LineBanks;
   localparam int unsigned SquareWidth = 2 * SampleWidth;
 
   // Output sample fields that follow the power
@@ -203,8 +204,8 @@ module mrs_angle_spectra
         .clk(clk),
         .en(read_here || write_here),
         .we(write_here),
-        .addr (write_here ? line_info_s5.bin[AzimuthPosWidth-1:LineBankBits] :
-            info_s3.bin[AzimuthPosWidth-1:LineBankBits]),
+        .addr (write_here ? line_info_s5.bin[LogMaxAzimuth-1:LineBankBits] :
+            info_s3.bin[LogMaxAzimuth-1:LineBankBits]),
         .wdata(line_sum_s5),
         .rdata(line_rdata[bank])
     );
