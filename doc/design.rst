@@ -343,6 +343,64 @@ open. Before repair the worst hold endpoints were the write data pins of the
 table macros, whose single timing model asks for 50 ps of hold at both
 corners.
 
+Reduced sizes
+~~~~~~~~~~~~~
+
+Three units are above the limit at full size, with about 157,000 (FFT),
+85,596 (ingest) and 242,849 (angle) cells after ``make synth``. ``make pnr``
+builds each of them at a reduced size, which is the same RTL with one
+top-level parameter overridden. The values are named in ``syn/config.mk``
+and are passed to the flow only with ``SIZE=reduced``, which ``make pnr``
+sets. Every other target, ``make synth`` included, builds the full size. You
+can synthesize a reduced build on its own with ``make -C syn synth-only
+BLOCK=<unit> SIZE=reduced``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameter
+     - Full size
+     - Reduced size
+     - Cells after synthesis
+     - Reason
+   * - ``mrs_fft``
+     - ``LogMaxSize``
+     - 12
+     - 4
+     - 32,272
+     - The largest transform size below the limit, because every step of
+       the size adds a pair with its twiddle multiplier
+   * - ``mrs_ingest``
+     - ``NumLanes``
+     - 16
+     - 4
+     - 46,417
+     - The fewest lanes the pair engine takes. About 3,300 cells go per
+       lane, and about 33,000 do not depend on the lane count
+   * - ``mrs_angle``
+     - ``LogMaxAzimuth``
+     - 8
+     - 4
+     - 169,399
+     - The power lines of both pipelines shrink to 16 bins, but the
+       multipliers, context stores and tables do not depend on the size
+
+Only the FFT comes below the limit this way, so ``make pnr`` still refuses
+the ingest and angle units, and ``make synth`` remains their check. A routed
+reduced build shows that the unit's structure routes and meets timing at that
+size, not that the full-size unit does. A reduced build serves layout only.
+The reduced ingest ignores the lane-mask bits at and above ``NumLanes``, and
+the reduced angle unit takes azimuth transforms of at most 16 points.
+
+The cell counts were measured with ``make -C syn synth-only BLOCK=<unit>
+SIZE=reduced``. The other FFT sizes were synthesized the same way with the
+size on the command line (``FFT_LOG_MAX_SIZE=10``, ``8`` and ``6``) and gave
+123,425, 99,284 and 67,033 cells. The work folder is shared by both sizes,
+so ``make pnr`` reuses a full-size netlist that ``make synth`` left behind
+and refuses it. In that case you remove the work folder with ``make -C syn
+clean`` first, which clears every block.
+
 Gate-level reset
 ~~~~~~~~~~~~~~~~
 
