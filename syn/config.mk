@@ -30,15 +30,31 @@ export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(REPO_ROOT)/%,$(shell cat $(
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 # Reduced sizes for layout
-# A unit above 40,000 cells after synthesis is laid out with smaller
-# parameters of the same RTL. make pnr sets LAYOUT = 1, make synth keeps the
-# full size.
-CFAR_LAYOUT_MAX_TRAIN = 16
-ifeq ($(LAYOUT),1)
-ifeq ($(BLOCK),mrs_cfar)
-# Halve the training window, whose ordered-statistic slots hold most cells
-export VERILOG_TOP_PARAMS = MaxTrain $(CFAR_LAYOUT_MAX_TRAIN)
+# make pnr builds with SIZE=reduced, because the stock flow lays out at most
+# 40,000 cells. Every other target builds the full size of the RTL defaults.
+SIZE ?= full
+REDUCED_PARAMS :=
+ifeq ($(BLOCK),mrs_fft)
+# 16 points, the largest transform size below 40,000 cells
+FFT_LOG_MAX_SIZE := 4
+REDUCED_PARAMS := LogMaxSize $(FFT_LOG_MAX_SIZE)
+else ifeq ($(BLOCK),mrs_ingest)
+# 4 of 16 lanes, the fewest the pair engine takes, still above 40,000 cells
+INGEST_LANES := 4
+REDUCED_PARAMS := NumLanes $(INGEST_LANES)
+else ifeq ($(BLOCK),mrs_cfar)
+# 16 training cells per side, the ordered-statistic slots hold most cells
+CFAR_MAX_TRAIN := 16
+REDUCED_PARAMS := MaxTrain $(CFAR_MAX_TRAIN)
+else ifeq ($(BLOCK),mrs_angle)
+# 16-point azimuth transforms, the power lines shrink but the unit stays above 40,000 cells
+ANGLE_LOG_MAX_AZIMUTH := 4
+REDUCED_PARAMS := LogMaxAzimuth $(ANGLE_LOG_MAX_AZIMUTH)
 endif
+ifeq ($(SIZE),reduced)
+export VERILOG_TOP_PARAMS = $(REDUCED_PARAMS)
+else ifneq ($(SIZE),full)
+$(error SIZE must be full or reduced, not $(SIZE))
 endif
 
 # Read SystemVerilog with slang, the ORFS script defines SYNTHESIS
