@@ -4,7 +4,11 @@ REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 TB_DIR := $(REPO_ROOT)/dv/tb/fft
 BUILD_DIR ?= $(REPO_ROOT)/build/tb_fft
 SEED ?= 7
-GROUPS := exact rate numeric ring
+GROUPS := exact rate numeric ring reduced
+FULL_GROUPS := exact rate numeric ring
+
+# Build of the flow proofs, 16-point FFT and 32-entry ring
+REDUCED_PARAMETERS := -GLogMaxSize=4 -GDescEntries=8 -GRingEntries=32
 
 .PHONY: all compile clean $(GROUPS)
 
@@ -15,10 +19,18 @@ all: $(GROUPS)
 compile:
 	$(MAKE) -f $(TB_DIR)/Makefile GROUP=compile BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) compile_inner
 
-$(GROUPS): compile
+$(FULL_GROUPS): compile
 	rm -f $(BUILD_DIR)/results_$@.xml
 	$(MAKE) -j1 -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
 	  COCOTB_TEST_MODULES=test_fft_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
+
+# Build and run the reduced sizes in their own folder
+reduced:
+	$(MAKE) -f $(TB_DIR)/Makefile GROUP=compile BUILD_DIR=$(BUILD_DIR)/reduced SEED=$(SEED) \
+	  BUILD_PARAMETERS="$(REDUCED_PARAMETERS)" compile_inner
+	rm -f $(BUILD_DIR)/reduced/results_$@.xml
+	$(MAKE) -j1 -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR)/reduced SEED=$(SEED) \
+	  COCOTB_TEST_MODULES=test_fft_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/reduced/results_$@.xml sim
 
 clean:
 	rm -rf $(BUILD_DIR)
@@ -42,6 +54,7 @@ ifneq ($(GROUP),compile)
   VERILOG_SOURCES :=
 endif
 EXTRA_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
+COMPILE_ARGS += $(BUILD_PARAMETERS)
 BUILD_ARGS += -j 2
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 export PYTHONPATH := $(REPO_ROOT)/dv/model:$(TB_DIR):$(PYTHONPATH)

@@ -113,6 +113,18 @@ def schedule_code(schedule):
     return code
 
 
+def build_schedule(schedule, log_max_size):
+    """Rotate a full-size schedule onto the positions of a reduced build.
+
+    Position k of a build with 2**log_max_size points does the work of
+    position k + (12 - log_max_size) / 2 of the full build, so the model keeps
+    the full-size schedule and the entries that no position reads move to the
+    end.
+    """
+    offset = (model_fft.LOG_MAX_SIZE - log_max_size) // 2
+    return list(schedule[offset:]) + list(schedule[:offset])
+
+
 @dataclass
 class Xform:
     """One transform with its input and descriptor."""
@@ -250,6 +262,8 @@ class FftEnv:
         self.clock_task = None
         self.in_reset = True
         self.reset_seen = False
+        self.log_max_size = None
+        self.ring_entries = None
 
     async def start_clock(self):
         self.clock_task = cocotb.start_soon(Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
@@ -284,6 +298,9 @@ class FftEnv:
         if self.clock_task is None:
             await Timer(CLOCK_PERIOD_PS, unit="ps")
             await self.start_clock()
+            self.log_max_size = int(dut.log_max_size.value)
+            self.ring_entries = int(dut.ring_entries.value)
+            self.log.info("build of %d points with %d ring entries", 1 << self.log_max_size, self.ring_entries)
         for cycle in range(cycles):
             await RisingEdge(dut.clk)
 
@@ -397,7 +414,7 @@ class Run:
             if slot in first_slot:
                 xform = xforms[first_slot[slot]]
                 dut.in_size.value = xform.n
-                dut.in_schedule.value = schedule_code(xform.schedule)
+                dut.in_schedule.value = schedule_code(build_schedule(xform.schedule, self.env.log_max_size))
                 for port, name in desc_ports:
                     port.value = getattr(xform.desc, name)
             for position, port in enumerate(ports):

@@ -2,7 +2,11 @@
 
 module mrs_fft_tb
   import mrs_pkg::*;
-(
+#(
+    parameter int unsigned LogMaxSize  = LogMaxFftSize,
+    parameter int unsigned DescEntries = DescFifoEntries,
+    parameter int unsigned RingEntries = ReorderEntries
+) (
     input logic clk,
     input logic rst_n,
 
@@ -65,6 +69,10 @@ module mrs_fft_tb
     output logic ecc_single,
     output logic ecc_double,
 
+    // Build sizes
+    output logic [31:0] log_max_size,
+    output logic [31:0] ring_entries,
+
     // Counters
     output logic [31:0] cycle_count,
     output logic [31:0] advance_low_count,
@@ -106,7 +114,10 @@ module mrs_fft_tb
     seq_fft_desc.bin_count = desc_bin_count;
   end
 
-  mrs_fft u_fft (
+  mrs_fft #(
+      .LogMaxSize (LogMaxSize),
+      .DescEntries(DescEntries)
+  ) u_fft (
       .clk(clk),
       .rst_n(rst_n),
       .ro_fft_advance(ro_fft_advance),
@@ -118,7 +129,10 @@ module mrs_fft_tb
       .fft_ro_desc(fft_ro_desc)
   );
 
-  mrs_reorder u_reorder (
+  mrs_reorder #(
+      .LogMaxSize(LogMaxSize),
+      .Entries   (RingEntries)
+  ) u_reorder (
       .clk(clk),
       .rst_n(rst_n),
       .ro_fft_advance(ro_fft_advance),
@@ -134,6 +148,9 @@ module mrs_fft_tb
       .ro_host_ecc_single(ecc_single),
       .ro_host_ecc_double(ecc_double)
   );
+
+  assign log_max_size = LogMaxSize;
+  assign ring_entries = RingEntries;
 
   // Break out the FFT output
   assign advance = ro_fft_advance;
