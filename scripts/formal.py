@@ -61,7 +61,7 @@ def describe(sections, task):
         claim = f"unbounded, induction depth {depth}"
     else:
         claim = f"mode {mode or 'unset'}"
-    return mode, engines, claim
+    return mode, engines, claim, int(depth)
 
 
 def main():
@@ -82,7 +82,7 @@ def main():
         print(f"formal: {name} FAIL, {len(tasks)} tasks, a proof file holds one")
         return 1
     task = tasks[0].split()[0] if tasks else ""
-    mode, engines, claim = describe(sections, task)
+    mode, engines, claim, depth = describe(sections, task)
     if mode not in ("bmc", "prove") or not engines:
         print(f"formal: {name} FAIL, mode '{mode}' with {len(engines)} engines")
         return 1
@@ -124,6 +124,11 @@ def main():
     returned = re.findall(r"summary: engine_\d+ \(([^)]*)\) returned (\w+)", text)
     engine_text = "; ".join(f"{engine} {verdict}" for engine, verdict in returned) or "no engine result"
     failed = re.findall(r"summary:\s+failed assertion (\S+)", text)
+
+    # abc bmc3 reports a pass for any number of frames, so check that it reached the depth
+    frames = [int(count) for count in re.findall(r"No output asserted in (\d+) frames", text)]
+    if status == "PASS" and mode == "bmc" and frames and min(frames) < depth:
+        status = f"SHORT-{min(frames)}"
 
     # A proof with no assertion left cannot fail, so it does not pass
     model = args.work / "model" / "design_prep.il"
