@@ -4,11 +4,14 @@ REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 TB_DIR := $(REPO_ROOT)/dv/tb/fft
 BUILD_DIR ?= $(REPO_ROOT)/build/tb_fft
 SEED ?= 7
-GROUPS := exact rate numeric ring reduced
+GROUPS := exact rate numeric ring reduced reduced8
 FULL_GROUPS := exact rate numeric ring
+REDUCED_GROUPS := reduced reduced8
 
-# Build of the flow proofs, 16-point FFT and 32-entry ring
-REDUCED_PARAMETERS := -GLogMaxSize=4 -GDescEntries=8 -GRingEntries=32
+# Builds of the flow proofs, the 16-point FFT with a 32-entry ring and with
+# the 8-point reorder of 16 entries
+PARAMETERS_reduced := -GLogMaxSize=4 -GDescEntries=8 -GRingEntries=32
+PARAMETERS_reduced8 := -GLogMaxSize=4 -GDescEntries=8 -GRingLogMaxSize=3 -GRingEntries=16
 
 .PHONY: all compile clean $(GROUPS)
 
@@ -24,13 +27,13 @@ $(FULL_GROUPS): compile
 	$(MAKE) -j1 -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
 	  COCOTB_TEST_MODULES=test_fft_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
 
-# Build and run the reduced sizes in their own folder
-reduced:
-	$(MAKE) -f $(TB_DIR)/Makefile GROUP=compile BUILD_DIR=$(BUILD_DIR)/reduced SEED=$(SEED) \
-	  BUILD_PARAMETERS="$(REDUCED_PARAMETERS)" compile_inner
-	rm -f $(BUILD_DIR)/reduced/results_$@.xml
-	$(MAKE) -j1 -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR)/reduced SEED=$(SEED) \
-	  COCOTB_TEST_MODULES=test_fft_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/reduced/results_$@.xml sim
+# Build and run each reduced size in its own folder
+$(REDUCED_GROUPS):
+	$(MAKE) -f $(TB_DIR)/Makefile GROUP=compile BUILD_DIR=$(BUILD_DIR)/$@ SEED=$(SEED) \
+	  BUILD_PARAMETERS="$(PARAMETERS_$@)" compile_inner
+	rm -f $(BUILD_DIR)/$@/results_$@.xml
+	$(MAKE) -j1 -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR)/$@ SEED=$(SEED) \
+	  COCOTB_TEST_MODULES=test_fft_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results_$@.xml sim
 
 clean:
 	rm -rf $(BUILD_DIR)

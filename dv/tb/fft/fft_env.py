@@ -263,6 +263,7 @@ class FftEnv:
         self.in_reset = True
         self.reset_seen = False
         self.log_max_size = None
+        self.ring_log_max_size = None
         self.ring_entries = None
 
     async def start_clock(self):
@@ -299,8 +300,14 @@ class FftEnv:
             await Timer(CLOCK_PERIOD_PS, unit="ps")
             await self.start_clock()
             self.log_max_size = int(dut.log_max_size.value)
+            self.ring_log_max_size = int(dut.ring_log_max_size.value)
             self.ring_entries = int(dut.ring_entries.value)
-            self.log.info("build of %d points with %d ring entries", 1 << self.log_max_size, self.ring_entries)
+            self.log.info(
+                "build of %d points, reorder of %d points with %d ring entries",
+                1 << self.log_max_size,
+                1 << self.ring_log_max_size,
+                self.ring_entries,
+            )
         for cycle in range(cycles):
             await RisingEdge(dut.clk)
 

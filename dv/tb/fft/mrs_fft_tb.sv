@@ -3,8 +3,9 @@
 module mrs_fft_tb
   import mrs_pkg::*;
 #(
-    parameter int unsigned LogMaxSize  = LogMaxFftSize,
+    parameter int unsigned LogMaxSize = LogMaxFftSize,
     parameter int unsigned DescEntries = DescFifoEntries,
+    parameter int unsigned RingLogMaxSize = LogMaxSize,
     parameter int unsigned RingEntries = ReorderEntries
 ) (
     input logic clk,
@@ -71,6 +72,7 @@ module mrs_fft_tb
 
     // Build sizes
     output logic [31:0] log_max_size,
+    output logic [31:0] ring_log_max_size,
     output logic [31:0] ring_entries,
 
     // Counters
@@ -130,7 +132,7 @@ module mrs_fft_tb
   );
 
   mrs_reorder #(
-      .LogMaxSize(LogMaxSize),
+      .LogMaxSize(RingLogMaxSize),
       .Entries   (RingEntries)
   ) u_reorder (
       .clk(clk),
@@ -150,6 +152,7 @@ module mrs_fft_tb
   );
 
   assign log_max_size = LogMaxSize;
+  assign ring_log_max_size = RingLogMaxSize;
   assign ring_entries = RingEntries;
 
   // Break out the FFT output

@@ -19,6 +19,7 @@ async def start(dut):
     env = FftEnv(dut)
     await env.reset()
     assert env.log_max_size == LOG_MAX_SIZE, f"build of {1 << env.log_max_size} points"
+    assert env.ring_log_max_size == LOG_MAX_SIZE, f"reorder of {1 << env.ring_log_max_size} points"
     assert env.ring_entries == RING_ENTRIES, f"build with {env.ring_entries} ring entries"
     return env
 
