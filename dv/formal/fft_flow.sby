@@ -1,4 +1,5 @@
-# Every accepted sample leaves the FFT once, with its tag, after the latency
+# Every accepted sample leaves the FFT once, with its tag, after the latency,
+# and every valid first sample pushes and pops one descriptor
 
 [options]
 mode prove
@@ -10,8 +11,8 @@ abc pdr
 read_slang -D FORMAL --top mrs_fft_flow_fv -f rtl/mrs_common.f -f rtl/mrs_fft.f rtl/checkers/mrs_fft_flow_chk.sv rtl/checkers/mrs_fft_flow_bind.sv fft_flow.sv
 prep -top mrs_fft_flow_fv
 
-# Leave the descriptor property to simulation, PDR does not close it
-chformal -assert -remove c:*a_flow_slot_desc
+# Leave the descriptor properties to simulation, PDR does not close them
+chformal -assert -remove c:*a_flow_desc_* c:*a_flow_slot_desc
 
 [files]
 rtl

@@ -3,7 +3,8 @@
 bind mrs_fft mrs_fft_flow_chk #(
     .Latency   (Latency),
     .LogMaxSize(LogMaxSize),
-    .FillWidth (FillWidth)
+    .FillWidth  (FillWidth),
+    .DescEntries(DescEntries)
 ) u_fft_flow_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -12,5 +13,9 @@ bind mrs_fft mrs_fft_flow_chk #(
     .fft_ro_tag    (fft_ro_tag),
     .seq_fft_desc  (seq_fft_desc),
     .fft_ro_desc   (fft_ro_desc),
-    .fill_count    (fill_q)
+    .fill_count    (fill_q),
+    .desc_push     (desc_push),
+    .desc_pop      (desc_pop),
+    .desc_out_valid(desc_out_valid),
+    .desc_level    (desc_level)
 );
