@@ -460,10 +460,13 @@ Formal proof
 ------------
 
 ``make formal`` proves with SymbiYosys that every sample accepted by the FFT
-leaves it exactly once, at the same stream position and with its tag, and
-checks the same for the reorder up to a bounded depth. The proofs run on
-reduced builds of the same RTL, which you select with parameters of
-``mrs_fft`` and ``mrs_reorder``. The shipped build keeps the defaults.
+leaves it exactly once, at the same stream position and with its tag, and that
+the descriptor FIFO is pushed and popped exactly at the first samples of the
+transforms. It checks the sample flow of the reorder up to a bounded depth. The
+proofs run on reduced builds of the same RTL, which you select with parameters
+of ``mrs_fft`` and ``mrs_reorder``. The shipped build keeps the defaults, and
+the unit testbench runs every reduced build against the model (see Reduced
+builds in simulation).
 
 .. list-table:: mrs_fft parameters
    :header-rows: 1
@@ -500,6 +503,13 @@ Every output slot is therefore the input slot of one latency earlier, so a
 valid sample is neither lost, duplicated nor invented, keeps its place in the
 stream and leaves within the latency.
 
+For the descriptors the checker also keeps one bit per advancing cycle of the
+latency, set where a valid first sample entered. The descriptor FIFO must push
+when such a sample leaves the input register and pop when it reaches the output
+register, hold one descriptor for every first sample in between and hold, ahead
+of the followed descriptor, those of the first samples ahead of the followed
+one.
+
 .. list-table:: Properties of mrs_fft_flow_chk
    :header-rows: 1
 
@@ -509,20 +519,47 @@ stream and leaves within the latency.
    * - ``a_flow_slot_tag``
      - the followed slot leaves after ``Latency`` advancing cycles with its
        flags, size and schedule
-     - ``fft_flow``, abc pdr, unbounded
+     - ``fft_flow``
    * - ``a_flow_fill_ahead``
      - the fill counter is never behind the age of the followed slot, which
        makes the slot property inductive
-     - ``fft_flow``, abc pdr, unbounded
+     - ``fft_flow``
+   * - ``a_flow_first_in``
+     - a descriptor is pushed exactly when a valid first sample leaves the
+       input register
+     - ``fft_flow``
+   * - ``a_flow_first_out``
+     - a descriptor is popped exactly when a valid first sample reaches the
+       output register, ``Latency`` - 1 advancing cycles after it entered
+     - ``fft_flow``
+   * - ``a_flow_first_apart``
+     - two valid first samples are at least 8 advancing cycles apart
+     - ``fft_flow``
+   * - ``a_flow_desc_count``
+     - the FIFO holds one descriptor for every valid first sample between the
+       push and the pop
+     - simulation only
+   * - ``a_flow_desc_ready``
+     - the FIFO has a descriptor at its output whenever one is popped
+     - simulation only
+   * - ``a_flow_desc_ahead``
+     - while the followed first sample is inside, the number of descriptors
+       ahead of its own equals the number of first samples ahead of it
+     - simulation only
    * - ``a_flow_slot_desc``
      - a followed first sample leaves with the descriptor it entered with,
        ``fft_shift`` filled in
      - simulation only
 
-The descriptor property is not proved. PDR did not close it within 5 minutes,
-and a bounded check reached only 40 cycles in a minute, which covers little
-more than the first transform after reset. Simulation checks it on every
-followed first sample.
+``fft_flow`` is unbounded (abc pdr) on the 16-point build. The last four
+properties are not proved. abc pdr did not close them in twelve runs that gave
+the followed slot a marked descriptor and every other slot zeros, with and
+without the push, pop and spacing properties taken as given, with the pipeline
+replaced by a cut point and with all properties joined into one. Every run
+stalled between frame 36 and 52, just past the latency, where the prover must
+relate the FIFO level and contents to the first samples in flight. The longest
+run took 12 minutes of processor time. Simulation checks all four properties on
+every followed first sample.
 
 The FFT proof leaves out the sample values and the overflow flag, which the
 testbenches check against the model, and the full-size build, whose stage count
@@ -589,22 +626,63 @@ their tags and descriptors alone, so other values reach no further control.
      - no other output sample carries the mark or data that was never written
        (harness only)
 
-``reorder_flow_bmc34`` checks these with abc bmc3 for 34 cycles from reset. The
-first output sample can leave 29 cycles after reset, so the check covers the
-first transform and no wrap of the ring. Deeper runs took more than a minute
-for each further cycle. The bound is the proof's own and is not a property of
-the design.
+``reorder_flow_bmc34`` checks these with abc bmc3 for 34 cycles from reset.
+The first transform can enter 3 cycles after reset and its first output sample
+can leave 29 cycles after reset, so the check covers the first outputs of the
+first transform only, and the ring is not wrapped within the bound. The third
+transform is the first to wrap the 16-entry ring and the fifth the second, and
+the first output of the fifth cannot leave before about cycle 61.
+A window across the two halves of the ring is not possible in this build,
+because every 8-point region fills one half. The bound is the proof's own and
+is not a property of the design.
+
+The time of abc bmc3 grows by a factor of about 1.5 to 2 for each cycle past
+the first output (54 s for the 34th cycle alone), so the depth of two wraps is
+out of reach. The unbounded attempts did not close either. abc pdr on this
+build stalled at frame 21 after more than 5 minutes of processor time, also
+with all properties joined into one. On a build with 16-point transforms and a
+32-entry ring, where a window can cross the ring halves, it stalled at frame 28
+after 5 minutes, and abc bmc3 took 106 s for the 30th cycle alone.
 
 In simulation the checker follows about one transform in four and a sample
 picked by its LFSR, with the real sample values. It stops comparing data after
 the first ``host_ro_inject`` pulse, because a double-bit error leaves the data
 undefined.
 
+Reduced builds in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench of the FFT and reorder builds each reduced size of the
+proofs again and compares every FFT output sample and every reorder output
+sample and tag field with the model. The model keeps its full-size schedule,
+and the testbench moves the entries that a reduced build uses to its positions
+(position k of the 16-point build does the work of position k + 4 of the full
+build).
+
+.. list-table:: Reduced builds in make test
+   :header-rows: 1
+
+   * - Group
+     - Build
+     - Stream
+   * - ``reduced``
+     - ``mrs_fft`` of 16 points with 8 descriptor entries, ``mrs_reorder`` of
+       16 points with 32 ring entries
+     - 240 mixed 8- and 16-point transforms, ready and 40 % ready, range
+       windows across the ring halves and the ring end over four passes of
+       the ring, a long consumer stall
+   * - ``reduced8``
+     - ``mrs_fft`` of 16 points with 8 descriptor entries, ``mrs_reorder`` of
+       8 points with 16 ring entries
+     - 240 8-point transforms, ready and 40 % ready, range windows at the first
+       and last bins and across the transform halves, a long consumer stall
+
 You run the proofs from the repository root with ``make formal``. It runs
 ``sby`` on every ``dv/formal/*.sby`` file, ``FORMAL_JOBS`` (2) at a time, each
 within ``FORMAL_TIMEOUT`` (600) seconds, and prints every result with its
 engine and depth. Each file holds one task. The target fails unless every
-proof reports PASS. A time-out, an undecided proof, a missing result or a proof
-with no assertion left counts as a failure. This version of sby cannot convert
-the counterexample traces of abc pdr, so you rerun a failing property with abc
-bmc3 or smtbmc in bmc mode to see the trace.
+proof reports PASS. A time-out, an undecided proof, a missing result, a proof
+with no assertion left or a bounded abc bmc3 run that stopped short of its depth
+counts as a failure. This version of sby cannot convert the counterexample
+traces of abc pdr, so you rerun a failing property with abc bmc3 or smtbmc in
+bmc mode to see the trace.

@@ -27,13 +27,16 @@ wait in the design chapter.
    * - Invariant
      - Proof
      - Size and depth
-   * - Every accepted sample leaves the FFT once, in its place, with its tag
+   * - Every accepted sample leaves the FFT once, in its place, with its tag,
+       and the descriptor FIFO is pushed and popped exactly at first samples
      - ``fft_flow``
-     - 16-point build, unbounded (abc pdr)
+     - 16-point build, unbounded (abc pdr), the descriptor contents in
+       simulation only
    * - Every kept reorder sample leaves once in its bin with its tag and
        value, dropped bins never leave
      - ``reorder_flow_bmc34``
-     - 8-point transforms, bounded at 34 cycles (first transform only)
+     - 8-point transforms and a 16-entry ring, bounded at 34 cycles, which
+       covers the outputs of the first transform and no ring wrap
    * - A chirp-buffer half is written only while it is being filled
      - ``ingest_half_writes``
      - N of 8 or 16, bounded at 96 cycles
