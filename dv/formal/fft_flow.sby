@@ -11,8 +11,8 @@ abc pdr
 read_slang -D FORMAL --top mrs_fft_flow_fv -f rtl/mrs_common.f -f rtl/mrs_fft.f rtl/checkers/mrs_fft_flow_chk.sv rtl/checkers/mrs_fft_flow_bind.sv fft_flow.sv
 prep -top mrs_fft_flow_fv
 
-# Leave the descriptor properties to simulation, PDR does not close them
-chformal -assert -remove c:*a_flow_desc_* c:*a_flow_slot_desc
+# The descriptor properties and their helpers are proved by fft_flow_desc
+chformal -assert -remove c:*a_flow_desc_* c:*a_flow_slot_desc c:*a_flow_first_own c:*a_flow_track_age
 
 [files]
 rtl

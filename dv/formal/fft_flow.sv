@@ -6,17 +6,17 @@ module mrs_fft_flow_fv
     parameter int unsigned LogMaxSize  = 4,
     parameter int unsigned DescEntries = 8
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        ro_fft_advance,
-    input fft_cplx_t   seq_fft_data,
-    input fft_tag_t    seq_fft_tag,
-    input xform_desc_t seq_fft_desc
+    input logic      clk,
+    input logic      rst_n,
+    input logic      ro_fft_advance,
+    input fft_cplx_t seq_fft_data,
+    input fft_tag_t  seq_fft_tag
 );
 
   localparam int unsigned CountWidth = LogMaxSize + 1;
   localparam size_code_t SizeMin = SizeCodeWidth'(LogMinFftSize);
   localparam size_code_t SizeMax = SizeCodeWidth'(LogMaxSize);
+  localparam xform_desc_t Marker = '1;
 
   // The outputs are watched by the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
@@ -33,6 +33,8 @@ module mrs_fft_flow_fv
   logic [CountWidth-1:0] in_count_q;
   logic [CountWidth-1:0] in_position;
   logic [CountWidth-1:0] in_final;
+  logic followed_start;
+  xform_desc_t seq_fft_desc;
 
   mrs_fft #(
       .LogMaxSize (LogMaxSize),
@@ -59,6 +61,11 @@ module mrs_fft_flow_fv
       assume (!rst_n);
     end
   end
+
+  // Mark only the descriptor of the followed slot. The FFT stores and
+  // forwards descriptors without looking at them, so other values add nothing.
+  assign followed_start = u_fft.u_fft_flow_chk.track_start;
+  assign seq_fft_desc = followed_start ? Marker : '0;
 
   // Follow the input transform
   assign in_take = ro_fft_advance && seq_fft_tag.valid;

@@ -11,7 +11,10 @@ module mrs_fft_flow_chk
     parameter int unsigned LogMaxSize = LogMaxFftSize,
     parameter int unsigned FillWidth = $clog2(FftLatency),
     parameter int unsigned DescEntries = DescFifoEntries,
-    parameter int unsigned DescLevelWidth = $clog2(DescEntries + 1)
+    parameter int unsigned DescLevelWidth = $clog2(DescEntries + 1),
+    parameter int unsigned DescAddrWidth = $clog2(DescEntries),
+    parameter int unsigned DescWidth = $bits(xform_desc_t),
+    parameter int unsigned StageDepth = 2
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -27,7 +30,24 @@ module mrs_fft_flow_chk
     input logic                             desc_push,
     input logic                             desc_pop,
     input logic                             desc_out_valid,
-    input logic        [DescLevelWidth-1:0] desc_level
+    input logic        [DescLevelWidth-1:0] desc_level,
+    // Descriptor FIFO state that the proof relates to the first samples
+    input logic        [DescLevelWidth-1:0] desc_ram_count,
+    input logic                             desc_ram_empty,
+    input logic                             desc_full,
+    input logic        [ DescAddrWidth-1:0] desc_write_addr,
+    input logic        [ DescAddrWidth-1:0] desc_read_addr,
+    input logic                             desc_read_pending,
+    input logic        [               1:0] desc_stage_level,
+    input logic                             desc_stage_empty,
+    input logic                             desc_stage_full,
+    input logic                             desc_stage_write_ptr,
+    input logic                             desc_stage_read_ptr,
+    input logic        [     DescWidth-1:0] desc_stage_mem      [ StageDepth],
+    input logic        [     DescWidth-1:0] desc_ram_mem        [DescEntries],
+    input logic        [     DescWidth-1:0] desc_ram_rdata,
+    input xform_desc_t                      desc_in_s0,
+    input xform_desc_t                      desc_out_q
 );
 
   // Count the first clock edges
@@ -42,6 +62,9 @@ module mrs_fft_flow_chk
 
   localparam int unsigned AgeWidth = FillWidth + 1;
   localparam int unsigned MinSize = 1 << LogMinFftSize;
+  localparam int unsigned StagedAges = 4;
+  localparam int unsigned SettleAges = 3;
+  localparam int unsigned ShadowLast = Latency + SettleAges - 1;
   localparam logic [AgeWidth-1:0] AgeLast = AgeWidth'(Latency);
   localparam logic [FillWidth-1:0] FillLast = FillWidth'(Latency - 1);
 
@@ -69,7 +92,15 @@ module mrs_fft_flow_chk
   logic desc_kept;
   logic fill_ahead;
   logic in_first;
-  logic [Latency-1:1] first_age_q;
+  logic [ShadowLast:1] first_age_q;
+  logic desc_popped;
+  logic desc_settled;
+  logic [31:0] desc_addr_gap;
+  logic desc_fifo_ok;
+  logic [31:0] mark_place;
+  logic [31:0] mark_ram_place;
+  logic [DescWidth-1:0] mark_entry;
+  logic mark_kept;
   logic [Latency-1:0] older_mask;
   logic [DescLevelWidth-1:0] held_count;
   logic [DescLevelWidth-1:0] older_count;
@@ -156,7 +187,7 @@ module mrs_fft_flow_chk
     if (!rst_n) begin
       first_age_q <= '0;
     end else if (ro_fft_advance) begin
-      first_age_q <= {first_age_q[Latency-2:1], in_first};
+      first_age_q <= {first_age_q[ShadowLast-1:1], in_first};
     end
   end
 
@@ -172,7 +203,7 @@ module mrs_fft_flow_chk
   // Count the descriptors held and those ahead of the followed one
   assign held_count = DescLevelWidth'($countones(first_age_q[Latency-1:2]));
   assign older_mask = {Latency{1'b1}} << (track_age_q + 1'b1);
-  assign older_count = DescLevelWidth'($countones({first_age_q, 1'b0} & older_mask));
+  assign older_count = DescLevelWidth'($countones({first_age_q[Latency-1:1], 1'b0} & older_mask));
   assign track_first = track_busy_q && track_tag_q.valid && track_tag_q.first &&
       (track_age_q != AgeLast);
 
@@ -197,6 +228,58 @@ module mrs_fft_flow_chk
 
   // The fill count runs from reset, so it is never behind the followed slot
   assign fill_ahead = !track_busy_q || (fill_count == FillLast) || ({1'b0, fill_count} >= track_age_q);
+
+  // Check the FIFO's own counts, its RAM wraps at DescEntries
+  always_comb begin
+    desc_addr_gap = 32'(desc_write_addr) - 32'(desc_read_addr);
+    if (desc_write_addr < desc_read_addr) begin
+      desc_addr_gap = desc_addr_gap + DescEntries;
+    end
+    desc_fifo_ok = (32'(desc_level) ==
+        32'(desc_ram_count) + 32'(desc_read_pending) + 32'(desc_stage_level)) &&
+        (desc_full == (32'(desc_level) == DescEntries)) &&
+        (desc_ram_empty == (desc_ram_count == '0)) &&
+        ((32'(desc_ram_count) == desc_addr_gap) ||
+         (32'(desc_ram_count) == DescEntries && desc_addr_gap == 0)) &&
+        (desc_stage_empty == (desc_stage_level == 2'd0)) &&
+        (desc_stage_full == (32'(desc_stage_level) == StageDepth)) &&
+        ((desc_stage_write_ptr ^ desc_stage_read_ptr) == desc_stage_level[0]) &&
+        (32'(desc_stage_level) + 32'(desc_read_pending) <= StageDepth);
+  end
+
+  // Find the followed descriptor by its place from the FIFO head, first in
+  // the output stage, then in the RAM read in flight, then in the RAM
+  always_comb begin
+    mark_place = 32'(track_ahead_q);
+    mark_ram_place = 32'(desc_read_addr) + mark_place - 32'(desc_stage_level) -
+        32'(desc_read_pending);
+    if (mark_ram_place >= DescEntries) begin
+      mark_ram_place = mark_ram_place - DescEntries;
+    end
+    if (mark_place < 32'(desc_stage_level)) begin
+      mark_entry = desc_stage_mem[1'(32'(desc_stage_read_ptr)+mark_place)];
+    end else if (mark_place == 32'(desc_stage_level) && desc_read_pending) begin
+      mark_entry = desc_ram_rdata;
+    end else begin
+      mark_entry = desc_ram_mem[DescAddrWidth'(mark_ram_place)];
+    end
+    mark_kept = 1'b1;
+    if (track_busy_q && track_tag_q.valid && track_tag_q.first) begin
+      if (track_age_q == AgeWidth'(1)) begin
+        mark_kept = desc_in_s0 == expected_desc;
+      end else if (track_age_q == AgeLast) begin
+        mark_kept = desc_out_q == expected_desc;
+      end else begin
+        mark_kept = mark_entry == expected_desc;
+      end
+    end
+  end
+
+  // A pop leaves a gap in the output stage that a RAM read fills within
+  // three cycles, one more when a push takes the RAM port
+  assign desc_popped = first_age_q[ShadowLast:Latency] != '0;
+  assign desc_settled = !desc_read_pending && (32'(desc_stage_level) ==
+      ((32'(desc_level) < StageDepth) ? 32'(desc_level) : StageDepth));
 
   // Proof forms, one expression each
   a_flow_slot_tag :
@@ -226,6 +309,28 @@ module mrs_fft_flow_chk
   a_flow_desc_ready :
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       !(checking_q && desc_pop && !desc_out_valid));
+
+  a_flow_desc_staged :
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      !(checking_q && (first_age_q[Latency-1:Latency-StagedAges] != '0) && !desc_out_valid));
+
+  a_flow_desc_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      !(checking_q && !desc_popped && !desc_settled));
+
+  a_flow_track_age :
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      !(checking_q && track_busy_q && (track_age_q == '0 || track_age_q > AgeLast)));
+
+  a_flow_first_own :
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      !(checking_q && track_first && (track_age_q == '0 || !first_age_q[track_age_q])));
+
+  a_flow_desc_mark :
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(checking_q && !mark_kept));
+
+  a_flow_desc_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(checking_q && !desc_fifo_ok));
 
   a_flow_desc_ahead :
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
@@ -279,6 +384,37 @@ module mrs_fft_flow_chk
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       checking_q && desc_pop |-> desc_out_valid)
   else $error("mrs_fft_flow_chk: descriptor pop from an empty output");
+
+  a_flow_desc_staged_sva :
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      checking_q && (first_age_q[Latency-1:Latency-StagedAges] != '0) |-> desc_out_valid)
+  else $error("mrs_fft_flow_chk: no descriptor at the output %0d slots before a pop", StagedAges);
+
+  a_flow_desc_settled_sva :
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      checking_q && !desc_popped |-> desc_settled)
+  else
+    $error(
+        "mrs_fft_flow_chk: descriptor output stage not refilled %0d slots after a pop", SettleAges
+    );
+
+  a_flow_track_age_sva :
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      checking_q && track_busy_q |-> track_age_q != '0 && track_age_q <= AgeLast)
+  else $error("mrs_fft_flow_chk: followed slot age %0d", track_age_q);
+
+  a_flow_first_own_sva :
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      checking_q && track_first |-> track_age_q != '0 && first_age_q[track_age_q])
+  else $error("mrs_fft_flow_chk: followed first sample not marked at age %0d", track_age_q);
+
+  a_flow_desc_mark_sva :
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q |-> mark_kept)
+  else $error("mrs_fft_flow_chk: followed descriptor not at place %0d of the FIFO", mark_place);
+
+  a_flow_desc_fifo_sva :
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) checking_q |-> desc_fifo_ok)
+  else $error("mrs_fft_flow_chk: descriptor FIFO counts disagree");
 
   a_flow_desc_ahead_sva :
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
