@@ -460,9 +460,9 @@ Formal proof
 ------------
 
 ``make formal`` proves with SymbiYosys that every sample accepted by the FFT
-leaves it exactly once, at the same stream position and with its tag, and that
-the descriptor FIFO is pushed and popped exactly at the first samples of the
-transforms. It checks the sample flow of the reorder up to a bounded depth. The
+leaves it exactly once, at the same stream position, with its tag and with the
+descriptor of its own transform. It checks the sample flow of the reorder up to
+a bounded depth. The
 proofs run on reduced builds of the same RTL, which you select with parameters
 of ``mrs_fft`` and ``mrs_reorder``. The shipped build keeps the defaults, and
 the unit testbench runs every reduced build against the model (see Reduced
@@ -491,24 +491,30 @@ advancing cycles. The first active position of a size-n transform becomes
 ``(LogMaxSize + 1 - n) >> 1`` and the FFT shift sums the schedule entries up to
 position ``LogMaxSize / 2``.
 
-The harness ``mrs_fft_flow_fv`` leaves every input free in every cycle:
-``ro_fft_advance``, the data, the tag, the descriptor and the reset. It assumes
-only that reset is asserted in the first cycle and that the input follows the
-rules of the FFT ports section. The properties are one-expression assertions
-in the bound checker ``mrs_fft_flow_chk``. The checker follows one input slot,
-which the prover picks at any advancing cycle after reset, whether the slot
-holds a valid sample or not. Exactly ``Latency`` advancing cycles later the
-output slot must carry the same valid, first and last flags, size and schedule.
-Every output slot is therefore the input slot of one latency earlier, so a
-valid sample is neither lost, duplicated nor invented, keeps its place in the
-stream and leaves within the latency.
+The harness ``mrs_fft_flow_fv`` leaves ``ro_fft_advance``, the data, the tag
+and the reset free in every cycle. It assumes only that reset is asserted in
+the first cycle and that the input follows the rules of the FFT ports section.
+It gives the followed slot a descriptor with every bit set and every other slot
+a descriptor of zeros. The FFT stores and forwards descriptors without reading
+them, apart from the ``fft_shift`` field it fills in, so a descriptor paired
+with the wrong transform shows up as a wrong value on the followed one.
 
-For the descriptors the checker also keeps one bit per advancing cycle of the
-latency, set where a valid first sample entered. The descriptor FIFO must push
-when such a sample leaves the input register and pop when it reaches the output
-register, hold one descriptor for every first sample in between and hold, ahead
-of the followed descriptor, those of the first samples ahead of the followed
-one.
+The properties are one-expression assertions in the bound checker
+``mrs_fft_flow_chk``. The checker follows one input slot, which the prover
+picks at any advancing cycle after reset, whether the slot holds a valid sample
+or not. Exactly ``Latency`` advancing cycles later the output slot must carry
+the same valid, first and last flags, size and schedule. Every output slot is
+therefore the input slot of one latency earlier, so a valid sample is neither
+lost, duplicated nor invented, keeps its place in the stream and leaves within
+the latency.
+
+For the descriptors the checker keeps one bit per advancing cycle of the
+latency and two cycles beyond, set where a valid first sample entered. The
+descriptor FIFO must push when such a sample leaves the input register and pop
+when it reaches the output register, hold one descriptor for every first sample
+in between and keep the followed descriptor at the place from its head that
+equals the number of first samples ahead of the followed one. The checker reads
+the FIFO's counts, output stage and RAM for this.
 
 .. list-table:: Properties of mrs_fft_flow_chk
    :header-rows: 1
@@ -535,31 +541,52 @@ one.
    * - ``a_flow_first_apart``
      - two valid first samples are at least 8 advancing cycles apart
      - ``fft_flow``
-   * - ``a_flow_desc_count``
-     - the FIFO holds one descriptor for every valid first sample between the
-       push and the pop
-     - simulation only
-   * - ``a_flow_desc_ready``
-     - the FIFO has a descriptor at its output whenever one is popped
-     - simulation only
-   * - ``a_flow_desc_ahead``
-     - while the followed first sample is inside, the number of descriptors
-       ahead of its own equals the number of first samples ahead of it
-     - simulation only
    * - ``a_flow_slot_desc``
      - a followed first sample leaves with the descriptor it entered with,
        ``fft_shift`` filled in
-     - simulation only
+     - ``fft_flow_desc``
+   * - ``a_flow_desc_count``
+     - the FIFO holds one descriptor for every valid first sample between the
+       push and the pop
+     - ``fft_flow_desc``
+   * - ``a_flow_desc_ready``
+     - the FIFO has a descriptor at its output whenever one is popped
+     - ``fft_flow_desc``
+   * - ``a_flow_desc_staged``
+     - the FIFO output is valid while a first sample is in the last 4 advancing
+       cycles before its pop
+     - ``fft_flow_desc``
+   * - ``a_flow_desc_settled``
+     - 3 advancing cycles after the last pop the output stage holds the first
+       two descriptors, or all if there are fewer, and no RAM read is in flight
+     - ``fft_flow_desc``
+   * - ``a_flow_desc_fifo``
+     - the FIFO level, RAM count, addresses and output stage agree
+     - ``fft_flow_desc``
+   * - ``a_flow_desc_ahead``
+     - while the followed first sample is inside, the number of descriptors
+       ahead of its own equals the number of first samples ahead of it
+     - ``fft_flow_desc``
+   * - ``a_flow_desc_mark``
+     - the followed descriptor is in the input register, at that place in the
+       FIFO or in the output register, by the age of its sample
+     - ``fft_flow_desc``
+   * - ``a_flow_track_age``
+     - the age of the followed slot is from 1 to ``Latency``
+     - ``fft_flow_desc``
+   * - ``a_flow_first_own``
+     - a followed first sample has its own bit set
+     - ``fft_flow_desc``
 
-``fft_flow`` is unbounded (abc pdr) on the 16-point build. The last four
-properties are not proved. abc pdr did not close them in twelve runs that gave
-the followed slot a marked descriptor and every other slot zeros, with and
-without the push, pop and spacing properties taken as given, with the pipeline
-replaced by a cut point and with all properties joined into one. Every run
-stalled between frame 36 and 52, just past the latency, where the prover must
-relate the FIFO level and contents to the first samples in flight. The longest
-run took 12 minutes of processor time. Simulation checks all four properties on
-every followed first sample.
+Both proofs run on the 16-point build and are unbounded. ``fft_flow`` runs abc
+pdr. ``fft_flow_desc`` runs k-induction of depth 10 with smtbmc and yices. It
+takes ``a_flow_first_in``, ``a_flow_first_out`` and ``a_flow_first_apart`` as
+assumptions, cuts the sample pipeline at its last stage and leaves out the two
+slot properties, all of which ``fft_flow`` proves, so together the two proofs
+cover every assertion of the table. abc pdr did not close the descriptor
+properties. In twelve runs with fewer helper properties it stalled between
+frame 36 and 52, just past the latency, the longest after 12 minutes of
+processor time.
 
 The FFT proof leaves out the sample values and the overflow flag, which the
 testbenches check against the model, and the full-size build, whose stage count

@@ -27,11 +27,14 @@ wait in the design chapter.
    * - Invariant
      - Proof
      - Size and depth
-   * - Every accepted sample leaves the FFT once, in its place, with its tag,
-       and the descriptor FIFO is pushed and popped exactly at first samples
+   * - Every accepted sample leaves the FFT once, in its place, with its tag
      - ``fft_flow``
-     - 16-point build, unbounded (abc pdr), the descriptor contents in
-       simulation only
+     - 16-point build, unbounded (abc pdr)
+   * - Every FFT output descriptor belongs to the transform of its first
+       sample
+     - ``fft_flow_desc``
+     - 16-point build, unbounded (k-induction of depth 10), taking the
+       descriptor push and pop ages that ``fft_flow`` proves
    * - Every kept reorder sample leaves once in its bin with its tag and
        value, dropped bins never leave
      - ``reorder_flow_bmc34``
