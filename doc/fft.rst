@@ -588,7 +588,7 @@ properties. In twelve runs with fewer helper properties it stalled between
 frame 36 and 52, just past the latency, the longest after 12 minutes of
 processor time.
 
-The FFT proof leaves out the sample values and the overflow flag, which the
+The FFT proofs leave out the sample values and the overflow flag, which the
 testbenches check against the model, and the full-size build, whose stage count
 and delays come from the same generate loop with larger values.
 
