@@ -30,10 +30,16 @@ wait in the design chapter.
    * - Every accepted sample leaves the FFT once, in its place, with its tag
      - ``fft_flow``
      - 16-point build, unbounded (abc pdr)
+   * - Every FFT output descriptor belongs to the transform of its first
+       sample
+     - ``fft_flow_desc``
+     - 16-point build, unbounded (k-induction of depth 10), taking the
+       descriptor push and pop ages that ``fft_flow`` proves
    * - Every kept reorder sample leaves once in its bin with its tag and
        value, dropped bins never leave
      - ``reorder_flow_bmc34``
-     - 8-point transforms, bounded at 34 cycles (first transform only)
+     - 8-point transforms and a 16-entry ring, bounded at 34 cycles, which
+       covers the outputs of the first transform and no ring wrap
    * - A chirp-buffer half is written only while it is being filled
      - ``ingest_half_writes``
      - every profile within the limits, unbounded (k-induction)
