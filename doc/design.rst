@@ -354,7 +354,41 @@ large for one layout run on a 24 GB machine, so it is laid out unit by unit.
 You run ``make pnr BLOCK=<unit>`` to take one unit through synthesis,
 floorplan, placement, CTS, global and detailed routing at two threads, and
 then through a report step. Units above 40,000 cells after synthesis are
-refused, and for those and for the whole block ``make synth`` is the check.
+refused, and for the whole block ``make synth`` is the check.
+
+A unit that is larger at full size is laid out at a reduced size, which is
+the same RTL with one top-level parameter set smaller. ``make pnr`` passes
+``LAYOUT=1`` to the flow, and only then does ``syn/config.mk`` hand the
+override to the flow's SystemVerilog reader. Every other target, the
+simulations and ``make synth`` included, builds the full size. The cell
+counts below were measured with ``make -C syn synth-only BLOCK=<unit>
+LAYOUT=1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameter
+     - Value
+     - Cells after synthesis
+     - Reason
+   * - ``mrs_cfar``
+     - ``MaxTrain``
+     - 16
+     - Not measured
+     - The ordered-statistic slots of the training window hold most cells
+   * - ``mrs_cube_writer``
+     - ``PackerDepth``
+     - 1 (full size 2)
+     - 39,210 (48,844 at full size)
+     - Every entry of the tile and beat queues holds a whole tile (578 bits)
+       or beat (322 bits) in flops, in four queues
+
+A reduced unit works as the full one but with less buffering, so it writes
+or reads at a lower rate. Note that a smaller ``MaxWriteBursts`` would not
+shrink the cube writer. Its burst address RAM of 128 words of 64 bits is a
+macro, and at 64 words or fewer it falls under the 4,096-bit limit of
+``mrs_ram_sp`` and is built from flops.
 
 Every port except the clock has its own minimum and maximum delay.
 

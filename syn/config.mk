@@ -34,10 +34,15 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 # parameters of the same RTL. make pnr sets LAYOUT = 1, make synth keeps the
 # full size.
 CFAR_LAYOUT_MAX_TRAIN = 16
+CUBE_WRITER_LAYOUT_PACKER_DEPTH = 1
 ifeq ($(LAYOUT),1)
 ifeq ($(BLOCK),mrs_cfar)
 # Halve the training window, whose ordered-statistic slots hold most cells
 export VERILOG_TOP_PARAMS = MaxTrain $(CFAR_LAYOUT_MAX_TRAIN)
+endif
+ifeq ($(BLOCK),mrs_cube_writer)
+# Keep one tile and one beat per packer queue, whose wide entries hold most flops
+export VERILOG_TOP_PARAMS = PackerDepth $(CUBE_WRITER_LAYOUT_PACKER_DEPTH)
 endif
 endif
 

@@ -1,6 +1,8 @@
 // Cube writer
 
-module mrs_cube_writer (
+module mrs_cube_writer #(
+    parameter int unsigned PackerDepth = 2
+) (
     input  logic                                                    clk,
     input  logic                                                    rst_n,
     input  logic                                                    route0_cw_valid,
@@ -64,8 +66,6 @@ module mrs_cube_writer (
   localparam int unsigned RecordSource = 2 * NumPipes;
   localparam int unsigned HeaderSource = RecordSource + 1;
   localparam int unsigned NumSources = HeaderSource + 1;
-  localparam int unsigned TileDepth = 2;
-  localparam int unsigned BeatDepth = 2;
   localparam int unsigned RecordDepth = 4;
   localparam int unsigned TileBits = 2 * AxiDataWidth;
   localparam int unsigned FlagWidth = 3;
@@ -151,7 +151,7 @@ module mrs_cube_writer (
     assign route_cw_fire[pipe]  = route_cw_valid[pipe] && route_cw_ready[pipe];
 
     mrs_cube_writer_tile #(
-        .TileDepth(TileDepth)
+        .TileDepth(PackerDepth)
     ) u_tile (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -172,7 +172,7 @@ module mrs_cube_writer (
     );
 
     mrs_cube_writer_beat #(
-        .BeatDepth(BeatDepth)
+        .BeatDepth(PackerDepth)
     ) u_beat (
         .clk             (clk),
         .rst_n           (rst_n),
