@@ -383,6 +383,12 @@ LAYOUT=1``.
      - 39,210 (48,844 at full size)
      - Every entry of the tile and beat queues holds a whole tile (578 bits)
        or beat (322 bits) in flops, in four queues
+   * - ``mrs_doppler_reader``
+     - ``MaxReadBursts``
+     - 1 (full size 32)
+     - 39,752 (52,033 at full size)
+     - The return queue holds 72 bits in flops for every outstanding read
+       burst. At 2 bursts the unit has 40,193 cells
 
 A reduced unit works as the full one but with less buffering, so it writes
 or reads at a lower rate. Note that a smaller ``MaxWriteBursts`` would not

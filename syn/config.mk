@@ -35,6 +35,7 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 # full size.
 CFAR_LAYOUT_MAX_TRAIN = 16
 CUBE_WRITER_LAYOUT_PACKER_DEPTH = 1
+DOPPLER_READER_LAYOUT_MAX_READ_BURSTS = 1
 ifeq ($(LAYOUT),1)
 ifeq ($(BLOCK),mrs_cfar)
 # Halve the training window, whose ordered-statistic slots hold most cells
@@ -43,6 +44,10 @@ endif
 ifeq ($(BLOCK),mrs_cube_writer)
 # Keep one tile and one beat per packer queue, whose wide entries hold most flops
 export VERILOG_TOP_PARAMS = PackerDepth $(CUBE_WRITER_LAYOUT_PACKER_DEPTH)
+endif
+ifeq ($(BLOCK),mrs_doppler_reader)
+# Keep one read burst outstanding, the queue of outstanding bursts holds most flops
+export VERILOG_TOP_PARAMS = MaxReadBursts $(DOPPLER_READER_LAYOUT_MAX_READ_BURSTS)
 endif
 endif
 

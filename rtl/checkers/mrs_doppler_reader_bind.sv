@@ -5,7 +5,8 @@ bind mrs_doppler_reader mrs_doppler_reader_chk #(
     .PairWidth    (PairWidth),
     .BurstWidth   (BurstWidth),
     .ReservedWidth($clog2(BufferBursts + 1)),
-    .BufferBursts (BufferBursts)
+    .BufferBursts (BufferBursts),
+    .MaxReadBursts(MaxReadBursts)
 ) u_doppler_reader_chk (
     .clk                 (clk),
     .rst_n               (rst_n),

@@ -9,7 +9,8 @@ module mrs_doppler_reader_chk #(
     parameter int unsigned PairWidth = 8,
     parameter int unsigned BurstWidth = 6,
     parameter int unsigned ReservedWidth = 8,
-    parameter int unsigned BufferBursts = 128
+    parameter int unsigned BufferBursts = 128,
+    parameter int unsigned MaxReadBursts = 32
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
@@ -85,7 +86,6 @@ module mrs_doppler_reader_chk #(
   import mrs_pkg::AxiLenWidth;
   import mrs_pkg::BinCountWidth;
   import mrs_pkg::JobDoppler;
-  import mrs_pkg::MaxReadBursts;
 
   import mrs_pkg::MaxChannels;
   import mrs_pkg::GatherTagWidth;

@@ -1,6 +1,8 @@
 // Doppler reader
 
-module mrs_doppler_reader (
+module mrs_doppler_reader #(
+    parameter int unsigned MaxReadBursts = mrs_pkg::MaxReadBursts
+) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,
     input  logic                                                      seq_dr_start,
@@ -342,9 +344,10 @@ module mrs_doppler_reader (
 
   // Issue the bursts
   mrs_doppler_reader_issue #(
-      .BurstWidth  (BurstWidth),
-      .RowWidth    (RowWidth),
-      .BufferBursts(BufferBursts)
+      .BurstWidth   (BurstWidth),
+      .RowWidth     (RowWidth),
+      .BufferBursts (BufferBursts),
+      .MaxReadBursts(MaxReadBursts)
   ) u_issue (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -409,7 +412,9 @@ module mrs_doppler_reader (
   );
 
   // Sort the returning beats into Doppler fill and gathered elements
-  mrs_doppler_reader_return u_return (
+  mrs_doppler_reader_return #(
+      .MaxReadBursts(MaxReadBursts)
+  ) u_return (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .issue_return_push        (issue_return_push),

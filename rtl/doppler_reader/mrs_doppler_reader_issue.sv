@@ -3,7 +3,8 @@
 module mrs_doppler_reader_issue #(
     parameter int unsigned BurstWidth = 6,
     parameter int unsigned RowWidth = 8,
-    parameter int unsigned BufferBursts = 128
+    parameter int unsigned BufferBursts = 128,
+    parameter int unsigned MaxReadBursts = 32
 ) (
     input  logic                                                    clk,
     input  logic                                                    rst_n,
@@ -54,7 +55,6 @@ module mrs_doppler_reader_issue #(
   import mrs_pkg::AxiLenWidth;
   import mrs_pkg::BaseAlignBits;
   import mrs_pkg::ChannelWidth;
-  import mrs_pkg::MaxReadBursts;
 
   localparam int unsigned BurstBeats = 16;
   localparam int unsigned BurstAddrLow = 9;

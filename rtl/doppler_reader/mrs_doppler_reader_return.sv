@@ -2,7 +2,9 @@
 
 // Every burst has ID 0, so beats come back in issue order and the oldest
 // queued burst always owns the beat on the R channel.
-module mrs_doppler_reader_return (
+module mrs_doppler_reader_return #(
+    parameter int unsigned MaxReadBursts = 32
+) (
     input  logic                                                clk,
     input  logic                                                rst_n,
     input  logic                                                issue_return_push,
@@ -30,7 +32,6 @@ module mrs_doppler_reader_return (
   import mrs_pkg::AxiDataWidth;
   import mrs_pkg::FrameIdWidth;
   import mrs_pkg::GatherTagWidth;
-  import mrs_pkg::MaxReadBursts;
   import mrs_pkg::sample_t;
 
   localparam int unsigned BeatAddrLow = 5;
