@@ -360,9 +360,10 @@ A unit that is larger at full size is laid out at a reduced size, which is
 the same RTL with one top-level parameter set smaller. ``make pnr`` passes
 ``LAYOUT=1`` to the flow, and only then does ``syn/config.mk`` hand the
 override to the flow's SystemVerilog reader. Every other target, the
-simulations and ``make synth`` included, builds the full size. The cell
-counts below were measured with ``make -C syn synth-only BLOCK=<unit>
-LAYOUT=1``.
+simulations and ``make synth`` included, builds the full size. The reduced
+cell counts below were measured with ``make -C syn synth-only
+BLOCK=<unit> LAYOUT=1``, the full-size ones with ``make synth
+BLOCK=<unit>``.
 
 .. list-table::
    :header-rows: 1
@@ -390,11 +391,12 @@ LAYOUT=1``.
      - The return queue holds 72 bits in flops for every outstanding read
        burst. At 2 bursts the unit has 40,193 cells
 
-A reduced unit works as the full one but with less buffering, so it writes
-or reads at a lower rate. Note that a smaller ``MaxWriteBursts`` would not
-shrink the cube writer. Its burst address RAM of 128 words of 64 bits is a
-macro, and at 64 words or fewer it falls under the 4,096-bit limit of
-``mrs_ram_sp`` and is built from flops.
+A reduced unit buffers less than the full one, so it writes or reads at a
+lower rate. The reduced sizes serve layout only, and every test runs at full
+size. Note that a smaller ``MaxWriteBursts`` would not shrink the cube
+writer. Its burst address RAM of 128 words of 64 bits is a macro, and at 64
+words or fewer it falls under the 4,096-bit limit of ``mrs_ram_sp`` and is
+built from flops.
 
 Every port except the clock has its own minimum and maximum delay.
 
