@@ -46,6 +46,14 @@ else ifeq ($(BLOCK),mrs_cfar)
 # 16 training cells per side, the ordered-statistic slots hold most cells
 CFAR_MAX_TRAIN := 16
 REDUCED_PARAMS := MaxTrain $(CFAR_MAX_TRAIN)
+else ifeq ($(BLOCK),mrs_cube_writer)
+# One tile and one beat per packer queue, whose wide entries hold most flops
+CUBE_WRITER_PACKER_DEPTH := 1
+REDUCED_PARAMS := PackerDepth $(CUBE_WRITER_PACKER_DEPTH)
+else ifeq ($(BLOCK),mrs_doppler_reader)
+# One read burst outstanding, the queue of outstanding bursts holds most flops
+DOPPLER_READER_MAX_READ_BURSTS := 1
+REDUCED_PARAMS := MaxReadBursts $(DOPPLER_READER_MAX_READ_BURSTS)
 else ifeq ($(BLOCK),mrs_angle)
 # 16-point azimuth transforms, the power lines shrink but the unit stays above 40,000 cells
 ANGLE_LOG_MAX_AZIMUTH := 4
