@@ -134,8 +134,13 @@ module mrs_doppler_reader_return #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_fire && beat_error) begin
+  // Reset the error frame and address, because they leave the unit in the
+  // host event beside the error strobe, not behind a valid of their own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_reader_error_frame <= '0;
+      return_reader_error_addr  <= '0;
+    end else if (beat_fire && beat_error) begin
       return_reader_error_frame <= head.frame;
       return_reader_error_addr  <= {head.addr, BeatAddrLow'(0)};
     end
