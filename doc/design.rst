@@ -347,32 +347,110 @@ Gate-level reset
 ~~~~~~~~~~~~~~~~
 
 You run ``make gate BLOCK=<unit>`` after ``make synth`` or ``make pnr`` to
-simulate the synthesized netlist of a unit in Icarus Verilog. The ASAP7 cell
-models of the platform, whose flops are UDPs that keep X, are copied into the
-build folder at run time, and the macros use the models in ``syn/models``.
-Every flop starts at X. ``rst_n`` is unknown for 4 cycles, low for 16 cycles
-and then high, and every data input is held at zero. From the last cycle of
-reset on, every output must be free of X and Z at each falling clock edge
-for 256 cycles. Data outputs that are defined only after a read are left out
-of the check and listed in ``syn/Makefile``.
+simulate a netlist of the unit in Icarus Verilog. The routed netlist is used
+when the run has one (``6_final.v``, or the netlist of ``5_route.odb``, which
+is then written into the build folder with OpenROAD), and the synthesized
+netlist (``1_2_yosys.v`` or ``1_synth.v``) otherwise. The run prints which one
+it took. You can read the results of another run with ``SYN_WORK=<folder>``,
+which is only read, or name a netlist with ``GATE_NETLIST=<file>``.
+
+The ASAP7 cell models of the platform, whose flops are UDPs that keep X, are
+copied into the build folder at run time, and the macros use the models in
+``syn/models``. Every flop output in the copies is delayed by 10 ps. In a
+routed netlist the clock reaches the flops through buffers of zero delay, and
+without the delay a flop on a short clock branch could change before a flop
+on a long branch has sampled it.
+
+Every flop starts at X, and every data input is held at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Length
+     - Check
+   * - ``rst_n`` unknown, clock running
+     - 4 cycles
+     - none, the number of unknown outputs is printed
+   * - ``rst_n`` low, clock stopped
+     - 4 clock periods
+     - every control output known, so it must come from the asynchronous
+       reset alone
+   * - ``rst_n`` low, clock running
+     - 16 cycles
+     - every control output known in the last cycle
+   * - ``rst_n`` high
+     - 256 cycles
+     - every control output free of X and Z at each falling clock edge
+
+An output is a data output, and is left out of the check, when one of the
+rules below names it. The rules are applied to the port names of the netlist,
+and the run prints every output it leaves out with its rule. Every other
+output is a control output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Outputs left out
+     - Example
+   * - Valid strobe
+     - ``<i>`` and ``<i>_*`` when ``<i>_valid`` is an output, except the
+       names that end in ``valid`` or ``ready``
+     - ``seq_ing_read0_slot``, ``pk_ang_record``
+   * - AXI channel
+     - ``axi_aw*``, ``axi_w*`` and ``axi_ar*``, except the names that end in
+       ``valid`` or ``ready``, because the channel's VALID qualifies them
+     - ``axi_awaddr``, ``axi_wdata``
+   * - Open and start pulse
+     - ``<p>_*`` when ``<p>`` is an output that ends in ``_open`` or ``_start``
+     - ``seq_dr_open_frame``
+   * - FFT sample
+     - ``<i>_data`` and ``<i>_desc`` beside an output ``<i>_tag``, whose
+       ``valid`` field qualifies them
+     - ``seq_fft0_data``, ``fft_ro_desc``
+   * - Read data
+     - names that end in ``_prdata``, ``_window_coef``, ``_calibration``,
+       ``_array_map`` or ``_read_value``, because they are defined only after
+       a read request
+     - ``apb_prdata``, ``nci_cfar_read_value``
+   * - Frame descriptor slots
+     - ``seq_frames`` and ``seq_frame_*``, which are read only for a slot in
+       use
+     - ``seq_frame_numbers``
+
+The valid-strobe rule also leaves out ``host_seq_profile`` and
+``seq_ing_frame_slot``, although both are reset.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Netlist
      - Outputs checked
-     - Data outputs left out
+     - Outputs left out
      - Result
    * - ``mrs_host``
-     - 11
-     - ``apb_prdata`` (follows an unreset decode register and counts only
-       with PREADY in a read), the four table read data outputs (straight
-       from the RAM macros)
-     - Passed, 5 of 11 outputs unknown before reset
+     - synthesized
+     - 10
+     - 6
+     - passed
+   * - ``mrs_peak``
+     - synthesized
+     - 5
+     - 2
+     - passed
+   * - ``mrs_sequencer``
+     - synthesized
+     - 32
+     - 16
+     - passed
 
-The routed netlist is not simulated, because its buffered clock tree races
-in a simulation without delays. No whole-block netlist runs a top-level
-test.
+These results were measured with ``make gate BLOCK=<unit>`` on the netlists
+of the layout runs. A copy of the sequencer netlist whose ``seq_dr_abort``
+flop has lost its reset fails in the phase with the clock stopped, and a copy
+whose flop loads X fails in the first cycle after reset. Both copies were run
+once and are not kept.
 
 Where the design differs from the plan of record
 ------------------------------------------------

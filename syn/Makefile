@@ -100,36 +100,26 @@ pnr-report: pnr-layout
 	@grep -e '^pnr:' -e 'ERROR' -e '^Error' $(LOGS)/pnr_report.log || true
 	@$(PYTHON) $(SYN_DIR)/pnr_check.py --block $(BLOCK) $(LOGS)/pnr_report.log
 
-# Simulate the synthesized netlist from X through reset
+# Simulate the routed netlist, or the synthesized one, from X through reset
 GATE_WORK := $(BUILD)/gate/$(BLOCK)
-GATE_NETLIST := $(RESULTS)/1_2_yosys.v
+GATE_NETLIST ?=
 CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(addprefix $(CELL_MODEL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
-  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 MACRO_MODELS := $(wildcard $(SYN_DIR)/models/fakeram7_*.sv)
+OPENROAD ?= openroad
 
-# Leave out data outputs that are defined only after a read: the table read
-# data comes straight from the RAM macros, and the APB read data follows an
-# unreset decode register and counts only with PREADY in a read
-GATE_DATA_OUTPUTS_mrs_host := apb_prdata host_ing_window_coef host_dr_window_coef \
-  host_ang_calibration host_ang_array_map
-
-# Leave out payloads that are read only with their valid, open or start, and
-# the descriptors of frame slots, which are read only for a slot in use
-GATE_DATA_OUTPUTS_mrs_sequencer := seq_ing_read0_half seq_ing_read0_slot seq_ing_read1_half \
-  seq_ing_read1_slot seq_frames seq_frame_numbers seq_frame_cubes seq_frame_lists \
-  seq_fft0_data seq_fft0_desc seq_fft1_data seq_fft1_desc seq_dr_open_frame seq_cw_header \
-  seq_cw_header_frame
+# Keep the temporary files of a gate run in its own build folder, because
+# SYN_WORK may name the results of another run that must not be written
+gate: export TMPDIR := $(GATE_WORK)/tmp
 
 gate:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gate: FLOW_HOME is not set"; exit 1; fi
-	@if [ ! -f $(GATE_NETLIST) ]; then \
-	  echo "gate: no netlist of $(BLOCK), run make synth or make pnr BLOCK=$(BLOCK) first"; exit 1; \
-	fi
-	@$(PYTHON) $(SYN_DIR)/gate_sim.py --top $(BLOCK) --netlist $(GATE_NETLIST) --work $(GATE_WORK) \
-	  --cell-models $(CELL_MODELS) --macro-models $(MACRO_MODELS) \
-	  --data-outputs $(GATE_DATA_OUTPUTS_$(BLOCK))
+	@mkdir -p $(TMPDIR)
+	@$(PYTHON) $(SYN_DIR)/gate_sim.py --top $(BLOCK) --work $(GATE_WORK) \
+	  $(if $(GATE_NETLIST),--netlist $(GATE_NETLIST),--results $(RESULTS)) \
+	  --cell-models $(CELL_MODELS) --macro-models $(MACRO_MODELS) --openroad $(OPENROAD)
 
 clean:
 	rm -rf $(SYN_WORK)

@@ -3,18 +3,34 @@
 
 import argparse
 import re
-import shutil
 import subprocess
 import sys
 from pathlib import Path
 
 CLOCK_PERIOD_PS = 2500
 RESET_UNKNOWN_CYCLES = 4
+RESET_STOPPED_CYCLES = 4
 RESET_CYCLES = 16
 CHECK_CYCLES = 256
-WATCHDOG_CYCLES = RESET_UNKNOWN_CYCLES + RESET_CYCLES + CHECK_CYCLES + 64
+WATCHDOG_CYCLES = RESET_UNKNOWN_CYCLES + RESET_STOPPED_CYCLES + RESET_CYCLES + CHECK_CYCLES + 64
 
 PORT_PATTERN = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?([\\\w$.\[\]]+)\s*;")
+
+# Netlists by preference, routed first
+ROUTED_NETLISTS = ("6_final.v", "5_route.v", "5_route.odb.v")
+SYNTHESIZED_NETLISTS = ("1_2_yosys.v", "1_synth.v")
+
+# Data-output classes of the rule in the Design chapter, section Gate-level reset
+AXI_STROBE = re.compile(r"^(?P<interface>axi_(?:aw|w|ar))valid$")
+PULSE_STROBES = ("_open", "_start")
+READ_DATA_SUFFIXES = ("_prdata", "_window_coef", "_calibration", "_array_map", "_read_value")
+FRAME_SLOT_NAME = "seq_frames"
+FRAME_SLOT_PREFIX = "seq_frame_"
+
+# Flop models whose output gets a clock-to-output delay
+FLOP_MODULE = re.compile(r"^module\s+(DFF|SDF)\w*_ASAP7_75t_R\b")
+FLOP_OUTPUT = re.compile(r"^(\s*)buf\s*\((\s*QN?\s*,)")
+FLOP_DELAY_NS = "0.01"
 
 
 def read_ports(netlist, top):
@@ -37,6 +53,92 @@ def read_ports(netlist, top):
     return ports
 
 
+def is_handshake(name):
+    return name.endswith("valid") or name.endswith("ready")
+
+
+def data_outputs(outputs):
+    """Apply the data-output rule to the output names, return {name: reason}."""
+    names = set(outputs)
+    reasons = {}
+
+    # Valid strobes qualify the rest of their interface
+    for strobe in sorted(names):
+        axi = AXI_STROBE.match(strobe)
+        if axi:
+            interface = axi.group("interface")
+            members = [name for name in names if name.startswith(interface)]
+        elif strobe.endswith("_valid"):
+            interface = strobe[:-len("_valid")]
+            members = [name for name in names if name == interface or name.startswith(interface + "_")]
+        else:
+            continue
+        for name in members:
+            if not is_handshake(name):
+                reasons.setdefault(name, f"qualified by {strobe}")
+
+    # Open and start pulses qualify their own fields
+    for strobe in sorted(names):
+        if strobe.endswith(PULSE_STROBES):
+            for name in names:
+                if name.startswith(strobe + "_") and not is_handshake(name):
+                    reasons.setdefault(name, f"qualified by {strobe}")
+
+    # FFT sample ports carry their valid bit in the tag
+    for tag in sorted(names):
+        if tag.endswith("_tag"):
+            interface = tag[:-len("_tag")]
+            for name in (interface + "_data", interface + "_desc"):
+                if name in names:
+                    reasons.setdefault(name, f"qualified by the valid bit of {tag}")
+
+    # Read data follows a read request, frame slots are read only when in use
+    for name in names:
+        if name.endswith(READ_DATA_SUFFIXES):
+            reasons.setdefault(name, "read data, defined only after a read request")
+        if name == FRAME_SLOT_NAME or name.startswith(FRAME_SLOT_PREFIX):
+            reasons.setdefault(name, "frame descriptor slot, read only for a slot in use")
+    return reasons
+
+
+def pick_netlist(results):
+    """Return the routed netlist in results if there is one, else the synthesized one."""
+    for kind, candidates in (("routed", ROUTED_NETLISTS), ("synthesized", SYNTHESIZED_NETLISTS)):
+        for name in candidates:
+            path = Path(results) / name
+            if path.is_file():
+                return path, kind
+    return None, None
+
+
+def copy_cell_models(models, work):
+    """Copy the cell models and delay every flop output by 10 ps.
+
+    A routed netlist clocks its flops through a buffer tree, and without
+    delays a flop on a short branch could change its output before a flop on
+    a long branch has sampled it. The delay keeps every flop's new output away
+    from the clock edge, in synthesized and routed netlists alike.
+    """
+    copies = []
+    delayed = 0
+    for model in models:
+        source = Path(model)
+        target = work / source.name
+        lines = source.read_text(encoding="utf-8").splitlines()
+        in_flop = False
+        for index, line in enumerate(lines):
+            if line.startswith("module"):
+                in_flop = bool(FLOP_MODULE.match(line))
+            elif line.startswith("endmodule"):
+                in_flop = False
+            elif in_flop and FLOP_OUTPUT.match(line):
+                lines[index] = FLOP_OUTPUT.sub(rf"\1buf #({FLOP_DELAY_NS}) (\2", line)
+                delayed += 1
+        target.write_text("\n".join(lines) + "\n", encoding="utf-8")
+        copies.append(str(target))
+    return copies, delayed
+
+
 def write_testbench(path, top, ports, clock, reset, exempt):
     """Write a testbench that starts the netlist from X through reset."""
     inputs = [port for port in ports if port[0] == "input" and port[2] not in (clock, reset)]
@@ -50,6 +152,8 @@ def write_testbench(path, top, ports, clock, reset, exempt):
         lines.append(f"  reg [{width - 1}:0] {name} = {width}'d0;")
     for _, width, name in outputs:
         lines.append(f"  wire [{width - 1}:0] {name};")
+    lines.append("  reg clock_run = 1'b1;")
+    lines.append("  reg [8*24-1:0] phase = \"before reset\";")
     lines.append("  integer cycle = 0;")
     lines.append("  integer unknown_ports = 0;")
     lines.append(f"  reg [{max(len(checked), 1) - 1}:0] reported = 0;")
@@ -59,7 +163,7 @@ def write_testbench(path, top, ports, clock, reset, exempt):
     lines.append(",\n".join(connections))
     lines.append("  );")
     lines.append("")
-    lines.append(f"  always #{CLOCK_PERIOD_PS // 2} {clock} = ~{clock};")
+    lines.append(f"  always #{CLOCK_PERIOD_PS // 2} if (clock_run) {clock} = ~{clock};")
     lines.append("")
     lines.append(f"  always @(posedge {clock}) cycle <= cycle + 1;")
     lines.append("")
@@ -71,7 +175,7 @@ def write_testbench(path, top, ports, clock, reset, exempt):
         lines.append(f"      if (((^{name}) === 1'bx) && !reported[{index}]) begin")
         lines.append(f"        reported[{index}] = 1'b1;")
         lines.append("        unknown_ports = unknown_ports + 1;")
-        lines.append(f"        $display(\"gate: cycle %0d, {name} is unknown: %b\", cycle, {name});")
+        lines.append(f"        $display(\"gate: cycle %0d, %0s, {name} is unknown: %b\", cycle, phase, {name});")
         lines.append("      end")
     lines.append("    end")
     lines.append("  endtask")
@@ -85,10 +189,20 @@ def write_testbench(path, top, ports, clock, reset, exempt):
     count = " + ".join(f"(((^{name}) === 1'bx) ? 1 : 0)" for _, _, name in checked) or "0"
     lines.append(f"    $display(\"gate: cycle %0d, %0d of {len(checked)} control outputs unknown "
                  f"before reset\", cycle, {count});")
+
+    # Assert reset with the clock stopped, so only the asynchronous reset acts
+    lines.append("    clock_run = 1'b0;")
     lines.append(f"    {reset} = 1'b0;")
-    lines.append(f"    $display(\"gate: cycle %0d, reset asserted\", cycle);")
-    lines.append(f"    repeat ({RESET_CYCLES}) @(negedge {clock});")
+    lines.append(f"    $display(\"gate: cycle %0d, reset asserted with the clock stopped\", cycle);")
+    lines.append(f"    #({RESET_STOPPED_CYCLES} * {CLOCK_PERIOD_PS});")
+    lines.append("    phase = \"clock stopped in reset\";")
     lines.append("    check_outputs;")
+    lines.append("    clock_run = 1'b1;")
+    lines.append(f"    $display(\"gate: cycle %0d, clock started in reset\", cycle);")
+    lines.append(f"    repeat ({RESET_CYCLES}) @(negedge {clock});")
+    lines.append("    phase = \"last reset cycle\";")
+    lines.append("    check_outputs;")
+    lines.append("    phase = \"after reset\";")
     lines.append(f"    {reset} = 1'b1;")
     lines.append(f"    $display(\"gate: cycle %0d, reset released\", cycle);")
     lines.append(f"    repeat ({CHECK_CYCLES}) begin")
@@ -119,16 +233,37 @@ def write_testbench(path, top, ports, clock, reset, exempt):
     return checked, skipped
 
 
+def write_routed_netlist(results, work, openroad, top):
+    """Write the netlist of 5_route.odb into the build folder, or return None."""
+    database = Path(results) / "5_route.odb"
+    if not database.is_file():
+        return None
+    netlist = work / "5_route.v"
+    if netlist.is_file() and netlist.stat().st_mtime > database.stat().st_mtime:
+        return netlist
+    script = work / "write_netlist.tcl"
+    script.write_text(f"read_db {database}\nwrite_verilog {netlist}\nexit\n", encoding="utf-8")
+    print(f"gate: {top} writing the netlist of {database}")
+    written = subprocess.run([openroad, "-no_init", "-exit", str(script)], capture_output=True,
+                             text=True, check=False, timeout=1800)
+    (work / "write_netlist.log").write_text(written.stdout + written.stderr, encoding="utf-8")
+    if written.returncode != 0 or not netlist.is_file():
+        print(f"gate: {top} could not write the netlist of {database}, see {work / 'write_netlist.log'}")
+        return None
+    return netlist
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--netlist", required=True)
     parser.add_argument("--top", required=True)
+    parser.add_argument("--results", help="ORFS results folder of the block")
+    parser.add_argument("--netlist", help="netlist to simulate, in place of the one found in --results")
     parser.add_argument("--work", required=True, help="build folder of the run")
     parser.add_argument("--cell-models", nargs="+", required=True,
                         help="cell Verilog models, copied into the build folder")
     parser.add_argument("--macro-models", nargs="*", default=[])
-    parser.add_argument("--data-outputs", nargs="*", default=[],
-                        help="outputs left out of the check")
+    parser.add_argument("--openroad", default="openroad",
+                        help="OpenROAD binary that writes a routed netlist from 5_route.odb")
     parser.add_argument("--clock", default="clk")
     parser.add_argument("--reset", default="rst_n")
     arguments = parser.parse_args()
@@ -137,34 +272,48 @@ def main():
     work = Path(arguments.work)
     work.mkdir(parents=True, exist_ok=True)
 
+    # Pick the netlist, routed before synthesized
+    if arguments.netlist:
+        netlist, kind = Path(arguments.netlist), "given"
+    elif arguments.results:
+        netlist, kind = pick_netlist(arguments.results)
+        if kind != "routed":
+            routed = write_routed_netlist(arguments.results, work, arguments.openroad, top)
+            if routed:
+                netlist, kind = routed, "routed"
+    else:
+        print(f"gate: {top} FAIL, neither --netlist nor --results given")
+        return 1
+    if netlist is None or not netlist.is_file():
+        print(f"gate: {top} FAIL, no netlist in {arguments.netlist or arguments.results}")
+        return 1
+    print(f"gate: {top} {kind} netlist {netlist}")
+
     # Copy the cell models next to the run
-    models = []
     for model in arguments.cell_models:
-        source = Path(model)
-        if not source.is_file():
+        if not Path(model).is_file():
             print(f"gate: {top} FAIL, cell model {model} is missing")
             return 1
-        target = work / source.name
-        shutil.copyfile(source, target)
-        models.append(str(target))
-
-    # Read the ports and write the testbench
-    if not Path(arguments.netlist).is_file():
-        print(f"gate: {top} FAIL, netlist {arguments.netlist} is missing")
+    models, delayed = copy_cell_models(arguments.cell_models, work)
+    if delayed == 0:
+        print(f"gate: {top} FAIL, no flop output found in the cell models")
         return 1
-    ports = read_ports(arguments.netlist, top)
+
+    # Read the ports and apply the data-output rule
+    ports = read_ports(netlist, top)
     names = [name for _, _, name in ports]
     for required in (arguments.clock, arguments.reset):
         if required not in names:
             print(f"gate: {top} FAIL, no port {required} in the netlist")
             return 1
-    for name in arguments.data_outputs:
-        if name not in names:
-            print(f"gate: {top} FAIL, data output {name} is not a port")
-            return 1
+    reasons = data_outputs([name for direction, _, name in ports if direction == "output"])
+    for name in sorted(reasons):
+        print(f"gate: {top} leaves out {name}, {reasons[name]}")
+
+    # Write the testbench
     testbench = work / "gate_tb.v"
     checked, skipped = write_testbench(testbench, top, ports, arguments.clock, arguments.reset,
-                                       set(arguments.data_outputs))
+                                       set(reasons))
     print(f"gate: {top} has {len(ports)} ports, {len(checked)} outputs checked, "
           f"{len(skipped)} data outputs left out")
     if not checked:
@@ -174,8 +323,8 @@ def main():
     # Compile and run
     image = work / "gate_tb.vvp"
     compile_command = ["iverilog", "-g2012", "-o", str(image), "-s", "gate_tb",
-                       str(testbench), arguments.netlist, *models, *arguments.macro_models]
-    print(f"gate: compiling {arguments.netlist}")
+                       str(testbench), str(netlist), *models, *arguments.macro_models]
+    print(f"gate: compiling {netlist}")
     compiled = subprocess.run(compile_command, capture_output=True, text=True, check=False)
     (work / "iverilog.log").write_text(compiled.stdout + compiled.stderr, encoding="utf-8")
     if compiled.returncode != 0:
@@ -196,6 +345,7 @@ def main():
         if not any(" FAIL" in line for line in gate_lines):
             print(f"gate: {top} FAIL, no verdict from the simulation")
         return 1
+    print(f"gate: {top} passed on the {kind} netlist")
     return 0
 
 
