@@ -2,7 +2,9 @@
 
 module mrs_top
   import mrs_pkg::*;
-(
+#(
+    parameter int unsigned FftLogMaxSize = LogMaxFftSize
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     output logic                            irq,
@@ -531,7 +533,9 @@ module mrs_top
   );
 
   // Pipeline 0
-  mrs_fft u_fft0 (
+  mrs_fft #(
+      .LogMaxSize(FftLogMaxSize)
+  ) u_fft0 (
       .clk           (clk),
       .rst_n         (rst_sync_n),
       .ro_fft_advance(ro0_fft_advance),
@@ -543,7 +547,10 @@ module mrs_top
       .fft_ro_desc   (fft0_ro_desc)
   );
 
-  mrs_reorder u_reorder0 (
+  mrs_reorder #(
+      .LogMaxSize(FftLogMaxSize),
+      .Entries   (ReorderEntries >> (LogMaxFftSize - FftLogMaxSize))
+  ) u_reorder0 (
       .clk               (clk),
       .rst_n             (rst_sync_n),
       .ro_fft_advance    (ro0_fft_advance),
@@ -587,7 +594,9 @@ module mrs_top
   );
 
   // Pipeline 1
-  mrs_fft u_fft1 (
+  mrs_fft #(
+      .LogMaxSize(FftLogMaxSize)
+  ) u_fft1 (
       .clk           (clk),
       .rst_n         (rst_sync_n),
       .ro_fft_advance(ro1_fft_advance),
@@ -599,7 +608,10 @@ module mrs_top
       .fft_ro_desc   (fft1_ro_desc)
   );
 
-  mrs_reorder u_reorder1 (
+  mrs_reorder #(
+      .LogMaxSize(FftLogMaxSize),
+      .Entries   (ReorderEntries >> (LogMaxFftSize - FftLogMaxSize))
+  ) u_reorder1 (
       .clk               (clk),
       .rst_n             (rst_sync_n),
       .ro_fft_advance    (ro1_fft_advance),
