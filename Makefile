@@ -73,7 +73,7 @@ DESIGN_LISTS := $(call uniq,$(foreach top,$(TOPS),$(LISTS_$(top))))
 COMMON_MODULES := $(basename $(notdir $(shell grep -v -e '^[-+]' -e '^$$' $(ROOT)/rtl/mrs_common.f | grep -v '/pkg/')))
 
 .PHONY: help lint lint-lists lint-generated lint-common elab test test-jobs test-summary formal formal-jobs \
-  formal-summary coverage coverage-report mutants mutants-check acceptance synth pnr gate clean
+  formal-summary coverage coverage-report mutants mutants-check acceptance synth pnr gate gate-top clean
 
 help:
 	@echo "Targets:"
@@ -87,7 +87,8 @@ help:
 	@echo "  acceptance     long top-level acceptance runs, outside CI"
 	@echo "  synth          synthesis and slow-corner timing of BLOCK (default mrs_fft), outside CI"
 	@echo "  pnr            layout of BLOCK to detailed route, routing, DRC and two-corner timing verdict, outside CI"
-	@echo "  gate           Icarus simulation of the netlist of BLOCK from X through reset, outside CI"
+	@echo "  gate           Icarus simulation of the netlist of BLOCK, routed if there is one, from X through reset, outside CI"
+	@echo "  gate-top       reduced-size mrs_top synthesis and the 256-point range acceptance frame on its netlist, outside CI"
 	@echo "  clean          remove $(BUILD)"
 	@echo "Shipped builds: $(TOPS)"
 
@@ -328,7 +329,7 @@ acceptance:
 	@$(MAKE) --no-print-directory -C dv/tb/top long BUILD_DIR=$(TOP_BUILD)
 
 # ---------------------------------------------------------------------------
-# Synthesis, timing, layout and gate-level start of one block, outside CI
+# Synthesis, timing, layout and gate-level runs, outside CI
 
 BLOCK ?= mrs_fft
 
@@ -340,6 +341,9 @@ pnr:
 
 gate:
 	@$(MAKE) --no-print-directory -C syn gate BLOCK=$(BLOCK) BUILD=$(BUILD)
+
+gate-top:
+	@$(MAKE) --no-print-directory -C syn gate-top BUILD=$(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -33,7 +33,8 @@ PNR_CORES ?= 2
 PNR_CELLS_MAX := 40000
 PNR_STAGES := floorplan place cts route
 
-.PHONY: synth synth-only timing pnr pnr-synth pnr-layout pnr-report gate clean
+.PHONY: synth synth-only timing pnr pnr-synth pnr-layout pnr-report gate gate-top gate-top-synth \
+  gate-top-test clean
 
 synth: synth-only timing
 
@@ -120,6 +121,35 @@ gate:
 	@$(PYTHON) $(SYN_DIR)/gate_sim.py --top $(BLOCK) --work $(GATE_WORK) \
 	  $(if $(GATE_NETLIST),--netlist $(GATE_NETLIST),--results $(RESULTS)) \
 	  --cell-models $(CELL_MODELS) --macro-models $(MACRO_MODELS) --openroad $(OPENROAD)
+
+# Synthesize mrs_top at reduced sizes and run the 256-point range acceptance
+# frame on its netlist in Verilator. The full-size netlist of about 900,000
+# cells is too large to build and run in Verilator on this machine.
+GATE_TOP_WORK := $(BUILD)/gate_top
+GATE_TOP_PARAMS ?= FftLogMaxSize 8
+GATE_TOP_NETLIST := $(GATE_TOP_WORK)/syn/results/asap7/mrs_top/base/1_2_yosys.v
+GATE_TOP_GROUP ?= accept
+
+gate-top: gate-top-synth gate-top-test
+
+gate-top-synth:
+	@echo "gate-top: mrs_top with $(GATE_TOP_PARAMS), work files in $(GATE_TOP_WORK)"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile synth-only BLOCK=mrs_top \
+	  SYN_WORK=$(GATE_TOP_WORK)/syn VERILOG_TOP_PARAMS="$(GATE_TOP_PARAMS)" NUM_CORES=1; \
+	echo "gate-top: synthesis done in $$(( $$(date +%s) - start )) s"
+
+gate-top-test:
+	@if [ ! -f $(GATE_TOP_NETLIST) ]; then echo "gate-top: no netlist, run make gate-top-synth first"; exit 1; fi
+	@echo "gate-top: $(GATE_TOP_GROUP) on $(GATE_TOP_NETLIST)"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(ROOT)/dv/tb/top/Makefile $(GATE_TOP_GROUP) \
+	  TOP_NETLIST=$(GATE_TOP_NETLIST) BUILD_DIR=$(GATE_TOP_WORK)/tb; \
+	echo "gate-top: test done in $$(( $$(date +%s) - start )) s"
+	@results=$(GATE_TOP_WORK)/tb/results_$(GATE_TOP_GROUP).xml; \
+	if grep -q '<testcase' $$results && ! grep -q -e '<failure' -e '<error' $$results; then \
+	  echo "gate-top: $(GATE_TOP_GROUP) passed on the netlist"; \
+	else echo "gate-top: $(GATE_TOP_GROUP) FAIL, see $$results"; exit 1; fi
 
 clean:
 	rm -rf $(SYN_WORK)

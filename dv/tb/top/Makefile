@@ -63,6 +63,18 @@ SIM_BUILD = $(BUILD_DIR)/sim_build
 VERILOG_SOURCES = $(RTL_SOURCES) $(TB_DIR)/mrs_load_monitor.sv $(TB_DIR)/mrs_top_tb.sv
 VERILOG_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv $(filter-out %/mrs_pkg.sv,$(VERILOG_SOURCES))
 
+# Simulate a netlist of mrs_top in place of the RTL, with the ASAP7 cell models
+# and the macro models, and without the checkers and the load monitor
+ifdef TOP_NETLIST
+  CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+  CELL_MODELS = $(addprefix $(CELL_MODEL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+    asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+    asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+  VERILOG_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv $(TOP_NETLIST) $(CELL_MODELS) \
+    $(wildcard $(REPO_ROOT)/syn/models/fakeram7_*.sv) $(TB_DIR)/mrs_top_tb.sv
+  COMPILE_ARGS += +define+MRS_NETLIST -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+endif
+
 # Run the groups on the model built by compile, so parallel groups never rebuild it
 ifneq ($(GROUP),compile)
   VERILOG_SOURCES :=

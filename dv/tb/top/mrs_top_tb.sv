@@ -222,7 +222,8 @@ module mrs_top_tb
       .axi_rready(axi_rready)
   );
 
-  // Watch pipeline sharing through the unit ports
+  // Watch pipeline sharing through the unit ports, which a netlist no longer has
+`ifndef MRS_NETLIST
   mrs_load_monitor u_load_monitor (
       .clk(clk),
       .rst_n(rst_n),
@@ -262,5 +263,6 @@ module mrs_top_tb
       .monitor_aborts(),
       .monitor_abort_cycle()
   );
+`endif
 
 endmodule
