@@ -452,6 +452,42 @@ flop has lost its reset fails in the phase with the clock stopped, and a copy
 whose flop loads X fails in the first cycle after reset. Both copies were run
 once and are not kept.
 
+Top-level test on a netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+You run ``make gate-top`` to synthesize ``mrs_top`` at reduced sizes with the
+same ORFS configuration at one thread, and then to run the 256-point range
+acceptance frame (``test_range_accept``, with AXI backpressure, 1 us read
+latency and injected write errors) on its netlist in Verilator. The netlist
+is built with the ASAP7 cell models and the macro models in ``syn/models``.
+The testbench is the RTL one without the checkers and the pipeline load
+monitor, whose unit ports a flat netlist does not have, and every kept bin is
+compared bit-exact with the model as in RTL simulation. The reduced sizes are
+set by ``GATE_TOP_PARAMS``, a list of top-level parameters and values that is
+handed to slang.
+
+``FftLogMaxSize`` of ``mrs_top`` sets the largest transform of both
+pipelines and sizes both reorder buffers to match. Its default is the full
+4,096 points. The test needs 256-point transforms and lanes 4, 5, 10 and 11,
+so the FFT pipelines and the angle unit can shrink for it but the ingest
+keeps its 16 lanes.
+
+The full-size netlist (about 900,000 cells) cannot be simulated on this
+machine in a working day, for the following reasons:
+
+- Icarus ran the 33,260-cell host netlist at about 19 cycles per second of
+  CPU time, so the frame, which takes about 200,000 cycles, would need more
+  than 50 hours at full size.
+- Verilator built the host netlist with the cell models in 713 s at two
+  jobs, about 90 s of it to translate and the rest to compile the C++. At
+  the same rate per cell a full-size build would take about 5 hours, and a
+  reduced build that keeps the ingest and the other units would still take
+  hours.
+
+``make gate-top`` has not run to the end. The FFT has no twiddle ROM for 256
+points yet, so the synthesis with ``FftLogMaxSize 8`` stops in slang
+elaboration, and the angle unit has no size parameter yet.
+
 Where the design differs from the plan of record
 ------------------------------------------------
 

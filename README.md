@@ -72,7 +72,8 @@ cocotbext-apb, NumPy, pytest).
 | `make acceptance` | the long top-level groups (4,096-point range frame, 200-scene runs, full-length load, mode-change and frame-sequence runs, list overflow), outside CI |
 | `make synth BLOCK=<top>` | ORFS synthesis and slow-corner timing of one block, outside CI |
 | `make pnr BLOCK=<unit>` | stock ORFS layout of one unit of at most 40,000 cells, with a routing and two-corner timing verdict, outside CI |
-| `make gate BLOCK=<unit>` | Icarus simulation of a unit's synthesized netlist from X through reset, outside CI |
+| `make gate BLOCK=<unit>` | Icarus simulation of a unit's netlist from X through reset, routed if the run has one and synthesized otherwise, outside CI |
+| `make gate-top` | reduced-size synthesis of `mrs_top` and the 256-point range acceptance frame on its netlist in Verilator, outside CI |
 
 ## Measured results
 
@@ -110,7 +111,15 @@ cocotbext-apb, NumPy, pytest).
 | Reorder and peak grouping post-synthesis setup slack, slow corner | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 5 of 5: `fft_flow` unbounded, `reorder_flow_bmc34` to depth 34, `ingest_half_writes` to 96, `ingest_half_reads` to 30, `sequencer_range_wait` to 45 (see known issues) | `make formal` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.2 % of lines, 99.2 % of branches, 28 of 28 hit | `make coverage` |
-| Gate-level start from X, control outputs known after reset | every one known | host port and sequencer netlists pass, other units not run | `make gate BLOCK=mrs_host` (and `mrs_sequencer`) |
+| Gate-level reset of `mrs_cfar`, synthesized netlist: control outputs known with the clock stopped in reset, in the last reset cycle and for 256 cycles after | every one known | passed, 3 checked, 3 left out by rule | `make gate BLOCK=mrs_cfar` |
+| The same for `mrs_cube_writer`, synthesized netlist | every one known | passed, 12 checked, 13 left out | `make gate BLOCK=mrs_cube_writer` |
+| The same for `mrs_host`, synthesized netlist | every one known | passed, 10 checked, 6 left out | `make gate BLOCK=mrs_host` |
+| The same for `mrs_nci`, synthesized netlist | every one known | passed, 3 checked, 1 left out | `make gate BLOCK=mrs_nci` |
+| The same for `mrs_peak`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_peak` |
+| The same for `mrs_reorder`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_reorder` |
+| The same for `mrs_sequencer`, synthesized netlist | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
+| The same for `mrs_angle`, `mrs_doppler_reader`, `mrs_fft` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
+| Range frame at 256 points on a reduced-size `mrs_top` netlist, backpressure, 1 us latency, write errors | every kept bin bit-exact | not run, the synthesis stops in elaboration (no 256-point FFT build yet) | `make gate-top` |
 | CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | 1,276 s on this 8-core machine with 8 jobs (lint and elab 71 s, formal 242 s, coverage 496 s, mutants 467 s) | `bash .ci/run` |
 | Mutation table, 44 deliberate test bugs | every one killed, at most 2 waived | 42 killed, 2 waived | `make mutants` |
 
