@@ -476,15 +476,17 @@ The full-size netlist (about 900,000 cells) cannot be simulated on this
 machine in a working day, for the following reasons:
 
 - Icarus ran the 33,260-cell host netlist at about 19 cycles per second of
-  CPU time, so the frame, which takes about 200,000 cycles, would need more
-  than 50 hours at full size.
+  CPU time, so the two frames of the test, about 267,000 cycles, would need
+  days at full size.
 - Verilator built the host netlist with the cell models in 713 s at two
   jobs, about 90 s of it to translate and the rest to compile the C++. At
   the same rate per cell a full-size build would take about 5 hours, and a
   reduced build that keeps the ingest and the other units would still take
   hours.
 
-``make gate-top`` has not run to the end. The FFT has no twiddle ROM for 256
+The testbench without the load monitor was run on the RTL, with
+``MRS_NETLIST`` defined, and passed in 7.5 minutes. ``make gate-top`` has not
+run to the end. The FFT has no twiddle ROM for 256
 points yet, so the synthesis with ``FftLogMaxSize 8`` stops in slang
 elaboration, and the angle unit has no size parameter yet.
 
