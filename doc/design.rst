@@ -359,7 +359,10 @@ copied into the build folder at run time, and the macros use the models in
 ``syn/models``. Every flop output in the copies is delayed by 10 ps. In a
 routed netlist the clock reaches the flops through buffers of zero delay, and
 without the delay a flop on a short clock branch could change before a flop
-on a long branch has sampled it.
+on a long branch has sampled it. A netlist of two flops in series, the second
+clocked through four buffers, shows this with the models as shipped (the
+second flop takes the new value at the same edge) and runs correctly with the
+delay. That netlist was run once and is not kept.
 
 Every flop starts at X, and every data input is held at zero.
 

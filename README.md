@@ -143,10 +143,24 @@ Not run or partly run:
   of the fakeram models, and macro clock pins arrive 196 ps after the flops.
   The port delays are taken from the clock pin of one register, which should
   be reviewed.
-- The gate-level reset check (`make gate`) has been run on the host port and
-  the sequencer netlists only (both pass), on synthesized rather than routed
-  netlists, and the outputs it leaves out were chosen by reading the design.
-  No top-level test has been run on a netlist.
+- The gate-level reset check (`make gate`) has been run on the synthesized
+  netlists of seven units from the layout runs (all pass). No routed netlist
+  had been written by the end of this release, so the routed path was run
+  only on netlists written from earlier stages, and `mrs_angle`,
+  `mrs_doppler_reader`, `mrs_fft` and `mrs_ingest` have no netlist at hand.
+- The gate-level rule picks data outputs by name, so it also leaves out
+  `host_seq_profile` and `seq_ing_frame_slot`, whose `_valid` partners are a
+  check result and a level rather than strobes. Both are known after reset.
+- The gate-level runs have no SDF delays. Flop outputs in the copied cell
+  models are delayed by 10 ps so that a clock tree of zero-delay buffers does
+  not race, so hold and clock skew are not simulated.
+- The top-level test on a netlist (`make gate-top`) has not run. The FFT has
+  no 256-point build yet and the angle unit has no size parameter, so the
+  reduced `mrs_top` synthesis stops in elaboration. Even reduced, the netlist
+  keeps the 16-lane ingest (the test uses lanes up to 11), and a Verilator
+  build of the 33,260-cell host netlist took 713 s at two jobs, so a build of
+  several hundred thousand cells would take hours. The full-size netlist is
+  not simulated.
 - The proofs are small and mostly bounded. Only `fft_flow` (16-point build)
   is unbounded. `reorder_flow_bmc34` reaches only the first transform (no
   ring wrap, 8-point transforms). `ingest_half_writes` at depth 96 does not
