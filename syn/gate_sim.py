@@ -112,12 +112,10 @@ def pick_netlist(results):
 
 
 def copy_cell_models(models, work):
-    """Copy the cell models and delay every flop output by 10 ps.
+    """Copy the cell models with every flop output delayed by 10 ps.
 
-    A routed netlist clocks its flops through a buffer tree, and without
-    delays a flop on a short branch could change its output before a flop on
-    a long branch has sampled it. The delay keeps every flop's new output away
-    from the clock edge, in synthesized and routed netlists alike.
+    A routed clock tree of zero-delay buffers would otherwise let a flop on a
+    short branch change before a flop on a long branch has sampled it.
     """
     copies = []
     delayed = 0
