@@ -330,8 +330,12 @@ def main():
         print(f"gate: {top} FAIL, iverilog exited with {compiled.returncode}")
         return 1
     print("gate: running")
-    run = subprocess.run(["vvp", "-n", str(image)], capture_output=True, text=True,
-                         check=False, timeout=1800)
+    try:
+        run = subprocess.run(["vvp", "-n", str(image)], capture_output=True, text=True,
+                             check=False, timeout=1800)
+    except subprocess.TimeoutExpired:
+        print(f"gate: {top} FAIL, vvp did not finish in 1800 s")
+        return 1
     (work / "vvp.log").write_text(run.stdout + run.stderr, encoding="utf-8")
     gate_lines = [line for line in run.stdout.splitlines() if line.startswith("gate:")]
     for line in gate_lines[:60]:
