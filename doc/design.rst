@@ -433,12 +433,32 @@ The valid-strobe rule also leaves out ``host_seq_profile`` and
      - Outputs checked
      - Outputs left out
      - Result
+   * - ``mrs_cfar``
+     - synthesized
+     - 3
+     - 3
+     - passed
+   * - ``mrs_cube_writer``
+     - synthesized
+     - 12
+     - 13
+     - passed
    * - ``mrs_host``
      - synthesized
      - 10
      - 6
      - passed
+   * - ``mrs_nci``
+     - synthesized
+     - 3
+     - 1
+     - passed
    * - ``mrs_peak``
+     - synthesized
+     - 5
+     - 2
+     - passed
+   * - ``mrs_reorder``
      - synthesized
      - 5
      - 2
@@ -489,9 +509,9 @@ machine in a working day, for the following reasons:
 
 The testbench without the load monitor was run on the RTL, with
 ``MRS_NETLIST`` defined, and passed in 7.5 minutes. ``make gate-top`` has not
-run to the end. The FFT has no twiddle ROM for 256
-points yet, so the synthesis with ``FftLogMaxSize 8`` stops in slang
-elaboration, and the angle unit has no size parameter yet.
+run to the end. The FFT has no twiddle ROM for 256 points yet, so the
+synthesis with ``FftLogMaxSize 8`` stops in slang elaboration, and the angle
+unit has no size parameter yet.
 
 Where the design differs from the plan of record
 ------------------------------------------------
