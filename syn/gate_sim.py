@@ -153,8 +153,8 @@ def write_testbench(path, top, ports, clock, reset, exempt):
     lines.append("  reg clock_run = 1'b1;")
     lines.append("  reg [8*24-1:0] phase = \"before reset\";")
     lines.append("  integer cycle = 0;")
-    lines.append("  integer unknown_ports = 0;")
     lines.append(f"  reg [{max(len(checked), 1) - 1}:0] reported = 0;")
+    lines.append(f"  reg [{max(len(checked), 1) - 1}:0] failed = 0;")
     lines.append("")
     lines.append(f"  {top} u_dut (")
     connections = [f"      .{name}({name})" for _, _, name in ports]
@@ -172,7 +172,7 @@ def write_testbench(path, top, ports, clock, reset, exempt):
     for index, (_, _, name) in enumerate(checked):
         lines.append(f"      if (((^{name}) === 1'bx) && !reported[{index}]) begin")
         lines.append(f"        reported[{index}] = 1'b1;")
-        lines.append("        unknown_ports = unknown_ports + 1;")
+        lines.append(f"        failed[{index}] = 1'b1;")
         lines.append(f"        $display(\"gate: cycle %0d, %0s, {name} is unknown: %b\", cycle, phase, {name});")
         lines.append("      end")
     lines.append("    end")
@@ -199,8 +199,10 @@ def write_testbench(path, top, ports, clock, reset, exempt):
     lines.append(f"    $display(\"gate: cycle %0d, clock started in reset\", cycle);")
     lines.append(f"    repeat ({RESET_CYCLES}) @(negedge {clock});")
     lines.append("    phase = \"last reset cycle\";")
+    lines.append("    reported = 0;")
     lines.append("    check_outputs;")
     lines.append("    phase = \"after reset\";")
+    lines.append("    reported = 0;")
     lines.append(f"    {reset} = 1'b1;")
     lines.append(f"    $display(\"gate: cycle %0d, reset released\", cycle);")
     lines.append(f"    repeat ({CHECK_CYCLES}) begin")
@@ -209,11 +211,11 @@ def write_testbench(path, top, ports, clock, reset, exempt):
     lines.append("    end")
     for _, _, name in skipped:
         lines.append(f"    if ((^{name}) === 1'bx) $display(\"gate: data output {name} is unknown, not checked\");")
-    lines.append("    if (unknown_ports == 0) begin")
+    lines.append("    if (failed == 0) begin")
     lines.append(f"      $display(\"gate: {top} passed, every control output known through "
                  f"{CHECK_CYCLES} cycles after reset\");")
     lines.append("    end else begin")
-    lines.append(f"      $display(\"gate: {top} FAIL, %0d control outputs unknown\", unknown_ports);")
+    lines.append(f"      $display(\"gate: {top} FAIL, %0d control outputs unknown\", $countones(failed));")
     lines.append("    end")
     lines.append("    $finish;")
     lines.append("  end")
