@@ -443,6 +443,11 @@ The valid-strobe rule also leaves out ``host_seq_profile`` and
      - 12
      - 13
      - passed
+   * - ``mrs_doppler_reader``
+     - synthesized
+     - 10
+     - 21
+     - failed
    * - ``mrs_host``
      - synthesized
      - 10
@@ -470,7 +475,11 @@ The valid-strobe rule also leaves out ``host_seq_profile`` and
      - passed
 
 These results were measured with ``make gate BLOCK=<unit>`` on the netlists
-of the layout runs. A copy of the sequencer netlist whose ``seq_dr_abort``
+of the layout runs. ``mrs_doppler_reader`` fails because bits 20 to 78 of
+``dr_host_event``, its read-error address, come from a register without
+reset and are unknown in every phase. The address is read only together with
+the ``axi_read_error`` bit of the same port, but the rules name ports and not
+the fields of a struct. A copy of the sequencer netlist whose ``seq_dr_abort``
 flop has lost its reset fails in the phase with the clock stopped, and a copy
 whose flop loads X fails in the first cycle after reset. Both copies were run
 once and are not kept.

@@ -113,12 +113,13 @@ cocotbext-apb, NumPy, pytest).
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.2 % of lines, 99.2 % of branches, 28 of 28 hit | `make coverage` |
 | Gate-level reset of `mrs_cfar`, synthesized netlist: control outputs known with the clock stopped in reset, in the last reset cycle and for 256 cycles after | every one known | passed, 3 checked, 3 left out by rule | `make gate BLOCK=mrs_cfar` |
 | The same for `mrs_cube_writer`, synthesized netlist | every one known | passed, 12 checked, 13 left out | `make gate BLOCK=mrs_cube_writer` |
+| The same for `mrs_doppler_reader`, synthesized netlist | every one known | FAIL, the read-error address field of `dr_host_event` (bits 20 to 78) is unknown in every phase (see known issues), 10 checked, 21 left out | `make gate BLOCK=mrs_doppler_reader` |
 | The same for `mrs_host`, synthesized netlist | every one known | passed, 10 checked, 6 left out | `make gate BLOCK=mrs_host` |
 | The same for `mrs_nci`, synthesized netlist | every one known | passed, 3 checked, 1 left out | `make gate BLOCK=mrs_nci` |
 | The same for `mrs_peak`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_peak` |
 | The same for `mrs_reorder`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_reorder` |
 | The same for `mrs_sequencer`, synthesized netlist | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
-| The same for `mrs_angle`, `mrs_doppler_reader`, `mrs_fft` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
+| The same for `mrs_angle`, `mrs_fft` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
 | Range frame at 256 points on a reduced-size `mrs_top` netlist, backpressure, 1 us latency, write errors | every kept bin bit-exact | not run, the synthesis stops in elaboration (no 256-point FFT build yet) | `make gate-top` |
 | CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | 1,276 s on this 8-core machine with 8 jobs (lint and elab 71 s, formal 242 s, coverage 496 s, mutants 467 s) | `bash .ci/run` |
 | Mutation table, 44 deliberate test bugs | every one killed, at most 2 waived | 42 killed, 2 waived | `make mutants` |
@@ -144,10 +145,15 @@ Not run or partly run:
   The port delays are taken from the clock pin of one register, which should
   be reviewed.
 - The gate-level reset check (`make gate`) has been run on the synthesized
-  netlists of seven units from the layout runs (all pass). No routed netlist
-  had been written by the end of this release, so the routed path was run
-  only on netlists written from earlier stages, and `mrs_angle`,
-  `mrs_doppler_reader`, `mrs_fft` and `mrs_ingest` have no netlist at hand.
+  netlists of eight units from the layout runs. No routed netlist had been
+  written by the end of this release, so the routed path was run only on
+  netlists written from earlier stages, and `mrs_angle`, `mrs_fft` and
+  `mrs_ingest` have no netlist at hand.
+- The gate-level reset check of `mrs_doppler_reader` fails. The read-error
+  address in `dr_host_event` comes from a register without reset in
+  `mrs_doppler_reader_return`, so it is unknown after reset. It is read only
+  with the `axi_read_error` bit of the same port, but the rule sees ports,
+  not struct fields, so the output counts as a control output.
 - The gate-level rule picks data outputs by name, so it also leaves out
   `host_seq_profile` and `seq_ing_frame_slot`, whose `_valid` partners are a
   check result and a level rather than strobes. Both are known after reset.
