@@ -479,7 +479,13 @@ of the layout runs. ``mrs_doppler_reader`` fails because bits 20 to 78 of
 ``dr_host_event``, its read-error address, come from a register without
 reset and are unknown in every phase. The address is read only together with
 the ``axi_read_error`` bit of the same port, but the rules name ports and not
-the fields of a struct. A copy of the sequencer netlist whose ``seq_dr_abort``
+the fields of a struct.
+
+No routed netlist was at hand. The sequencer netlist after CTS, written from
+its ``4_cts.odb`` with OpenROAD and given with ``GATE_NETLIST``, has a clock
+tree of 290 buffers and passes, with the flop delay and without it. The reset
+check holds the data inputs at zero, so it does not show the race that the
+delay removes. A copy of the sequencer netlist whose ``seq_dr_abort``
 flop has lost its reset fails in the phase with the clock stopped, and a copy
 whose flop loads X fails in the first cycle after reset. Both copies were run
 once and are not kept.

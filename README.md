@@ -119,6 +119,7 @@ cocotbext-apb, NumPy, pytest).
 | The same for `mrs_peak`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_peak` |
 | The same for `mrs_reorder`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_reorder` |
 | The same for `mrs_sequencer`, synthesized netlist | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
+| The same for `mrs_sequencer`, netlist after CTS written from `4_cts.odb` | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer GATE_NETLIST=<file>` |
 | The same for `mrs_angle`, `mrs_fft` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
 | Range frame at 256 points on a reduced-size `mrs_top` netlist, backpressure, 1 us latency, write errors | every kept bin bit-exact | not run, the synthesis stops in elaboration (no 256-point FFT build yet) | `make gate-top` |
 | CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | 1,276 s on this 8-core machine with 8 jobs (lint and elab 71 s, formal 242 s, coverage 496 s, mutants 467 s) | `bash .ci/run` |
@@ -146,8 +147,8 @@ Not run or partly run:
   be reviewed.
 - The gate-level reset check (`make gate`) has been run on the synthesized
   netlists of eight units from the layout runs. No routed netlist had been
-  written by the end of this release, so the routed path was run only on
-  netlists written from earlier stages, and `mrs_angle`, `mrs_fft` and
+  written by the end of this release. The sequencer netlist after CTS (290
+  clock buffers) passes, given by hand, and `mrs_angle`, `mrs_fft` and
   `mrs_ingest` have no netlist at hand.
 - The gate-level reset check of `mrs_doppler_reader` fails. The read-error
   address in `dr_host_event` comes from a register without reset in
