@@ -29,6 +29,30 @@ export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell cat $(LIST_FILES) | gre
 export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(REPO_ROOT)/%,$(shell cat $(LIST_FILES) | grep "^+incdir+"))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
+# Reduced sizes for layout
+# make pnr builds with SIZE=reduced, because the stock flow lays out at most
+# 40,000 cells. Every other target builds the full size of the RTL defaults.
+SIZE ?= full
+REDUCED_PARAMS :=
+ifeq ($(BLOCK),mrs_fft)
+# 16 points, the largest transform size below 40,000 cells
+FFT_LOG_MAX_SIZE := 4
+REDUCED_PARAMS := LogMaxSize $(FFT_LOG_MAX_SIZE)
+else ifeq ($(BLOCK),mrs_ingest)
+# 4 of 16 lanes, the fewest the pair engine takes, still above 40,000 cells
+INGEST_LANES := 4
+REDUCED_PARAMS := NumLanes $(INGEST_LANES)
+else ifeq ($(BLOCK),mrs_angle)
+# 16-point azimuth transforms, the power lines shrink but the unit stays above 40,000 cells
+ANGLE_LOG_MAX_AZIMUTH := 4
+REDUCED_PARAMS := LogMaxAzimuth $(ANGLE_LOG_MAX_AZIMUTH)
+endif
+ifeq ($(SIZE),reduced)
+export VERILOG_TOP_PARAMS = $(REDUCED_PARAMS)
+else ifneq ($(SIZE),full)
+$(error SIZE must be full or reduced, not $(SIZE))
+endif
+
 # Read SystemVerilog with slang, the ORFS script defines SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 
