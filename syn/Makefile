@@ -130,7 +130,7 @@ gate:
 # frame on its netlist in Verilator. The full-size netlist of about 900,000
 # cells is too large to build and run in Verilator on this machine.
 GATE_TOP_WORK := $(BUILD)/gate_top
-GATE_TOP_PARAMS ?= FftLogMaxSize 8
+GATE_TOP_PARAMS ?= FftLogMaxSize 8 AngleLogMaxAzimuth 4
 GATE_TOP_NETLIST := $(GATE_TOP_WORK)/syn/results/asap7/mrs_top/base/1_2_yosys.v
 GATE_TOP_GROUP ?= accept
 

@@ -3,7 +3,8 @@
 module mrs_top
   import mrs_pkg::*;
 #(
-    parameter int unsigned FftLogMaxSize = LogMaxFftSize
+    parameter int unsigned FftLogMaxSize = LogMaxFftSize,
+    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -817,7 +818,9 @@ module mrs_top
       .pk_seq_overflow(pk_seq_overflow)
   );
 
-  mrs_angle u_angle (
+  mrs_angle #(
+      .LogMaxAzimuth(AngleLogMaxAzimuth)
+  ) u_angle (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
       .seq_frames            (seq_frames),
