@@ -3,7 +3,9 @@
 module mrs_top_tb
   import mrs_pkg::*;
 #(
-    parameter int unsigned PlayerDepth = 1 << 18
+    parameter int unsigned PlayerDepth = 1 << 18,
+    parameter int unsigned FftLogMaxSize = LogMaxFftSize,
+    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -163,7 +165,15 @@ module mrs_top_tb
     end
   end
 
+  // Size the RTL as a reduced netlist was synthesized
+`ifdef MRS_NETLIST
   mrs_top u_top (
+`else
+  mrs_top #(
+      .FftLogMaxSize     (FftLogMaxSize),
+      .AngleLogMaxAzimuth(AngleLogMaxAzimuth)
+  ) u_top (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .irq(irq),
