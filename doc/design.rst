@@ -562,11 +562,32 @@ compared bit-exact with the model as in RTL simulation. The reduced sizes are
 set by ``GATE_TOP_PARAMS``, a list of top-level parameters and values that is
 handed to slang.
 
-``FftLogMaxSize`` of ``mrs_top`` sets the largest transform of both
-pipelines and sizes both reorder buffers to match. Its default is the full
-4,096 points. The test needs 256-point transforms and lanes 4, 5, 10 and 11,
-so the FFT pipelines and the angle unit can shrink for it but the ingest
-keeps its 16 lanes.
+Two parameters of ``mrs_top`` reduce it, and their defaults give the full
+size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - ``make gate-top``
+     - Effect
+   * - ``FftLogMaxSize``
+     - 12
+     - 8
+     - largest transform of both pipelines, and both reorder buffers sized
+       to match
+   * - ``AngleLogMaxAzimuth``
+     - 8
+     - 4
+     - largest azimuth transform of the angle unit
+
+The test needs 256-point transforms and lanes up to 11, so the ingest keeps
+its 16 lanes, and it runs no angle pass. The testbench hands both parameters
+to the RTL when ``MRS_NETLIST`` is not defined. At the ``make gate-top``
+sizes the RTL passes the test in 5.2 minutes, run with
+``COMPILE_ARGS='-GFftLogMaxSize=8 -GAngleLogMaxAzimuth=4'`` in the
+environment of ``make -f dv/tb/top/Makefile accept``.
 
 The full-size netlist (about 900,000 cells) cannot be simulated on this
 machine in a working day, for the following reasons:
@@ -582,9 +603,9 @@ machine in a working day, for the following reasons:
 
 The testbench without the load monitor was run on the RTL, with
 ``MRS_NETLIST`` defined, and passed in 7.5 minutes. ``make gate-top`` has not
-run to the end. The FFT has no twiddle ROM for 256 points yet, so the
-synthesis with ``FftLogMaxSize 8`` stops in slang elaboration, and the angle
-unit has no size parameter yet.
+run to the end. Its synthesis, started at one thread, took 11 minutes to
+reach the ABC technology mapping and was still in it 40 minutes later, when
+it was stopped. No reduced netlist, cell count or netlist test exists yet.
 
 Where the design differs from the plan of record
 ------------------------------------------------

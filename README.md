@@ -121,7 +121,8 @@ cocotbext-apb, NumPy, pytest).
 | The same for `mrs_sequencer`, synthesized netlist | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
 | The same for `mrs_sequencer`, netlist after CTS written from `4_cts.odb` | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer GATE_NETLIST=<file>` |
 | The same for `mrs_angle`, `mrs_fft` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
-| Range frame at 256 points on a reduced-size `mrs_top` netlist, backpressure, 1 us latency, write errors | every kept bin bit-exact | not run, the synthesis stops in elaboration (no 256-point FFT build yet) | `make gate-top` |
+| Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 16-point azimuth) | every kept bin bit-exact | exact, 2 frames, 5.2 minutes | `COMPILE_ARGS='-GFftLogMaxSize=8 -GAngleLogMaxAzimuth=4' make -f dv/tb/top/Makefile accept` |
+| Range frame at 256 points on the reduced-size `mrs_top` netlist, backpressure, 1 us latency, write errors | every kept bin bit-exact | not run, the synthesis was stopped in ABC mapping after 51 minutes (see known issues) | `make gate-top` |
 | CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | 1,276 s on this 8-core machine with 8 jobs (lint and elab 71 s, formal 242 s, coverage 496 s, mutants 467 s) | `bash .ci/run` |
 | Mutation table, 44 deliberate test bugs | every one killed, at most 2 waived | 42 killed, 2 waived | `make mutants` |
 
@@ -160,14 +161,17 @@ Not run or partly run:
   check result and a level rather than strobes. Both are known after reset.
 - The gate-level runs have no SDF delays. Flop outputs in the copied cell
   models are delayed by 10 ps so that a clock tree of zero-delay buffers does
-  not race, so hold and clock skew are not simulated.
-- The top-level test on a netlist (`make gate-top`) has not run. The FFT has
-  no 256-point build yet and the angle unit has no size parameter, so the
-  reduced `mrs_top` synthesis stops in elaboration. Even reduced, the netlist
-  keeps the 16-lane ingest (the test uses lanes up to 11), and a Verilator
-  build of the 33,260-cell host netlist took 713 s at two jobs, so a build of
-  several hundred thousand cells would take hours. The full-size netlist is
-  not simulated.
+  not race, so hold and clock skew are not simulated. The sequencer netlist
+  after CTS passes with and without the delay, and only a two-flop netlist
+  run once shows the race.
+- The top-level test on a netlist (`make gate-top`) has not run. Its
+  synthesis of `mrs_top` with 256-point pipelines and 16-point azimuth, at one
+  thread, was stopped in ABC mapping after 51 minutes, so there is no reduced
+  netlist. Even reduced, the netlist keeps the 16-lane ingest (the test uses
+  lanes up to 11), and a Verilator build of the 33,260-cell host netlist
+  took 713 s at two jobs, so a build of several hundred thousand cells would
+  take hours. The full-size netlist is not simulated. The same sizes pass the
+  test on the RTL.
 - The proofs are small and mostly bounded. Only `fft_flow` (16-point build)
   is unbounded. `reorder_flow_bmc34` reaches only the first transform (no
   ring wrap, 8-point transforms). `ingest_half_writes` at depth 96 does not
