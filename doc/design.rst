@@ -541,32 +541,207 @@ Gate-level reset
 ~~~~~~~~~~~~~~~~
 
 You run ``make gate BLOCK=<unit>`` after ``make synth`` or ``make pnr`` to
-simulate the synthesized netlist of a unit in Icarus Verilog. The ASAP7 cell
-models of the platform, whose flops are UDPs that keep X, are copied into the
-build folder at run time, and the macros use the models in ``syn/models``.
-Every flop starts at X. ``rst_n`` is unknown for 4 cycles, low for 16 cycles
-and then high, and every data input is held at zero. From the last cycle of
-reset on, every output must be free of X and Z at each falling clock edge
-for 256 cycles. Data outputs that are defined only after a read are left out
-of the check and listed in ``syn/Makefile``.
+simulate a netlist of the unit in Icarus Verilog. The routed netlist is used
+when the run has one (``6_final.v``, or the netlist of ``5_route.odb``, which
+is then written into the build folder with OpenROAD), and the synthesized
+netlist (``1_2_yosys.v`` or ``1_synth.v``) otherwise. The run prints which one
+it took. You can read the results of another run with ``SYN_WORK=<folder>``,
+which is only read, or name a netlist with ``GATE_NETLIST=<file>``.
+
+The ASAP7 cell models of the platform, whose flops are UDPs that keep X, are
+copied into the build folder at run time, and the macros use the models in
+``syn/models``. Every flop output in the copies is delayed by 10 ps. In a
+routed netlist the clock reaches the flops through buffers of zero delay, and
+without the delay a flop on a short clock branch could change before a flop
+on a long branch has sampled it. A netlist of two flops in series, the second
+clocked through four buffers, shows this with the models as shipped (the
+second flop takes the new value at the same edge) and runs correctly with the
+delay. That netlist was run once and is not kept.
+
+Every flop starts at X, and every data input is held at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Length
+     - Check
+   * - ``rst_n`` unknown, clock running
+     - 4 cycles
+     - none, the number of unknown outputs is printed
+   * - ``rst_n`` low, clock stopped
+     - 4 clock periods
+     - every control output known, so it must come from the asynchronous
+       reset alone
+   * - ``rst_n`` low, clock running
+     - 16 cycles
+     - every control output known in the last cycle
+   * - ``rst_n`` high
+     - 256 cycles
+     - every control output free of X and Z at each falling clock edge
+
+An output is a data output, and is left out of the check, when one of the
+rules below names it. The rules are applied to the port names of the netlist,
+and the run prints every output it leaves out with its rule. Every other
+output is a control output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Outputs left out
+     - Example
+   * - Valid strobe
+     - ``<i>`` and ``<i>_*`` when ``<i>_valid`` is an output, except the
+       names that end in ``valid`` or ``ready``
+     - ``seq_ing_read0_slot``, ``pk_ang_record``
+   * - AXI channel
+     - ``axi_aw*``, ``axi_w*`` and ``axi_ar*``, except the names that end in
+       ``valid`` or ``ready``, because the channel's VALID qualifies them
+     - ``axi_awaddr``, ``axi_wdata``
+   * - Open and start pulse
+     - ``<p>_*`` when ``<p>`` is an output that ends in ``_open`` or ``_start``
+     - ``seq_dr_open_frame``
+   * - FFT sample
+     - ``<i>_data`` and ``<i>_desc`` beside an output ``<i>_tag``, whose
+       ``valid`` field qualifies them
+     - ``seq_fft0_data``, ``fft_ro_desc``
+   * - Read data
+     - names that end in ``_prdata``, ``_window_coef``, ``_calibration``,
+       ``_array_map`` or ``_read_value``, because they are defined only after
+       a read request
+     - ``apb_prdata``, ``nci_cfar_read_value``
+   * - Frame descriptor slots
+     - ``seq_frames`` and ``seq_frame_*``, which are read only for a slot in
+       use
+     - ``seq_frame_numbers``
+
+The valid-strobe rule also leaves out ``host_seq_profile`` and
+``seq_ing_frame_slot``, although both are reset.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Netlist
      - Outputs checked
-     - Data outputs left out
+     - Outputs left out
      - Result
+   * - ``mrs_cfar``
+     - synthesized
+     - 3
+     - 3
+     - passed
+   * - ``mrs_cube_writer``
+     - synthesized
+     - 12
+     - 13
+     - passed
+   * - ``mrs_doppler_reader``
+     - synthesized
+     - 10
+     - 21
+     - failed
    * - ``mrs_host``
-     - 11
-     - ``apb_prdata`` (follows an unreset decode register and counts only
-       with PREADY in a read), the four table read data outputs (straight
-       from the RAM macros)
-     - Passed, 5 of 11 outputs unknown before reset
+     - synthesized
+     - 10
+     - 6
+     - passed
+   * - ``mrs_nci``
+     - synthesized
+     - 3
+     - 1
+     - passed
+   * - ``mrs_peak``
+     - synthesized
+     - 5
+     - 2
+     - passed
+   * - ``mrs_reorder``
+     - synthesized
+     - 5
+     - 2
+     - passed
+   * - ``mrs_sequencer``
+     - synthesized
+     - 32
+     - 16
+     - passed
 
-The routed netlist is not simulated, because its buffered clock tree races
-in a simulation without delays. No whole-block netlist runs a top-level
-test.
+These results were measured with ``make gate BLOCK=<unit>`` on the netlists
+of the layout runs. ``mrs_doppler_reader`` fails because bits 20 to 78 of
+``dr_host_event``, its read-error address, come from a register without
+reset and are unknown in every phase. The address is read only together with
+the ``axi_read_error`` bit of the same port, but the rules name ports and not
+the fields of a struct.
+
+No routed netlist was at hand. The sequencer netlist after CTS, written from
+its ``4_cts.odb`` with OpenROAD and given with ``GATE_NETLIST``, has a clock
+tree of 290 buffers and passes, with the flop delay and without it. The reset
+check holds the data inputs at zero, so it does not show the race that the
+delay removes. A copy of the sequencer netlist whose ``seq_dr_abort``
+flop has lost its reset fails in the phase with the clock stopped, and a copy
+whose flop loads X fails in the first cycle after reset. Both copies were run
+once and are not kept.
+
+Top-level test on a netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+You run ``make gate-top`` to synthesize ``mrs_top`` at reduced sizes with the
+same ORFS configuration at one thread, and then to run the 256-point range
+acceptance frame (``test_range_accept``, with AXI backpressure, 1 us read
+latency and injected write errors) on its netlist in Verilator. The netlist
+is built with the ASAP7 cell models and the macro models in ``syn/models``.
+The testbench is the RTL one without the checkers and the pipeline load
+monitor, whose unit ports a flat netlist does not have, and every kept bin is
+compared bit-exact with the model as in RTL simulation. The reduced sizes are
+set by ``GATE_TOP_PARAMS``, a list of top-level parameters and values that is
+handed to slang.
+
+Two parameters of ``mrs_top`` reduce it, and their defaults give the full
+size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - ``make gate-top``
+     - Effect
+   * - ``FftLogMaxSize``
+     - 12
+     - 8
+     - largest transform of both pipelines, and both reorder buffers sized
+       to match
+   * - ``AngleLogMaxAzimuth``
+     - 8
+     - 4
+     - largest azimuth transform of the angle unit
+
+The test needs 256-point transforms and lanes up to 11, so the ingest keeps
+its 16 lanes, and it runs no angle pass. The testbench hands both parameters
+to the RTL when ``MRS_NETLIST`` is not defined. At the ``make gate-top``
+sizes the RTL passes the test in 5.2 minutes, run with
+``COMPILE_ARGS='-GFftLogMaxSize=8 -GAngleLogMaxAzimuth=4'`` in the
+environment of ``make -f dv/tb/top/Makefile accept``.
+
+The full-size netlist (about 900,000 cells) cannot be simulated on this
+machine in a working day, for the following reasons:
+
+- Icarus ran the 33,260-cell host netlist at about 19 cycles per second of
+  CPU time, so the two frames of the test, about 267,000 cycles, would need
+  days at full size.
+- Verilator built the host netlist with the cell models in 713 s at two
+  jobs, about 90 s of it to translate and the rest to compile the C++. At
+  the same rate per cell a full-size build would take about 5 hours, and a
+  reduced build that keeps the ingest and the other units would still take
+  hours.
+
+The testbench without the load monitor was run on the RTL, with
+``MRS_NETLIST`` defined, and passed in 7.5 minutes. ``make gate-top`` has not
+run to the end. Its synthesis, started at one thread, took 11 minutes to
+reach the ABC technology mapping and was still in it 40 minutes later, when
+it was stopped. No reduced netlist, cell count or netlist test exists yet.
 
 Where the design differs from the plan of record
 ------------------------------------------------

@@ -37,7 +37,8 @@ PNR_ORFS = $(ORFS) NUM_CORES=$(PNR_CORES)
 PNR_CELLS_MAX := 40000
 PNR_STAGES := floorplan place cts route
 
-.PHONY: synth synth-only timing pnr pnr-synth pnr-layout pnr-report gate clean
+.PHONY: synth synth-only timing pnr pnr-synth pnr-layout pnr-report gate gate-top gate-top-synth \
+  gate-top-test clean
 
 synth: synth-only timing
 
@@ -109,36 +110,55 @@ pnr-report: pnr-layout
 	@$(PYTHON) $(SYN_DIR)/pnr_check.py --block $(BLOCK) --start-file $(SYN_WORK)/$(BLOCK)_pnr_start \
 	  $(LOGS)/pnr_report.log
 
-# Simulate the synthesized netlist from X through reset
+# Simulate the routed netlist, or the synthesized one, from X through reset
 GATE_WORK := $(BUILD)/gate/$(BLOCK)
-GATE_NETLIST := $(RESULTS)/1_2_yosys.v
+GATE_NETLIST ?=
 CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(addprefix $(CELL_MODEL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
-  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 MACRO_MODELS := $(wildcard $(SYN_DIR)/models/fakeram7_*.sv)
+OPENROAD ?= openroad
 
-# Leave out data outputs that are defined only after a read: the table read
-# data comes straight from the RAM macros, and the APB read data follows an
-# unreset decode register and counts only with PREADY in a read
-GATE_DATA_OUTPUTS_mrs_host := apb_prdata host_ing_window_coef host_dr_window_coef \
-  host_ang_calibration host_ang_array_map
-
-# Leave out payloads that are read only with their valid, open or start, and
-# the descriptors of frame slots, which are read only for a slot in use
-GATE_DATA_OUTPUTS_mrs_sequencer := seq_ing_read0_half seq_ing_read0_slot seq_ing_read1_half \
-  seq_ing_read1_slot seq_frames seq_frame_numbers seq_frame_cubes seq_frame_lists \
-  seq_fft0_data seq_fft0_desc seq_fft1_data seq_fft1_desc seq_dr_open_frame seq_cw_header \
-  seq_cw_header_frame
+# Keep the temporary files of a gate run in its own build folder, because
+# SYN_WORK may name the results of another run that must not be written
+gate: export TMPDIR := $(GATE_WORK)/tmp
 
 gate:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gate: FLOW_HOME is not set"; exit 1; fi
-	@if [ ! -f $(GATE_NETLIST) ]; then \
-	  echo "gate: no netlist of $(BLOCK), run make synth or make pnr BLOCK=$(BLOCK) first"; exit 1; \
-	fi
-	@$(PYTHON) $(SYN_DIR)/gate_sim.py --top $(BLOCK) --netlist $(GATE_NETLIST) --work $(GATE_WORK) \
-	  --cell-models $(CELL_MODELS) --macro-models $(MACRO_MODELS) \
-	  --data-outputs $(GATE_DATA_OUTPUTS_$(BLOCK))
+	@mkdir -p $(TMPDIR)
+	@$(PYTHON) $(SYN_DIR)/gate_sim.py --top $(BLOCK) --work $(GATE_WORK) \
+	  $(if $(GATE_NETLIST),--netlist $(GATE_NETLIST),--results $(RESULTS)) \
+	  --cell-models $(CELL_MODELS) --macro-models $(MACRO_MODELS) --openroad $(OPENROAD)
+
+# Synthesize mrs_top at reduced sizes and run the 256-point range acceptance
+# frame on its netlist in Verilator. The full-size netlist of about 900,000
+# cells is too large to build and run in Verilator on this machine.
+GATE_TOP_WORK := $(BUILD)/gate_top
+GATE_TOP_PARAMS ?= FftLogMaxSize 8 AngleLogMaxAzimuth 4
+GATE_TOP_NETLIST := $(GATE_TOP_WORK)/syn/results/asap7/mrs_top/base/1_2_yosys.v
+GATE_TOP_GROUP ?= accept
+
+gate-top: gate-top-synth gate-top-test
+
+gate-top-synth:
+	@echo "gate-top: mrs_top with $(GATE_TOP_PARAMS), work files in $(GATE_TOP_WORK)"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile synth-only BLOCK=mrs_top \
+	  SYN_WORK=$(GATE_TOP_WORK)/syn VERILOG_TOP_PARAMS="$(GATE_TOP_PARAMS)" NUM_CORES=1; \
+	echo "gate-top: synthesis done in $$(( $$(date +%s) - start )) s"
+
+gate-top-test:
+	@if [ ! -f $(GATE_TOP_NETLIST) ]; then echo "gate-top: no netlist, run make gate-top-synth first"; exit 1; fi
+	@echo "gate-top: $(GATE_TOP_GROUP) on $(GATE_TOP_NETLIST)"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(ROOT)/dv/tb/top/Makefile $(GATE_TOP_GROUP) \
+	  TOP_NETLIST=$(GATE_TOP_NETLIST) BUILD_DIR=$(GATE_TOP_WORK)/tb; \
+	echo "gate-top: test done in $$(( $$(date +%s) - start )) s"
+	@results=$(GATE_TOP_WORK)/tb/results_$(GATE_TOP_GROUP).xml; \
+	if grep -q '<testcase' $$results && ! grep -q -e '<failure' -e '<error' $$results; then \
+	  echo "gate-top: $(GATE_TOP_GROUP) passed on the netlist"; \
+	else echo "gate-top: $(GATE_TOP_GROUP) FAIL, see $$results"; exit 1; fi
 
 clean:
 	rm -rf $(SYN_WORK)

@@ -72,7 +72,8 @@ cocotbext-apb, NumPy, pytest).
 | `make acceptance` | the long top-level groups (4,096-point range frame, 200-scene runs, full-length load, mode-change and frame-sequence runs, list overflow), outside CI |
 | `make synth BLOCK=<top>` | ORFS synthesis and slow-corner timing of one block, outside CI |
 | `make pnr BLOCK=<unit>` | stock ORFS layout of one unit of at most 40,000 cells, with a routing and two-corner timing verdict, outside CI |
-| `make gate BLOCK=<unit>` | Icarus simulation of a unit's synthesized netlist from X through reset, outside CI |
+| `make gate BLOCK=<unit>` | Icarus simulation of a unit's netlist from X through reset, routed if the run has one and synthesized otherwise, outside CI |
+| `make gate-top` | reduced-size synthesis of `mrs_top` and the 256-point range acceptance frame on its netlist in Verilator, outside CI |
 
 ## Measured results
 
@@ -110,7 +111,18 @@ cocotbext-apb, NumPy, pytest).
 | Reorder and peak grouping post-synthesis setup slack, slow corner | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 5 of 5: `fft_flow` unbounded, `reorder_flow_bmc34` to depth 34, `ingest_half_writes` to 96, `ingest_half_reads` to 30, `sequencer_range_wait` to 45 (see known issues) | `make formal` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.2 % of lines, 99.2 % of branches, 28 of 28 hit | `make coverage` |
-| Gate-level start from X, control outputs known after reset | every one known | host port and sequencer netlists pass, other units not run | `make gate BLOCK=mrs_host` (and `mrs_sequencer`) |
+| Gate-level reset of `mrs_cfar`, synthesized netlist: control outputs known with the clock stopped in reset, in the last reset cycle and for 256 cycles after | every one known | passed, 3 checked, 3 left out by rule | `make gate BLOCK=mrs_cfar` |
+| The same for `mrs_cube_writer`, synthesized netlist | every one known | passed, 12 checked, 13 left out | `make gate BLOCK=mrs_cube_writer` |
+| The same for `mrs_doppler_reader`, synthesized netlist | every one known | FAIL, the read-error address field of `dr_host_event` (bits 20 to 78) is unknown in every phase (see known issues), 10 checked, 21 left out | `make gate BLOCK=mrs_doppler_reader` |
+| The same for `mrs_host`, synthesized netlist | every one known | passed, 10 checked, 6 left out | `make gate BLOCK=mrs_host` |
+| The same for `mrs_nci`, synthesized netlist | every one known | passed, 3 checked, 1 left out | `make gate BLOCK=mrs_nci` |
+| The same for `mrs_peak`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_peak` |
+| The same for `mrs_reorder`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_reorder` |
+| The same for `mrs_sequencer`, synthesized netlist | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
+| The same for `mrs_sequencer`, netlist after CTS written from `4_cts.odb` | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer GATE_NETLIST=<file>` |
+| The same for `mrs_angle`, `mrs_fft` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
+| Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 16-point azimuth) | every kept bin bit-exact | exact, 2 frames, 5.2 minutes | `COMPILE_ARGS='-GFftLogMaxSize=8 -GAngleLogMaxAzimuth=4' make -f dv/tb/top/Makefile accept` |
+| Range frame at 256 points on the reduced-size `mrs_top` netlist, backpressure, 1 us latency, write errors | every kept bin bit-exact | not run, the synthesis was stopped in ABC mapping after 51 minutes (see known issues) | `make gate-top` |
 | CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | 1,276 s on this 8-core machine with 8 jobs (lint and elab 71 s, formal 242 s, coverage 496 s, mutants 467 s) | `bash .ci/run` |
 | Mutation table, 44 deliberate test bugs | every one killed, at most 2 waived | 42 killed, 2 waived | `make mutants` |
 
@@ -134,10 +146,32 @@ Not run or partly run:
   of the fakeram models, and macro clock pins arrive 196 ps after the flops.
   The port delays are taken from the clock pin of one register, which should
   be reviewed.
-- The gate-level reset check (`make gate`) has been run on the host port and
-  the sequencer netlists only (both pass), on synthesized rather than routed
-  netlists, and the outputs it leaves out were chosen by reading the design.
-  No top-level test has been run on a netlist.
+- The gate-level reset check (`make gate`) has been run on the synthesized
+  netlists of eight units from the layout runs. No routed netlist had been
+  written by the end of this release. The sequencer netlist after CTS (290
+  clock buffers) passes, given by hand, and `mrs_angle`, `mrs_fft` and
+  `mrs_ingest` have no netlist at hand.
+- The gate-level reset check of `mrs_doppler_reader` fails. The read-error
+  address in `dr_host_event` comes from a register without reset in
+  `mrs_doppler_reader_return`, so it is unknown after reset. It is read only
+  with the `axi_read_error` bit of the same port, but the rule sees ports,
+  not struct fields, so the output counts as a control output.
+- The gate-level rule picks data outputs by name, so it also leaves out
+  `host_seq_profile` and `seq_ing_frame_slot`, whose `_valid` partners are a
+  check result and a level rather than strobes. Both are known after reset.
+- The gate-level runs have no SDF delays. Flop outputs in the copied cell
+  models are delayed by 10 ps so that a clock tree of zero-delay buffers does
+  not race, so hold and clock skew are not simulated. The sequencer netlist
+  after CTS passes with and without the delay, and only a two-flop netlist
+  run once shows the race.
+- The top-level test on a netlist (`make gate-top`) has not run. Its
+  synthesis of `mrs_top` with 256-point pipelines and 16-point azimuth, at one
+  thread, was stopped in ABC mapping after 51 minutes, so there is no reduced
+  netlist. Even reduced, the netlist keeps the 16-lane ingest (the test uses
+  lanes up to 11), and a Verilator build of the 33,260-cell host netlist
+  took 713 s at two jobs, so a build of several hundred thousand cells would
+  take hours. The full-size netlist is not simulated. The same sizes pass the
+  test on the RTL.
 - The proofs are small and mostly bounded. Only `fft_flow` (16-point build)
   is unbounded. `reorder_flow_bmc34` reaches only the first transform (no
   ring wrap, 8-point transforms). `ingest_half_writes` at depth 96 does not
