@@ -353,50 +353,60 @@ and ``syn/constraint.sdc``). At about 900,000 cells the whole block is too
 large for one layout run on a 24 GB machine, so it is laid out unit by unit.
 You run ``make pnr BLOCK=<unit>`` to take one unit through synthesis,
 floorplan, placement, CTS, global and detailed routing at two threads, and
-then through a report step. Units above 40,000 cells after synthesis are
+then through a report step. A unit above 40,000 cells after synthesis is
 refused, and for the whole block ``make synth`` is the check.
 
-A unit that is larger at full size is laid out at a reduced size, which is
-the same RTL with one top-level parameter set smaller. ``make pnr`` passes
-``LAYOUT=1`` to the flow, and only then does ``syn/config.mk`` hand the
-override to the flow's SystemVerilog reader. Every other target, the
-simulations and ``make synth`` included, builds the full size. The reduced
-cell counts below were measured with ``make -C syn synth-only
-BLOCK=<unit> LAYOUT=1``, the full-size ones with ``make synth
-BLOCK=<unit>``.
+Floorplan and routing settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit takes the same settings. The RAM macros of a unit are many
+copies of a few fakeram sizes whose pins sit in one column on M4 along the
+left edge (about 75 pins on the 42 um edge of a 256x32 macro), so the
+floorplan is set for pin escape rather than for packing.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Parameter
+   * - Setting
      - Value
-     - Cells after synthesis
      - Reason
-   * - ``mrs_cfar``
-     - ``MaxTrain``
-     - 16
-     - Not measured
-     - The ordered-statistic slots of the training window hold most cells
-   * - ``mrs_cube_writer``
-     - ``PackerDepth``
-     - 1 (full size 2)
-     - 39,210 (48,844 at full size)
-     - Every entry of the tile and beat queues holds a whole tile (578 bits)
-       or beat (322 bits) in flops, in four queues
-   * - ``mrs_doppler_reader``
-     - ``MaxReadBursts``
-     - 1 (full size 32)
-     - 39,752 (52,033 at full size)
-     - The return queue holds 72 bits in flops for every outstanding read
-       burst. At 2 bursts the unit has 40,193 cells
+   * - Core utilization
+     - 25 %
+     - The flow counts macro area but not halo area, and the NCI (260
+       macros) and peak stage (80) need the room for their halos
+   * - Macro placement
+     - ``syn/macro_grid.tcl``: rows from the top edge of the core, all in
+       R0, 10 um apart, x snapped to 0.432 um and y to 2.160 um
+     - Every M4 pin lands on a routing track, every pin column faces an
+       open channel, and the placement takes seconds. The flow's macro
+       placer took 17 to 19 minutes on the host port's 28 macros on a
+       loaded machine
+   * - Macro halo
+     - 5 um
+     - Channels between macros of 10 um, with rows for cells in the middle
+   * - Global routing reserve
+     - 40 % of every layer (``syn/fastroute.tcl``)
+     - The platform keeps 25 %, which leaves the detailed router no spare
+       tracks around the macro pin columns
+   * - I/O pins
+     - Every track of M4 and M5
+     - The sequencer has 4,046 pins, more than its edge holds at every
+       second track
 
-A reduced unit buffers less than the full one, so it writes or reads at a
-lower rate. The reduced sizes serve layout only, and every test runs at full
-size. Note that a smaller ``MaxWriteBursts`` would not shrink the cube
-writer. Its burst address RAM of 128 words of 64 bits is a macro, and at 64
-words or fewer it falls under the 4,096-bit limit of ``mrs_ram_sp`` and is
-built from flops.
+The host port's earlier layout stopped in detailed routing with 10,400
+violations after the first pass. Its floorplan was the flow's default (40 %
+utilization, 2 um halo, macro placer). A check of that floorplan with
+``syn/macro_grid.tcl``'s track rule shows every macro pin on a track, so
+off-grid pins were not the cause. It does show 19 pairs of macros side by
+side only 4 um apart, with mixed orientations and one pair whose pin
+columns face each other. The rows for cells stop 2 um from a macro, so
+those channels have no cells at all, and the 75 pins of each macro edge
+must leave on M5 through 4 um, under the M5 power stripes every 2.16 um.
+The settings above open every such channel to 10 um and turn every pin
+column the same way. HOST_CAUSE_RESULT
+
+Timing constraints
+~~~~~~~~~~~~~~~~~~
 
 Every port except the clock has its own minimum and maximum delay.
 
@@ -421,9 +431,11 @@ Every port except the clock has its own minimum and maximum delay.
      - The receiving flop's hold time at the fast corner is within a few
        picoseconds of zero
    * - Delay reference
-     - Clock pin of the first register by name
+     - Clock pin of the first standard-cell flop (ASAP7 ``DFF`` cell) by
+       name, never a macro's
      - The neighbour's flops sit on the same balanced clock tree, so its
-       edges arrive with the insertion delay, not at the clock port
+       edges arrive with the insertion delay, not at the clock port. A
+       macro's clock pin has its own insertion delay
    * - ``rst_n``
      - As a data input, no driving cell
      - The release comes from a synchronizer on ``clk``, and the flow
@@ -433,63 +445,45 @@ The timing is read at two corners, WC (slow cells, 0.63 V, 100 C) and BC
 (fast cells, 0.77 V, 25 C). The fakeram macros have one timing model, which
 is used at both corners. Post-synthesis timing leaves out reset recovery and
 removal, because the reset net has no buffer tree before placement. The
-layout report checks them.
+layout report checks them. The SDC has no timing exception.
 
-The report step extracts the routed parasitics with OpenRCX and then counts
-and times the routed unit. A failure is any of the following:
+Report
+~~~~~~
+
+The report step (``syn/pnr_report.tcl``, judged by ``syn/pnr_check.py``)
+extracts the routed parasitics with OpenRCX and prints the routed and
+unrouted nets, the DRC count of the detailed router's report and of its
+metric, the worst setup and hold slack at WC and BC, the cell, macro and
+physical-only cell counts, the area, the utilization, the die size, the port
+delay reference pin with its cell, and the wall time from synthesis to the
+report. A run fails on any of the following:
 
 - a signal net with two or more pins and no wire, or the router's own
   check finding an unrouted net
 - a violation in the detailed router's DRC report or in its DRC metric
 - negative setup or hold slack at either corner
 - a line from ``check_setup``, such as an unconstrained endpoint
+- a delay reference pin that is not a standard-cell flop's
 - a figure that the report does not contain
 
-The host port (``mrs_host``, 33,260 cells and 28 macros after synthesis) is
-the first unit laid out. Its die is 191 um square at 40 % core utilization.
+Results
+~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Wall time (s)
-     - Result
-   * - Synthesis
-     - 205
-     - 33,260 cells, 12 fakeram7_128x64 and 16 fakeram7_256x32 macros
-   * - Floorplan and macro placement
-     - 408
-     -
-   * - Placement
-     - 615
-     -
-   * - CTS and timing repair
-     - 254
-     - 1,120 hold buffers, worst hold slack +0.04 ps after repair with
-       placement parasitics
-   * - Global and detailed routing
-     - 671 global, stopped after 3,700 detailed
-     - The first pass of the detailed router left 10,400 violations, and
-       the run was stopped during the second pass
-
-These times were measured with ``make pnr BLOCK=mrs_host`` at two threads on
-an 8-core machine shared with other jobs. The routed figures (nets, DRC, slack
-at both corners) of this unit and the layout of the other units are still
-open. Before repair the worst hold endpoints were the write data pins of the
-table macros, whose single timing model asks for 50 ps of hold at both
-corners.
+RESULTS_TABLE
 
 Reduced sizes
 ~~~~~~~~~~~~~
 
-Three units are above the limit at full size, with about 157,000 (FFT),
-85,596 (ingest) and 242,849 (angle) cells after ``make synth``. ``make pnr``
-builds each of them at a reduced size, which is the same RTL with one
-top-level parameter overridden. The values are named in ``syn/config.mk``
-and are passed to the flow only with ``SIZE=reduced``, which ``make pnr``
-sets. Every other target, ``make synth`` included, builds the full size. You
-can synthesize a reduced build on its own with ``make -C syn synth-only
-BLOCK=<unit> SIZE=reduced``.
+Six units are above the limit at full size. ``make pnr`` builds each of them
+at a reduced size, which is the same RTL with one top-level parameter set
+smaller. The values are named in ``syn/config.mk`` and are passed to the
+flow's SystemVerilog reader only with ``SIZE=reduced``, which ``make pnr``
+sets. Every other target, the simulations and ``make synth`` included,
+builds the full size. ``make pnr`` removes the old netlist first, because it
+may be a full-size one left by ``make synth``. You can synthesize a reduced
+build on its own with ``make -C syn synth-only BLOCK=<unit> SIZE=reduced``,
+which measured the cell counts below. The full-size counts come from ``make
+synth BLOCK=<unit>``.
 
 .. list-table::
    :header-rows: 1
@@ -498,44 +492,61 @@ BLOCK=<unit> SIZE=reduced``.
      - Parameter
      - Full size
      - Reduced size
-     - Cells after synthesis
+     - Cells after synthesis, reduced (full)
      - Reason
+   * - ``mrs_cfar``
+     - ``MaxTrain``
+     - 32
+     - 16
+     - 30,737 (49,038)
+     - The ordered-statistic slots of the training window hold most cells
+   * - ``mrs_cube_writer``
+     - ``PackerDepth``
+     - 2
+     - 1
+     - 39,210 (48,844)
+     - Every entry of the four tile and beat queues holds a whole tile (578
+       bits) or beat (322 bits) in flops
+   * - ``mrs_doppler_reader``
+     - ``MaxReadBursts``
+     - 32
+     - 1
+     - 39,752 (52,033)
+     - The return queue holds 72 bits in flops for every outstanding read
+       burst. At 2 bursts the unit has 40,193 cells
    * - ``mrs_fft``
      - ``LogMaxSize``
      - 12
      - 4
-     - 32,272
+     - 32,272 (about 157,000)
      - The largest transform size below the limit, because every step of
-       the size adds a pair with its twiddle multiplier
+       the size adds a pair with its twiddle multiplier (67,033 cells at 6)
    * - ``mrs_ingest``
      - ``NumLanes``
      - 16
      - 4
-     - 46,417
+     - 46,417 (85,596)
      - The fewest lanes the pair engine takes. About 3,300 cells go per
        lane, and about 33,000 do not depend on the lane count
    * - ``mrs_angle``
      - ``LogMaxAzimuth``
      - 8
      - 4
-     - 169,399
+     - 169,399 (242,849)
      - The power lines of both pipelines shrink to 16 bins, but the
        multipliers, context stores and tables do not depend on the size
 
-Only the FFT comes below the limit this way, so ``make pnr`` still refuses
-the ingest and angle units, and ``make synth`` remains their check. A routed
+The ingest and angle units stay above the limit at their reduced sizes, so
+``make pnr`` refuses them, and ``make synth`` remains their check. A reduced
+unit serves layout only. It buffers less than the full one, so it writes or
+reads at a lower rate. The reduced CFAR takes at most 16 training cells, the
+reduced ingest ignores the lane-mask bits at and above ``NumLanes``, and the
+reduced angle unit takes azimuth transforms of at most 16 points. A routed
 reduced build shows that the unit's structure routes and meets timing at that
-size, not that the full-size unit does. A reduced build serves layout only.
-The reduced ingest ignores the lane-mask bits at and above ``NumLanes``, and
-the reduced angle unit takes azimuth transforms of at most 16 points.
-
-The cell counts were measured with ``make -C syn synth-only BLOCK=<unit>
-SIZE=reduced``. The other FFT sizes were synthesized the same way with the
-size on the command line (``FFT_LOG_MAX_SIZE=10``, ``8`` and ``6``) and gave
-123,425, 99,284 and 67,033 cells. The work folder is shared by both sizes,
-so ``make pnr`` reuses a full-size netlist that ``make synth`` left behind
-and refuses it. In that case you remove the work folder with ``make -C syn
-clean`` first, which clears every block.
+size, not that the full-size unit does. Note that a smaller
+``MaxWriteBursts`` would not shrink the cube writer, because its burst
+address RAM of 128 words of 64 bits is a macro, and at 64 words or fewer it
+falls under the 4,096-bit limit of ``mrs_ram_sp`` and is built from flops.
 
 Gate-level reset
 ~~~~~~~~~~~~~~~~

@@ -222,7 +222,10 @@ and were not part of a separate review of those additions.
      - A range job goes to an engine in the cycle it is offered, with its
        descriptor one cycle later. A read port starts a slot on its first
        pair, and that pair wins a bank conflict.
-     - ``make test``: ``test_range_start_gap``. ``make acceptance``:
+     - ``make test``: ``test_range_start_gap`` and
+       ``test_two_ports_small_slots`` (ingest unit testbench). ``make
+       formal``: ``ingest_half_reads`` (no read port refused two cycles in a
+       row) and ``sequencer_range_wait``. ``make acceptance``:
        ``test_range_load_long_r13_81_idle_gaps``
    * - After a frame that found no descriptor slot, the next frame took a
        free slot and the range cube of a live frame, and overwrote that cube
@@ -234,9 +237,7 @@ and were not part of a separate review of those additions.
      - ``make test``: ``test_period_below`` in ``test_frame_period`` checks
        every frame-start against the rule (frame 5 aborts frame 2 by its
        cube in that run) and every completed frame exact. A copy of the RTL
-       without the cube abort, built once as a deliberate test bug, fails it
-       at frames 5 and 8. In that run both overwritten frames were aborted
-       later by the slot rule, so only the rule check caught it.
+       without the cube abort fails it at frames 5 and 8.
    * - The specification gave no shortest frame period, and frames of a few
        thousand cycles queued behind post-processing until frames were
        aborted.

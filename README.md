@@ -27,7 +27,7 @@ sequencer: frame descriptors, job queues, scheduling     host port: APB4, shadow
   16-bit output scaling and SECDED.
 - Ping-pong chirp buffer with SECDED, DC removal, interference blanking with a
   tapered ramp and a symmetric range window, two lanes per cycle, and every
-  dropped chirp counted with its cause.
+  dropped chirp counted with every cause that applies.
 - Range cube in 64-byte tiles, range-Doppler cube, and a detection list of up
   to 4,096 records per frame, all written over AXI4 with up to 128 write and
   32 read bursts outstanding.
@@ -71,7 +71,7 @@ cocotbext-apb, NumPy, pytest).
 | `bash .ci/run` | installs the Python packages and runs lint, elab, formal, coverage (in place of test) and mutants |
 | `make acceptance` | the long top-level groups (4,096-point range frame, 200-scene runs, full-length load, mode-change and frame-sequence runs, list overflow), outside CI |
 | `make synth BLOCK=<top>` | ORFS synthesis and slow-corner timing of one block, outside CI |
-| `make pnr BLOCK=<unit>` | stock ORFS layout of one unit of at most 40,000 cells, with a routing and two-corner timing verdict, outside CI |
+| `make pnr BLOCK=<unit>` | stock ORFS layout of one unit of at most 40,000 cells, larger units at the reduced size set in `syn/config.mk`, with a routing and two-corner timing verdict, outside CI |
 | `make gate BLOCK=<unit>` | Icarus simulation of a unit's netlist from X through reset, routed if the run has one and synthesized otherwise, outside CI |
 | `make gate-top` | reduced-size synthesis of `mrs_top` and the 256-point range acceptance frame on its netlist in Verilator, outside CI |
 
@@ -98,6 +98,12 @@ cocotbext-apb, NumPy, pytest).
 | Chirps dropped at 60 % load with a short last group and no frame gap | none | none, 18,432 tiles exact at L = 16, 36,864 at L = 32 | `make test` (`test_review_cases`), `make acceptance` (`test_review_cases_long`) |
 | Full frames to the detection list, range cube, range-Doppler cube, list and header | bit-exact | 0 words differ, 2 frames with 1 us read latency and long write backpressure | `make test` (`test_frame_exact`) |
 | Full frames with the angle pass, every record field | bit-exact | 0 words differ, 2 frames and an empty list | `make test` (`test_angle_exact`) |
+| Consecutive frames with other N, K and L, range-Doppler cubes of 12, 8, 4 and 12 KiB in overlapping regions, 5, 1, 2 and 4 records | every frame bit-exact, every write given to one frame by address | 0 words differ, each of 1,744 write bursts given to one frame | `make test` (`test_frame_sizes`) |
+| Ordered statistic at RANK 64 with TRAIN 32, in the map and at truncated range edges, and RANK above 2 x TRAIN or 0 refused | bit-exact, refused sets counted | exact, both refused | `make test` (`test_frame_rank`) |
+| A chirp that is short, has a TX slot at or above T and comes too soon, in a taken frame and in a frame without a chirp-buffer slot | every cause that applies recorded, the chirp counted once, no blanked sample counted | all causes recorded, counted once, blanked count 0 | `make test` (`test_drop_causes`) |
+| Frames at and below the shortest frame period | every frame exact at the period, the abort rule at each frame-start below it | exact at 6,370-cycle (N = L = K = 16) and 11,362-cycle (32) periods; at 2,400 cycles 1 of 10 frames completes, 5 aborted, 4 not taken, each as the rule says | `make test` (`test_frame_period`) |
+| Cube writer at its limit of outstanding write bursts, B latency 1,400 to 1,600 cycles | at most 128, cube exact | 128 for 6,941 cycles, never more, cube exact | `make test` (`test_write_limit`) |
+| Doppler transform whose first sample waits when its frame is aborted | at most one dropped per pipeline, no busy cycle for it | one per pipeline, busy cycles as the model | `make test` (`test_abort_offer`) |
 | Angle pass with a long list while the next frame runs range at 80 % load | no chirp dropped, records exact, no lasting hold | 246 detections, hold 0 cycles; 1,257 detections, hold 0 cycles | `make test` (`test_angle_load`), `make acceptance` (`test_angle_load_long`) |
 | Angle pass throughput, V = 16, A = 16, E = 8, one row, 1 us read latency | stated, no target | 2.63 detections per microsecond alone, 1.57 to 1.83 under 80 % range load | `make test` (`test_angle_rate`, `test_angle_load`) |
 | Angle unit throughput at V = 12, A = 16, 4 rows and V = 192, A = 64, 3 rows | stated, no target | 2.72 and 1.40 detections per microsecond | `make test` (angle unit testbench, `test_throughput_*`) |
@@ -109,11 +115,11 @@ cocotbext-apb, NumPy, pytest).
 | Host port, CFAR, cube writer, FFT post-synthesis setup slack, slow corner | at least 0 | 1,007.0, 994.5, 989.0 and 703.3 ps | `make synth BLOCK=mrs_host` (and `mrs_cfar`, `mrs_cube_writer`, `mrs_fft`) |
 | Ingest and sequencer post-synthesis setup slack, slow corner, after the range job hand-over change | at least 0 | 1,023.4 ps (85,596 cells) and 998.2 ps (19,840 cells) | `make synth BLOCK=mrs_ingest` (and `mrs_sequencer`) |
 | Reorder and peak grouping post-synthesis setup slack, slow corner | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
-| SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 5 of 5: `fft_flow` unbounded, `reorder_flow_bmc34` to depth 34, `ingest_half_writes` to 96, `ingest_half_reads` to 30, `sequencer_range_wait` to 45 (see known issues) | `make formal` |
+| SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points, `reorder_flow_bmc34` bounded at 34 (first transform only, see known issues) | `make formal` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.2 % of lines, 99.2 % of branches, 28 of 28 hit | `make coverage` |
 | Gate-level reset of `mrs_cfar`, synthesized netlist: control outputs known with the clock stopped in reset, in the last reset cycle and for 256 cycles after | every one known | passed, 3 checked, 3 left out by rule | `make gate BLOCK=mrs_cfar` |
 | The same for `mrs_cube_writer`, synthesized netlist | every one known | passed, 12 checked, 13 left out | `make gate BLOCK=mrs_cube_writer` |
-| The same for `mrs_doppler_reader`, synthesized netlist | every one known | FAIL, the read-error address field of `dr_host_event` (bits 20 to 78) is unknown in every phase (see known issues), 10 checked, 21 left out | `make gate BLOCK=mrs_doppler_reader` |
+| The same for `mrs_doppler_reader`, synthesized netlist of this release (52,464 cells) | every one known | passed, 10 checked, 21 left out (it failed before the read-error frame and address got a reset) | `make gate BLOCK=mrs_doppler_reader` |
 | The same for `mrs_host`, synthesized netlist | every one known | passed, 10 checked, 6 left out | `make gate BLOCK=mrs_host` |
 | The same for `mrs_nci`, synthesized netlist | every one known | passed, 3 checked, 1 left out | `make gate BLOCK=mrs_nci` |
 | The same for `mrs_peak`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_peak` |
@@ -128,34 +134,21 @@ cocotbext-apb, NumPy, pytest).
 
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model.
-The 4,096-point range frame, the 200-scene runs and the unit syntheses other
-than the ingest and sequencer were run before the range job hand-over change
-of this release. The reorder and peak grouping figures are from an earlier
-release and were not run again.
+The figures of `make acceptance` (the 4,096-point range frame, the 200-scene
+runs, the full-length load, angle-load and 60 % runs) and of `make synth` come
+from earlier releases and were not run again on this one. The reorder and
+peak grouping synthesis figures are older still. The other figures were
+measured on this release.
 
 ## Known issues
 
 Not run or partly run:
 
-- No unit has been laid out to the end. `make pnr BLOCK=mrs_host` went
-  through synthesis, floorplan, placement and CTS (setup +532.1 ps at the
-  slow corner after CTS), but detailed routing was stopped after about 62
-  minutes with 10,400 violations left after its first pass, so there are no
-  routed, DRC or post-route slack figures, and the report step has never read
-  a routed design. The host CTS needed 1,120 hold buffers for the 50 ps hold
-  of the fakeram models, and macro clock pins arrive 196 ps after the flops.
-  The port delays are taken from the clock pin of one register, which should
-  be reviewed.
+LAYOUT_KNOWN
 - The gate-level reset check (`make gate`) has been run on the synthesized
-  netlists of eight units from the layout runs. No routed netlist had been
-  written by the end of this release. The sequencer netlist after CTS (290
-  clock buffers) passes, given by hand, and `mrs_angle`, `mrs_fft` and
-  `mrs_ingest` have no netlist at hand.
-- The gate-level reset check of `mrs_doppler_reader` fails. The read-error
-  address in `dr_host_event` comes from a register without reset in
-  `mrs_doppler_reader_return`, so it is unknown after reset. It is read only
-  with the `axi_read_error` bit of the same port, but the rule sees ports,
-  not struct fields, so the output counts as a control output.
+  netlists of eight units and on the sequencer netlist after CTS (290 clock
+  buffers, given with `GATE_NETLIST`). No routed netlist was checked, and
+  `mrs_angle`, `mrs_fft` and `mrs_ingest` had no netlist at hand.
 - The gate-level rule picks data outputs by name, so it also leaves out
   `host_seq_profile` and `seq_ing_frame_slot`, whose `_valid` partners are a
   check result and a level rather than strobes. Both are known after reset.
@@ -164,39 +157,75 @@ Not run or partly run:
   not race, so hold and clock skew are not simulated. The sequencer netlist
   after CTS passes with and without the delay, and only a two-flop netlist
   run once shows the race.
-- The top-level test on a netlist (`make gate-top`) has not run. Its
-  synthesis of `mrs_top` with 256-point pipelines and 16-point azimuth, at one
-  thread, was stopped in ABC mapping after 51 minutes, so there is no reduced
-  netlist. Even reduced, the netlist keeps the 16-lane ingest (the test uses
-  lanes up to 11), and a Verilator build of the 33,260-cell host netlist
-  took 713 s at two jobs, so a build of several hundred thousand cells would
-  take hours. The full-size netlist is not simulated. The same sizes pass the
-  test on the RTL.
-- The proofs are small and mostly bounded. Only `fft_flow` (16-point build)
-  is unbounded. `reorder_flow_bmc34` reaches only the first transform (no
-  ring wrap, 8-point transforms). `ingest_half_writes` at depth 96 does not
-  reach the end of the drain after a full chirp (depth 107 would), so a drain
-  cut short is not caught by it. `sequencer_range_wait` at depth 45 covers
-  only waits that begin early after reset. `ingest_half_reads` assumes the
-  write property, shortens the drain to 2 cycles and has no Doppler or angle
-  streams. The FFT descriptor pairing is asserted in simulation only, and
-  the reduced FFT builds are not checked numerically.
+- No top-level test has run on a netlist. The synthesis of `mrs_top` for
+  `make gate-top` (256-point pipelines, 16-point azimuth, one thread) was
+  stopped in ABC mapping after 51 minutes, so there is no reduced netlist.
+  Even reduced, the netlist keeps the 16-lane ingest (the test uses lanes up
+  to 11), and a Verilator build of the 33,260-cell host netlist took 713 s at
+  two jobs, so a build of several hundred thousand cells would take hours.
+  The full-size netlist is not simulated. The same sizes pass the test on
+  the RTL.
+- The reduced layout builds (CFAR at 16 training cells, cube writer at one
+  packer entry, Doppler reader at one read burst, FFT at 16 points) are
+  linted and synthesized. Only the 16-point FFT is simulated in a make target.
+  A one-off run of the Doppler reader testbench at one burst failed its three
+  rate tests, which need more than one burst in flight. The reduced Doppler
+  reader is 248 cells under the 40,000-cell limit.
+- `reorder_flow_bmc34` does not reach two ring wraps or a window across the
+  ring halves. At depth 34 it checks the first outputs of the first
+  transform of an 8-point build. Two wraps need about 61 cycles, abc bmc3
+  time grows 1.5 to 2 times per cycle, abc pdr stalled at frame 21 (frame 28
+  on a 32-entry ring), and k-induction lacks helper invariants over the
+  reorder's queues. The reduced reorder builds run bit-exact against the
+  model in the FFT testbench (`reduced`, `reduced8`).
+- `fft_flow_desc` is unbounded only together with `fft_flow`, whose
+  descriptor push, pop and spacing properties it assumes. It gives the
+  followed transform an all-ones descriptor and zeros elsewhere, which
+  stands for all values only because the FFT does not read descriptors
+  (argued, not proved).
+- The range-wait proof covers range slots of 8 to 32 points and Doppler and
+  angle transforms of up to 32 samples, with the engine on port 0 of the
+  chirp buffer. Larger slots are checked by the range-wait checker in
+  simulation only. The read-ownership proof replaces the front end with free
+  acquire, record and close strobes that keep its rules and takes its writes
+  from the unbounded write proof.
+- The unbounded ingest and range-wait proofs rest on helper invariants
+  written for the present read port, bank arbitration, job emitter and
+  blanking flush, and the FFT flow checker reads internal state of
+  `mrs_fifo_ram`, `mrs_fifo` and `mrs_ram_sp` through its bind file, so a
+  correct change there can fail `make formal` until the helpers are updated.
+- The cover statements of the ingest and sequencer harnesses were not run
+  again after those proofs became unbounded. A cover run for a long range
+  wait was stopped undecided at step 25.
 - The RAM delay line of the FFT was checked against a shift register by a
   bounded proof of 16 steps at length 6 only, outside the repository.
 - The shared round-and-clamp stage of the FFT multiplier was proved equal to
   the old one with Yosys at one resolution. The same proof for the W8 rotator
   was undecided after 900 s. Both pass every FFT test bit-exact.
-- Three cover properties that are not part of the required set are never
-  hit: the CFAR output held by the peak stage, the cube writer at its limit
-  of outstanding write bursts, and a Doppler transform dropped at its start
-  because its frame was aborted. Coverage exclusions are given by line
-  number and go stale when the RTL moves.
+- The cover of a CFAR cell held by the peak grouping is never hit, because
+  the sequencer starts the next frame's Doppler pass 3 cycles after the peak
+  grouping's done, and no top-level stimulus found reaches it. Its test
+  `test_cfar_hold` fails on that and runs by name only
+  (`make -C dv/tb/top cfar_hold`).
 - Counter saturation at 2^32 - 1 is tested at a reduced width (8 bits) in a
   unit test of the counter only.
-- Of `make acceptance`, the full-length load, mode-change, frame-sequence,
-  angle-load and 60 % runs were run after the range job hand-over change of
-  this release (all pass). The 4,096-point range frame, the two 200-scene
-  runs and the list overflow run were last run before it.
+- `make acceptance` was not run on this release. Its groups (4,096-point
+  range frame, both 200-scene runs, full-length load, mode-change and
+  frame-sequence runs, angle load, the 60 % case and the list overflow) were
+  last run on earlier releases, before the range-cube abort, the drop-cause
+  rule, the 7-bit `RANK` and the attribution of writes by address, and their
+  figures above come from those runs.
+- The syntheses in the table above (`make synth`) were run on earlier
+  releases. The RTL changes of this release (the 7-bit `RANK`, drop causes
+  and blanked counts, the range-cube abort, the Doppler reader's error reset
+  and the new size parameters) have not been synthesized at full size.
+- No test checks that TRAIN 0, TRAIN above 32 or GUARD above 8 is refused.
+  Only the RANK, bin-window, group-count and array-map-row refusals are
+  tested.
+- The shortest-frame-period formula was measured at two profiles only
+  (R = 4, T = 1, N = L = K = 16 and 32, no angle pass), and its K x V and C
+  terms were fitted to them, so elsewhere it is an estimate. The angle-pass
+  term and the slot condition are not tested.
 
 Weaknesses:
 
@@ -204,19 +233,23 @@ Weaknesses:
   the output errors over all bins of a transform is exactly zero), so that
   figure cannot show a bias. It is also measured with shifts in S5 and S6.
 - The angle unit is large (about 243,000 cells after synthesis, against
-  157,000 for one FFT pipeline), because its 32 detection contexts per
-  pipeline and its elevation buffers are flop arrays, and its grid map is
+  157,000 for one FFT pipeline). Its 32 detection contexts per pipeline, its
+  elevation buffers and its power lines are flop arrays, and its grid map is
   held once per pipeline.
 - The angle pass throughput falls to about 0.2 detections per microsecond
   when populated rows times the azimuth size is near 4,096, because a
   pipeline's spectra pool then holds only two detections.
-- `RANK` is 6 bits, so with 32 training cells per side the largest rank is 63,
-  not 64.
-- A SHORT or SPACING chirp counts its blanked samples up to the cut, although
-  the chirp is dropped.
-- When a chirp that finds no free half is also short or has a TX slot at or
-  above T, only NO_BUFFER is recorded. The specification does not say which
-  cause wins, and no test covers it.
+- Below the shortest frame period most frames are lost (1 of 10 completes at
+  2,400 cycles), because a frame-start that finds three live slots aborts the
+  frame in post-processing as well as refusing the new one.
+- The range-cube abort is hit by only one or two frame-starts per run of
+  `test_period_below`, and no proof or mutation row covers it. The mutation
+  table has no rows on the drop-cause collection or on the ingest's
+  per-chirp blanked-count hold either.
+- A chirp whose first valid comes within 8 cycles of the previous chirp's
+  last valid, or of an extra valid, is dropped as SPACING by the RTL, while
+  the specification and the model look only at the chirp's own valids. No
+  test covers it.
 - The detection map is 16 bits wide and sits in 32-bit macros, so half of its
   macro bits are unused.
 - The per-sample overflow flag at the FFT output is not specified, only its
@@ -231,29 +264,30 @@ Weaknesses:
   repeat parts of their set-up.
 - Two mutants of the sequencer's choice between two free pipelines survive and
   are waived, because that choice is free in the specification.
-- The mutation table has no row on the Doppler reader's read-return module or
-  on the chirp-buffer bank arbitration that lets a slot's first pair win.
 - The case of a range job becoming ready on the cycle after an angle
   transform ends is hit only once or twice per run of `test_range_start_gap`,
   and when both pipelines are idle as a group closes, the second starts
-  exactly 8 cycles after the offer, with no margin. That the new bank
-  arbitration never starves a read port is asserted in simulation and
-  argued, not proved.
+  exactly 8 cycles after the offer, with no margin.
 - A 24-bit clamp in an azimuth transform is reached only with A = 256 and
   V = 192, and only 0.03 % over the limit. Elevation transforms of at most 32
   points cannot clamp at 24 bits, so only their 16-bit output clamp is tested.
-- The specification gives no minimum frame period. Frames of a few thousand
-  cycles with post-processing queue behind each other (each pass adds about
-  4,200 cycles of pipeline latency whatever its size) until the abort rule
-  applies.
 - Under 80 to 84 % range load the angle pass moves only 1.06 to 1.65
   detections per microsecond, so the load cases in which post-processing
   fits keep 48 and 64 range bins. Their spare margin is printed, not checked.
   In the full-length 83 and 84 % runs the loaded frame after the first sees
   only Doppler work, the angle work of that frame arrives in the next. The
   load cases use linear arrays only.
-- The top-level testbench assumes that the n-th write of a range-Doppler beat
-  belongs to the n-th frame, which does not hold when consecutive frames have
-  different cube sizes, so those tests keep equal cube sizes.
+- A range-Doppler or list write belongs to a frame from its first Doppler
+  read up to its list header. For a frame without the angle pass, the
+  specification does not order its last range-Doppler writes before the next
+  frame's first Doppler read, so such a write would fail a test as owned by
+  two frames. None was seen in the top-level groups.
+- Writes without an owner are reported only by tests that check the memory
+  or the write bursts. The list-order, angle-throughput and header-timing
+  checks still pick write handshakes by list base and cycle window, not by
+  owner. They measure timing and compare no data.
 - The host's shadow-write and commit covers at frame-start are hit only in the
   host unit testbench.
+- The FFT model test `test_pipeline_model_order_and_speed` asserts a
+  wall-clock limit of 10 s and failed once at 13 s on a machine loaded with
+  layout runs.
