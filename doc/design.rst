@@ -403,7 +403,14 @@ columns face each other. The rows for cells stop 2 um from a macro, so
 those channels have no cells at all, and the 75 pins of each macro edge
 must leave on M5 through 4 um, under the M5 power stripes every 2.16 um.
 The settings above open every such channel to 10 um and turn every pin
-column the same way. HOST_CAUSE_RESULT
+column the same way.
+
+This cause was found by reading the floorplan, not by a routed comparison.
+The host port was laid out again both ways in this release, with the
+earlier settings and with those above, and both runs were stopped for time
+at the start of detailed routing, before its first pass had a violation
+count. Global routing had no overflow in either (12.9 % and 9.0 % of the
+tracks used).
 
 Timing constraints
 ~~~~~~~~~~~~~~~~~~
@@ -469,7 +476,88 @@ report. A run fails on any of the following:
 Results
 ~~~~~~~
 
-RESULTS_TABLE
+No unit has been routed to the end yet, so no unit has a verdict. The runs
+below were made with ``make pnr BLOCK=<unit>`` at two or three threads on an
+8-core machine shared with simulations, each as one attempt, and were stopped
+for time at the stage given. The slack figures come from the flow's own
+reports with estimated parasitics (placement after CTS, global routing after
+global routing), at the WC corner, before the report step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells, macros
+     - Furthest stage
+     - Setup slack after CTS, after global routing (ps)
+     - Global routing usage, overflow
+   * - ``mrs_host``
+     - Full
+     - 33,459, 28
+     - Detailed routing started
+     - +476.1, +335.5
+     - 9.0 %, none
+   * - ``mrs_sequencer``
+     - Full
+     - 19,840, none
+     - Detailed routing started
+     - +662.6, +611.5
+     - 14.0 %, none
+   * - ``mrs_peak``
+     - Full
+     - 11,852, 80
+     - First detailed routing pass, 10 % done with no violation
+     - +343.5, +285.0
+     - 5.0 %, none
+   * - ``mrs_reorder``
+     - Full
+     - 23,065, 16
+     - Detailed routing started
+     - +1,068.6, +1,068.6
+     - 3.8 %, none
+   * - ``mrs_cfar``
+     - Reduced
+     - 30,737
+     - Detailed routing started
+     - not read, +454.2
+     - 8.8 %, none
+   * - ``mrs_fft``
+     - Reduced
+     - 32,272
+     - Global routing
+     - +700.9, not read
+     - not read
+   * - ``mrs_nci``
+     - Full
+     - 24,705, 260
+     - Placement
+     - not reached
+     - not reached
+   * - ``mrs_cube_writer``
+     - Reduced
+     - 39,210
+     - Placement
+     - not reached
+     - not reached
+   * - ``mrs_doppler_reader``
+     - Reduced
+     - 39,752
+     - Placement
+     - not reached
+     - not reached
+   * - ``mrs_ingest``, ``mrs_angle``
+     - Reduced
+     - 46,417 and 169,399
+     - Refused, above 40,000 cells
+     -
+     -
+
+Timing repair after CTS found no setup violation in these seven runs. Hold
+repair inserted 1,410 buffers in the peak stage, 797 in the reorder and
+1,120 in the host port with the earlier settings, mostly at macro pins,
+because the fakeram models ask for 50 ps of hold at both corners. It found
+no hold violation in the other runs.
 
 Reduced sizes
 ~~~~~~~~~~~~~

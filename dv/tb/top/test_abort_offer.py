@@ -8,7 +8,7 @@ from mrs_model import frame as fm
 from mrs_model import range_path as rp
 from test_frame_abort import (HELD_READS, LONG, REG_FRAMES_ABORTED, SHORT, check_abort_memory,
                               check_abort_reads, check_aborted_header, check_doppler_writes, check_reads_after_abort,
-                              hold_reads, log_doppler_writes)
+                              hold_reads)
 from top_env import report, seed_for
 
 SNR_DB = (20.0, 28.0)
@@ -98,7 +98,6 @@ async def test_abort_at_offer(dut):
     env = FrameEnv(dut, seed_for("abort_offer"))
     await env.reset()
     env.start_watchdog(post_budget(LONG, 4) + SETTLE_CYCLES, label)
-    writes = log_doppler_writes(env)
     watch = OfferWatch(dut)
     await env.start_frames(LONG, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
 
@@ -124,8 +123,7 @@ async def test_abort_at_offer(dut):
     env.progress(f"reads released after {len(env.reader.bursts)} bursts, frame 3 starts in {ABORT_DELAY} cycles")
     frame_three = scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB),
                                first_delay=ABORT_DELAY)
-    for event in frame_three[1:]:
-        event.no_buffer = True
+    frame_three[0].taken = False
     await env.run(frame_three)
     numbers = [1, 2]
     await env.wait_frames_done(3, 3 * 60_000, "frames 0 to 2")
@@ -161,7 +159,7 @@ async def test_abort_at_offer(dut):
     abort_cycle = env.bus.irq_rises[0] if env.bus.irq_rises else env.cycles()
     overflow_possible = bool(env.result(0).overflow.any())
     errors += check_aborted_header(env, overflow_possible)
-    doppler_errors, partial = check_doppler_writes(env, writes, numbers)
+    doppler_errors, partial = check_doppler_writes(env, numbers)
     errors += doppler_errors
     errors += check_abort_memory(env, partial, numbers)
     errors += check_abort_reads(env, numbers)

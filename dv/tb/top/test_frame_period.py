@@ -7,7 +7,7 @@ from frame_env import FrameEnv, frame_profile, random_targets, scene_chirps
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
-from sequence_env import BeatLog, check_sequence, doppler_regions, range_regions
+from sequence_env import check_sequence, range_regions
 from top_env import CUBE_BASES, ChirpStart, FrameStart, TopEnv, apply_events, report, seed_for
 
 REG_FRAMES_ABORTED = 0x240
@@ -202,7 +202,6 @@ async def run_at_period(dut, profile, label, seed_name):
     env.start_watchdog(ABOVE_FRAMES * period + DRAIN_CYCLES, label)
     frames, _ = period_frames(env.rng, profile, ABOVE_FRAMES, period)
     profiles = [profile] * ABOVE_FRAMES
-    log = BeatLog(env, range_regions(profiles) + doppler_regions(profiles))
     env.progress(f"{label}: V {profile.channels}, L {profile.loops}, K {profile.bin_count}, N {profile.points}, "
                  f"shortest period {period} cycles, frames {period} cycles apart")
     monitor, task = await play(env, label, frames, profile)
@@ -211,7 +210,7 @@ async def run_at_period(dut, profile, label, seed_name):
     await wait_idle(env, DRAIN_CYCLES, label)
     task.cancel()
 
-    errors = await check_sequence(env, profiles, log)
+    errors = await check_sequence(env, profiles, env.attribution())
     for start in monitor.starts:
         if not start["taken"] or start["aborted"]:
             errors.append(f"frame {start['number']}: taken {start['taken']}, aborted {start['aborted']}")

@@ -117,6 +117,9 @@ cocotbext-apb, NumPy, pytest).
 | Reorder and peak grouping post-synthesis setup slack, slow corner | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points, `reorder_flow_bmc34` bounded at 34 (first transform only, see known issues) | `make formal` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.2 % of lines, 99.2 % of branches, 28 of 28 hit | `make coverage` |
+| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | no unit routed to the end: host port, sequencer, peak grouping, reorder and reduced CFAR reached detailed routing, reduced FFT global routing, NCI and reduced cube writer and Doppler reader placement, all stopped for time; reduced ingest (46,417 cells) and angle unit (169,399) refused (see known issues) | `make pnr BLOCK=<unit>` |
+| Setup slack with global-routing parasitics, WC, host port, sequencer, peak grouping, reorder, reduced CFAR (all full size but the CFAR) | at least 0 | +335.5, +611.5, +285.0, +1,068.6 and +454.2 ps, global routing without overflow | `make pnr BLOCK=<unit>` (flow report of the global routing step) |
+| Cells after synthesis at the layout size: CFAR (`MaxTrain` 16), cube writer (`PackerDepth` 1), Doppler reader (`MaxReadBursts` 1), FFT (`LogMaxSize` 4), ingest (`NumLanes` 4), angle unit (`LogMaxAzimuth` 4) | at most 40,000 | 30,737, 39,210, 39,752, 32,272; 46,417 and 169,399 not met | `make -C syn synth-only BLOCK=<unit> SIZE=reduced` |
 | Gate-level reset of `mrs_cfar`, synthesized netlist: control outputs known with the clock stopped in reset, in the last reset cycle and for 256 cycles after | every one known | passed, 3 checked, 3 left out by rule | `make gate BLOCK=mrs_cfar` |
 | The same for `mrs_cube_writer`, synthesized netlist | every one known | passed, 12 checked, 13 left out | `make gate BLOCK=mrs_cube_writer` |
 | The same for `mrs_doppler_reader`, synthesized netlist of this release (52,464 cells) | every one known | passed, 10 checked, 21 left out (it failed before the read-error frame and address got a reset) | `make gate BLOCK=mrs_doppler_reader` |
@@ -144,7 +147,29 @@ measured on this release.
 
 Not run or partly run:
 
-LAYOUT_KNOWN
+- No unit has been laid out to the end, so the layout requirement (every
+  net routed, no router DRC violation, no negative setup or hold slack at
+  WC and BC) is not shown for any unit. Every run was a single attempt at
+  two or three threads on a machine shared with simulations, and was
+  stopped for time: the host port, sequencer, peak grouping, reorder and
+  reduced CFAR in detailed routing (the peak's first pass was 10 % done with
+  no violation), the reduced FFT in global routing, and the NCI and the
+  reduced cube writer and Doppler reader after placement. The report step
+  has not read a routed design.
+- The cause given for the host port's earlier routing violations (4 um
+  channels between macros with no rows for cells, fed by 75-pin columns) was
+  found by reading its floorplan. A second run with the earlier settings was
+  stopped at the start of detailed routing too, so the two settings have not
+  been compared on a routed result.
+- The ingest and the angle unit have no layout. At their reduced sizes
+  (4 lanes, 16-point azimuth) they have 46,417 and 169,399 cells, above the
+  40,000-cell limit of `make pnr`, because about 33,000 ingest cells and
+  most angle cells do not depend on the size parameter. One angle pipeline
+  alone has 62,869 cells at 16 bins. Laying out their submodules one by one
+  was not tried.
+- The layout runs of this release took their RTL from the commits of the
+  time they started, before the Doppler reader's error reset and the last
+  merges of this release.
 - The gate-level reset check (`make gate`) has been run on the synthesized
   netlists of eight units and on the sequencer netlist after CTS (290 clock
   buffers, given with `GATE_NETLIST`). No routed netlist was checked, and
