@@ -286,7 +286,10 @@ Weaknesses:
   testbenches repeat the same lines, the read-burst checks of the two
   top-level abort tests are still written twice, and the FFT and reorder flow
   checkers each hold their own sample-picking LFSR, as the proof harnesses
-  repeat parts of their set-up.
+  repeat parts of their set-up. The tests added in this release repeat
+  some set-up too: the abort-at-offer case repeats part of the mid-Doppler
+  abort case, the two reduced FFT groups share their driver code, and the
+  ingest read and range-wait harnesses share their front-end rules.
 - Two mutants of the sequencer's choice between two free pipelines survive and
   are waived, because that choice is free in the specification.
 - The case of a range job becoming ready on the cycle after an angle
