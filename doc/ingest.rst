@@ -51,10 +51,10 @@ Sample n of a lane is a burst sample when::
 
     max(|dI[n]|, |dQ[n]|) > T
 
-The comparison is strict. Because |d| is at most 65,535, a threshold of 65,535
+The comparison is strict. Because ``|d|`` is at most 65,535, a threshold of 65,535
 never finds a burst.
 
-The distance of sample n is the smallest |n - m| over the burst samples m of
+The distance of sample n is the smallest ``|n - m|`` over the burst samples m of
 the same chirp and lane. When that chirp and lane have no burst sample, the
 distance of every sample is taken as 4. Each part of the sample is then
 replaced as follows, with ``rhe`` as in the FFT chapter:
