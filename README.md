@@ -116,7 +116,7 @@ cocotbext-apb, NumPy, pytest).
 | Ingest and sequencer post-synthesis setup slack, slow corner, after the range job hand-over change | at least 0 | 1,023.4 ps (85,596 cells) and 998.2 ps (19,840 cells) | `make synth BLOCK=mrs_ingest` (and `mrs_sequencer`) |
 | Reorder and peak grouping post-synthesis setup slack, slow corner | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points, `reorder_flow_bmc34` bounded at 34 (first transform only, see known issues) | `make formal` |
-| Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.2 % of lines, 99.2 % of branches, 28 of 28 hit | `make coverage` |
+| Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 28 of 28 required hit (70 of all 71 cover properties, the CFAR cell held by the peak stage is missed) | `make coverage` |
 | Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | no unit routed to the end: host port, sequencer, peak grouping, reorder and reduced CFAR reached detailed routing, reduced FFT global routing, NCI and reduced cube writer and Doppler reader placement, all stopped for time; reduced ingest (46,417 cells) and angle unit (169,399) refused (see known issues) | `make pnr BLOCK=<unit>` |
 | Setup slack with global-routing parasitics, WC, host port, sequencer, peak grouping, reorder, reduced CFAR (all full size but the CFAR) | at least 0 | +335.5, +611.5, +285.0, +1,068.6 and +454.2 ps, global routing without overflow | `make pnr BLOCK=<unit>` (flow report of the global routing step) |
 | Cells after synthesis at the layout size: CFAR (`MaxTrain` 16), cube writer (`PackerDepth` 1), Doppler reader (`MaxReadBursts` 1), FFT (`LogMaxSize` 4), ingest (`NumLanes` 4), angle unit (`LogMaxAzimuth` 4) | at most 40,000 | 30,737, 39,210, 39,752, 32,272; 46,417 and 169,399 not met | `make -C syn synth-only BLOCK=<unit> SIZE=reduced` |
