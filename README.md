@@ -132,8 +132,8 @@ cocotbext-apb, NumPy, pytest).
 | The same for `mrs_angle`, `mrs_fft` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
 | Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 16-point azimuth) | every kept bin bit-exact | exact, 2 frames, 5.2 minutes | `COMPILE_ARGS='-GFftLogMaxSize=8 -GAngleLogMaxAzimuth=4' make -f dv/tb/top/Makefile accept` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist, backpressure, 1 us latency, write errors | every kept bin bit-exact | not run, the synthesis was stopped in ABC mapping after 51 minutes (see known issues) | `make gate-top` |
-| CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | 1,276 s on this 8-core machine with 8 jobs (lint and elab 71 s, formal 242 s, coverage 496 s, mutants 467 s) | `bash .ci/run` |
-| Mutation table, 44 deliberate test bugs | every one killed, at most 2 waived | 42 killed, 2 waived | `make mutants` |
+| CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | 2,160 s on this 8-core machine with 8 jobs (lint and elab 123 s, formal 260 s, coverage 958 s, mutants 819 s) | `bash .ci/run` |
+| Mutation table, 51 deliberate test bugs | every one killed, at most 2 waived | 49 killed, 2 waived | `make mutants` |
 
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model.
