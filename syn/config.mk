@@ -21,6 +21,8 @@ BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_fft.f rtl/mrs_reorder.f rtl/mrs_ingest.f
   rtl/mrs_peak.f rtl/mrs_angle.f rtl/mrs_top.f
 else ifeq ($(BLOCK),mrs_angle)
 BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_fft.f rtl/mrs_angle.f
+else ifneq ($(filter mrs_fft_bf mrs_fft_cmul,$(BLOCK)),)
+BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_fft.f
 else
 BLOCK_LISTS ?= rtl/mrs_common.f rtl/$(BLOCK).f
 endif
@@ -59,8 +61,23 @@ else ifeq ($(BLOCK),mrs_angle)
 ANGLE_LOG_MAX_AZIMUTH := 4
 REDUCED_PARAMS := LogMaxAzimuth $(ANGLE_LOG_MAX_AZIMUTH)
 endif
+# Stages of the FFT laid out on their own, with the parameters of the
+# 4,096-point pipeline's entry stage (u_entry_bf and u_entry_cmul in
+# mrs_fft). They are full size at both sizes: the butterfly holds the
+# 2,048-sample RAM delay line, the multiplier the 4,096-point twiddle ROM.
+# The tag width is the width of mrs_pkg::fft_tag_t.
+FFT_TAG_WIDTH := 22
+ifeq ($(BLOCK),mrs_fft_bf)
+REDUCED_PARAMS := Delay 2048 UseRam 1
+FULL_PARAMS := $(REDUCED_PARAMS)
+else ifeq ($(BLOCK),mrs_fft_cmul)
+REDUCED_PARAMS := LogResolution 12 SideWidth $(FFT_TAG_WIDTH)
+FULL_PARAMS := $(REDUCED_PARAMS)
+endif
 ifeq ($(SIZE),reduced)
 export VERILOG_TOP_PARAMS = $(REDUCED_PARAMS)
+else ifneq ($(FULL_PARAMS),)
+export VERILOG_TOP_PARAMS = $(FULL_PARAMS)
 else ifneq ($(SIZE),full)
 $(error SIZE must be full or reduced, not $(SIZE))
 endif
