@@ -154,8 +154,9 @@ Front end
 A frame begins with ``fe_frame_start``. Each chirp begins with
 ``fe_chirp_start`` and ``fe_tx_slot``, followed by N cycles with ``fe_valid``
 set. Every lane is sampled on ``fe_valid``, and only the lanes in the frame's
-lane mask are stored. Two ``fe_valid`` cycles must be at least 8 cycles apart
-(the first at cycle t, the next at t + 8 or later). The first
+lane mask are stored. Any two ``fe_valid`` cycles must be at least 8 cycles
+apart (the first at cycle t, the next at t + 8 or later), whatever chirp they
+belong to, because the datapath takes two lanes per cycle. The first
 ``fe_chirp_start`` of a frame must come at least 8 cycles after its
 ``fe_frame_start``. While ``CTRL.ENABLE`` is 0
 every front-end input is ignored.
@@ -177,8 +178,13 @@ it:
 * the next ``fe_chirp_start``, ``fe_frame_start`` or an ``END_FRAME`` command
   comes before its Nth valid (cause SHORT),
 * its TX slot is T or above (cause TX_SLOT),
-* two of its valids up to its Nth valid or its cut are closer than 8 cycles
-  (cause SPACING),
+* one of its valids up to its Nth valid or its cut comes less than 8 cycles
+  after the valid before it (cause SPACING). The valid before it can belong
+  to the same chirp, to the previous chirp, or be an extra or discarded
+  valid, and every ``fe_valid`` seen while ``CTRL.ENABLE`` is 1 since reset
+  counts. The first valid of a chirp 7 cycles after the last valid of the
+  previous chirp therefore drops the new chirp, and the previous chirp is
+  kept,
 * the frame ends before its position is reached (cause MISSING, one count per
   missing position).
 
@@ -240,7 +246,8 @@ commit).
      - RW
      - 0
      - ENABLE [0]; END_FRAME [8], write 1 to end the frame in range
-       processing, reads 0
+       processing, reads 0; ABORT_POST [9], write 1 to abort the frame in
+       post-processing, reads 0
    * - 0x00C
      - ``COMMIT``
      - W1S
@@ -277,13 +284,20 @@ commit).
      - RO
      - 0
      - number of the last frame started
+   * - 0x028
+     - ``ABORTED_FRAME``
+     - RO
+     - 0
+     - number of the last frame aborted, while waiting or in post-processing
 
 ``COMMIT.PENDING`` is set by writing 1 and cleared when a frame-start takes
 the shadow set, when the set is refused, and by any write to a shadow
 register. A host therefore writes every shadow register it wants to change and
 then sets ``COMMIT``. A frame-start without a pending commit keeps the profile
 of the previous frame. ``END_FRAME`` ends the frame in range processing as
-described under Front end.
+described under Front end. ``ABORT_POST`` aborts the frame in post-processing
+as described under Errors, and has no effect when no frame is in its Doppler,
+CFAR and peak or angle pass.
 
 A write to ``ERR_INJECT`` arms an error for the next word written to each
 selected buffer (the chirp buffer, the reorder ring of pipeline 0 or 1) after
@@ -317,7 +331,7 @@ and DOUBLE wins if both are set. The register always reads 0.
      - a frame finds more than 4,096 peaks
    * - 6
      - FRAME_OVERRUN
-     - a frame is aborted
+     - a frame is aborted, while waiting or by ``ABORT_POST``
    * - 7
      - CONFIG_ERROR
      - a committed set is refused
@@ -616,10 +630,16 @@ transform), v the channel, l the loop, d the Doppler bin in natural order
      - base + 32 x (1 + i) for record i, header at base
      - one beat per record, then the header
 
-Range cubes rotate through ``RANGE_CUBE_BASE_0`` to ``_2`` by frame number
-modulo 3. Detection lists alternate between ``LIST_BASE_0`` and ``_1`` by
-frame number modulo 2. The range-Doppler cube has one base. The frame number
-counts frame-starts from 0 after reset and is taken into the descriptor.
+Each of the three descriptor slots owns one range cube, so slot s writes at
+``RANGE_CUBE_BASE_s``. A taken frame holds the lowest-numbered free slot, or
+the slot of the waiting frame that it aborts (see Errors), from its
+frame-start until it is done or aborted. Detection lists alternate between
+``LIST_BASE_0`` and ``_1`` for each frame that starts its Doppler pass,
+beginning with ``LIST_BASE_0`` after reset, so a frame aborted while waiting
+never takes the base of the newest complete list. The range-Doppler cube has
+one base. The frame number counts frame-starts from 0 after reset, taken or
+not, and is taken into the descriptor. The list header gives the slot, so
+the host finds the range cube of every listed frame.
 
 .. list-table:: List header (one 256-bit beat)
    :header-rows: 1
@@ -646,6 +666,8 @@ counts frame-starts from 0 after reset and is taken into the descriptor.
      - FFT overflow in the frame
    * - 55
      - interference blanking changed a sample of a stored chirp of the frame
+   * - 57:56
+     - descriptor slot of the frame (0 to 2), which names its range cube
    * - 95:64
      - dropped and missing chirps in the frame
    * - 127:96
@@ -725,36 +747,61 @@ Errors
        header bit 54
    * - More than 4,096 peaks
      - list truncated, counted, LIST_OVERFLOW raised, header bit 48
-   * - Frame overrun
-     - frame aborted, counted, FRAME_OVERRUN raised, header bit 49
+   * - Frame-start with no free slot and a waiting frame
+     - the waiting frame aborted, no header, counted, number held in
+       ``ABORTED_FRAME``, FRAME_OVERRUN raised
+   * - Frame-start with no free slot and no waiting frame
+     - the new frame not taken, its chirps dropped with cause NO_BUFFER
+   * - ``ABORT_POST`` during a frame's post-processing
+     - frame aborted, header bit 49, counted, number held in
+       ``ABORTED_FRAME``, FRAME_OVERRUN raised
    * - Committed set breaks a limit
      - refused, previous profile kept, counted, CONFIG_ERROR raised
    * - APB access to an unmapped address, a read-only register or a busy bank
      - PSLVERR, no effect
 
-A frame is aborted when a new frame needs a resource that it still holds.
-The block decides this at every frame-start, and a slot whose frame finishes
-in that cycle counts as free:
+Range processing never loses a frame because post-processing is behind. A
+frame holds its slot in three phases: range processing, from its frame-start
+until every range transform of its chirps has left the pipelines and every
+range write has its response; waiting, for a frame with ``POST_ENABLE`` set,
+until its Doppler pass starts; and post-processing, from the start of its
+Doppler pass until its list header has its write response. A range-only
+frame is done at the end of its range processing and never waits. The
+Doppler pass of the oldest waiting frame starts when the previous frame's
+CFAR and peak pass has released the detection map, its angle pass (if any)
+has ended and every range-Doppler write of the previous frame has its
+response.
 
-* When no descriptor slot is free, the oldest frame that is not aborted yet
-  is aborted, the new frame is not taken and its chirps are dropped with
-  cause NO_BUFFER.
-* When a slot is free, the new frame is taken. A live frame that is not
-  aborted yet and uses the same range cube (its frame number differs from the
-  new one by a multiple of 3) is aborted. This happens only after a frame
-  that was not taken, or after a range-only frame that finished early.
+Every frame-start is decided in one cycle, and a slot whose frame is done in
+that cycle counts as free:
 
-No new transform of an aborted frame is issued, and transforms already issued
-drain normally. Its list header is written with bit 49 set and a count of 0
-once its work in flight has drained, and FRAME_DONE follows the header's
-response as for any frame. Every abort is counted in ``FRAMES_ABORTED`` and
-raises FRAME_OVERRUN.
+* When a slot is free, the new frame takes the lowest-numbered free slot.
+* When no slot is free and a frame is waiting, the waiting frame is aborted
+  and the new frame takes its slot and range cube. If two frames are
+  waiting, the older one is aborted. A frame whose Doppler pass starts in
+  the cycle of the decision is not waiting. The aborted frame has no work
+  queued or in flight, writes no list and no header, and releases its table
+  banks at once. ``FRAMES_ABORTED`` counts it, ``ABORTED_FRAME`` takes its
+  number and FRAME_OVERRUN is raised. It raises no FRAME_DONE.
+* When no slot is free and no frame is waiting, which needs two frames in
+  range processing at once, the new frame is not taken and its chirps are
+  dropped with cause NO_BUFFER.
 
-Frames that come faster than post-processing can finish them wait in their
-slots. The shortest frame period at which post-processing keeps up is given
-in the design chapter, section Frame period. Below it the three slots fill
-(one frame in range processing, one waiting, one in post-processing), and
-from then on the two rules above abort frames or leave them untaken.
+The frame in post-processing is never aborted by a frame-start, so below the
+shortest post-processing period the block completes one frame per
+post-processing time, and it is always the newest frame that was waiting.
+The design chapter, section Frame period, gives that period and the minimum
+frame period below which a frame can be refused.
+
+Writing 1 to ``CTRL.ABORT_POST`` aborts the frame in its Doppler, CFAR and
+peak or angle pass, for example to recover when memory stops answering. No
+new transform of it is issued, transforms already issued drain normally,
+and its list header is written with bit 49 set and a count of 0 once that
+work has drained. ``FRAMES_ABORTED`` counts it, ``ABORTED_FRAME`` takes its
+number, FRAME_OVERRUN is raised at the command, and FRAME_DONE follows the
+header's response as for any frame. The command has no effect on a frame in
+range processing or waiting, on a frame whose header is being written, or
+when no frame is in post-processing, and nothing is counted then.
 
 A frame that is not taken has no chirp positions. Every ``fe_chirp_start``
 from its frame-start up to the next ``fe_frame_start`` or ``END_FRAME`` is one
@@ -798,6 +845,28 @@ Requests that meet
        otherwise the port that waited last goes first
    * - Both pipelines writing the detection map
      - cannot meet, because the banks differ by range bin parity
+   * - Frame-start and a pending commit, or a refused set
+     - the decision uses the set as described under Registers. A frame that
+       is not taken leaves the commit pending for the next frame-start that
+       is taken
+   * - Frame-start and a frame becoming done
+     - the frame's slot counts as free, and its FRAME_DONE is raised as usual
+   * - Frame-start and the start of a Doppler pass
+     - the frame whose pass starts is in post-processing and is not aborted.
+       If no other frame is waiting and no slot is free, the new frame is not
+       taken
+   * - Frame-start and the last range write response of a frame
+     - the frame is waiting (or done, if range-only) in that cycle and can be
+       aborted (or its slot taken)
+   * - Frame-start and ``ABORT_POST``
+     - both take effect. The frame-start never aborts the frame in
+       post-processing, and the command never touches a waiting frame or the
+       new one
+   * - FRAME_OVERRUN, header and FRAME_DONE of one frame
+     - a frame aborted while waiting raises FRAME_OVERRUN in the cycle after
+       the frame-start and has no header. A frame aborted by ``ABORT_POST``
+       raises FRAME_OVERRUN after the command, then writes its header, and
+       raises FRAME_DONE after the header's response
 
 Reset
 -----
