@@ -23,6 +23,10 @@ else ifeq ($(BLOCK),mrs_angle)
 BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_fft.f rtl/mrs_angle.f
 else ifneq ($(filter mrs_fft_bf mrs_fft_cmul,$(BLOCK)),)
 BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_fft.f
+else ifneq ($(filter mrs_angle_%,$(BLOCK)),)
+BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_fft.f rtl/mrs_angle.f
+else ifneq ($(filter mrs_ingest_%,$(BLOCK)),)
+BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_ingest.f
 else
 BLOCK_LISTS ?= rtl/mrs_common.f rtl/$(BLOCK).f
 endif
@@ -35,6 +39,8 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 # make pnr builds with SIZE=reduced, because the stock flow lays out at most
 # 40,000 cells. Every other target builds the full size of the RTL defaults.
 SIZE ?= full
+INGEST_LANES := 4
+ANGLE_LOG_MAX_AZIMUTH := 4
 REDUCED_PARAMS :=
 ifeq ($(BLOCK),mrs_fft)
 # 16 points, the largest transform size below 40,000 cells
@@ -42,7 +48,6 @@ FFT_LOG_MAX_SIZE := 4
 REDUCED_PARAMS := LogMaxSize $(FFT_LOG_MAX_SIZE)
 else ifeq ($(BLOCK),mrs_ingest)
 # 4 of 16 lanes, the fewest the pair engine takes, still above 40,000 cells
-INGEST_LANES := 4
 REDUCED_PARAMS := NumLanes $(INGEST_LANES)
 else ifeq ($(BLOCK),mrs_cfar)
 # 16 training cells per side, the ordered-statistic slots hold most cells
@@ -56,11 +61,14 @@ else ifeq ($(BLOCK),mrs_doppler_reader)
 # One read burst outstanding, the queue of outstanding bursts holds most flops
 DOPPLER_READER_MAX_READ_BURSTS := 1
 REDUCED_PARAMS := MaxReadBursts $(DOPPLER_READER_MAX_READ_BURSTS)
-else ifeq ($(BLOCK),mrs_angle)
+else ifneq ($(filter mrs_angle mrs_angle_lane mrs_angle_spectra,$(BLOCK)),)
 # 16-point azimuth transforms, the power lines shrink but the unit stays above 40,000 cells
-ANGLE_LOG_MAX_AZIMUTH := 4
 REDUCED_PARAMS := LogMaxAzimuth $(ANGLE_LOG_MAX_AZIMUTH)
+else ifneq ($(filter mrs_ingest_front mrs_ingest_blank mrs_ingest_lanes,$(BLOCK)),)
+# Submodules of the ingest with the lane count of its reduced build
+REDUCED_PARAMS := NumLanes $(INGEST_LANES)
 endif
+
 # Stages of the FFT laid out on their own, with the parameters of the
 # 4,096-point pipeline's entry stage (u_entry_bf and u_entry_cmul in
 # mrs_fft). They are full size at both sizes: the butterfly holds the
@@ -74,12 +82,13 @@ else ifeq ($(BLOCK),mrs_fft_cmul)
 REDUCED_PARAMS := LogResolution 12 SideWidth $(FFT_TAG_WIDTH)
 FULL_PARAMS := $(REDUCED_PARAMS)
 endif
+ifeq ($(filter full reduced,$(SIZE)),)
+$(error SIZE must be full or reduced, not $(SIZE))
+endif
 ifeq ($(SIZE),reduced)
 export VERILOG_TOP_PARAMS = $(REDUCED_PARAMS)
 else ifneq ($(FULL_PARAMS),)
 export VERILOG_TOP_PARAMS = $(FULL_PARAMS)
-else ifneq ($(SIZE),full)
-$(error SIZE must be full or reduced, not $(SIZE))
 endif
 
 # Read SystemVerilog with slang, the ORFS script defines SYNTHESIS
