@@ -14,11 +14,13 @@
 #define MRS_BANK_BUSY               0x01Cu
 #define MRS_ERR_INJECT              0x020u
 #define MRS_FRAME_NUMBER            0x024u
+#define MRS_ABORTED_FRAME           0x028u
 
 #define MRS_ID_VALUE                0x4D525350u
 
 #define MRS_CTRL_ENABLE             (1u << 0)
 #define MRS_CTRL_END_FRAME          (1u << 8)
+#define MRS_CTRL_ABORT_POST         (1u << 9)
 #define MRS_COMMIT_PENDING          (1u << 0)
 
 #define MRS_STATUS_RANGE_ACTIVE     (1u << 0)
@@ -170,6 +172,8 @@
 #define MRS_HEADER_CHIRPS_DROPPED_BIT   53
 #define MRS_HEADER_FFT_OVERFLOW_BIT     54
 #define MRS_HEADER_BLANKED_BIT          55
+#define MRS_HEADER_SLOT_BIT             56
+#define MRS_HEADER_SLOT_WIDTH           2
 #define MRS_HEADER_DROPPED_COUNT_BIT    64
 #define MRS_HEADER_EXTRA_PEAKS_BIT      96
 #define MRS_HEADER_BLANKED_COUNT_BIT    128

@@ -28,6 +28,11 @@ bind mrs_host mrs_host_chk u_host_chk (
     .table_write            (table_write),
     .table_write_bank       ({apb_decode_q.table_select, apb_decode_q.table_bank}),
     .seq_host_bank_busy     (seq_host_bank_busy),
+    .ctrl_write             (apb_write && apb_decode_q.region == RegionControl &&
+                             apb_decode_q.word == 5'(WordCtrl)),
+    .host_seq_abort_post    (host_seq_abort_post),
+    .host_ing_end_frame     (host_ing_end_frame),
+    .seq_host_aborted_frame (seq_host_aborted_frame),
     .ing_host_window_valid  (ing_host_window_valid),
     .ing_host_window_bank   (ing_host_window_bank),
     .dr_host_window_valid   (dr_host_window_valid),

@@ -34,6 +34,10 @@ module mrs_host_chk
     input logic                           table_write,
     input logic        [             3:0] table_write_bank,
     input logic        [            15:0] seq_host_bank_busy,
+    input logic                           ctrl_write,
+    input logic                           host_seq_abort_post,
+    input logic                           host_ing_end_frame,
+    input logic        [            31:0] seq_host_aborted_frame,
     input logic                           ing_host_window_valid,
     input logic                           ing_host_window_bank,
     input logic                           dr_host_window_valid,
@@ -61,6 +65,10 @@ module mrs_host_chk
   localparam logic [1:0] TableDopplerWindow = 2'd1;
   localparam logic [1:0] TableArrayMap = 2'd3;
   localparam int unsigned FrameStartHold = 4;
+  localparam logic [ApbAddrWidth-1:0] CtrlAddress = 16'h0008;
+  localparam logic [ApbAddrWidth-1:0] AbortedFrameAddress = 16'h0028;
+  localparam int unsigned CtrlEndFrameBit = 8;
+  localparam int unsigned CtrlAbortPostBit = 9;
 
   logic [SinceWidth-1:0] since_write_q;
   logic [FrameStartHold-1:0] frame_start_q;
@@ -299,5 +307,36 @@ module mrs_host_chk
 
   c_commit_at_start :
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) commit_write && fe_host_frame_start);
+
+  // Check that the command bits pulse once for each CTRL write that sets them
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      ctrl_write |=> host_seq_abort_post == $past(
+      apb_pwdata[CtrlAbortPostBit]
+  ) && host_ing_end_frame == $past(
+      apb_pwdata[CtrlEndFrameBit]
+  ))
+  else $error("mrs_host_chk: CTRL command bits not passed on");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      !ctrl_write |=> !host_seq_abort_post && !host_ing_end_frame)
+  else $error("mrs_host_chk: command pulse without a CTRL write");
+
+  // Check that the command bits read 0 and ABORTED_FRAME is read-only
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      apb_pready && !apb_pwrite && apb_paddr == CtrlAddress |-> apb_prdata[ApbDataWidth-1:1] == '0)
+  else $error("mrs_host_chk: CTRL reads a command bit");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      apb_pready && !apb_pwrite && apb_paddr == AbortedFrameAddress |->
+      apb_prdata == seq_host_aborted_frame && !apb_pslverr)
+  else $error("mrs_host_chk: ABORTED_FRAME read wrong");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      apb_pready && apb_pwrite && apb_paddr == AbortedFrameAddress |-> apb_pslverr)
+  else $error("mrs_host_chk: write to ABORTED_FRAME accepted");
+
+  // Cover an abort command
+  c_abort_post_command :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) host_seq_abort_post);
 
 endmodule

@@ -30,6 +30,15 @@ module mrs_sequencer_chk
     input xform_tag_t   [              1:0]                       route_seq_tag,
     input logic                                                   frame_start_s1,
     input logic                                                   frame_taken_s1,
+    input logic         [ FrameIdWidth-1:0]                       frame_take_slot,
+    input logic         [NumFrameSlots-1:0][              31:0]   numbers,
+    input logic                                                   abort_post,
+    input logic         [             31:0]                       aborted_frame,
+    input logic                                                   advance,
+    input logic         [ FrameIdWidth-1:0]                       advance_slot,
+    input frame_phase_t                                           advance_phase,
+    input logic                                                   finish,
+    input logic         [ FrameIdWidth-1:0]                       finish_slot,
     input logic                                                   seq_ing_frame_valid,
     input logic         [ FrameIdWidth-1:0]                       seq_ing_frame_slot,
     input frame_phase_t [NumFrameSlots-1:0]                       phase,
@@ -94,6 +103,8 @@ module mrs_sequencer_chk
   localparam int unsigned HeaderCountMsb = 44;
   localparam int unsigned HeaderAbortedBit = 49;
   localparam int unsigned HeaderBlankedBit = 55;
+  localparam int unsigned HeaderSlotLsb = 56;
+  localparam int unsigned HeaderSlotMsb = 57;
   localparam int unsigned HeaderBlankedLsb = 128;
   localparam int unsigned HeaderBlankedMsb = 159;
 
@@ -400,6 +411,11 @@ module mrs_sequencer_chk
       seq_cw_header[HeaderBlankedBit] == (seq_cw_header[HeaderBlankedMsb:HeaderBlankedLsb] != '0))
   else $error("mrs_sequencer_chk: blanking flag and count of the header disagree");
 
+  // Check that the header names the slot of its frame
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      seq_cw_header_valid |-> seq_cw_header[HeaderSlotMsb:HeaderSlotLsb] == seq_cw_header_frame)
+  else $error("mrs_sequencer_chk: list header names another slot");
+
   // Check that the header of an aborted frame reports no detection
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       seq_cw_header_valid && seq_cw_header[HeaderAbortedBit] |->
@@ -501,10 +517,11 @@ module mrs_sequencer_chk
         phase[slot] == FrameList && $past(
         phase[slot]
     ) != FrameList |-> $past(
-        phase[slot] == FrameDetect && pk_seen_q[slot] && !seq_frames[slot].angle_enable ||
+        phase[slot] == FrameDetect && pk_seen_q[slot] && !seq_frames[slot].angle_enable &&
+        !pending[slot] ||
         phase[slot] == FrameAngle && pk_seen_q[slot] && ang_seen_q[slot] &&
         outstanding[slot] == '0 ||
-        aborted[slot] && phase[slot] inside {FrameWaitPost, FrameDoppler}
+        aborted[slot] && phase[slot] == FrameDoppler
     ))
     else $error("mrs_sequencer_chk: slot %0d listed before its peak or angle pass ended", slot);
 
@@ -549,5 +566,128 @@ module mrs_sequencer_chk
   // Cover a job held back and a frame overrun
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) ing_seq_job_valid && !seq_ing_job_ready);
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) event_aborted);
+
+  // Classify the slot that a frame-start takes
+  logic doppler_advance;
+  logic take_free;
+  logic take_waiting;
+  logic take_victim;
+  frame_phase_t take_phase;
+  logic [31:0] take_number;
+
+  assign doppler_advance = advance && advance_phase == FrameDoppler;
+  assign take_phase = phase[frame_take_slot];
+  assign take_number = numbers[frame_take_slot];
+  assign take_free = take_phase == FrameIdle ||
+      (take_phase == FrameList && finish && finish_slot == frame_take_slot) ||
+      (take_phase == FrameRange && !seq_frames[frame_take_slot].post_enable &&
+       end_seen[frame_take_slot] && outstanding[frame_take_slot] == '0 &&
+       !pending[frame_take_slot]);
+  assign take_waiting = seq_frames[frame_take_slot].post_enable &&
+      (take_phase == FrameWaitPost ||
+       (take_phase == FrameRange && end_seen[frame_take_slot] &&
+        outstanding[frame_take_slot] == '0 && !pending[frame_take_slot])) &&
+      !(doppler_advance && advance_slot == frame_take_slot);
+  assign take_victim = frame_taken_s1 && !take_free;
+
+  // Check that a slot changes hands only when it is free or its frame waits
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      frame_taken_s1 |-> take_free || take_waiting)
+  else $error("mrs_sequencer_chk: frame-start took slot %0d from a frame that was not waiting",
+              frame_take_slot);
+
+  // Check that the frame giving way has no work left and no open write
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      take_victim |-> outstanding[frame_take_slot] == '0 && !pending[frame_take_slot] &&
+      end_seen[frame_take_slot] && !aborted[frame_take_slot])
+  else $error("mrs_sequencer_chk: frame aborted at a frame-start with work or writes left");
+
+  // Check that a frame-start never aborts the frame in post-processing
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      frame_taken_s1 |-> !(take_phase inside {FrameDoppler, FrameDetect, FrameAngle}) &&
+      !(doppler_advance && advance_slot == frame_take_slot))
+  else $error("mrs_sequencer_chk: frame-start took the slot of the frame in post-processing");
+
+  // Check that a free slot wins over a waiting frame
+  logic [NumFrameSlots-1:0] slot_free;
+  for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_slot_free
+    assign slot_free[slot] = phase[slot] == FrameIdle ||
+        (phase[slot] == FrameList && finish && finish_slot == slot);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      take_victim |-> slot_free == '0)
+  else $error("mrs_sequencer_chk: waiting frame aborted while a slot was free");
+
+  // Check that a frame-start with a waiting frame is always taken
+  logic [NumFrameSlots-1:0] slot_waiting;
+  for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_slot_waiting
+    assign slot_waiting[slot] = phase[slot] == FrameWaitPost &&
+        !(doppler_advance && advance_slot == slot);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      frame_start_s1 && (slot_waiting != '0 || slot_free != '0) |-> frame_taken_s1)
+  else $error("mrs_sequencer_chk: frame not taken although a slot was free or a frame waited");
+
+  // Check that only the command sets the abort flag, and only in post-processing
+  for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_abort_flag
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        !aborted[slot] ##1 aborted[slot] |-> $past(
+        abort_post && (phase[slot] inside {FrameDoppler, FrameDetect, FrameAngle} ||
+                       doppler_advance && advance_slot == slot)
+    ))
+    else $error("mrs_sequencer_chk: slot %0d aborted without the command in post-processing", slot);
+  end
+
+  // Count the aborts that are due and their events, one event per abort
+  logic command_hit;
+  logic [1:0] aborts_due_q;
+  logic [1:0] aborts_new;
+
+  always_comb begin
+    command_hit = 1'b0;
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      if (abort_post && !aborted[slot] && (phase[slot] inside {FrameDoppler, FrameDetect, FrameAngle} ||
+          doppler_advance && advance_slot == FrameIdWidth'(slot))) begin
+        command_hit = 1'b1;
+      end
+    end
+    aborts_new = 2'(take_victim) + 2'(command_hit);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborts_due_q <= '0;
+    end else begin
+      aborts_due_q <= aborts_due_q + aborts_new - 2'(event_aborted);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      event_aborted |-> aborts_due_q != '0)
+  else $error("mrs_sequencer_chk: abort event without an abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      aborts_due_q != '0 |-> event_aborted)
+  else $error("mrs_sequencer_chk: abort not reported in the next cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) aborts_due_q <= 2'd2)
+  else $error("mrs_sequencer_chk: more than two aborts waiting for their events");
+
+  // Check that a frame-start aborts one frame at most and reports its number
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      take_victim |=> event_aborted && aborted_frame == $past(take_number))
+  else $error("mrs_sequencer_chk: waiting frame aborted without its event and number");
+
+  // Cover a waiting frame aborted, a refused frame-start and both aborts in one cycle
+  c_waiting_abort :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) take_victim);
+  c_frame_refused :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) frame_start_s1 && !frame_taken_s1);
+  c_abort_command :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) command_hit);
+  c_abort_both :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) command_hit && take_victim);
 
 endmodule

@@ -19,10 +19,12 @@ module mrs_host
     output frame_desc_t                       host_seq_profile,
     output logic                              host_seq_commit_pending,
     output logic                              host_seq_profile_valid,
+    output logic                              host_seq_abort_post,
     input  logic                              seq_host_commit_taken,
     input  logic                              seq_host_commit_refused,
     input  logic        [               15:0] seq_host_bank_busy,
     input  logic        [               31:0] seq_host_frame_number,
+    input  logic        [               31:0] seq_host_aborted_frame,
     input  logic                              seq_host_range_active,
     input  logic                              seq_host_post_active,
     input  logic        [                1:0] seq_host_frames_live,
@@ -88,7 +90,8 @@ module mrs_host
   localparam int unsigned WordBankBusy = 7;
   localparam int unsigned WordErrInject = 8;
   localparam int unsigned WordFrameNumber = 9;
-  localparam int unsigned NumControlWords = 10;
+  localparam int unsigned WordAbortedFrame = 10;
+  localparam int unsigned NumControlWords = 11;
   localparam int unsigned NumCounterWords = 22;
   localparam int unsigned NumMapBanks = 4;
   localparam int unsigned NumElevationRows = 1 << ElevationRowWidth;
@@ -99,6 +102,7 @@ module mrs_host
   // Control fields
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlEndFrameBit = 8;
+  localparam int unsigned CtrlAbortPostBit = 9;
   localparam int unsigned CommitPendingBit = 0;
   localparam int unsigned InjectSingleBit = 0;
   localparam int unsigned InjectDoubleBit = 1;
@@ -272,7 +276,8 @@ module mrs_host
       decode.region = RegionControl;
       decode.error = apb_pwrite && (decode.word == 5'(WordId) ||
           decode.word == 5'(WordVersion) || decode.word == 5'(WordStatus) ||
-          decode.word == 5'(WordBankBusy) || decode.word == 5'(WordFrameNumber));
+          decode.word == 5'(WordBankBusy) || decode.word == 5'(WordFrameNumber) ||
+          decode.word == 5'(WordAbortedFrame));
     end else if (apb_paddr[15:7] == 9'h002 && ShadowMask[apb_paddr[6:2]] != '0) begin
       decode.region = RegionShadow;
     end else if (apb_paddr[15:7] == 9'h004 && apb_paddr[6:2] < 5'(NumCounterWords)) begin
@@ -437,16 +442,19 @@ module mrs_host
     return {data[InjectDoubleBit], data[InjectSingleBit] && !data[InjectDoubleBit]};
   endfunction
 
-  // Pulse the end of frame and the error injections
+  // Pulse the commands and the error injections
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_ing_end_frame <= 1'b0;
+      host_seq_abort_post <= 1'b0;
       host_ing_inject <= '0;
       host_ro0_inject <= '0;
       host_ro1_inject <= '0;
     end else begin
       host_ing_end_frame <= apb_write && apb_decode_q.region == RegionControl &&
           apb_decode_q.word == 5'(WordCtrl) && apb_pwdata[CtrlEndFrameBit];
+      host_seq_abort_post <= apb_write && apb_decode_q.region == RegionControl &&
+          apb_decode_q.word == 5'(WordCtrl) && apb_pwdata[CtrlAbortPostBit];
       host_ing_inject <= '0;
       host_ro0_inject <= '0;
       host_ro1_inject <= '0;
@@ -641,6 +649,7 @@ module mrs_host
       5'(WordIrqEnable): control_rdata = ApbDataWidth'(irq_enable_q);
       5'(WordBankBusy): control_rdata = ApbDataWidth'(bank_busy);
       5'(WordFrameNumber): control_rdata = seq_host_frame_number;
+      5'(WordAbortedFrame): control_rdata = seq_host_aborted_frame;
       default: control_rdata = '0;
     endcase
   end

@@ -12,10 +12,12 @@ module mrs_sequencer_frames
     input  frame_desc_t                                         host_seq_profile,
     input  logic                                                host_seq_commit_pending,
     input  logic                                                host_seq_profile_valid,
+    input  logic                                                host_seq_abort_post,
     output logic                                                seq_host_commit_taken,
     output logic                                                seq_host_commit_refused,
     output logic         [             15:0]                    seq_host_bank_busy,
     output logic         [             31:0]                    seq_host_frame_number,
+    output logic         [             31:0]                    seq_host_aborted_frame,
     output logic                                                seq_host_range_active,
     output logic                                                seq_host_post_active,
     output logic         [              1:0]                    seq_host_frames_live,
@@ -54,7 +56,6 @@ module mrs_sequencer_frames
 
   localparam int unsigned NumberWidth = 32;
   localparam int unsigned CubeWidth = 2;
-  localparam int unsigned NumCubes = 3;
   localparam int unsigned LiveWidth = 2;
   localparam int unsigned BankBusyWidth = 16;
   localparam int unsigned FinishCountWidth = $clog2(NumFinish + 1);
@@ -124,7 +125,6 @@ module mrs_sequencer_frames
   frame_phase_t [NumFrameSlots-1:0] phase_q;
   frame_desc_t [NumFrameSlots-1:0] desc_q;
   logic [NumFrameSlots-1:0][NumberWidth-1:0] number_q;
-  logic [NumFrameSlots-1:0][CubeWidth-1:0] cube_q;
   logic [NumFrameSlots-1:0] list_q;
   logic [NumFrameSlots-1:0] end_seen_q;
   logic [NumFrameSlots-1:0] aborted_q;
@@ -136,8 +136,12 @@ module mrs_sequencer_frames
   frame_desc_t kept_q;
   logic [NumberWidth-1:0] number_next_q;
   logic [NumberWidth-1:0] number_last_q;
-  logic [CubeWidth-1:0] cube_next_q;
   logic list_next_q;
+
+  // Aborted frames
+  logic [NumberWidth-1:0] aborted_number_q;
+  logic report_held_q;
+  logic [NumberWidth-1:0] report_number_q;
 
   // Frame in range processing
   logic range_open_q;
@@ -153,20 +157,26 @@ module mrs_sequencer_frames
   logic [NumFrameSlots-1:0] drained;
   logic [NumFrameSlots-1:0] retire;
   logic [NumFrameSlots-1:0] free;
-  logic [NumFrameSlots-1:0] abortable;
-  logic [NumFrameSlots-1:0] oldest;
-  logic [NumFrameSlots-1:0] cube_held;
+  logic [NumFrameSlots-1:0] waiting;
+  logic [NumFrameSlots-1:0] victim;
+  logic [NumFrameSlots-1:0] in_post;
+  logic [NumFrameSlots-1:0] post_abort;
   logic retire_found;
   logic [FrameIdWidth-1:0] retire_slot;
   logic retire_done;
   logic free_found;
   logic [FrameIdWidth-1:0] free_slot;
-  logic oldest_found;
-  logic [FrameIdWidth-1:0] oldest_slot;
+  logic victim_found;
+  logic [FrameIdWidth-1:0] victim_slot;
+  logic doppler_start;
   logic take_frame;
+  logic [FrameIdWidth-1:0] take_slot;
   logic commit_take;
-  logic abort_frame;
-  logic abort_cube;
+  logic abort_waiting;
+  logic post_abort_found;
+  logic [NumberWidth-1:0] post_abort_number;
+  logic report_post;
+  logic [NumberWidth-1:0] report_post_number;
   frame_desc_t start_profile;
   logic [BankBusyWidth-1:0] bank_busy;
   logic [LiveWidth-1:0] live_count;
@@ -241,42 +251,84 @@ module mrs_sequencer_frames
     end
   end
 
-  // Find the oldest frame that is not aborted yet
+  // Mark the frames that wait for their Doppler pass. A frame whose last range
+  // write is answered in this cycle already waits, and one whose Doppler pass
+  // starts in this cycle does not.
+  assign doppler_start = post_frames_advance && post_frames_advance_phase == FrameDoppler;
+
+  for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_waiting
+    assign waiting[slot] = desc_q[slot].post_enable &&
+        (phase_q[slot] == FrameWaitPost || retire[slot]) &&
+        !(doppler_start && post_frames_advance_slot == FrameIdWidth'(slot));
+  end
+
+  // Find the older waiting frame
   always_comb begin
     for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
-      abortable[slot] = live[slot] && !aborted_q[slot];
-    end
-    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
-      oldest[slot] = abortable[slot];
+      victim[slot] = waiting[slot];
       for (int unsigned other = 0; other < NumFrameSlots; other++) begin
-        if (other != slot && abortable[other] && !older_q[slot][other]) begin
-          oldest[slot] = 1'b0;
+        if (other != slot && waiting[other] && !older_q[slot][other]) begin
+          victim[slot] = 1'b0;
         end
       end
     end
-    oldest_found = 1'b0;
-    oldest_slot  = '0;
+    victim_found = 1'b0;
+    victim_slot  = '0;
     for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
-      if (oldest[slot] && !oldest_found) begin
-        oldest_found = 1'b1;
-        oldest_slot  = FrameIdWidth'(slot);
+      if (victim[slot] && !victim_found) begin
+        victim_found = 1'b1;
+        victim_slot  = FrameIdWidth'(slot);
       end
     end
   end
 
-  // Find a frame that still holds the range cube of the next frame. A frame
-  // that was not taken still used a number, so this can be a live frame even
-  // when a slot is free.
-  for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_cube_held
-    assign cube_held[slot] = abortable[slot] && !free[slot] && (cube_q[slot] == cube_next_q);
+  // Decide the frame-start, a waiting frame gives way only when no slot is free
+  assign take_frame = start_s1 && (free_found || victim_found);
+  assign take_slot = free_found ? free_slot : victim_slot;
+  assign abort_waiting = start_s1 && !free_found && victim_found;
+  assign commit_take = take_frame && commit_pending_s1 && commit_valid_s1;
+  assign start_profile = commit_take ? profile_s1 : kept_q;
+
+  // Abort the frame in post-processing on the host command, including a
+  // frame whose Doppler pass starts in this cycle
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      in_post[slot] = phase_q[slot] inside {FrameDoppler, FrameDetect, FrameAngle} ||
+          (doppler_start && post_frames_advance_slot == FrameIdWidth'(slot));
+      post_abort[slot] = host_seq_abort_post && in_post[slot] && !aborted_q[slot];
+    end
+    post_abort_found  = 1'b0;
+    post_abort_number = '0;
+    for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+      if (post_abort[slot]) begin
+        post_abort_found  = 1'b1;
+        post_abort_number = number_q[slot];
+      end
+    end
   end
 
-  // Decide the frame-start
-  assign take_frame = start_s1 && free_found;
-  assign commit_take = take_frame && commit_pending_s1 && commit_valid_s1;
-  assign abort_frame = start_s1 && !free_found && oldest_found;
-  assign abort_cube = take_frame && (cube_held != '0);
-  assign start_profile = commit_take ? profile_s1 : kept_q;
+  // Report one abort per cycle. An abort by the command that meets a
+  // frame-start abort is reported in a later cycle, so the counter sees both.
+  assign report_post = post_abort_found || report_held_q;
+  assign report_post_number = report_held_q ? report_number_q : post_abort_number;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_held_q <= 1'b0;
+      report_number_q <= '0;
+      aborted_number_q <= '0;
+    end else begin
+      report_held_q <= report_post && abort_waiting;
+      if (report_post && abort_waiting && !report_held_q) begin
+        report_number_q <= post_abort_number;
+      end
+      if (abort_waiting) begin
+        aborted_number_q <= number_q[victim_slot];
+      end else if (report_post) begin
+        aborted_number_q <= report_post_number;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,7 +339,7 @@ module mrs_sequencer_frames
     end else begin
       seq_host_commit_taken <= commit_take;
       seq_host_commit_refused <= take_frame && commit_pending_s1 && !commit_valid_s1;
-      frames_host_aborted <= abort_frame || abort_cube;
+      frames_host_aborted <= abort_waiting || report_post;
       frames_host_done <= retire_done || post_frames_finish;
     end
   end
@@ -306,13 +358,24 @@ module mrs_sequencer_frames
     if (!rst_n) begin
       number_next_q <= '0;
       number_last_q <= '0;
-      cube_next_q   <= '0;
-      list_next_q   <= 1'b0;
     end else if (start_s1) begin
       number_next_q <= number_next_q + 1'b1;
       number_last_q <= number_next_q;
-      cube_next_q   <= (cube_next_q == CubeWidth'(NumCubes - 1)) ? '0 : cube_next_q + 1'b1;
-      list_next_q   <= !list_next_q;
+    end
+  end
+
+  // Alternate the list base at every Doppler start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_next_q <= 1'b0;
+      list_q <= '0;
+    end else if (doppler_start) begin
+      list_next_q <= !list_next_q;
+      for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+        if (post_frames_advance_slot == FrameIdWidth'(slot)) begin
+          list_q[slot] <= list_next_q;
+        end
+      end
     end
   end
 
@@ -323,7 +386,7 @@ module mrs_sequencer_frames
       range_slot_q <= '0;
     end else if (start_s1) begin
       range_open_q <= take_frame;
-      range_slot_q <= free_slot;
+      range_slot_q <= take_slot;
     end else if (ing_seq_frame_end) begin
       range_open_q <= 1'b0;
     end
@@ -340,7 +403,7 @@ module mrs_sequencer_frames
         if (ing_seq_frame_end && range_open_q && range_slot_q == FrameIdWidth'(slot)) begin
           end_seen_q[slot] <= 1'b1;
         end
-        if ((abort_frame && oldest_slot == FrameIdWidth'(slot)) || (take_frame && cube_held[slot])) begin
+        if (post_abort[slot]) begin
           aborted_q[slot] <= 1'b1;
         end
         if (retire_found && retire_slot == FrameIdWidth'(slot)) begin
@@ -356,7 +419,7 @@ module mrs_sequencer_frames
         if (post_frames_finish && post_frames_finish_slot == FrameIdWidth'(slot)) begin
           phase_q[slot] <= FrameIdle;
         end
-        if (take_frame && free_slot == FrameIdWidth'(slot)) begin
+        if (take_frame && take_slot == FrameIdWidth'(slot)) begin
           phase_q[slot] <= FrameRange;
           end_seen_q[slot] <= 1'b0;
           aborted_q[slot] <= 1'b0;
@@ -368,11 +431,9 @@ module mrs_sequencer_frames
   // Load a slot at its frame-start
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
-      if (take_frame && free_slot == FrameIdWidth'(slot)) begin
+      if (take_frame && take_slot == FrameIdWidth'(slot)) begin
         desc_q[slot]   <= start_profile;
         number_q[slot] <= number_next_q;
-        cube_q[slot]   <= cube_next_q;
-        list_q[slot]   <= list_next_q;
       end
     end
   end
@@ -383,10 +444,10 @@ module mrs_sequencer_frames
       older_q <= '0;
     end else if (take_frame) begin
       for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
-        if (free_slot == FrameIdWidth'(slot)) begin
+        if (take_slot == FrameIdWidth'(slot)) begin
           older_q[slot] <= '0;
         end else begin
-          older_q[slot][free_slot] <= 1'b1;
+          older_q[slot][take_slot] <= 1'b1;
         end
       end
     end
@@ -431,13 +492,10 @@ module mrs_sequencer_frames
     bank_busy[CalibrationBusy+32'(kept_q.calibration_bank)] = 1'b1;
     bank_busy[ArrayMapBusy+32'(kept_q.array_map_bank)] = 1'b1;
     for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
-      logic post_left;
       logic doppler_left;
       logic angle_left;
       // Keep the Doppler window of an aborted pass busy, the reader may still load it
-      post_left = live[slot] && desc_q[slot].post_enable && !aborted_q[slot];
-      doppler_left = (post_left && (phase_q[slot] == FrameRange ||
-                                    phase_q[slot] == FrameWaitPost)) ||
+      doppler_left = (desc_q[slot].post_enable && phase_q[slot] inside {FrameRange, FrameWaitPost}) ||
           phase_q[slot] == FrameDoppler;
       // Keep the angle tables of an aborted frame busy once its detection
       // pass has begun, because it still runs the angle pass to drop its records
@@ -488,11 +546,16 @@ module mrs_sequencer_frames
   end
 
   assign seq_host_frame_number = number_last_q;
+  assign seq_host_aborted_frame = aborted_number_q;
   assign seq_ing_frame_valid = range_open_q;
   assign seq_ing_frame_slot = range_slot_q;
   assign seq_frames = desc_q;
   assign seq_frame_numbers = number_q;
-  assign seq_frame_cubes = cube_q;
+  // Give every slot its own range cube
+  for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_cube
+    assign seq_frame_cubes[slot] = CubeWidth'(slot);
+  end
+
   assign seq_frame_lists = list_q;
   assign frames_input_aborted = aborted_q;
 
@@ -508,7 +571,7 @@ module mrs_sequencer_frames
   assign frames_post_older = older_q;
   assign frames_post_pending = pending_s1;
   assign frames_post_take = take_frame;
-  assign frames_post_take_slot = free_slot;
+  assign frames_post_take_slot = take_slot;
   assign frames_post_done_busy = retire_done;
 
 endmodule

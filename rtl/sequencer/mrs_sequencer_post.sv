@@ -80,7 +80,7 @@ module mrs_sequencer_post
 
   // List header beat
   localparam int unsigned HeaderPadWidth = 96;
-  localparam int unsigned FlagPadWidth = 8;
+  localparam int unsigned FlagPadWidth = 6;
   localparam int unsigned CountPadWidth = 3;
 
   typedef struct packed {
@@ -89,6 +89,7 @@ module mrs_sequencer_post
     logic [NumberWidth-1:0] beyond;
     logic [NumberWidth-1:0] missing;
     logic [FlagPadWidth-1:0] reserved_flags;
+    logic [FrameIdWidth-1:0] slot;
     logic blanked;
     logic fft_overflow;
     logic chirps_missing;
@@ -145,7 +146,6 @@ module mrs_sequencer_post
   logic start_found;
   logic [FrameIdWidth-1:0] start_slot;
   logic start_post;
-  logic start_doppler;
   logic doppler_ready;
   logic doppler_done;
   logic detect_done;
@@ -189,9 +189,8 @@ module mrs_sequencer_post
     end
   end
 
-  // Start it once the map is free, an aborted frame goes straight to its header
+  // Start it once the map is free
   assign start_post = !post_busy && start_found;
-  assign start_doppler = start_post && !frames_post_aborted[start_slot];
 
   // End the Doppler pass when every transform, map cell and write is done
   assign doppler_ready = frames_post_phase[post_slot_q] == FrameDoppler && dr_done_seen_q &&
@@ -208,9 +207,12 @@ module mrs_sequencer_post
   assign angle_wanted = seq_frames[post_slot_q].post_enable && seq_frames[post_slot_q].angle_enable;
   assign angle_ready = cfar_done_seen_q && !frames_post_pending[post_slot_q];
 
-  // End the detection pass when both units report, or when the angle pass may start
+  // End the detection pass when both units report and every write of the frame
+  // is answered, so the next Doppler pass owns every later write. With the
+  // angle pass it ends when that pass may start.
   assign detect_done = frames_post_phase[post_slot_q] == FrameDetect &&
-      (angle_wanted ? angle_ready : cfar_done_seen_q && pk_done_seen_q);
+      (angle_wanted ? angle_ready :
+                      cfar_done_seen_q && pk_done_seen_q && !frames_post_pending[post_slot_q]);
 
   // End the angle pass when the angle unit and the peak grouping are done and
   // every angle transform has left its router
@@ -225,7 +227,7 @@ module mrs_sequencer_post
     if (start_post) begin
       post_frames_advance = 1'b1;
       post_frames_advance_slot = start_slot;
-      post_frames_advance_phase = start_doppler ? FrameDoppler : FrameList;
+      post_frames_advance_phase = FrameDoppler;
     end else if (doppler_done) begin
       post_frames_advance = 1'b1;
       post_frames_advance_phase = frames_post_aborted[post_slot_q] ? FrameList : FrameDetect;
@@ -259,10 +261,10 @@ module mrs_sequencer_post
       ang_start_q <= 1'b0;
       ang_done_seen_q <= 1'b0;
     end else begin
-      dr_start_q   <= start_doppler;
+      dr_start_q   <= start_post;
       cfar_start_q <= doppler_done && !frames_post_aborted[post_slot_q];
       ang_start_q  <= doppler_done && !frames_post_aborted[post_slot_q] && angle_wanted;
-      if (start_doppler) begin
+      if (start_post) begin
         post_slot_q <= start_slot;
         dr_done_seen_q <= 1'b0;
         map_count_q <= '0;
@@ -305,7 +307,7 @@ module mrs_sequencer_post
 
   // Expect K x L map cells
   always_ff @(posedge clk) begin
-    if (start_doppler) begin
+    if (start_post) begin
       map_target_q <= MapCountWidth'(seq_frames[start_slot].bin_count) <<
           seq_frames[start_slot].log_loops;
     end
@@ -456,6 +458,7 @@ module mrs_sequencer_post
     aborted = frames_post_aborted[header_slot];
     header_next = '0;
     header_next.number = seq_frame_numbers[header_slot];
+    header_next.slot = header_slot;
     header_next.aborted = aborted;
     header_next.write_error = write_error_q[header_slot];
     header_next.read_error = read_error_q[header_slot];

@@ -81,10 +81,12 @@ module mrs_top
   frame_desc_t host_seq_profile;
   logic host_seq_commit_pending;
   logic host_seq_profile_valid;
+  logic host_seq_abort_post;
   logic seq_host_commit_taken;
   logic seq_host_commit_refused;
   logic [BankBusyWidth-1:0] seq_host_bank_busy;
   logic [NumberWidth-1:0] seq_host_frame_number;
+  logic [NumberWidth-1:0] seq_host_aborted_frame;
   logic seq_host_range_active;
   logic seq_host_post_active;
   logic [LiveWidth-1:0] seq_host_frames_live;
@@ -322,10 +324,12 @@ module mrs_top
       .host_seq_profile       (host_seq_profile),
       .host_seq_commit_pending(host_seq_commit_pending),
       .host_seq_profile_valid (host_seq_profile_valid),
+      .host_seq_abort_post    (host_seq_abort_post),
       .seq_host_commit_taken  (seq_host_commit_taken),
       .seq_host_commit_refused(seq_host_commit_refused),
       .seq_host_bank_busy     (seq_host_bank_busy),
       .seq_host_frame_number  (seq_host_frame_number),
+      .seq_host_aborted_frame (seq_host_aborted_frame),
       .seq_host_range_active  (seq_host_range_active),
       .seq_host_post_active   (seq_host_post_active),
       .seq_host_frames_live   (seq_host_frames_live),
@@ -418,10 +422,12 @@ module mrs_top
       .host_seq_profile        (host_seq_profile),
       .host_seq_commit_pending (host_seq_commit_pending),
       .host_seq_profile_valid  (host_seq_profile_valid),
+      .host_seq_abort_post     (host_seq_abort_post),
       .seq_host_commit_taken   (seq_host_commit_taken),
       .seq_host_commit_refused (seq_host_commit_refused),
       .seq_host_bank_busy      (seq_host_bank_busy),
       .seq_host_frame_number   (seq_host_frame_number),
+      .seq_host_aborted_frame  (seq_host_aborted_frame),
       .seq_host_range_active   (seq_host_range_active),
       .seq_host_post_active    (seq_host_post_active),
       .seq_host_frames_live    (seq_host_frames_live),
