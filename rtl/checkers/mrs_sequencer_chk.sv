@@ -241,14 +241,26 @@ module mrs_sequencer_chk
         !post_last[pipe])
     else $error("mrs_sequencer_chk: bad post-processing transform on pipeline %0d", pipe);
 
-    // Check that only the Doppler transforms of an aborted frame are dropped
+    // Check that only the Doppler transforms of an aborted frame are dropped.
+    // The start is kept in flops, because the abort flag can rise at the
+    // edge that ends the start cycle.
     logic start_dropped;
+    logic post_start_q;
+    logic start_dropped_q;
     assign start_dropped = post_desc[pipe].job == JobDoppler && aborted[post_desc[pipe].frame];
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        post_start_q <= 1'b0;
+        start_dropped_q <= 1'b0;
+      end else begin
+        post_start_q <= post_start[pipe];
+        start_dropped_q <= start_dropped;
+      end
+    end
+
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-        post_start[pipe] |=> active_discard[pipe] == $past(
-        start_dropped
-    ))
+        post_start_q |-> active_discard[pipe] == start_dropped_q)
     else
       $error(
           "mrs_sequencer_chk: post-processing transform on pipeline %0d kept or dropped wrongly",
@@ -456,9 +468,9 @@ module mrs_sequencer_chk
     assign accepted = ing_seq_job_valid && seq_ing_job_ready && ing_seq_job.frame == slot;
     assign stored   = chirp_stored && chirp_frame == slot ? seq_frames[slot].rx_count : '0;
 
-    // Check that a live descriptor never changes
+    // Check that a live descriptor changes only when a new frame takes the slot
     assert property (@(posedge clk) disable iff (!rst_n || checks_off) phase[slot] != FrameIdle && $past(
-        phase[slot] != FrameIdle
+        phase[slot] != FrameIdle && !(frame_taken_s1 && frame_take_slot == slot)
     ) |-> $stable(
         seq_frames[slot]
     ))

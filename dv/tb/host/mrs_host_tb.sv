@@ -20,6 +20,11 @@ module mrs_host_tb
     input  logic                         commit_taken,
     input  logic                         commit_refused,
     input  logic [                 15:0] bank_busy,
+    input  logic [                 31:0] aborted_frame,
+    input  logic                         seq_aborted,
+    output logic                         abort_post,
+    output logic                         end_frame,
+    output logic                         enable,
     input  logic                         fe_frame_start,
     input  logic                         ing_window_valid,
     input  logic                         ing_window_bank,
@@ -54,6 +59,7 @@ module mrs_host_tb
     dr_event = '0;
     ing_event.blanked = ing_blanked;
     seq_event.blanked = seq_blanked;
+    seq_event.frame_aborted = seq_aborted;
     cw_event.blanked = cw_blanked;
     dr_event.blanked = dr_blanked;
   end
@@ -77,16 +83,18 @@ module mrs_host_tb
       .host_seq_profile       (profile),
       .host_seq_commit_pending(commit_pending),
       .host_seq_profile_valid (profile_valid),
+      .host_seq_abort_post    (abort_post),
       .seq_host_commit_taken  (commit_taken),
       .seq_host_commit_refused(commit_refused),
       .seq_host_bank_busy     (bank_busy),
       .seq_host_frame_number  (32'd0),
+      .seq_host_aborted_frame (aborted_frame),
       .seq_host_range_active  (1'b0),
       .seq_host_post_active   (1'b0),
       .seq_host_frames_live   (2'd0),
       .fe_host_frame_start    (fe_frame_start),
-      .host_ing_enable        (),
-      .host_ing_end_frame     (),
+      .host_ing_enable        (enable),
+      .host_ing_end_frame     (end_frame),
       .host_ing_inject        (),
       .host_ro0_inject        (),
       .host_ro1_inject        (),

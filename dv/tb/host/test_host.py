@@ -1,4 +1,4 @@
-"""Host port: table read waits, array-map rows, profile write waits, blanking counter"""
+"""Host port: table read waits, array-map rows, profile write waits, blanking counter, CTRL commands"""
 
 import random
 
@@ -15,7 +15,15 @@ TABLE_READ_WAIT_BOUND = 1
 # Give up on one APB access after this many wait states
 APB_WAIT_LIMIT = 64
 
+REG_CTRL = 0x008
 REG_COMMIT = 0x00C
+REG_IRQ_STATUS = 0x014
+REG_ABORTED_FRAME = 0x028
+REG_FRAMES_ABORTED = 0x240
+CTRL_ENABLE = 1 << 0
+CTRL_END_FRAME = 1 << 8
+CTRL_ABORT_POST = 1 << 9
+IRQ_FRAME_OVERRUN = 1 << 6
 REG_TABLE_SELECT = 0x124
 REG_ANGLE_CTRL = 0x13C
 REG_FRAME_CTRL = 0x144
@@ -85,7 +93,7 @@ class HostEnv:
             "commit_refused", "bank_busy", "fe_frame_start", "ing_window_valid", "ing_window_bank",
             "ing_window_index", "dr_window_valid", "dr_window_bank", "dr_window_index",
             "ang_table_valid", "ang_table_bank", "ang_table_channel", "ing_blanked", "seq_blanked",
-            "cw_blanked", "dr_blanked",
+            "cw_blanked", "dr_blanked", "aborted_frame", "seq_aborted",
         ):
             getattr(dut, name).value = 0
 
@@ -532,3 +540,83 @@ async def test_blanked_samples(dut):
             errors.append(f"burst {burst}: BLANKED_SAMPLES not cleared by a write")
     env.stop_watchdog()
     report(errors, "blanked samples")
+
+
+# ---------------------------------------------------------------------------
+# CTRL commands and ABORTED_FRAME
+
+
+@cocotb.test()
+async def test_ctrl_commands(dut):
+    """END_FRAME and ABORT_POST pulse once per write and read 0, ABORTED_FRAME is read-only, aborts are counted."""
+    env = HostEnv(dut, 0xAB027)
+    env.start_watchdog(20_000, "CTRL commands")
+    await env.reset()
+    errors = []
+    rng = env.rng
+    pulses = {"abort_post": [], "end_frame": []}
+
+    async def watch():
+        while True:
+            await ReadOnly()
+            for name in pulses:
+                if int(getattr(dut, name).value):
+                    pulses[name].append(env.cycle)
+            await RisingEdge(dut.clk)
+
+    watcher = cocotb.start_soon(watch())
+    writes = []
+    for step in range(40):
+        value = rng.choice((0, CTRL_ENABLE)) | rng.choice((0, CTRL_END_FRAME)) | rng.choice((0, CTRL_ABORT_POST))
+        value |= rng.randrange(1 << 32) & ~(CTRL_ENABLE | CTRL_END_FRAME | CTRL_ABORT_POST) & 0xFFFF_FC00
+        _, slave_error, first, waits = await env.access(REG_CTRL, value)
+        writes.append((first + waits, value))
+        if slave_error:
+            errors.append(f"CTRL write of {value:#010x} returned PSLVERR")
+        await env.idle(rng.randrange(3))
+        readback = await env.read(REG_CTRL)
+        if readback != value & CTRL_ENABLE:
+            errors.append(f"CTRL reads {readback:#x} after a write of {value:#010x}, expected {value & CTRL_ENABLE:#x}")
+        if int(dut.enable.value) != value & CTRL_ENABLE:
+            errors.append(f"ENABLE output {int(dut.enable.value)} after a write of {value:#010x}")
+    await env.idle(4)
+    watcher.cancel()
+    for name, bit in (("abort_post", CTRL_ABORT_POST), ("end_frame", CTRL_END_FRAME)):
+        expected = [done + 1 for done, value in writes if value & bit]
+        env.progress(f"{name}: {len(pulses[name])} pulses for {len(expected)} writes that set the bit")
+        if pulses[name] != expected:
+            errors.append(f"{name} pulsed in cycles {pulses[name]}, expected {expected}")
+        if not expected:
+            errors.append(f"no write set {name}, the test did not reach it")
+
+    # ABORTED_FRAME follows the sequencer and refuses writes
+    for number in (0, 1, 0x7FFF_FFFF, rng.randrange(1 << 32), 0xFFFF_FFFF):
+        dut.aborted_frame.value = number
+        seen = await env.read(REG_ABORTED_FRAME)
+        if seen != number:
+            errors.append(f"ABORTED_FRAME reads {seen:#x}, expected {number:#x}")
+        await env.write(REG_ABORTED_FRAME, rng.randrange(1 << 32), error=True)
+        if await env.read(REG_ABORTED_FRAME) != number:
+            errors.append("a refused write changed ABORTED_FRAME")
+
+    # Abort events count in FRAMES_ABORTED and raise FRAME_OVERRUN
+    await env.write(REG_IRQ_STATUS, IRQ_FRAME_OVERRUN)
+    if await env.read(REG_IRQ_STATUS) & IRQ_FRAME_OVERRUN:
+        errors.append("FRAME_OVERRUN set before any abort")
+    events = rng.randrange(5, 12)
+    for _ in range(events):
+        await FallingEdge(dut.clk)
+        dut.seq_aborted.value = 1
+        await FallingEdge(dut.clk)
+        dut.seq_aborted.value = 0
+        await env.idle(rng.randrange(3))
+    await env.idle(4)
+    counted = await env.read(REG_FRAMES_ABORTED)
+    status = await env.read(REG_IRQ_STATUS)
+    env.progress(f"{events} abort events, FRAMES_ABORTED {counted}, IRQ_STATUS {status:#x}")
+    if counted != events:
+        errors.append(f"FRAMES_ABORTED {counted}, expected {events}")
+    if not status & IRQ_FRAME_OVERRUN:
+        errors.append("FRAME_OVERRUN not raised by the abort events")
+    env.stop_watchdog()
+    report(errors, "CTRL commands")

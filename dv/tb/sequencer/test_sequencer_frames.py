@@ -1,4 +1,6 @@
-"""Sequencer frame flow with the angle pass: pass order, abort, busy banks and list header"""
+"""Sequencer frame flow: pass order, slot rule at frame-starts, ABORT_POST, busy banks and list header"""
+
+import random
 
 import cocotb
 from cocotb.clock import Clock
@@ -29,6 +31,7 @@ def decode_header(word):
         "count": field(word, 32, 13),
         "aborted": field(word, 49, 1),
         "blanked": field(word, 55, 1),
+        "slot": field(word, 56, 2),
         "blanked_count": field(word, 128, 32),
     }
 
@@ -44,6 +47,8 @@ class Partners:
         self.events = []
         self.done_count = 0
         self.aborted_count = 0
+        self.aborted_numbers = []
+        self.list_bits = []
         self.angle_taken = 0
         self.hold_cfar = False
         self.hold_pending = {}
@@ -68,7 +73,7 @@ class Partners:
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         dut.rst_n.value = 0
         for name in ("profile_post_enable", "profile_angle_enable", "profile_calibration_bank",
-                     "profile_array_map_bank", "commit_pending", "frame_start", "frame_end", "chirp_stored",
+                     "profile_array_map_bank", "commit_pending", "abort_post", "frame_start", "frame_end", "chirp_stored",
                      "chirp_frame", "blanked", "blanked_frame", "job_valid", "job_frame", "job_slot", "job_loop",
                      "cw_pending", "dr_valid", "dr_first", "dr_last", "dr_desc_frame", "dr_desc_channel",
                      "dr_desc_index", "dr_done", "map_writes", "cfar_done", "pk_done", "pk_count", "ang_done",
@@ -97,7 +102,9 @@ class Partners:
                 self.mark("frame done")
             if int(dut.frame_aborted.value):
                 self.aborted_count += 1
-                self.mark("frame aborted")
+                number = int(dut.aborted_number.value)
+                self.aborted_numbers.append(number)
+                self.mark("frame aborted", number=number)
             taken = int(dut.angle_taken.value)
             self.angle_taken += bin(taken).count("1")
             await RisingEdge(dut.clk)
@@ -108,7 +115,7 @@ class Partners:
         signal.value = 0
 
     # Ingest: a frame-start, the chirps with their range jobs, blanking and the frame end
-    async def frame(self, post, angle, calibration_bank, array_map_bank, blanked=()):
+    async def frame(self, post, angle, calibration_bank, array_map_bank, blanked=(), hold_range=None):
         dut = self.dut
         dut.profile_post_enable.value = post
         dut.profile_angle_enable.value = angle
@@ -128,6 +135,11 @@ class Partners:
         self.mark("frame taken", slot=slot)
         if angle:
             self.angle_frames.add(slot)
+        else:
+            self.angle_frames.discard(slot)
+        # Keep a range write open, so the frame stays in range processing
+        if hold_range is not None:
+            self.hold_pending[slot] = self.cycle + hold_range
         await RisingEdge(dut.clk)
         for count in blanked:
             dut.blanked.value = count
@@ -161,7 +173,9 @@ class Partners:
                 await RisingEdge(dut.clk)
                 continue
             frame = int(dut.dr_frame.value)
-            self.mark("Doppler start", slot=frame)
+            list_bit = int(dut.frame_lists.value) >> frame & 1
+            self.list_bits.append(list_bit)
+            self.mark("Doppler start", slot=frame, list=list_bit)
             await RisingEdge(dut.clk)
             for k in range(BINS):
                 pipe = k % 2
@@ -267,7 +281,7 @@ class Partners:
             frame = int(dut.header_frame.value)
             header = decode_header(word)
             self.headers.append((frame, header))
-            self.mark("header", slot=frame, **header)
+            self.mark("header", **{**header, "header_slot": header["slot"], "slot": frame})
             await ClockCycles(dut.clk, 10)
             dut.header_done_frame.value = frame
             await self.pulse(dut.header_done)
@@ -285,6 +299,10 @@ class Partners:
                     del self.hold_pending[slot]
                     self.mark("pending released", slot=slot)
             dut.cw_pending.value = level
+
+    async def command_abort(self):
+        self.mark("ABORT_POST")
+        await self.pulse(self.dut.abort_post)
 
     async def wait_for(self, condition, cycles, what):
         for _ in range(cycles):
@@ -356,8 +374,8 @@ async def test_angle_pass_order(dut):
     # List headers
     headers = dict(partners.headers)
     expected = {
-        slot0: {"number": 0, "count": DETECTIONS, "aborted": 0, "blanked": 1, "blanked_count": 8},
-        slot1: {"number": 1, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0},
+        slot0: {"number": 0, "count": DETECTIONS, "aborted": 0, "blanked": 1, "blanked_count": 8, "slot": slot0},
+        slot1: {"number": 1, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot1},
     }
     for slot, want in expected.items():
         if headers.get(slot) != want:
@@ -368,32 +386,75 @@ async def test_angle_pass_order(dut):
     partners.log("angle pass order: passed")
 
 
+
+def finish(dut, errors, label):
+    for error in errors:
+        dut._log.error(error)
+    assert not errors, f"{label}: {len(errors)} errors"
+
+
 @cocotb.test()
-async def test_angle_abort(dut):
-    """A frame aborted in its CFAR pass still runs the angle pass, drops its records and keeps its tables busy."""
+async def test_abort_post(dut):
+    """ABORT_POST aborts the frame in its CFAR and peak pass or its Doppler pass, and nothing else."""
     partners = Partners(dut)
     await partners.start()
     errors = []
 
+    async def quiet(cycles, label):
+        before = partners.aborted_count
+        await ClockCycles(dut.clk, cycles)
+        if partners.aborted_count != before:
+            errors.append(f"ABORT_POST {label} raised an abort event")
+
     async def body():
+        # Frame 0 with the angle pass held in its CFAR pass, frame 1 waiting behind it
         partners.hold_cfar = True
         slot0 = await partners.frame(post=1, angle=1, calibration_bank=2, array_map_bank=3)
         await partners.wait_for(lambda: partners.first("CFAR start", slot=slot0) is not None, 5000, "CFAR start")
-        # Two more frames wait for post-processing, a fourth frame-start finds no slot
-        await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
-        await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
-        await ClockCycles(dut.clk, 50)
-        taken = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
-        if taken is not None:
-            errors.append(f"fourth frame took slot {taken} while three were live")
-        await partners.wait_for(lambda: partners.aborted_count == 1, 200, "frame_aborted event")
+        slot1 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await ClockCycles(dut.clk, 60)
+
+        partners.log("ABORT_POST in the CFAR pass of frame 0, frame 1 waiting")
+        await partners.command_abort()
+        await partners.wait_for(lambda: partners.aborted_count == 1, 10, "abort event of the command")
+        if partners.aborted_numbers != [0]:
+            errors.append(f"ABORTED_FRAME {partners.aborted_numbers}, expected [0]")
+        await ClockCycles(dut.clk, 20)
+        partners.log("second ABORT_POST on the aborted frame")
+        await partners.command_abort()
+        await quiet(30, "on an aborted frame")
         partners.hold_cfar = False
-        await partners.wait_for(lambda: len(partners.headers) == 3, 20000, "three headers")
-        await partners.wait_for(lambda: partners.done_count == 3, 2000, "three frame_done events")
-        return slot0
+        await partners.wait_for(lambda: len(partners.headers) == 2, 20000, "two headers")
+        await partners.wait_for(lambda: partners.done_count == 2, 2000, "two frame_done events")
 
-    slot0 = await with_timeout(body(), WATCHDOG_CYCLES * CLOCK_NS, "ns")
+        partners.log("ABORT_POST with no frame in post-processing")
+        await partners.command_abort()
+        await quiet(30, "with no frame in post-processing")
 
+        # Frame 2 aborted in its Doppler pass skips the CFAR pass
+        async def abort_at_doppler():
+            while True:
+                await ReadOnly()
+                if int(dut.dr_start.value):
+                    break
+                await RisingEdge(dut.clk)
+            await RisingEdge(dut.clk)
+            await partners.command_abort()
+
+        watcher = cocotb.start_soon(abort_at_doppler())
+        slot2 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await watcher
+        doppler2 = max(cycle for cycle, name, fields in partners.events
+                       if name == "Doppler start" and fields.get("slot") == slot2)
+        await partners.wait_for(lambda: int(dut.dr_abort.value) == 1, 10, "seq_dr_abort")
+        partners.log("seq_dr_abort raised for frame 2")
+        await partners.wait_for(lambda: len(partners.headers) == 3, 20000, "third header")
+        await partners.wait_for(lambda: partners.done_count == 3, 2000, "third frame_done event")
+        return slot0, slot1, slot2, doppler2
+
+    slot0, slot1, slot2, doppler2 = await with_timeout(body(), WATCHDOG_CYCLES * CLOCK_NS, "ns")
+
+    # The angle pass of frame 0 ran with the abort, dropped its records and kept its tables busy
     events = {name: fields for _, name, fields in partners.events if fields.get("slot") == slot0}
     start = events.get("angle start")
     if start is None or start["abort"] != 1:
@@ -405,15 +466,200 @@ async def test_angle_abort(dut):
                 errors.append(f"BANK_BUSY {busy} at {name} of the aborted frame, its angle tables not busy")
     if partners.angle_taken != 0:
         errors.append(f"{partners.angle_taken} angle transforms of the aborted frame entered the pipelines")
+    cfar_after = [cycle for cycle, name, fields in partners.events
+                  if name == "CFAR start" and fields.get("slot") == slot2 and cycle > doppler2]
+    if cfar_after:
+        errors.append(f"frame aborted in its Doppler pass started its CFAR pass at {cfar_after[0]}")
+
+    want = [
+        (slot0, {"number": 0, "count": 0, "aborted": 1, "blanked": 0, "blanked_count": 0, "slot": slot0}),
+        (slot1, {"number": 1, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot1}),
+        (slot2, {"number": 2, "count": 0, "aborted": 1, "blanked": 0, "blanked_count": 0, "slot": slot2}),
+    ]
+    if partners.headers != want:
+        errors.append(f"headers {partners.headers}, expected {want}")
+    if partners.aborted_numbers != [0, 2]:
+        errors.append(f"abort events with ABORTED_FRAME {partners.aborted_numbers}, expected [0, 2]")
+    if partners.list_bits != [0, 1, 0]:
+        errors.append(f"list bases {partners.list_bits} at the Doppler starts, expected [0, 1, 0]")
+    partners.log(f"headers {len(partners.headers)}, abort events {partners.aborted_numbers}")
+    finish(dut, errors, "abort post")
+    partners.log("abort post: passed")
+
+
+@cocotb.test()
+async def test_slot_rule(dut):
+    """Frame-starts without a free slot abort the older waiting frame, or refuse the frame when none waits."""
+    partners = Partners(dut)
+    await partners.start()
+    errors = []
+    hold = 10 ** 9
+
+    async def expect_abort(count, number, taken, slot, label):
+        await partners.wait_for(lambda: partners.aborted_count == count, 20, f"abort event of {label}")
+        if partners.aborted_numbers[-1] != number:
+            errors.append(f"{label}: ABORTED_FRAME {partners.aborted_numbers[-1]}, expected {number}")
+        if taken != slot:
+            errors.append(f"{label}: new frame took slot {taken}, expected slot {slot} of frame {number}")
+
+    async def body():
+        # Frame 0 held in post-processing, frames 1 and 2 waiting, frame 1 with the angle pass on calibration bank 3
+        partners.hold_cfar = True
+        slot0 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await partners.wait_for(lambda: partners.first("CFAR start", slot=slot0) is not None, 5000, "CFAR start")
+        slot1 = await partners.frame(post=1, angle=1, calibration_bank=3, array_map_bank=3)
+        slot2 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await ClockCycles(dut.clk, 60)
+        busy = hex(int(dut.bank_busy.value))
+        if not busy_bit(busy, CALIBRATION_BUSY, 3):
+            errors.append(f"BANK_BUSY {busy} while frame 1 waits, its calibration bank 3 not busy")
+        if sorted((slot0, slot1, slot2)) != [0, 1, 2]:
+            errors.append(f"first three frames took slots {slot0}, {slot1}, {slot2}")
+
+        partners.log("frame 3 finds no free slot, frames 1 and 2 wait")
+        slot3 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await expect_abort(1, 1, slot3, slot1, "frame 3")
+        await ClockCycles(dut.clk, 3)
+        busy = hex(int(dut.bank_busy.value))
+        if busy_bit(busy, CALIBRATION_BUSY, 3) or busy_bit(busy, ARRAY_MAP_BUSY, 3):
+            errors.append(f"BANK_BUSY {busy} after frame 1 was aborted, its angle tables still busy")
+
+        await ClockCycles(dut.clk, 60)
+        partners.log("frame 4 finds frames 2 and 3 waiting and stays in range processing")
+        slot4 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1, hold_range=hold)
+        await expect_abort(2, 2, slot4, slot2, "frame 4")
+
+        await ClockCycles(dut.clk, 60)
+        partners.log("frame 5 finds frame 3 waiting and stays in range processing")
+        slot5 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1, hold_range=hold)
+        await expect_abort(3, 3, slot5, slot3, "frame 5")
+
+        partners.log("frame 6 finds two frames in range processing and none waiting")
+        slot6 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await ClockCycles(dut.clk, 20)
+        if slot6 is not None:
+            errors.append(f"frame 6 took slot {slot6} with no slot free and no frame waiting")
+        if partners.aborted_count != 3:
+            errors.append(f"{partners.aborted_count} abort events after frame 6, expected 3")
+
+        partners.log("releasing the range writes of frames 4 and 5 and the CFAR pass of frame 0")
+        partners.hold_pending[slot4] = 0
+        partners.hold_pending[slot5] = 0
+        partners.hold_cfar = False
+        await partners.wait_for(lambda: len(partners.headers) == 3, 20000, "three headers")
+        await partners.wait_for(lambda: partners.done_count == 3, 2000, "three frame_done events")
+        await ClockCycles(dut.clk, 50)
+        return slot0, slot4, slot5
+
+    slot0, slot4, slot5 = await with_timeout(body(), WATCHDOG_CYCLES * CLOCK_NS, "ns")
+
+    want = [
+        (slot0, {"number": 0, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot0}),
+        (slot4, {"number": 4, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot4}),
+        (slot5, {"number": 5, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot5}),
+    ]
+    if partners.headers != want:
+        errors.append(f"headers {partners.headers}, expected {want}")
+    if partners.aborted_numbers != [1, 2, 3]:
+        errors.append(f"abort events with ABORTED_FRAME {partners.aborted_numbers}, expected [1, 2, 3]")
+    if partners.done_count != 3:
+        errors.append(f"{partners.done_count} frame_done events, expected 3")
+    if partners.list_bits != [0, 1, 0]:
+        errors.append(f"list bases {partners.list_bits} at the Doppler starts, expected [0, 1, 0]")
+    partners.log(f"abort events {partners.aborted_numbers}, headers of frames "
+                 f"{[header['number'] for _, header in partners.headers]}, list bases {partners.list_bits}")
+    finish(dut, errors, "slot rule")
+    partners.log("slot rule: passed")
+
+
+@cocotb.test()
+async def test_random_frames(dut):
+    """Random frame-starts, range holds, CFAR holds and ABORT_POST commands: every frame accounted for once."""
+    partners = Partners(dut)
+    await partners.start()
+    errors = []
+    rng = random.Random(0x5107)
+    frames = 60
+    taken = {}
+    refused = []
+    commands = []
+    running = True
+
+    async def commander():
+        while running:
+            await ClockCycles(dut.clk, rng.randrange(150, 900))
+            if running:
+                commands.append(partners.cycle)
+                await partners.command_abort()
+
+    async def cfar_holder():
+        while running:
+            await ClockCycles(dut.clk, rng.randrange(50, 400))
+            partners.hold_cfar = running and rng.random() < 0.5
+        partners.hold_cfar = False
+
+    async def body():
+        nonlocal running
+        tasks = [cocotb.start_soon(commander()), cocotb.start_soon(cfar_holder())]
+        for number in range(frames):
+            await ClockCycles(dut.clk, rng.choice((1, 5, 20, rng.randrange(20, 300))))
+            post = int(rng.random() < 0.85)
+            angle = int(post and rng.random() < 0.3)
+            hold = rng.choice((None, None, rng.randrange(20, 800)))
+            slot = await partners.frame(post=post, angle=angle, calibration_bank=1, array_map_bank=1,
+                                        hold_range=hold)
+            if slot is None:
+                refused.append(number)
+            else:
+                taken[number] = (slot, post)
+            if number % 10 == 9:
+                partners.log(f"{number + 1} frame-starts, {len(taken)} taken, {len(refused)} refused, "
+                             f"{partners.aborted_count} abort events, {len(commands)} commands")
+        running = False
+        for task in tasks:
+            await task
+        partners.hold_cfar = False
+        partners.hold_pending.clear()
+        await ClockCycles(dut.clk, 3000)
+        if int(dut.frame_valid.value):
+            await partners.pulse(dut.frame_end)
+        await ClockCycles(dut.clk, 3000)
+
+    await with_timeout(body(), 20 * WATCHDOG_CYCLES * CLOCK_NS, "ns")
+
     headers = partners.headers
-    first = headers[0] if headers else None
-    want = (slot0, {"number": 0, "count": 0, "aborted": 1, "blanked": 0, "blanked_count": 0})
-    if first != want:
-        errors.append(f"first header {first}, expected {want}")
-    for frame, header in headers[1:]:
-        if header["aborted"] or header["count"] != DETECTIONS:
-            errors.append(f"header of slot {frame} is {header}, expected a whole frame")
-    for error in errors:
-        dut._log.error(error)
-    assert not errors, f"angle abort: {len(errors)} errors"
-    partners.log("angle abort: passed")
+    header_numbers = [header["number"] for _, header in headers]
+    command_aborted = {header["number"] for _, header in headers if header["aborted"]}
+    waiting_aborted = [number for number in partners.aborted_numbers if number not in command_aborted]
+    range_only = [number for number, (_, post) in taken.items() if not post]
+    partners.log(f"{len(taken)} taken, {len(refused)} refused, {len(headers)} headers "
+                 f"({len(command_aborted)} aborted by the command), {len(waiting_aborted)} aborted while waiting, "
+                 f"{len(range_only)} range-only, {partners.done_count} frame_done events")
+
+    if len(set(header_numbers)) != len(header_numbers):
+        errors.append(f"a frame has two headers: {header_numbers}")
+    for frame_slot, header in headers:
+        if header["number"] not in taken:
+            errors.append(f"header of frame {header['number']}, which was not taken")
+        elif taken[header["number"]][0] != frame_slot or header["slot"] != frame_slot:
+            errors.append(f"header of frame {header['number']} on slot {frame_slot} names slot {header['slot']}, "
+                          f"taken in slot {taken[header['number']][0]}")
+    if sorted(partners.aborted_numbers) != sorted(set(partners.aborted_numbers)):
+        errors.append(f"a frame aborted twice: {partners.aborted_numbers}")
+    for number in waiting_aborted:
+        if number in header_numbers:
+            errors.append(f"frame {number} aborted while waiting has a header")
+        if number not in taken or not taken[number][1]:
+            errors.append(f"frame {number} aborted while waiting was not a taken frame with post-processing")
+    accounted = set(header_numbers) | set(waiting_aborted) | set(range_only)
+    if accounted != set(taken):
+        errors.append(f"frames neither done nor aborted: {sorted(set(taken) - accounted)}")
+    if partners.done_count != len(headers) + len(range_only):
+        errors.append(f"{partners.done_count} frame_done events, expected {len(headers) + len(range_only)}")
+    if any(bit != index % 2 for index, bit in enumerate(partners.list_bits)):
+        errors.append(f"list bases at the Doppler starts do not alternate: {partners.list_bits}")
+    if not refused or not waiting_aborted or not command_aborted:
+        errors.append(f"stimulus too weak: {len(refused)} refused, {len(waiting_aborted)} aborted while waiting, "
+                      f"{len(command_aborted)} aborted by the command")
+    finish(dut, errors, "random frames")
+    partners.log("random frames: passed")
