@@ -79,23 +79,28 @@ gaps, an earlier frame runs its post-processing in three phases: the Doppler
 pass, the CFAR and peak pass, and the angle pass with the detection list. Only
 one frame is in post-processing at a time.
 
-The sequencer holds three frame descriptors: the frame in range processing,
-one frame waiting for post-processing and the frame in post-processing. A
-frame-start takes the committed shadow set into a free descriptor. Range cubes
-rotate through three bases, so frame f + 3 is the first to reuse the cube of
-frame f. A frame is aborted only when a new frame needs its range cube or its
-descriptor slot, which means that a long frame followed by a short one can
-finish its Doppler pass during the short frame and the one after it.
+The sequencer holds three frame descriptor slots, and each slot owns one
+range cube, so slot s writes at ``RANGE_CUBE_BASE_s``. A frame holds its slot
+while it is in range processing, while it waits for post-processing and while
+it is in post-processing. A frame-start takes the committed shadow set into
+the lowest-numbered free slot. When no slot is free, the new frame takes the
+slot of a waiting frame, which is aborted before it has written anything but
+its range cube. The frame in post-processing is never aborted by a
+frame-start, so the block always finishes the list it has started. The
+detection list bases alternate for each frame that starts its Doppler pass,
+and the list header names the slot, so you can find the range cube of every
+listed frame.
 
 Frame period
 ~~~~~~~~~~~~
 
 Post-processing works on one frame at a time. A frame holds it from the start
 of its Doppler pass until its CFAR and peak pass has released the detection
-map, and until its angle pass has ended when the frame has one. Post-processing
-keeps up when this time fits in one frame period. Without the angle pass, and
-with ``CFAR_CTRL.DOPPLER_ENABLE`` set, the shortest frame period
-P\ :sub:`min` in cycles is::
+map and every write of the frame issued by then has its response, and with
+the angle pass until that pass has ended. Post-processing keeps up when this time fits in
+one frame period. Without the angle pass, and with
+``CFAR_CTRL.DOPPLER_ENABLE`` set, the shortest frame period P\ :sub:`min` in
+cycles is::
 
     Pmin = LAT + V x L x (K + N) / 2 + 2 x K x (L + TRAIN + GUARD) + K x V + C
 
@@ -111,22 +116,16 @@ P\ :sub:`min` in cycles is::
   hand-overs of the Doppler pass.
 * C is about 250 cycles for the first read, the last map writes, the CFAR
   flush and peak grouping, with a memory that answers within a few cycles.
-  Add the read latency of your memory to it.
+  Add the read latency of your memory to it, and the write-response latency
+  as well, because the next Doppler pass waits for the last write response
+  of the frame.
 
 K x V and C were fitted to the two profiles of the table below, so treat
-P\ :sub:`min` as an estimate for other profiles. With the
-angle pass, add LAT + D x t\ :sub:`det`, where D is the list length and
-t\ :sub:`det` the cycles per detection of the angle pass (about 150 at V = 16,
-A = 16, E = 8 with 1 us read latency, from the measured 2.63 detections per
-microsecond). The list header of a frame does not hold the next frame's
-Doppler pass.
-
-A frame also holds its descriptor slot from its frame-start until its list
-header has its write response, and three slots must hold the frame in range
-processing, the frame waiting and the frame in post-processing. This adds the
-condition 2 x P >= LAT + G x R x N / 2 + T\ :sub:`post`, with the range drain
-of the last chirp group and the post-processing time T\ :sub:`post` of one
-frame. It is weaker than the first condition unless the last group is long.
+P\ :sub:`min` as an estimate for other profiles. With the angle pass, add
+LAT + D x t\ :sub:`det`, where D is the list length and t\ :sub:`det` the
+cycles per detection of the angle pass (about 150 at V = 16, A = 16, E = 8
+with 1 us read latency, from the measured 2.63 detections per microsecond).
+The list header of a frame does not hold the next frame's Doppler pass.
 
 .. list-table::
    :header-rows: 1
@@ -143,22 +142,55 @@ frame. It is weaker than the first condition unless the last group is long.
      - Doppler pass 6,354 and CFAR and peak pass 2,881 cycles, every frame
        exact, none waiting
 
-The measured figures come from ``make test`` (``test_frame_period``). Below
-P\ :sub:`min` the frames wait in their slots. When a frame-start finds the
-three slots live, the abort rule of the interface chapter, section Errors,
-applies: the oldest frame not yet aborted is aborted and the new frame is not
-taken, so its chirps are NO_BUFFER drops. A frame taken later can then need
-the range cube of a live frame, which is aborted in turn. Frames that come as
-fast as their chirps allow (2,400 cycles at the first profile) give a steady
-pattern in which most frames are aborted or not taken, and of 10 such frames
-one completes.
+The measured figures come from ``make test`` (``test_frame_period``), run
+before the CFAR and peak pass of a frame without the angle pass waited for
+the frame's last write response. They have not been measured again since.
+
+A frame is in range processing from its frame-start until every range
+transform of its chirps has left the pipelines and every range write has its
+response. The last chirp group of a frame closes at the latest when the next
+frame starts, and its range transforms then need the minimum range period
+P\ :sub:`range` before the frame can wait or be done::
+
+    Prange = LAT + G x R x N / 2 + W
+
+* LAT is the pipeline and reorder latency as above, about 4,200 cycles.
+* G x R x N / 2 is the last group's range transforms on the two pipelines.
+* W is the write-response latency of your memory plus the drain of the cube
+  writer, a few tens of cycles behind the reorder.
+
+P\ :sub:`range` is an estimate read from the RTL, and no test measures it.
+It is shorter when the last chirp of a frame comes well before the next
+frame-start, because the last group can close early.
+
+The block behaves as follows for a steady frame period P:
+
+* At P\ :sub:`min` or above, every frame completes and none waits for
+  longer than one frame period.
+* Between P\ :sub:`range` and P\ :sub:`min`, frames queue for
+  post-processing. A frame-start that finds no free slot aborts the waiting
+  frame (the older one if two wait) and takes its slot. The block completes
+  one frame per post-processing time, always the newest frame that was
+  waiting, and no chirp is dropped for want of a slot. Each aborted frame
+  raises FRAME_OVERRUN and is counted in ``FRAMES_ABORTED``.
+* Below P\ :sub:`range`, a frame-start can find two frames in range
+  processing and the third slot in post-processing. The new frame is then not
+  taken, and its chirps are dropped with cause NO_BUFFER.
+
+``CTRL.ABORT_POST`` ends the frame in post-processing early, for example when
+memory stops answering. Its list header is still written, with the aborted
+bit set and no records.
 
 AXI does not order reads after writes, so the sequencer counts each frame's
 outstanding writes. A frame's Doppler pass starts after the write responses
 of all its range tiles, and its angle pass after those of all its range-Doppler
 writes. The next frame's Doppler pass starts only after the CFAR and peak pass
-has released the detection map and the angle pass, when the frame has one,
-has ended.
+has released the detection map, every range-Doppler write of the frame has
+its response and the angle pass, when the frame has one, has ended. No
+range-Doppler write of one frame is therefore in flight during the Doppler
+pass of the next. Note that the last record writes of a frame with the angle
+pass can still be open when the next Doppler pass starts. They go to the
+frame's own list base.
 
 Ingest and chirp buffer
 -----------------------
@@ -861,8 +893,10 @@ Where the design differs from the plan of record
      - Single-port banks then never see the write and read streams collide,
        for every size and region base
    * - Two range cube bases
-     - Three bases, abort only when a cube or descriptor is needed
-     - A 4,096-point frame followed by a short frame was always aborted
+     - Three bases, one per descriptor slot, and a waiting frame gives way
+       at a frame-start that finds no free slot
+     - A 4,096-point frame followed by a short frame was always aborted, and
+       with one base per slot no frame ever needs the cube of another
    * - Commit bit kept while shadows are rewritten
      - Any shadow write clears the commit
      - A frame-start could take a half-written set

@@ -128,6 +128,7 @@ Detection list
 Each peak gives one record (see the interface chapter): the range bin
 BIN_START + k, the Doppler bin d, map(k, d) and the range-pass statistic of the
 cell. The cube writer writes the records of the table in order to the frame's
-list base (``LIST_BASE_0`` or ``_1`` by frame number modulo 2), then the
+list base (``LIST_BASE_0`` or ``_1``, alternating for each frame that starts
+its Doppler pass, ``LIST_BASE_0`` first after reset), then the
 header once every record has its response. The frame is done when the header
 has its response.

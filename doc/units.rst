@@ -22,8 +22,9 @@ Frame descriptors
 The sequencer holds ``NumFrameSlots`` descriptor slots and exports them to
 every unit as ``seq_frames`` (an array of ``frame_desc_t``) with
 ``seq_frame_numbers`` (32 bits each), ``seq_frame_cubes`` (the range cube
-base of each slot, 0 to 2, the frame number modulo 3) and ``seq_frame_lists``
-(the list base, the frame number modulo 2). A tag or job names its frame by slot.
+base of each slot, which is the slot number, because every slot owns one
+range cube) and ``seq_frame_lists`` (the list base, set when the frame starts
+its Doppler pass). A tag or job names its frame by slot.
 A slot's contents do not change while any transform, tile or record of that
 frame is in flight, so a unit may read the fields it needs whenever it sees
 the slot number.
@@ -109,6 +110,12 @@ Sequencer
    * - ``seq_host_commit_taken``, ``seq_host_commit_refused``
      - pulse
      - the frame-start took or refused the pending set
+   * - ``host_seq_abort_post``
+     - pulse
+     - ``CTRL.ABORT_POST``, one cycle after the APB write completes
+   * - ``seq_host_frame_number``, ``seq_host_aborted_frame``
+     - level [31:0]
+     - ``FRAME_NUMBER`` and ``ABORTED_FRAME``
    * - ``seq_host_bank_busy``
      - level [15:0]
      - banks named by live frames and by the kept profile, ``BANK_BUSY``
@@ -155,6 +162,25 @@ frame is read at full rate and dropped. An angle transform always runs, also
 after an abort, so every transform that the angle unit offers returns its
 outputs and the unit can tell when its pass has drained.
 
+A frame-start is decided in one cycle, the cycle after ``ing_seq_frame_start``.
+The new frame takes the lowest-numbered free slot, and a slot whose frame is
+done in that cycle counts as free. When no slot is free, it takes the slot of
+the older waiting frame. A frame waits when it has ``POST_ENABLE`` set, its
+range work has drained and its writes are answered, and its Doppler pass has
+not started, so a frame whose Doppler pass starts in the decision cycle does
+not wait. The waiting frame has nothing queued or in flight, so the slot is
+reloaded at once, its banks are released, and the frame raises
+``frame_aborted`` in the next cycle with its number in
+``seq_host_aborted_frame``. It has no list header and raises no
+``frame_done``. When no slot is free and no frame waits, the frame is not
+taken and ``seq_ing_frame_valid`` stays low.
+
+``host_seq_abort_post`` aborts the frame in its Doppler, CFAR and peak or angle
+pass, or the frame whose Doppler pass starts in that cycle. The command has no
+effect on a frame already aborted, on a waiting frame, or on a frame writing
+its header. When it meets a frame-start abort, its ``frame_aborted`` pulse
+follows one cycle later, so each abort is counted once.
+
 A frame with ``POST_ENABLE`` and ``ANGLE_CTRL.ENABLE`` gets ``seq_ang_start``
 in the cycle of its ``seq_cfar_start``, so the angle unit builds its tables
 during the CFAR pass and sees ``pk_seq_done`` even for an empty list. The
@@ -164,9 +190,15 @@ response. The sequencer does not wait for ``pk_seq_done`` there, because the
 peak grouping holds its records until the angle unit takes them. The angle
 pass ends at ``ang_seq_done`` once ``pk_seq_done`` has also been seen and
 every angle transform has left its router, and the list header follows. A
-frame aborted during its CFAR and peak pass still enters the angle pass, with
+frame without the angle pass leaves its CFAR and peak pass when both units
+have ended and every write of the frame has its response. A frame aborted
+during its CFAR and peak pass still enters the angle pass, with
 ``seq_ang_abort`` high from then on, so that the angle unit takes its records
-and drops them. A frame aborted before its CFAR pass skips the angle pass.
+and drops them. A frame aborted in its Doppler pass skips the CFAR and angle
+passes and goes to its header.
+
+The list header carries the frame's slot in bits 57:56. The list base
+alternates at each Doppler start, beginning with ``LIST_BASE_0`` after reset.
 
 The sequencer counts the blanked lane samples of each frame slot in 32 bits,
 saturating at 2\ :sup:`32` - 1, and clears the count when a new frame takes
@@ -470,7 +502,7 @@ Host port
      - host ports of ``mrs_top``
    * - ``host_seq_*``, ``seq_host_*``
      - see the sequencer
-     - shadow set, commit and banks
+     - shadow set, commit, banks, ``ABORT_POST`` and ``ABORTED_FRAME``
    * - ``*_host_window_*``, ``ang_host_table_*``
      - read ports
      - table reads by the ingest, the Doppler reader and the angle unit, data
