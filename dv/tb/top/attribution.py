@@ -27,6 +27,7 @@ class Burst(tuple):
         burst.data = data
         burst.epoch = epoch
         burst.failed = failed
+        burst.response = None
         return burst
 
     @property
@@ -77,6 +78,14 @@ def words_to_beats(words):
 
 def list_base(profile, number):
     return tuple(getattr(profile, "list_bases", (0, 0)))[number % fm.LIST_BASES]
+
+
+def frame_list_base(frame):
+    """Return a frame's list base, from its place in the order of Doppler starts when that is known."""
+    index = getattr(frame, "list_index", None)
+    if index is None:
+        return list_base(frame.profile, frame.number)
+    return tuple(getattr(frame.profile, "list_bases", (0, 0)))[index]
 
 
 def sweep(regions, bursts):
@@ -143,7 +152,7 @@ class Attribution:
                 first_reads.setdefault(region.number, burst.cycle)
 
         # Open each post-processing frame's regions at that read, and close them after its header
-        bases = {list_base(self.frames[number].profile, number) for number in ranges}
+        bases = {frame_list_base(self.frames[number]) for number in ranges}
         at_base = defaultdict(list)
         for index, burst in enumerate(writes):
             if burst.address in bases:
@@ -152,7 +161,7 @@ class Attribution:
             profile = self.frames[number].profile
             if not profile.post_enable:
                 continue
-            base = list_base(profile, number)
+            base = frame_list_base(self.frames[number])
             first = first_reads.get(number)
             if first is None:
                 self.readless.append((number, base, ranges[number].opened))
@@ -261,6 +270,5 @@ class Attribution:
         header = self.headers.get(number)
         for burst in self.bursts(number, LIST):
             if burst is not header and not burst.failed:
-                records[(burst.address - list_base(self.frames[number].profile, number)) // fm.BEAT_BYTES - 1] = \
-                    burst.beat(0)
+                records[(burst.address - frame_list_base(self.frames[number])) // fm.BEAT_BYTES - 1] = burst.beat(0)
         return header, records

@@ -10,7 +10,8 @@ import cocotb
 from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 from cocotbext.axi.constants import AxiBurstType, AxiResp
 
-from attribution import Burst, list_base, words_to_beats
+from attribution import Burst, frame_list_base, words_to_beats
+from mrs_model import abort
 from mrs_model import angle as angle_model
 from mrs_model import detection as det
 from mrs_model import frame as fm
@@ -499,7 +500,7 @@ class FrameEnv(TopEnv):
             count = fm.unpack_header(value)["count"]
             entries.append((header.cycle, header.address, value, [records.get(index) for index in range(count)],
                             records))
-        bases = {list_base(frame.profile, frame.number) for frame in self.model.frames if frame.profile.post_enable}
+        bases = {frame_list_base(frame) for frame in self.model.frames if frame.profile.post_enable}
         for _, burst in owners.unowned:
             if burst.address in bases and not burst.failed:
                 entries.append((burst.cycle, burst.address, burst.beat(0), [], {}))
@@ -571,8 +572,31 @@ class FrameEnv(TopEnv):
         self._image_frames = upto + 1
         return self._image
 
+    def place_frames(self):
+        """Place the frames as TopEnv does, then give each result its slot and list base."""
+        moved = super().place_frames()
+        if moved:
+            self._image = None
+        for number, found in self.results.items():
+            self.place_result(number, found)
+        return moved
+
+    def place_result(self, number, found):
+        frame = self.model.frames[number]
+        if getattr(frame, "slot", None) is not None:
+            abort.place_result(found, frame.slot, frame_list_base(frame))
+        return found
+
+    def list_base_of(self, number):
+        return frame_list_base(self.model.frames[number])
+
+    def record_addresses(self, number):
+        base = self.list_base_of(number)
+        return [base + fm.BEAT_BYTES * (1 + index) for index in range(len(self.result(number).records))]
+
     def result(self, number) -> fm.PostResult:
         """Return the expected post-processing of a frame, computed once."""
+        self.place_frames()
         if number not in self.results:
             frame = self.model.frames[number]
             self.results[number] = fm.post_process(frame, self.range_image(number), self.doppler_tables,
@@ -580,12 +604,13 @@ class FrameEnv(TopEnv):
                                                    range_overflow=number in self.range_overflow,
                                                    angle_tables=self.angle_tables,
                                                    gather_errors=self.gather_errors.get(number, ()))
-            found = self.results[number]
+            found = self.place_result(number, self.results[number])
             self.progress(f"model frame {number}: {len(found.records)} records, "
                           f"{int(found.value.max())} largest map value, {frame.dropped} chirps dropped")
         return self.results[number]
 
     def expected_image(self, error_tiles=()):
+        self.place_frames()
         image = self.fill.copy()
         for frame in self.model.frames:
             fm.overlay_range(image, frame, error_tiles)
@@ -613,6 +638,7 @@ class FrameEnv(TopEnv):
 
     def expected_bursts(self) -> Counter:
         """Return every expected write burst as (address, beats) with its count."""
+        self.place_frames()
         bursts = Counter()
         for frame in self.model.frames:
             bursts.update((address, 2) for address in frame.tiles)
@@ -643,6 +669,7 @@ class FrameEnv(TopEnv):
 
     def check_reads(self, numbers):
         """Compare the read bursts with those of the Doppler passes of the given frames."""
+        self.place_frames()
         expected = Counter()
         for number in numbers:
             frame = self.model.frames[number]
@@ -673,11 +700,11 @@ class FrameEnv(TopEnv):
         for index, (cycle, address) in enumerate(self.bus.aw):
             if cycle > header.cycle:
                 break
-            if address == found.list_base and cycle >= since_cycle:
+            if address == self.list_base_of(number) and cycle >= since_cycle:
                 header_index = index
         if header_index is None:
             return [f"frame {number}: no header AW seen from cycle {since_cycle} to {header.cycle}"]
-        records = set(found.record_addresses())
+        records = set(self.record_addresses(number))
         record_responses = [self.bus.response_cycle(index) for index, (cycle, address) in enumerate(self.bus.aw)
                             if since_cycle <= cycle and index < header_index and address in records]
         header_cycle = self.bus.aw[header_index][0]

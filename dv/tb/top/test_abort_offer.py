@@ -3,6 +3,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from abort_env import abort_post
 from frame_env import FrameEnv, expected_irq, post_budget, random_targets, scene_events
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
@@ -15,7 +16,7 @@ SNR_DB = (20.0, 28.0)
 TARGETS = 3
 PIPELINES = 2
 
-# Frame 3 starts while the range transforms of frame 2's only group (about 2,000 cycles of work) still go
+# ABORT_POST comes while the range transforms of frame 2's only group (about 2,000 cycles of work) still go
 # ahead of frame 0's Doppler transforms, which the reads released at the end of frame 2 keep offering
 ABORT_DELAY = 900
 
@@ -93,7 +94,7 @@ async def check_counters(env, numbers, kept_transforms):
 
 @cocotb.test()
 async def test_abort_at_offer(dut):
-    """Frame 0 aborted while its Doppler transforms wait behind range work: they start, are dropped, frames 1 and 2 exact."""
+    """ABORT_POST while frame 0's Doppler transforms wait behind range work: they start, are dropped, frames 1 and 2 exact."""
     label = "abort at offer"
     env = FrameEnv(dut, seed_for("abort_offer"))
     await env.reset()
@@ -118,13 +119,11 @@ async def test_abort_at_offer(dut):
         env.progress(f"frame {number}: V {SHORT.channels}, targets " + ", ".join(f"k {t.k} d {t.d}" for t in targets))
     await env.run(events)
 
-    # Release the reads as frame 2's range transforms start, then start frame 3 without a slot
+    # Release the reads as frame 2's range transforms start, then abort frame 0
     state["hold"] = False
-    env.progress(f"reads released after {len(env.reader.bursts)} bursts, frame 3 starts in {ABORT_DELAY} cycles")
-    frame_three = scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB),
-                               first_delay=ABORT_DELAY)
-    frame_three[0].taken = False
-    await env.run(frame_three)
+    env.progress(f"reads released after {len(env.reader.bursts)} bursts, ABORT_POST in {ABORT_DELAY} cycles")
+    await env.clock_cycles(ABORT_DELAY)
+    await abort_post(env)
     numbers = [1, 2]
     await env.wait_frames_done(3, 3 * 60_000, "frames 0 to 2")
 

@@ -3,8 +3,9 @@
 from collections import Counter
 
 import cocotb
-from cocotb.triggers import FallingEdge, First, Timer
+from cocotb.triggers import First, Timer
 
+from abort_env import REG_ABORTED_FRAME, abort_post, aborted_header_errors
 from angle_env import READ_LATENCY_CYCLES, AngleBusMonitor, angle_profile, linear_array, log_angle
 from frame_env import (LIST_BASES, FrameEnv, expected_irq, post_budget, random_targets, scene_events,
                        write_burst_errors)
@@ -45,44 +46,20 @@ def find_header(env, base, number):
     return None, None
 
 
-class FrameStarts:
-    """Cycles of the front-end frame-starts."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.cycles = []
-        self._task = cocotb.start_soon(self._run())
-
-    def stop(self):
-        self._task.cancel()
-
-    async def _run(self):
-        while True:
-            await FallingEdge(self.dut.clk)
-            if int(self.dut.fe_frame_start.value):
-                self.cycles.append(int(self.dut.cycle_count.value))
-
-
 def check_aborted_header(env):
     """Frame 0's header: aborted, count 0, its Doppler pass complete."""
     header, records = find_header(env, LIST_BASES[0], 0)
     if header is None:
         return ["frame 0: no list header written"], False, {}
-    seen = fm.unpack_header(header)
     found = env.result(0)
     overflow = 0 in env.range_overflow or bool(found.overflow.any())
-    flags = det.HeaderFlags(aborted=True, dropped_chirps=env.model.frames[0].dropped, fft_overflow=overflow)
-    expected = fm.unpack_header(det.header(0, 0, 0, flags))
 
-    # angle transforms that ran before the abort may have clamped
+    # Angle transforms that ran before the abort may have clamped, and the Doppler pass is complete
     partial_overflow = not overflow and found.angle_overflows > 0
-    if partial_overflow:
-        expected["fft_overflow"] = seen["fft_overflow"]
-    env.progress(f"frame 0 header {header:#x}: {seen}")
-    errors = []
-    changed = {name: (expected[name], seen[name]) for name in seen if seen[name] != expected[name]}
-    if changed:
-        errors.append(f"frame 0 header fields (expected, seen) {changed}")
+    errors, _ = aborted_header_errors(env, 0, ("fft_overflow",) if partial_overflow or overflow else ())
+    seen = fm.unpack_header(header)
+    if overflow and not seen["fft_overflow"]:
+        errors.append("frame 0 header lacks the FFT overflow of its range or Doppler transforms")
     return errors, partial_overflow, records
 
 
@@ -106,8 +83,7 @@ def check_aborted_records(env, records, abort_cycle):
 
     # only the record already offered to the cube writer may follow the abort
     if len(late) > 1:
-        errors.append(f"frame 0 wrote {len(late)} records after the frame-start that aborted it (cycle {abort_cycle}), "
-                      f"AW at cycles {late}")
+        errors.append(f"frame 0 wrote {len(late)} records after ABORT_POST (cycle {abort_cycle}), AW at cycles {late}")
     return errors
 
 
@@ -205,6 +181,9 @@ async def check_counters(env, numbers):
     aborts = await env.read(REG_FRAMES_ABORTED)
     if aborts != 1:
         errors.append(f"FRAMES_ABORTED {aborts}, expected 1")
+    last = await env.read(REG_ABORTED_FRAME)
+    if last != 0:
+        errors.append(f"ABORTED_FRAME {last}, expected 0")
     env.progress("counters " + ", ".join(f"{name} {value}" for name, value in seen.items())
                  + f", frames_aborted {aborts}, frame 0 angle samples "
                  f"{seen['busy_cycles'] - bounds['busy_cycles'][0]} of {sum(aborted.angle_busy)}")
@@ -213,7 +192,7 @@ async def check_counters(env, numbers):
 
 @cocotb.test()
 async def test_angle_abort(dut):
-    """Frame 0 held in its angle pass while frames 1 to 3 arrive: frame 0 aborted, frames 1 and 2 exact."""
+    """Frame 0 held in its angle pass while frames 1 and 2 wait, then ABORT_POST: frame 0 aborted, frames 1 and 2 exact."""
     env = FrameEnv(dut, seed_for("angle_abort"))
     await env.reset()
     env.start_watchdog(post_budget(LONG, 4) + 3 * ANGLE_CYCLES + SETTLE_CYCLES, "angle abort")
@@ -228,30 +207,27 @@ async def test_angle_abort(dut):
     targets = random_targets(env.rng, LONG, LONG_TARGETS, SNR_DB)
     env.progress(f"frame 0: AR held after {doppler_reads} Doppler reads and {HELD_GATHERS} gathers")
     angle_bus = AngleBusMonitor(dut, LONG.cube_bytes())
-    starts = FrameStarts(dut)
     await env.run(scene_events(env.rng, LONG, targets, array_map=array_map))
 
-    # Play frames 1 to 3 back to back once frame 0 gathers, frame 3 finds no slot
+    # Play frames 1 and 2 back to back once frame 0 gathers, then abort frame 0
     await env.set_profile(SHORT)
     await First(angle_bus.first_gather.wait(), Timer(GATHER_WAIT_CYCLES * CLOCK_PERIOD_PS, unit="ps"))
     if not angle_bus.first_gather.is_set():
         raise AssertionError(f"frame 0 issued no gather within {GATHER_WAIT_CYCLES} cycles of its last chirp")
-    env.progress(f"frame 0 gathers from cycle {angle_bus.gathers[0][0]}, playing frames 1 to 3")
+    env.progress(f"frame 0 gathers from cycle {angle_bus.gathers[0][0]}, playing frames 1 and 2")
     angle_bus.stop()
     events = []
-    for number in (1, 2, 3):
-        frame_events = scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, 2, SNR_DB), array_map=array_map)
-        if number == 3:
-            for event in frame_events[1:]:
-                event.no_buffer = True
-        events += frame_events
+    for _ in (1, 2):
+        events += scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, 2, SNR_DB), array_map=array_map)
     await env.run(events)
+    abort_cycle = await abort_post(env)
+    await env.clock_cycles(64)
     errors = []
     found = env.result(0)
     log_angle(env, 0)
     taken = len(env.reader.bursts)
     aborts = await env.read(REG_FRAMES_ABORTED)
-    env.progress(f"frames 1 to 3 played: {taken} read bursts taken, FRAMES_ABORTED {aborts}, releasing AR")
+    env.progress(f"frames 1 and 2 played: {taken} read bursts taken, FRAMES_ABORTED {aborts}, releasing AR")
     if taken >= doppler_reads + len(found.gather_bursts):
         errors.append(f"stimulus: {taken} read bursts before the release, so every gather of frame 0 was through")
     state["hold"] = False
@@ -266,12 +242,7 @@ async def test_angle_abort(dut):
                                   for base, header, _, _ in env.lists))
     header_errors, partial_overflow, records = check_aborted_header(env)
     errors += header_errors
-    abort_cycle = starts.cycles[3] if len(starts.cycles) > 3 else None
-    if abort_cycle is None:
-        errors.append(f"{len(starts.cycles)} frame-starts seen, expected 4")
-    else:
-        errors += check_aborted_records(env, records, abort_cycle)
-    starts.stop()
+    errors += check_aborted_records(env, records, abort_cycle)
     errors += check_memory(env, numbers, records)
     read_errors, _ = check_reads(env, numbers)
     errors += read_errors

@@ -4,10 +4,10 @@ from collections import Counter, defaultdict
 
 import cocotb
 
+from abort_env import REG_ABORTED_FRAME, abort_post, aborted_header_errors
 from frame_env import (LIST_BASES, MAX_READ_BURSTS, FrameEnv, check_frames, expected_irq,
                        frame_profile, hold_reads, post_budget, random_targets, scene_events, write_burst_errors)
 from load_env import BUSY_MARGIN, LoadSnapshot, check_gaps, check_window, snapshot, window
-from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
 from top_env import EndFrame, log, report, seed_for
@@ -25,8 +25,12 @@ SETTLE_CYCLES = 30_000
 # Cycles after the abort in which the reader may still offer a burst of the pass
 ABORT_ISSUE_CYCLES = 2
 
-# A long frame of 16 chirp positions, so frames 1 to 3 have twice as many positions as frame 0
+# A long frame of 16 chirp positions
 LONG_FEWER = frame_profile(tx_slots=1, group_chirps=16)
+
+# Frames of 16 tiles, so two of them fit the outstanding writes while their responses are held
+TINY = frame_profile(lane_mask=0x0001, tx_slots=1, bin_count=16, group_chirps=16)
+HELD_RESPONSES = (50_000, 50_000)
 
 # Chirps beyond T x L in the first frame without a slot, chirps played in the second
 UNTAKEN_EXTRA = 5
@@ -56,21 +60,11 @@ def find_header(env, base, number):
 
 
 def check_aborted_header(env, overflow_possible):
-    """Check frame 0's header: aborted, no records, every other field as the model has it."""
+    """Check frame 0's header: aborted, no records, its slot and every other field as the model has it."""
     header, records = find_header(env, LIST_BASES[0], 0)
     if header is None:
         return ["frame 0: no list header written"]
-    seen = fm.unpack_header(header)
-    frame = env.model.frames[0]
-    flags = det.HeaderFlags(aborted=True, dropped_chirps=frame.dropped, fft_overflow=0 in env.range_overflow)
-    expected = fm.unpack_header(det.header(0, 0, 0, flags))
-    if overflow_possible:
-        expected["fft_overflow"] = seen["fft_overflow"]
-    env.progress(f"frame 0 header {header:#x}: {seen}")
-    errors = []
-    changed = {name: (expected[name], seen[name]) for name in seen if seen[name] != expected[name]}
-    if changed:
-        errors.append(f"frame 0 header fields (expected, seen) {changed}")
+    errors, _ = aborted_header_errors(env, 0, ("fft_overflow",) if overflow_possible else ())
     if records:
         errors.append(f"frame 0: {len(records)} records written before its header, first at index {min(records)}")
     return errors
@@ -208,14 +202,17 @@ async def check_abort_counters(env, numbers):
     aborts = await env.read(REG_FRAMES_ABORTED)
     if aborts != 1:
         errors.append(f"FRAMES_ABORTED {aborts}, expected 1")
+    last = await env.read(REG_ABORTED_FRAME)
+    if last != 0:
+        errors.append(f"ABORTED_FRAME {last}, expected 0")
     env.progress("counters " + ", ".join(f"{name} {value}" for name, value in seen.items())
-                 + f", frames_aborted {aborts}, frame 0 Doppler samples {partial}")
+                 + f", frames_aborted {aborts}, aborted_frame {last}, frame 0 Doppler samples {partial}")
     return errors
 
 
 @cocotb.test()
 async def test_abort_mid_doppler(dut):
-    """Frame 0 held in its Doppler pass while frames 1 to 3 arrive: frame 0 aborted, frames 1 and 2 exact."""
+    """Frame 0 held in its Doppler pass while frames 1 and 2 wait, then ABORT_POST: frame 0 aborted, frames 1 and 2 exact."""
     env = FrameEnv(dut, seed_for("frame_abort"))
     await env.reset()
     env.start_watchdog(post_budget(LONG, 4) + SETTLE_CYCLES, "abort mid Doppler")
@@ -229,22 +226,21 @@ async def test_abort_mid_doppler(dut):
                  + ", ".join(f"k {t.k} d {t.d}" for t in targets))
     await env.run(scene_events(env.rng, LONG, targets))
 
-    # Play frames 1 to 3 back to back, with frame 3 expected to find no slot
+    # Play frames 1 and 2 back to back, then abort frame 0
     await env.set_profile(SHORT)
     events = []
-    for number in (1, 2, 3):
+    for number in (1, 2):
         targets = random_targets(env.rng, SHORT, TARGETS, SNR_DB)
-        frame_events = scene_events(env.rng, SHORT, targets)
-        if number == 3:
-            frame_events[0].taken = False
-        events += frame_events
+        events += scene_events(env.rng, SHORT, targets)
         env.progress(f"frame {number}: V {SHORT.channels}, targets " + ", ".join(f"k {t.k} d {t.d}" for t in targets))
     await env.run(events)
+    await abort_post(env)
+    await env.clock_cycles(64)
 
     # Release the reads and let frames 1 and 2 finish
     done = await env.read(fm.REG_FRAMES_DONE)
     aborts = await env.read(REG_FRAMES_ABORTED)
-    env.progress(f"frame 3 played with {len(env.reader.bursts)} read bursts taken, FRAMES_DONE {done}, "
+    env.progress(f"frames 1 and 2 played with {len(env.reader.bursts)} read bursts taken, FRAMES_DONE {done}, "
                  f"FRAMES_ABORTED {aborts}, releasing AR")
     errors = []
     if not env.bus.irq_rises:
@@ -296,30 +292,24 @@ async def test_abort_mid_doppler(dut):
     report(errors, "abort mid Doppler")
 
 
-@cocotb.test()
-async def test_abort_drops_whole_frame(dut):
-    """Frame 3 finds no slot after a frame 0 with fewer chirp positions: every chirp of frame 3 is a NO_BUFFER drop."""
-    env = FrameEnv(dut, seed_for("frame_abort_whole"))
-    await env.reset()
-    env.start_watchdog(post_budget(SHORT, 4) + SETTLE_CYCLES, "abort drops a whole frame")
+async def refusal_setup(env, label):
+    """Hold frame 0 in its Doppler pass and the range write responses of frames 1 and 2, so no slot is free or waiting."""
     await env.start_frames(LONG_FEWER, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
-
-    # Hold frame 0 in its Doppler pass, then play frames 1 to 3 with another profile
     state = {"hold": True}
     env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, HELD_READS, state))
     await env.run(scene_events(env.rng, LONG_FEWER, random_targets(env.rng, LONG_FEWER, TARGETS, SNR_DB)))
-    await env.set_profile(SHORT)
+    await env.set_profile(TINY)
+    env.memory.latency = HELD_RESPONSES
     events = []
-    for number in (1, 2, 3):
-        frame_events = scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB))
-        if number == 3:
-            for event in frame_events[1:]:
-                event.no_buffer = True
-        events += frame_events
-    env.progress(f"frame 0 has {LONG_FEWER.positions} chirp positions, frames 1 to 3 have {SHORT.positions}")
-    await env.run(events)
+    for _ in (1, 2):
+        events += scene_events(env.rng, TINY, random_targets(env.rng, TINY, TARGETS, SNR_DB))
+    env.progress(f"{label}: frame 0 held in its Doppler pass, write responses of frames 1 and 2 held "
+                 f"{HELD_RESPONSES[0]} cycles")
+    return state, events
 
-    # Compare the chirp counters with the model, where frame 3 loses all of its chirps
+
+async def refusal_counters(env, label):
+    """Compare the chirp counters with the model, and expect no abort."""
     errors = []
     seen = await env.read_counters()
     aborts = await env.read(REG_FRAMES_ABORTED)
@@ -327,62 +317,58 @@ async def test_abort_drops_whole_frame(dut):
     for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps"):
         if seen[name] != model[name]:
             errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
-    if aborts != 1:
-        errors.append(f"FRAMES_ABORTED {aborts}, expected 1")
-    env.progress("counters " + ", ".join(f"{name} {seen[name]} (model {model[name]})"
-                                          for name in ("chirps_stored", "chirps_dropped", "drop_cause",
-                                                       "extra_samples", "extra_chirps"))
+    if aborts != 0:
+        errors.append(f"FRAMES_ABORTED {aborts}, expected 0, because no frame waits")
+    env.progress(f"{label}: counters " + ", ".join(f"{name} {seen[name]} (model {model[name]})"
+                                                   for name in ("chirps_stored", "chirps_dropped", "drop_cause",
+                                                                "extra_samples", "extra_chirps"))
                  + f", FRAMES_ABORTED {aborts}")
+    return errors
+
+
+@cocotb.test()
+async def test_refused_whole_frame(dut):
+    """Frame 3 finds no slot while frames 1 and 2 are in range processing: every chirp of frame 3 is a NO_BUFFER drop."""
+    label = "refused frame"
+    env = FrameEnv(dut, seed_for("frame_abort_whole"))
+    await env.reset()
+    env.start_watchdog(post_budget(SHORT, 4) + SETTLE_CYCLES, label)
+    state, events = await refusal_setup(env, label)
+
+    # Give frame 3 more chirps than T x L
+    refused = scene_events(env.rng, TINY, random_targets(env.rng, TINY, TARGETS, SNR_DB))
+    refused += scene_events(env.rng, TINY, [])[1:1 + UNTAKEN_EXTRA]
+    refused[0].taken = False
+    await env.run(events + refused)
+    errors = await refusal_counters(env, label)
     state["hold"] = False
     env.stop_watchdog()
-    report(errors, "abort drops a whole frame")
+    report(errors, label)
 
 
 @cocotb.test()
 async def test_untaken_frame_positions(dut):
     """Frames without a slot: chirps beyond T x L are NO_BUFFER drops, and one cut short counts no missing chirps."""
+    label = "frames without a slot"
     env = FrameEnv(dut, seed_for("frame_abort_untaken"))
     await env.reset()
-    env.start_watchdog(post_budget(SHORT, 5) + SETTLE_CYCLES, "frames without a slot")
-    await env.start_frames(LONG_FEWER, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
-
-    # Hold frame 0 in its Doppler pass while frames 1 and 2 take the other slots
-    state = {"hold": True}
-    env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, HELD_READS, state))
-    await env.run(scene_events(env.rng, LONG_FEWER, random_targets(env.rng, LONG_FEWER, TARGETS, SNR_DB)))
-    await env.set_profile(SHORT)
-    events = []
-    for _ in (1, 2):
-        events += scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB))
+    env.start_watchdog(post_budget(SHORT, 5) + SETTLE_CYCLES, label)
+    state, events = await refusal_setup(env, label)
 
     # Give frame 3 more chirps than T x L and cut frame 4 short with END_FRAME
-    longer = scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB))
-    longer += scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB))[1:1 + UNTAKEN_EXTRA]
-    shorter = scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB))[:1 + UNTAKEN_PLAYED]
+    longer = scene_events(env.rng, TINY, random_targets(env.rng, TINY, TARGETS, SNR_DB))
+    longer += scene_events(env.rng, TINY, random_targets(env.rng, TINY, TARGETS, SNR_DB))[1:1 + UNTAKEN_EXTRA]
+    shorter = scene_events(env.rng, TINY, random_targets(env.rng, TINY, TARGETS, SNR_DB))[:1 + UNTAKEN_PLAYED]
     longer[0].taken = False
     shorter[0].taken = False
     events += longer + shorter + [EndFrame()]
-    env.progress(f"frames 1 to 4 have {SHORT.positions} positions, frame 3 plays {len(longer) - 1} chirps and "
+    env.progress(f"frames 1 to 4 have {TINY.positions} positions, frame 3 plays {len(longer) - 1} chirps and "
                  f"frame 4 {len(shorter) - 1}, neither finds a slot")
     await env.run(events)
-
-    # Compare the chirp counters with the model, and expect frames 0 and 1 aborted
-    errors = []
-    seen = await env.read_counters()
-    aborts = await env.read(REG_FRAMES_ABORTED)
-    model = env.model.counters
-    for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps"):
-        if seen[name] != model[name]:
-            errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
-    if aborts != 2:
-        errors.append(f"FRAMES_ABORTED {aborts}, expected 2")
-    env.progress("counters " + ", ".join(f"{name} {seen[name]} (model {model[name]})"
-                                          for name in ("chirps_stored", "chirps_dropped", "drop_cause",
-                                                       "extra_samples", "extra_chirps"))
-                 + f", FRAMES_ABORTED {aborts}")
+    errors = await refusal_counters(env, label)
     state["hold"] = False
     env.stop_watchdog()
-    report(errors, "frames without a slot")
+    report(errors, label)
 
 
 async def poll_busy(env, cycles):

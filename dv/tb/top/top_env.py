@@ -19,6 +19,7 @@ from cocotbext.axi.constants import AxiBurstType, AxiResp
 from cocotbext.axi.memory import Memory
 
 from attribution import Attribution, Burst
+from mrs_model import abort
 from mrs_model import ingest
 from mrs_model import range_path as rp
 
@@ -33,6 +34,9 @@ AXI_CACHE = 0b0011
 MAX_WRITE_BURSTS = 128
 MAX_LATENCY_CYCLES = 400
 POLL_CYCLES = 256
+
+# Cycles around a frame-start in which a slot seen released may still count as held
+SLOT_MARGIN = 16
 
 # Player record layout, see mrs_top_tb
 DELAY_SHIFT = 12
@@ -234,6 +238,7 @@ class TileMemory(AxiSlaveWrite, Memory):
         self.rng = rng
         self.cycle_signal = cycle_signal
         self.latency = (0, 0)
+        self.slow_addresses = {}
         self.error_addresses = set()
         self.log_entries = []
         self.errors_sent = []
@@ -310,13 +315,14 @@ class TileMemory(AxiSlaveWrite, Memory):
                 data.append(int(w.wdata).to_bytes(AXI_BEAT_BYTES, "little"))
                 if not failing and address + (beat + 1) * AXI_BEAT_BYTES <= self.size:
                     self.write(address + beat * AXI_BEAT_BYTES, data[-1])
-            self.log_entries.append(Burst(address, beats, self._now(), b"".join(data), self.resets, failing))
+            burst = Burst(address, beats, self._now(), b"".join(data), self.resets, failing)
+            self.log_entries.append(burst)
 
             # Queue the response behind the earlier ones
-            low, high = self.latency
+            low, high = self.slow_addresses.get(address, self.latency)
             due = max(self._last_due, self._now() + int(self.rng.integers(low, high + 1)))
             self._last_due = due
-            self._responses.append((due, int(aw.awid), failing, address))
+            self._responses.append((due, int(aw.awid), failing, address, burst))
             self._response_event.set()
 
     async def _respond(self):
@@ -325,7 +331,7 @@ class TileMemory(AxiSlaveWrite, Memory):
                 self._response_event.clear()
                 await self._response_event.wait()
                 continue
-            due, bid, failing, address = self._responses[0]
+            due, bid, failing, address, burst = self._responses[0]
             wait = due - self._now()
             if wait > 0:
                 await Timer(wait * CLOCK_PERIOD_PS, unit="ps")
@@ -337,6 +343,7 @@ class TileMemory(AxiSlaveWrite, Memory):
             b.bresp = AxiResp.SLVERR if failing else AxiResp.OKAY
             await self.b_channel.send(b)
             await self.b_channel.wait()
+            burst.response = self._now()
             self.outstanding -= 1
             if failing:
                 self.errors_sent.append(address)
@@ -394,6 +401,11 @@ class TopEnv:
         self.watchdog = None
         self.player_file = cocotb.plusargs.get("player_file", "player.hex")
         self.frame_starts = []
+        self.known_slots = {}
+        self.waiting_aborts = {}
+        self.slot_choices = {}
+        self.slot_errors = []
+        self._placed = None
         self._owners = (None, None)
         cocotb.start_soon(self._watch_frame_starts())
         cocotb.start_soon(self._forget_frame_starts())
@@ -468,6 +480,9 @@ class TopEnv:
         await self.clock_cycles(cycles)
         self.dut.rst_n.value = 1
         self.model.reset()
+        self.known_slots.clear()
+        self.waiting_aborts.clear()
+        self._placed = None
         await self.clock_cycles(4)
 
     # host port
@@ -575,6 +590,7 @@ class TopEnv:
 
     def expected_image(self, error_tiles=()):
         """Return the expected memory words after every modelled frame."""
+        self.place_frames()
         image = self.fill.copy()
         failed = set(error_tiles)
         for frame in self.model.frames:
@@ -609,11 +625,90 @@ class TopEnv:
         """Return the write bursts since the last reset, in bus order."""
         return [burst for burst in self.memory.log_entries if burst.epoch == self.memory.resets]
 
+    def frame_release(self, frame, writes):
+        """Return the cycle at which a frame was seen done, or None while it is live.
+
+        A frame with post-processing is done at the response of its list
+        header, a range-only frame at the last response of its tiles, and a
+        frame aborted while waiting at the frame-start that took its slot.
+        """
+        number = frame.number
+        if number in self.waiting_aborts:
+            return self.frame_starts[self.waiting_aborts[number]]
+        start = self.frame_starts[number]
+        if frame.profile.post_enable:
+            bases = set(getattr(frame.profile, "list_bases", ()))
+            for burst in writes:
+                if burst.cycle >= start and burst.address in bases and burst.beats == 1 and not burst.failed \
+                        and burst.beat(0) & 0xFFFF_FFFF == number:
+                    return burst.response
+            return None
+        low, high = frame.base, frame.base + frame.profile.cube_bytes()
+        tiles = [burst for burst in writes if burst.cycle >= start and low <= burst.address < high][:len(frame.tiles)]
+        if len(tiles) < len(frame.tiles) or any(burst.response is None for burst in tiles):
+            return None
+        return max((burst.response for burst in tiles), default=start)
+
+    def place_frames(self):
+        """Move every taken frame's range cube to the slot that the rule gives, and number its list base.
+
+        The slot follows from the frame-starts and the releases seen on the bus.
+        When a release falls within SLOT_MARGIN cycles of a frame-start, the
+        first range write after it picks among the slots that the rule allows.
+        known_slots fixes the slot of a frame, and waiting_aborts names the
+        frame-start that aborted a waiting frame.
+        """
+        frames = self.model.frames
+        writes = self.write_log()
+        key = (len(frames), len(self.frame_starts), len(writes), sum(burst.response is not None for burst in writes),
+               tuple(sorted(self.known_slots.items())), tuple(sorted(self.waiting_aborts.items())))
+        if self._placed == key:
+            return False
+        self._placed = key
+        by_number = {frame.number: frame for frame in frames}
+        holders, moved = {}, False
+        self.slot_choices, self.slot_errors = {}, []
+
+        def release(number, slot):
+            return self.frame_release(by_number[number], writes)
+
+        for frame in frames:
+            if not frame.taken or frame.number >= len(self.frame_starts):
+                continue
+            start = self.frame_starts[frame.number]
+            if frame.number in self.known_slots:
+                slot = self.known_slots[frame.number]
+                choice = abort.SlotChoice(frame.number, slot, (slot,))
+            else:
+                choice = abort.choose_slot(frame.number, start, holders, release, SLOT_MARGIN)
+            if choice.ambiguous:
+                regions = {slot: frame.profile.range_cube_bases[slot] for slot in choice.candidates}
+                for burst in writes:
+                    if burst.cycle > start + SLOT_MARGIN:
+                        hits = [slot for slot, base in regions.items()
+                                if base <= burst.address < base + frame.profile.cube_bytes()]
+                        if len(hits) == 1:
+                            choice.slot = hits[0]
+                            break
+            self.slot_choices[frame.number] = choice
+            if choice.slot is None:
+                self.slot_errors.append(f"frame {frame.number}: no free slot at its frame-start (cycle {start}), "
+                                        f"slots {choice.held} held")
+                continue
+            moved |= abort.rebase(frame, frame.profile.range_cube_bases[choice.slot])
+            frame.slot = choice.slot
+            holders[choice.slot] = frame.number
+        for number, index in abort.list_order(frames, set(self.waiting_aborts)).items():
+            by_number[number].list_index = index
+        return moved
+
     def attribution(self) -> Attribution:
         """Give every write burst so far to its frame, computed again only when something was added."""
+        self.place_frames()
         frames = self.model.frames
         writes, reads = self.write_log(), self.read_log()
-        key = (len(frames), frames[0].number if frames else None, len(self.frame_starts), len(writes), len(reads))
+        key = (len(frames), frames[0].number if frames else None, len(self.frame_starts), len(writes), len(reads),
+               self._placed)
         if self._owners[0] != key:
             self._owners = (key, Attribution(frames, self.frame_starts, writes, reads))
         return self._owners[1]
@@ -621,8 +716,9 @@ class TopEnv:
     def owner_errors(self):
         """Return the writes with no owner or with two."""
         owners = self.attribution()
-        self.progress(f"write owners: {owners.summary()}")
-        return [f"owner: {message}" for message in owners.errors]
+        self.progress(f"write owners: {owners.summary()}, slots "
+                      + ", ".join(f"{number}:{choice.slot}" for number, choice in sorted(self.slot_choices.items())))
+        return [f"slot: {message}" for message in self.slot_errors] + [f"owner: {message}" for message in owners.errors]
 
     def range_tile_errors(self):
         """Compare the range tiles given to each frame with the model, tile by tile."""
