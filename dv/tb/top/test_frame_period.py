@@ -4,13 +4,12 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from frame_env import FrameEnv, frame_profile, random_targets, scene_chirps
-from mrs_model import detection as det
+from abort_env import REG_ABORTED_FRAME, REG_FRAMES_ABORTED
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
 from sequence_env import check_sequence, range_regions
-from top_env import CUBE_BASES, ChirpStart, FrameStart, TopEnv, apply_events, report, seed_for
+from top_env import ChirpStart, FrameStart, TopEnv, apply_events, report, seed_for
 
-REG_FRAMES_ABORTED = 0x240
 TARGETS = 2
 SNR_DB = (22.0, 28.0)
 
@@ -95,8 +94,7 @@ class SlotMonitor:
 
     def state(self):
         frames = self.frames
-        return (slot_fields(int(frames.phase_q.value), PHASE_BITS), int(frames.aborted_q.value),
-                slot_fields(int(frames.number_q.value), NUMBER_BITS))
+        return (slot_fields(int(frames.phase_q.value), PHASE_BITS), slot_fields(int(frames.number_q.value), NUMBER_BITS))
 
     async def run(self):
         dut = self.dut
@@ -106,22 +104,24 @@ class SlotMonitor:
             await RisingEdge(dut.clk)
             await ReadOnly()
             cycle = int(dut.cycle_count.value)
-            phases, aborted, numbers = self.state()
+            phases, numbers = self.state()
 
             # Read the outcome of the frame-start of the cycle before
             if start is not None:
                 taken = [slot for slot in range(NUM_SLOTS) if numbers[slot] == start["number"]
                          and phases[slot] == PHASES.index("range")]
+                start["slot"] = taken[0] if len(taken) == 1 else None
                 start["taken"] = bool(taken)
-                start["aborted"] = sorted(numbers[slot] for slot in range(NUM_SLOTS)
-                                          if aborted >> slot & 1 and not start["aborted_before"] >> slot & 1
-                                          and slot not in taken)
+                start["aborted"] = [start["numbers"][slot] for slot in taken
+                                    if start["phases"][slot] != 0 and not start["free"] >> slot & 1]
+                start["granted"] = [slot for slot in range(NUM_SLOTS) if start["phases"][slot] == PHASES.index("wait")
+                                    and numbers[slot] == start["numbers"][slot]
+                                    and phases[slot] == PHASES.index("Doppler")]
                 self.starts.append(start)
                 start = None
             if int(self.frames.start_s1.value):
                 start = {"cycle": cycle, "number": int(self.frames.number_next_q.value),
-                         "free": int(self.frames.free.value), "phases": phases, "aborted_before": aborted,
-                         "numbers": numbers}
+                         "free": int(self.frames.free.value), "phases": phases, "numbers": numbers}
 
             # Note the cycle at which each frame enters each phase
             if previous is not None and (phases, numbers) != previous:
@@ -133,15 +133,29 @@ class SlotMonitor:
             previous = (phases, numbers)
 
     def expected(self, start):
-        """Apply the abort rule to the slots seen at a frame-start: (taken, aborted frame numbers)."""
-        live = [slot for slot in range(NUM_SLOTS) if start["phases"][slot] != 0
-                and not start["aborted_before"] >> slot & 1]
-        if not start["free"]:
-            oldest = min(live, key=lambda slot: start["numbers"][slot], default=None)
-            return False, [] if oldest is None else [start["numbers"][oldest]]
-        held = [start["numbers"][slot] for slot in live if not start["free"] >> slot & 1
-                and start["numbers"][slot] % len(CUBE_BASES) == start["number"] % len(CUBE_BASES)]
-        return True, held
+        """Apply the slot rule to the slots seen at a frame-start: (taken, slot, aborted frame numbers).
+
+        A free slot takes the frame, the lowest first. With none free, the
+        oldest waiting frame whose Doppler pass does not start in the cycle of
+        the decision gives up its slot. With none waiting the frame is not taken.
+        """
+        free = [slot for slot in range(NUM_SLOTS) if start["free"] >> slot & 1]
+        if free:
+            return True, free[0], []
+        waiting = [slot for slot in range(NUM_SLOTS) if start["phases"][slot] == PHASES.index("wait")
+                   and slot not in start["granted"]]
+        if not waiting:
+            return False, None, []
+        oldest = min(waiting, key=lambda slot: start["numbers"][slot])
+        return True, oldest, [start["numbers"][oldest]]
+
+    def place(self, env):
+        """Give the model the slots that the frame-starts took and the waiting frames they aborted."""
+        for start in self.starts:
+            if start["taken"] and start["slot"] is not None:
+                env.known_slots[start["number"]] = start["slot"]
+            for number in start["aborted"]:
+                env.waiting_aborts[number] = start["number"]
 
 
 def post_times(monitor, number):
@@ -210,10 +224,13 @@ async def run_at_period(dut, profile, label, seed_name):
     await wait_idle(env, DRAIN_CYCLES, label)
     task.cancel()
 
+    monitor.place(env)
     errors = await check_sequence(env, profiles, env.attribution())
     for start in monitor.starts:
-        if not start["taken"] or start["aborted"]:
-            errors.append(f"frame {start['number']}: taken {start['taken']}, aborted {start['aborted']}")
+        expected = monitor.expected(start)
+        if not start["taken"] or start["aborted"] or (start["taken"], start["slot"], start["aborted"]) != expected:
+            errors.append(f"frame {start['number']}: taken {start['taken']} in slot {start['slot']}, aborted "
+                          f"{start['aborted']}, the rule gives {expected}")
     for number in range(ABOVE_FRAMES):
         times = post_times(monitor, number)
         if times is None:
@@ -246,26 +263,9 @@ async def test_period_keeps_up_larger(dut):
     await run_at_period(dut, LARGER_PROFILE, "at the period, larger frames", "frame_period_larger")
 
 
-def check_aborted_header(env, number):
-    """Check that an aborted frame wrote its header with bit 49, no record, and the model's other fields."""
-    _, header = find_header(env, number)
-    if header is None:
-        return [f"frame {number}: aborted, but no list header was written"]
-    frame = env.model.frames[number]
-    flags = det.HeaderFlags(aborted=True, dropped_chirps=frame.dropped, fft_overflow=number in env.range_overflow,
-                            blanked=frame.blanked)
-    expected = fm.unpack_header(det.header(number, 0, 0, flags))
-    seen = fm.unpack_header(header)
-
-    # A partial Doppler pass may or may not have clamped
-    expected["fft_overflow"] = seen["fft_overflow"]
-    changed = {name: (expected[name], seen[name]) for name in seen if seen[name] != expected[name]}
-    return [f"frame {number}: aborted header fields (expected, seen) {changed}"] if changed else []
-
-
 @cocotb.test()
 async def test_period_below(dut):
-    """Frames below the shortest period: the slots fill, then the abort rule, completed frames exact."""
+    """Frames below the shortest period: waiting frames give way at a frame-start, the frame in post-processing completes."""
     env = FrameEnv(dut, seed_for("frame_period_below"))
     await env.reset()
     env.start_watchdog(BELOW_FRAMES * BELOW_PERIOD + DRAIN_CYCLES, "period below")
@@ -281,39 +281,44 @@ async def test_period_below(dut):
     if [start["number"] for start in starts] != list(range(BELOW_FRAMES)):
         errors.append(f"frame-starts seen for frames {[start['number'] for start in starts]}")
     for start in starts:
-        taken, aborted = monitor.expected(start)
+        expected = monitor.expected(start)
         live = [(start["numbers"][slot], PHASES[start["phases"][slot]]) for slot in range(NUM_SLOTS)
                 if start["phases"][slot]]
-        env.progress(f"frame {start['number']} at cycle {start['cycle']}: live {live}, taken {start['taken']}, "
-                     f"aborted {start['aborted']}")
-        if (start["taken"], start["aborted"]) != (taken, aborted):
-            errors.append(f"frame {start['number']}: taken {start['taken']} and aborted {start['aborted']}, the "
-                          f"rule gives {taken} and {aborted}")
+        env.progress(f"frame {start['number']} at cycle {start['cycle']}: live {live}, taken {start['taken']} in slot "
+                     f"{start['slot']}, aborted {start['aborted']}")
+        if (start["taken"], start["slot"], start["aborted"]) != expected:
+            errors.append(f"frame {start['number']}: taken {start['taken']} in slot {start['slot']}, aborted "
+                          f"{start['aborted']}, the rule gives {expected}")
 
     # Model the frames with the slots that the block gave them
     for start, events in zip(starts, frames):
         events[0].taken = start["taken"]
     for events in frames:
         apply_events(env.model, events)
+    monitor.place(env)
     taken = [start["number"] for start in starts if start["taken"]]
     untaken = [start["number"] for start in starts if not start["taken"]]
     aborted = sorted(number for start in starts for number in start["aborted"])
     completed = [number for number in taken if number not in aborted]
-    env.progress(f"completed {completed}, aborted {aborted}, not taken {untaken}")
-    if not (completed and aborted and untaken):
-        errors.append("stimulus: the frames should give completed, aborted and untaken frames")
+    env.progress(f"completed {completed}, aborted while waiting {aborted}, not taken {untaken}")
+    if not (completed and aborted):
+        errors.append("stimulus: the frames should give completed frames and frames aborted while waiting")
 
-    # Check the lists of completed frames, the headers of aborted ones and no header for the others
+    # Every frame whose Doppler pass started completes, and the others write no header
+    posted = sorted(number for number, seen in monitor.phases.items() if "Doppler" in seen)
+    if posted != completed:
+        errors.append(f"frames {posted} started a Doppler pass, frames {completed} should complete")
     for number in completed:
         errors += env.check_captured(number)
         if not env.result(number).records:
             errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
-    for number in aborted:
-        errors += check_aborted_header(env, number)
-    for number in untaken:
+        if fm.unpack_header(env.result(number).header)["aborted"]:
+            errors.append(f"frame {number}: the model header is aborted")
+    for number in aborted + untaken:
         if find_header(env, number)[1] is not None:
-            errors.append(f"frame {number} was not taken but wrote a list header")
+            errors.append(f"frame {number} was aborted while waiting or not taken, but wrote a list header")
     errors += check_range_cubes(env, [PERIOD_PROFILE])
+    errors += [f"slot: {message}" for message in env.slot_errors]
 
     # Check the counters and the interrupts
     seen = await env.read_counters()
@@ -321,16 +326,19 @@ async def test_period_below(dut):
     for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps", "config_errors"):
         if seen[name] != model[name]:
             errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
-    if seen["frames_done"] != len(taken):
-        errors.append(f"FRAMES_DONE {seen['frames_done']}, expected {len(taken)}, one per frame taken")
+    if seen["frames_done"] != len(completed):
+        errors.append(f"FRAMES_DONE {seen['frames_done']}, expected {len(completed)}, one per completed frame")
     frames_aborted = await env.read(REG_FRAMES_ABORTED)
+    last_aborted = await env.read(REG_ABORTED_FRAME)
     if frames_aborted != len(aborted):
         errors.append(f"FRAMES_ABORTED {frames_aborted}, expected {len(aborted)}")
+    if aborted and last_aborted != aborted[-1]:
+        errors.append(f"ABORTED_FRAME {last_aborted}, expected {aborted[-1]}")
     status = await env.read(rp.REG_IRQ_STATUS)
-    wanted = rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN | rp.IRQ_CHIRP_DROP
+    wanted = rp.IRQ_FRAME_DONE | (rp.IRQ_FRAME_OVERRUN if aborted else 0) | (rp.IRQ_CHIRP_DROP if untaken else 0)
     if status & wanted != wanted:
         errors.append(f"IRQ_STATUS {status:#x} lacks {wanted:#x}")
-    env.progress(f"FRAMES_DONE {seen['frames_done']}, FRAMES_ABORTED {frames_aborted}, CHIRPS_DROPPED "
-                 f"{seen['chirps_dropped']}, DROP_CAUSE {seen['drop_cause']:#x}, IRQ_STATUS {status:#x}")
+    env.progress(f"FRAMES_DONE {seen['frames_done']}, FRAMES_ABORTED {frames_aborted}, ABORTED_FRAME {last_aborted}, "
+                 f"CHIRPS_DROPPED {seen['chirps_dropped']}, DROP_CAUSE {seen['drop_cause']:#x}, IRQ_STATUS {status:#x}")
     env.stop_watchdog()
     report(errors, "period below")
