@@ -193,10 +193,12 @@ Test plan
        one count, CHIRP_DROP; no blanked sample of a dropped chirp counted
      - ``test_drop_causes``
      - passing
-   * - A frame that finds no descriptor slot loses every chirp as
-       NO_BUFFER, with more and with fewer chirps than T x L
-     - ``test_frame_abort``, ``test_angle_abort``
-     - passing
+   * - A frame that finds no descriptor slot, because one frame is in
+       post-processing and two are in range processing with their write
+       responses held, loses every chirp as NO_BUFFER with more and with
+       fewer chirps than T x L, and no frame is aborted
+     - ``test_frame_abort``
+     - not yet run on the RTL of the slot rule
    * - Registers read from the interface chapter: reset values, access
        types, ones and zeros, reserved bits, PSLVERR cases, W1C, W1S and WC,
        agreement of the register header
@@ -254,12 +256,14 @@ Test plan
        acceptance``)
      - passing
    * - Frames at the shortest frame period of two profiles all complete
-       exact with no wait of a period; frames below it: every frame-start
-       against the slot and range-cube abort rules, completed frames exact,
-       aborted frames' headers and counts, untaken frames' chirps as
-       NO_BUFFER drops
+       exact in the lowest free slots with no wait of a period; frames below
+       it: every frame-start against the slot rule (lowest free slot, else
+       the oldest waiting frame aborted, else not taken), every frame whose
+       Doppler pass started completes exact, frames aborted while waiting
+       and untaken frames write no header, ``FRAMES_ABORTED`` and
+       ``ABORTED_FRAME``
      - ``test_frame_period``
-     - passing
+     - not yet run on the RTL of the slot rule
    * - Interference blanking: burst lengths, single and all lanes, chirp
        edges, overlapping ramps, threshold changed by commit, header bit 55
        and count, scene with bursts, dropped chirps with bursts counting
@@ -339,17 +343,28 @@ Test plan
    * - AXI read error while chirps keep coming
      - ``test_frame_read_error``
      - passing
-   * - Abort in mid Doppler pass, the next frames exact, no read burst of the
-       aborted pass issued after the abort; both pipelines ending a Doppler
-       block together, Doppler input and frame busy cycles within 5 %
+   * - ``ABORT_POST`` in mid Doppler pass while two frames wait, the waiting
+       frames exact, no read burst of the aborted pass issued after the
+       abort; both pipelines ending a Doppler block together, Doppler input
+       and frame busy cycles within 5 %
      - ``test_frame_abort``
-     - passing
-   * - Abort while a Doppler transform of the aborted frame is offered and
-       waits behind range transforms: it starts and is dropped, no other
-       transform of the pass starts, no busy cycle is counted for it, the
-       next frames exact
+     - not yet run on the RTL with ``ABORT_POST``
+   * - ``ABORT_POST`` while a Doppler transform of the aborted frame is
+       offered and waits behind range transforms: it starts and is dropped,
+       no other transform of the pass starts, no busy cycle is counted for
+       it, the next frames exact
      - ``test_abort_offer``
-     - passing
+     - not yet run on the RTL with ``ABORT_POST``
+   * - ``ABORT_POST`` in the Doppler pass with a frame waiting, in the CFAR
+       and peak pass with records in flight, and in the angle pass: header
+       with bit 49, count 0 and the slot, only a prefix of the list and exact
+       range-Doppler beats before it, nothing after it, ``FRAMES_ABORTED``,
+       ``ABORTED_FRAME``, FRAME_OVERRUN at the command and FRAME_DONE after
+       the header's response, the waiting and the next frames exact.
+       ``ABORT_POST`` while a header waits for its response, with no frame
+       live and during range processing: no effect, nothing counted
+     - ``test_abort_command``
+     - not yet run on the RTL with ``ABORT_POST``
    * - Cube writer at its limit of 128 write bursts outstanding under 1,400
        to 1,600 cycles of B latency, never more, range cube exact
      - ``test_write_limit``
@@ -392,9 +407,10 @@ Test plan
    * - AXI read error during the angle gathers
      - ``test_angle_read_error``
      - passing
-   * - Abort in the angle pass, later frames exact
+   * - ``ABORT_POST`` in the angle pass while two frames wait, at most one
+       record after the command, the waiting frames exact
      - ``test_angle_abort``
-     - passing
+     - not yet run on the RTL with ``ABORT_POST``
    * - A 256-point azimuth transform of 192 channels clamps at 24 bits
        (header bit 54, ``FFT_OVERFLOWS``, its interrupt); azimuth and
        elevation outputs clamp at 16 bits, counted in
@@ -440,7 +456,7 @@ f-th frame-start after reset, and the testbench records the cycle of each
      - Bytes
      - Live
    * - Range cube
-     - K x V x L x 4 from ``RANGE_CUBE_BASE_0`` to ``_2`` by f mod 3
+     - K x V x L x 4 from ``RANGE_CUBE_BASE_s`` of the slot s that f took
      - from the frame-start of f to the frame-start of the next taken frame
        whose range cube overlaps it
    * - Range-Doppler cube
@@ -448,8 +464,18 @@ f-th frame-start after reset, and the testbench records the cycle of each
      - from the first read of the Doppler pass of f, up to and including the
        list header of f
    * - Detection list
-     - 4,097 x 32 from ``LIST_BASE_0`` or ``_1`` by f mod 2
+     - 4,097 x 32 from ``LIST_BASE_0`` or ``_1``, alternating over the frames
+       that start a Doppler pass
      - as the range-Doppler cube
+
+The slot of a frame follows the slot rule of the interface chapter from what
+the bus shows. A frame with post-processing is done at the write response of
+its list header, found by its frame number, and a range-only frame at the
+last response of its range tiles. A frame takes the lowest slot that is free
+at its frame-start. When a release falls within 16 cycles of a frame-start,
+either outcome is allowed, and the first range write after the frame-start
+picks between them. Tests that see the slots inside the sequencer give the
+slots and the waiting frames that were aborted to the testbench directly.
 
 The live spans follow the frame flow of the design chapter. A Doppler pass
 reads only after the responses of all range tiles of its frame, one frame at
