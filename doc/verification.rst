@@ -480,9 +480,8 @@ slots and the waiting frames that were aborted to the testbench directly.
 The live spans follow the frame flow of the design chapter. A Doppler pass
 reads only after the responses of all range tiles of its frame, one frame at
 a time is in post-processing, and the list header is the last write of a
-frame. A frame that was aborted before its Doppler pass has never read, so it
-owns only the first header at its list base after its frame-start that no
-other frame owns.
+frame. A frame that was aborted while waiting has never read, so it owns
+nothing beyond its range cube, and a header at its list base has no owner.
 
 A write that lies in no live region or in two, and a burst that runs past the
 end of its region, fail every test that checks the memory or the write

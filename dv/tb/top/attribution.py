@@ -114,7 +114,7 @@ class Attribution:
     frame takes the cube. The range-Doppler cube and list regions of a frame
     with post-processing are live from the first read of its Doppler pass up
     to and including its list header. A frame whose Doppler pass never read
-    (aborted before it) owns only a header at its list base.
+    (aborted while waiting) owns nothing beyond its range cube.
     """
 
     def __init__(self, frames, starts, writes, reads=()):
@@ -191,15 +191,6 @@ class Attribution:
                 shared.append((burst, owners))
             else:
                 unowned.append((index, burst))
-
-        # Give a frame without a Doppler read the first free header at its list base
-        for number, base, opened in self.readless:
-            for position, (index, burst) in enumerate(unowned):
-                if burst.address == base and burst.cycle >= opened and not burst.failed:
-                    self.owned[number][LIST].append((index, burst))
-                    self.headers[number] = burst
-                    del unowned[position]
-                    break
 
         self.unowned = unowned
         for index, burst in unowned[:MAX_LISTED]:
