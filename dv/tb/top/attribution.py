@@ -27,6 +27,7 @@ class Burst(tuple):
         burst.data = data
         burst.epoch = epoch
         burst.failed = failed
+        burst.response = None
         return burst
 
     @property
@@ -79,6 +80,14 @@ def list_base(profile, number):
     return tuple(getattr(profile, "list_bases", (0, 0)))[number % fm.LIST_BASES]
 
 
+def frame_list_base(frame):
+    """Return a frame's list base, from its place in the order of Doppler starts when that is known."""
+    index = getattr(frame, "list_index", None)
+    if index is None:
+        return list_base(frame.profile, frame.number)
+    return tuple(getattr(frame.profile, "list_bases", (0, 0)))[index]
+
+
 def sweep(regions, bursts):
     """Yield each burst with its log index and the regions that hold it.
 
@@ -105,7 +114,7 @@ class Attribution:
     frame takes the cube. The range-Doppler cube and list regions of a frame
     with post-processing are live from the first read of its Doppler pass up
     to and including its list header. A frame whose Doppler pass never read
-    (aborted before it) owns only a header at its list base.
+    (aborted while waiting) owns nothing beyond its range cube.
     """
 
     def __init__(self, frames, starts, writes, reads=()):
@@ -143,7 +152,7 @@ class Attribution:
                 first_reads.setdefault(region.number, burst.cycle)
 
         # Open each post-processing frame's regions at that read, and close them after its header
-        bases = {list_base(self.frames[number].profile, number) for number in ranges}
+        bases = {frame_list_base(self.frames[number]) for number in ranges}
         at_base = defaultdict(list)
         for index, burst in enumerate(writes):
             if burst.address in bases:
@@ -152,7 +161,7 @@ class Attribution:
             profile = self.frames[number].profile
             if not profile.post_enable:
                 continue
-            base = list_base(profile, number)
+            base = frame_list_base(self.frames[number])
             first = first_reads.get(number)
             if first is None:
                 self.readless.append((number, base, ranges[number].opened))
@@ -182,15 +191,6 @@ class Attribution:
                 shared.append((burst, owners))
             else:
                 unowned.append((index, burst))
-
-        # Give a frame without a Doppler read the first free header at its list base
-        for number, base, opened in self.readless:
-            for position, (index, burst) in enumerate(unowned):
-                if burst.address == base and burst.cycle >= opened and not burst.failed:
-                    self.owned[number][LIST].append((index, burst))
-                    self.headers[number] = burst
-                    del unowned[position]
-                    break
 
         self.unowned = unowned
         for index, burst in unowned[:MAX_LISTED]:
@@ -261,6 +261,5 @@ class Attribution:
         header = self.headers.get(number)
         for burst in self.bursts(number, LIST):
             if burst is not header and not burst.failed:
-                records[(burst.address - list_base(self.frames[number].profile, number)) // fm.BEAT_BYTES - 1] = \
-                    burst.beat(0)
+                records[(burst.address - frame_list_base(self.frames[number])) // fm.BEAT_BYTES - 1] = burst.beat(0)
         return header, records
