@@ -232,12 +232,12 @@ and were not part of a separate review of those additions.
        during the live frame's Doppler pass without aborting it. Found by
        reading the sequencer against the abort rule.
      - high
-     - At a frame-start that is taken, a live frame with the same range cube
-       is aborted, as the interface chapter requires.
-     - ``make test``: ``test_period_below`` in ``test_frame_period`` checks
-       every frame-start against the rule (frame 5 aborts frame 2 by its
-       cube in that run) and every completed frame exact. A copy of the RTL
-       without the cube abort fails it at frames 5 and 8.
+     - Each descriptor slot now owns one range cube, so a taken frame never
+       shares a cube with a live frame. This replaces the earlier fix, which
+       aborted the live frame that held the cube.
+     - ``make test``: ``test_period_below`` in ``test_frame_period`` and
+       ``test_overload_below`` in ``test_overload`` check every frame's range
+       cube at its slot's base
    * - The specification gave no shortest frame period, and frames of a few
        thousand cycles queued behind post-processing until frames were
        aborted.
@@ -265,3 +265,76 @@ and were not part of a separate review of those additions.
      - ``make test``: ``test_drop_causes``, ``test_blanking`` (short, spacing
        and TX-slot drops with bursts), ``test_short_chirp_counts`` in
        ``test_ingest``
+
+Review of the overload rule
+---------------------------
+
+The rule that replaced "abort the oldest frame and refuse the new one" was
+reviewed once against the requirements and the plan, by a reviewer who had no
+part in it. The rows below are its findings. The design carries every fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R = 8, T = 1, L = 16, N = K = 16 at a 2,400-cycle frame period. A
+       frame's range tail, about 5,200 cycles after its last chirp, outlasts
+       two frame periods. Aborting the oldest frame whose input had ended
+       killed every frame before its Doppler pass, so none completed.
+     - high
+     - Only a waiting frame (every range transform out of the pipelines,
+       every range write response back, Doppler pass not started) can be
+       aborted. With no waiting frame the new frame is refused, and the
+       design chapter gives the minimum frame period at which that cannot
+       happen.
+     - ``make test``: ``test_overload_below`` in ``test_overload`` (each
+       frame-start as the rule says, post-processing keeps completing
+       frames) and ``test_period_below`` in ``test_frame_period``
+   * - A frame whose input ends in the frame-start cycle, with 64 transforms
+       still queued, was taken as the victim. The new frame took its slot, so
+       the old frame's queued jobs and tiles were issued, addressed and
+       counted as the new frame's.
+     - high
+     - The victim must have nothing queued or in flight, so a slot changes
+       hands only when it is empty.
+     - ``make test``: ``test_end_sweep`` in ``test_overload_sweep``
+       (frame-start swept over the cycle a frame's last chirp ends, every
+       tile in its own frame's cube)
+   * - A range-only frame whose tiles had all landed counted as waiting, was
+       aborted at every frame-start, never raised FRAME_DONE, and wrote an
+       aborted header to an unprogrammed list base at address 0.
+     - high
+     - A range-only frame is never waiting. It is done when its last range
+       write response returns.
+     - ``make test``: ``test_overload_range_only`` in ``test_overload``
+       (every frame done, no header written)
+   * - Lists alternated by frame-number parity. With every other frame
+       aborted, frames 0, 2 and 4 all wrote list 0 and overwrote the newest
+       complete list before the host could read it.
+     - medium
+     - The list base alternates for each frame that starts its Doppler pass.
+       A frame aborted while waiting writes no list or header, is counted,
+       and its number is held in ``ABORTED_FRAME``.
+     - ``make test``: ``test_overload_back_to_back`` and
+       ``test_overload_middle`` in ``test_overload`` (completed lists in
+       alternate bases, aborted frames without a header)
+   * - A frame-start in the cycle a Doppler pass is granted saw that frame as
+       waiting, aborted it, and gave its slot to the new frame while the
+       Doppler reader started reads through that slot.
+     - medium
+     - A Doppler grant in the frame-start cycle counts as started, so that
+       frame is not waiting.
+     - ``make test``: ``test_grant_sweep`` in ``test_overload_sweep``
+       (frame-start swept over the Doppler grant, no frame whose reads were
+       issued is aborted)
+
+With frame-starts no longer aborting a frame in post-processing, the abort of
+a frame in post-processing is a host command (``CTRL.ABORT_POST``), so the
+recovery path is kept. ``test_abort_command`` runs it in each phase, and
+``test_frame_abort``, ``test_abort_offer`` and ``test_angle_abort`` use it to
+reach the abort paths of the Doppler reader, NCI, CFAR, peak grouping and
+angle unit.
