@@ -20,6 +20,7 @@ module mrs_detect_tb
 
     // Sequencer commands
     input logic [FrameIdWidth-1:0] post_frame,
+    input logic [FrameIdWidth-1:0] peak_frame,
     input logic cfar_start,
 
     // Doppler outputs of pipeline 0
@@ -180,7 +181,7 @@ module mrs_detect_tb
       .cfar_pk_ready(cell_ready),
       .cfar_pk_cell(cfar_pk_cell),
       .seq_frames(seq_frames),
-      .seq_pk_frame(post_frame),
+      .seq_pk_frame(peak_frame),
       .pk_ang_valid(record_valid),
       .pk_ang_ready(record_ready),
       .pk_ang_record(record_data),

@@ -19,6 +19,9 @@ TAIL_CYCLES = 32
 # Give up when nothing moves for this many cycles
 WATCHDOG_CYCLES = 4000
 
+# Cycles a cell of the next frame waits at the peak grouping before records are taken again
+HOLD_CYCLES = 24
+
 CA = det.MODE_CELL_AVERAGE
 OS = det.MODE_ORDERED_STATISTIC
 
@@ -214,6 +217,29 @@ def grid_scene(label, profile, slot):
     return Scene(label, profile, slot, doppler_i, doppler_q)
 
 
+@dataclass
+class FrameRun:
+    """What the ports showed for one frame of a run."""
+
+    scene: Scene
+    cells: list = field(default_factory=list)
+    records: list = field(default_factory=list)
+    frames: set = field(default_factory=set)
+    map_writes_start: int = 0
+    map_writes: int = 0
+    input_done_cycle: int = None
+    start_cycle: int = None
+    cfar_done_cycle: int = None
+    done_cycle: int = None
+    peak_result: tuple = None
+    held: int = 0
+    taken_after_hold: bool = False
+
+    @property
+    def cells_expected(self):
+        return self.scene.profile.bins * self.scene.profile.loops
+
+
 # ---------------------------------------------------------------------------
 # Environment
 
@@ -245,6 +271,7 @@ class DetectEnv:
     def idle_inputs(self):
         dut = self.dut
         dut.post_frame.value = 0
+        dut.peak_frame.value = 0
         dut.cfar_start.value = 0
         dut.record_ready.value = 0
         for pipeline in (0, 1):
@@ -265,75 +292,104 @@ class DetectEnv:
 
     async def run(self, scene: Scene, record_ready=1.0, input_rate=1.0):
         """Feed one frame, start the CFAR and collect the cells and records."""
+        runs = await self.run_frames([scene], record_ready, input_rate)
+        return runs[0]
+
+    async def run_frames(self, scenes, record_ready=1.0, input_rate=1.0, hold=0):
+        """Run frames one after the other and check each against the model.
+
+        The next frame is fed once the peak grouping has taken the last cell of
+        the one before. With hold set, records are refused from then on until
+        the next frame's first cell has waited that many cycles at the peak
+        grouping, which is still busy with the list of the frame before.
+        """
         dut = self.dut
         rng = self.rng
-        profile = scene.profile
-        cells_expected = profile.bins * profile.loops
-        assert scene.cells, "expected cell list is empty"
-        assert scene.records, "expected record list is empty"
-        self.log.info(
-            "%s: K %d, L %d, V %d, slot %d, mode %s, Doppler CFAR %s, %d peaks, %d records expected",
-            scene.label,
-            profile.bins,
-            profile.loops,
-            profile.channels,
-            scene.slot,
-            "OS" if profile.settings.mode == OS else "CA",
-            "on" if profile.settings.doppler_enable else "off",
-            len(scene.result.peaks),
-            len(scene.records),
-        )
+        runs = [FrameRun(scene) for scene in scenes]
+        for scene in scenes:
+            assert scene.cells, f"{scene.label}: expected cell list is empty"
+            assert scene.records, f"{scene.label}: expected record list is empty"
+            profile = scene.profile
+            self.log.info(
+                "%s: K %d, L %d, V %d, slot %d, mode %s, Doppler CFAR %s, %d peaks, %d records expected",
+                scene.label,
+                profile.bins,
+                profile.loops,
+                profile.channels,
+                scene.slot,
+                "OS" if profile.settings.mode == OS else "CA",
+                "on" if profile.settings.doppler_enable else "off",
+                len(scene.result.peaks),
+                len(scene.records),
+            )
 
-        # name the frame in post-processing
+        # give every frame its slot, the others keep the decoy
         self.profiles = [DECOY] * NUM_SLOTS
-        self.profiles[scene.slot] = profile
+        for scene in scenes:
+            assert self.profiles[scene.slot] in (DECOY, scene.profile), f"{scene.label}: slot {scene.slot} taken"
+            self.profiles[scene.slot] = scene.profile
         self.write_slots()
-        dut.post_frame.value = scene.slot
-        await RisingEdge(dut.clk)
-
-        # lay out both pipeline streams
-        size_code = profile.loops.bit_length() - 1
-        streams = [scene.pipeline_samples(pipeline) for pipeline in (0, 1)]
-        position = [0, 0]
-        shown = [False, False]
         ports = [
             {name: getattr(dut, f"route{p}_{name}") for name in ("valid", "ready", "i", "q", "channel", "index", "bin", "first", "last")}
             for p in (0, 1)
         ]
-        for pipeline in (0, 1):
-            getattr(dut, f"route{pipeline}_frame").value = scene.slot
-            getattr(dut, f"route{pipeline}_size").value = size_code
 
-        map_writes_start = self.counter("map_write_count")
         cfar_done_start = self.counter("cfar_done_count")
         peak_done_start = self.counter("peak_done_count")
-        cells = []
-        records = []
-        frames = set()
         errors = []
+        feed = -1
+        feed_cycle = 0
+        streams = [[], []]
+        position = [0, 0]
+        shown = [False, False]
+        cell_frame = 0
+        cfar_frame = 0
+        record_frame = 0
         held_record = None
+        refused = False
+        holding = False
         cycle = 0
         idle = 0
+        ready_now = 1
 
         # The CFAR's Doppler pass reads K x (L + 2 x (GUARD + TRAIN)) cells and shows nothing
         # on the watched ports, so the stall limit covers it
-        window = scene.profile.settings.doppler_window
-        doppler_reads = scene.profile.bins * (scene.profile.loops + 2 * (window.guard + window.train))
+        doppler_reads = 0
+        for scene in scenes:
+            window = scene.profile.settings.doppler_window
+            doppler_reads = max(doppler_reads, scene.profile.bins * (scene.profile.loops + 2 * (window.guard + window.train)))
         idle_limit = WATCHDOG_CYCLES + doppler_reads
-        started = False
-        start_cycle = None
-        done_cycle = None
-        peak_result = None
-        input_done_cycle = None
-        report_step = max(cells_expected // 4, 1)
-        ready_now = 1
 
         while True:
-            # present the next sample of each pipeline
+            # feed the next frame once the CFAR has read the map of the one before
+            if feed + 1 < len(runs) and (feed < 0 or runs[feed].cfar_done_cycle is not None):
+                feed += 1
+                feed_cycle = cycle
+                run = runs[feed]
+                scene = run.scene
+                dut.post_frame.value = scene.slot
+                for pipeline in (0, 1):
+                    getattr(dut, f"route{pipeline}_frame").value = scene.slot
+                    getattr(dut, f"route{pipeline}_size").value = scene.profile.loops.bit_length() - 1
+                streams = [scene.pipeline_samples(pipeline) for pipeline in (0, 1)]
+                position = [0, 0]
+                shown = [False, False]
+                run.map_writes_start = self.counter("map_write_count")
+                if feed:
+                    runs[feed - 1].map_writes = run.map_writes_start - runs[feed - 1].map_writes_start
+                self.log.info("%s: Doppler samples start at cycle %d", scene.label, cycle)
+            run = runs[feed]
+            scene = run.scene
+            profile = scene.profile
+
+            # keep the peak grouping on the frame whose list it sends until its pk_seq_done
+            dut.peak_frame.value = runs[min(record_frame, len(runs) - 1)].scene.slot
+
+            # present the next sample of each pipeline, a cycle after the frame is named
             for pipeline in (0, 1):
                 order = streams[pipeline]
                 port = ports[pipeline]
-                if position[pipeline] < len(order) and (shown[pipeline] or rng.random() < input_rate):
+                if cycle > feed_cycle and position[pipeline] < len(order) and (shown[pipeline] or rng.random() < input_rate):
                     if not shown[pipeline]:
                         k, v, d = order[position[pipeline]]
                         port["i"].value = int(scene.doppler_i[k, v, d]) & SAMPLE_MASK
@@ -349,15 +405,14 @@ class DetectEnv:
                     port["valid"].value = 0
 
             # start the CFAR once the whole map is written
-            map_writes = self.counter("map_write_count") - map_writes_start
-            if not started and map_writes >= cells_expected and input_done_cycle is not None:
+            map_writes = self.counter("map_write_count") - run.map_writes_start
+            if run.start_cycle is None and map_writes >= run.cells_expected and run.input_done_cycle is not None:
                 dut.cfar_start.value = 1
-                started = True
-                start_cycle = cycle
+                run.start_cycle = cycle
                 self.log.info("%s: map written (%d cells) by cycle %d, CFAR started", scene.label, map_writes, cycle)
             else:
                 dut.cfar_start.value = 0
-            ready_now = int(rng.random() < record_ready)
+            ready_now = 0 if holding else int(rng.random() < record_ready)
             dut.record_ready.value = ready_now
 
             await ReadOnly()
@@ -370,13 +425,17 @@ class DetectEnv:
                     position[pipeline] += 1
                     shown[pipeline] = False
                     moved = True
-            if input_done_cycle is None and position[0] == len(streams[0]) and position[1] == len(streams[1]):
-                input_done_cycle = cycle
+            if run.input_done_cycle is None and position[0] == len(streams[0]) and position[1] == len(streams[1]):
+                run.input_done_cycle = cycle
                 self.log.info("%s: %d Doppler samples taken by cycle %d", scene.label, sum(position), cycle)
 
-            # cells between the CFAR and the peak grouping
-            if int(dut.cell_valid.value) and int(dut.cell_ready.value):
-                cells.append(
+            # cells between the CFAR and the peak grouping, and cells the peak grouping refuses
+            if int(dut.cell_valid.value) and cell_frame >= len(runs):
+                errors.append(f"cell offered after the last cell of the last frame at cycle {cycle}")
+            elif int(dut.cell_valid.value) and int(dut.cell_ready.value):
+                taker = runs[cell_frame]
+                taker.taken_after_hold |= refused
+                taker.cells.append(
                     (
                         int(dut.cell_k.value),
                         int(dut.cell_d.value),
@@ -387,8 +446,24 @@ class DetectEnv:
                     )
                 )
                 moved = True
-                if len(cells) % report_step == 0:
-                    self.log.info("%s: %d of %d cells at cycle %d", scene.label, len(cells), cells_expected, cycle)
+                refused = False
+                expected = taker.cells_expected
+                if len(taker.cells) % max(expected // 4, 1) == 0:
+                    self.log.info("%s: %d of %d cells at cycle %d", taker.scene.label, len(taker.cells), expected, cycle)
+                if taker.cells[-1][5]:
+                    cell_frame += 1
+                    holding = hold > 0 and cell_frame < len(runs)
+            elif int(dut.cell_valid.value):
+                waiter = runs[cell_frame]
+                if not refused:
+                    self.log.info("%s: cell refused by the peak grouping at cycle %d", waiter.scene.label, cycle)
+                waiter.held += 1
+                refused = True
+                if holding and waiter.held >= hold:
+                    holding = False
+                    self.log.info("%s: records taken again after %d held cycles", waiter.scene.label, waiter.held)
+            else:
+                refused = False
 
             # records, which must hold while not taken
             if int(dut.record_valid.value):
@@ -396,25 +471,38 @@ class DetectEnv:
                 if held_record is not None and word != held_record:
                     errors.append(f"record changed while held at cycle {cycle}")
                 if ready_now:
-                    records.append(word)
-                    frames.add(int(dut.record_frame.value))
+                    if record_frame < len(runs):
+                        runs[record_frame].records.append(word)
+                        runs[record_frame].frames.add(int(dut.record_frame.value))
+                    else:
+                        errors.append(f"record sent after the last pk_seq_done at cycle {cycle}")
                     held_record = None
                     moved = True
-                    if done_cycle is not None:
-                        errors.append(f"record {len(records) - 1} sent after pk_seq_done")
                 else:
                     held_record = word
             elif held_record is not None:
                 errors.append(f"record valid dropped while held at cycle {cycle}")
                 held_record = None
 
-            # completion
-            if int(dut.peak_done.value) and done_cycle is None:
-                done_cycle = cycle
-                peak_result = (int(dut.peak_count.value), int(dut.peak_overflow.value), len(records))
-                self.log.info("%s: pk_seq_done at cycle %d with %d records", scene.label, cycle, len(records))
+            # completion of the CFAR and of the peak grouping
+            if int(dut.cfar_done.value):
+                if cfar_frame < len(runs):
+                    runs[cfar_frame].cfar_done_cycle = cycle
+                else:
+                    errors.append(f"cfar_seq_done after the last frame at cycle {cycle}")
+                cfar_frame += 1
                 moved = True
-            if self.counter("map_write_count") - map_writes_start != map_writes:
+            if int(dut.peak_done.value):
+                if record_frame < len(runs):
+                    finished = runs[record_frame]
+                    finished.done_cycle = cycle
+                    finished.peak_result = (int(dut.peak_count.value), int(dut.peak_overflow.value), len(finished.records))
+                    self.log.info("%s: pk_seq_done at cycle %d with %d records", finished.scene.label, cycle, len(finished.records))
+                else:
+                    errors.append(f"pk_seq_done after the last frame at cycle {cycle}")
+                record_frame += 1
+                moved = True
+            if self.counter("map_write_count") - run.map_writes_start != map_writes:
                 moved = True
 
             await RisingEdge(dut.clk)
@@ -424,47 +512,59 @@ class DetectEnv:
                 raise AssertionError(
                     f"{scene.label}: watchdog, nothing moved for {idle_limit} cycles at cycle {cycle}: "
                     f"inputs {position} of {[len(s) for s in streams]}, map writes {map_writes}, "
-                    f"started {started}, cells {len(cells)}, records {len(records)}"
+                    f"started {run.start_cycle is not None}, cells {[len(r.cells) for r in runs]}, "
+                    f"records {[len(r.records) for r in runs]}"
                 )
-            if done_cycle is not None and cycle - done_cycle > TAIL_CYCLES:
+            last = runs[-1]
+            if last.done_cycle is not None and cycle - last.done_cycle > TAIL_CYCLES:
                 break
 
         for pipeline in (0, 1):
             ports[pipeline]["valid"].value = 0
         dut.record_ready.value = 0
+        runs[-1].map_writes = self.counter("map_write_count") - runs[-1].map_writes_start
 
         # completion counts
-        map_writes = self.counter("map_write_count") - map_writes_start
-        if map_writes != cells_expected:
-            errors.append(f"nci_seq_map_writes counted {map_writes}, expected K x L = {cells_expected}")
         cfar_done = self.counter("cfar_done_count") - cfar_done_start
         peak_done = self.counter("peak_done_count") - peak_done_start
-        if cfar_done != 1 or peak_done != 1:
-            errors.append(f"cfar_seq_done pulsed {cfar_done} times and pk_seq_done {peak_done} times, expected 1 each")
-        count, overflow, sent = peak_result
-        if count != len(scene.records):
-            errors.append(f"pk_seq_count {count}, expected {len(scene.records)}")
-        if overflow != scene.result.overflow:
-            errors.append(f"pk_seq_overflow {overflow}, expected {scene.result.overflow}")
-        if sent != len(scene.records):
-            errors.append(f"{sent} records sent by pk_seq_done, expected {len(scene.records)}")
-        if frames - {scene.slot}:
-            errors.append(f"pk_ang_frame showed {sorted(frames)}, expected {scene.slot}")
-        self.log.info(
-            "%s: CFAR ran %d cycles for %d cells, %d records",
-            scene.label,
-            done_cycle - start_cycle,
-            len(cells),
-            len(records),
-        )
+        if cfar_done != len(runs) or peak_done != len(runs):
+            errors.append(
+                f"cfar_seq_done pulsed {cfar_done} times and pk_seq_done {peak_done} times, expected {len(runs)} each"
+            )
+        for run in runs:
+            scene = run.scene
+            problems = []
+            if run.map_writes != run.cells_expected:
+                problems.append(f"nci_seq_map_writes counted {run.map_writes}, expected K x L = {run.cells_expected}")
+            count, overflow, sent = run.peak_result
+            if count != len(scene.records):
+                problems.append(f"pk_seq_count {count}, expected {len(scene.records)}")
+            if overflow != scene.result.overflow:
+                problems.append(f"pk_seq_overflow {overflow}, expected {scene.result.overflow}")
+            if sent != len(scene.records):
+                problems.append(f"{sent} records sent by pk_seq_done, expected {len(scene.records)}")
+            if run.frames - {scene.slot}:
+                problems.append(f"pk_ang_frame showed {sorted(run.frames)}, expected {scene.slot}")
+            problems += compare_cells(scene, run.cells)
+            problems += compare_records(scene, run.records)
+            errors += [f"{scene.label}: {problem}" for problem in problems]
+            self.log.info(
+                "%s: CFAR ran %d cycles for %d cells, %d records, %d cycles of a cell held",
+                scene.label,
+                run.done_cycle - run.start_cycle,
+                len(run.cells),
+                len(run.records),
+                run.held,
+            )
 
-        errors += compare_cells(scene, cells)
-        errors += compare_records(scene, records)
+        labels = ", ".join(scene.label for scene in scenes)
         if errors:
             for line in errors[:20]:
-                self.log.error("%s: %s", scene.label, line)
-            raise AssertionError(f"{scene.label}: {len(errors)} mismatches, first: {errors[0]}")
-        self.log.info("%s: %d cells and %d records match the model", scene.label, len(cells), len(records))
+                self.log.error("%s", line)
+            raise AssertionError(f"{labels}: {len(errors)} mismatches, first: {errors[0]}")
+        for run in runs:
+            self.log.info("%s: %d cells and %d records match the model", run.scene.label, len(run.cells), len(run.records))
+        return runs
 
 
 def compare_cells(scene, cells):
@@ -602,3 +702,27 @@ async def test_ordered_statistic_ties_and_edges(dut):
         profile = Profile(bins, loops, 2, 1, 3, settings_of(OS, True, range_window, doppler_window))
         scene = level_scene(rng, label, profile, number % NUM_SLOTS, levels)
         await env.run(scene, record_ready=0.8)
+
+
+@cocotb.test()
+async def test_peak_holds_cfar(dut):
+    """The next frame's CFAR cells wait while the peak grouping still sends the list of the frame before."""
+    rng = np.random.default_rng(209)
+    env = DetectEnv(dut, rng)
+    await env.reset()
+    first = Profile(32, 16, 2, 1, 40, settings_of(CA, True, (4, 1, 1, 0x100), (3, 1, 1, 0x100)))
+    second = Profile(16, 32, 1, 2, 7, settings_of(OS, True, (6, 2, 8, 0x0C0), (5, 1, 6, 0x0C0)))
+    third = Profile(16, 16, 3, 1, 0, settings_of(CA, False, (8, 0, 1, 0x140), (2, 0, 1, 0)))
+    scenes = [
+        noise_scene(rng, "held after CA", first, 0, targets=[(5, 3, 9000), (30, 12, 7000)], plateaus=2),
+        noise_scene(rng, "held OS", second, 1, targets=[(8, 31, 8000)], plateaus=2, zeros=2),
+        noise_scene(rng, "held range only", third, 2, targets=[(0, 0, 9000), (15, 8, 7000)]),
+    ]
+    runs = await env.run_frames(scenes, record_ready=0.7, hold=HOLD_CYCLES)
+
+    # Every later frame's first cell was refused, then taken
+    for run in runs[1:]:
+        assert run.held >= HOLD_CYCLES and run.taken_after_hold, (
+            f"{run.scene.label}: {run.held} cycles of a cell held, taken after the hold {run.taken_after_hold}"
+        )
+        dut._log.info("%s: first cell held %d cycles by the peak grouping, then taken", run.scene.label, run.held)
