@@ -51,6 +51,8 @@ module mrs_ingest_tb (
     output logic [           mrs_pkg::ChirpBlankedWidth-1:0] event_blanked,
     output logic                                       event_stored,
     output logic                                       event_dropped,
+    output logic [                                4:0] event_cause,
+    output logic [        mrs_pkg::ChirpPositionWidth-1:0] event_missing,
     output logic                                       frame_end
 );
 
@@ -190,5 +192,7 @@ module mrs_ingest_tb (
   assign event_blanked = host_event.blanked;
   assign event_stored = host_event.chirp_stored;
   assign event_dropped = host_event.chirp_dropped;
+  assign event_cause = host_event.drop_cause;
+  assign event_missing = host_event.missing_count;
 
 endmodule

@@ -1,4 +1,4 @@
-"""Ingest unit tests: blanking, and both chirp-buffer read ports at small sizes."""
+"""Ingest unit tests: blanking, drop causes, and both chirp-buffer read ports at small sizes."""
 
 import random
 from collections import deque
@@ -17,6 +17,12 @@ LOOKAHEAD = 3
 
 # Ramp shift by distance to the nearest burst sample
 RAMP_SHIFT = {1: 3, 2: 2, 3: 1}
+
+# Drop causes, bit positions of DROP_CAUSE
+CAUSE_SHORT = 1
+CAUSE_TX_SLOT = 2
+CAUSE_SPACING = 3
+CAUSE_MISSING = 4
 
 
 # ---------------------------------------------------------------------------
@@ -115,6 +121,20 @@ def noise_chirp(rng, size, amplitude, offset):
     }
 
 
+def chirp_causes(profile, chirp, tx):
+    """Return the DROP_CAUSE bits of a chirp of a taken frame with a free half."""
+    size = 1 << profile["log_size"]
+    taken = chirp.get("cut", size)
+    causes = 0
+    if taken < size:
+        causes |= 1 << CAUSE_SHORT
+    if tx >= profile["tx_slots"]:
+        causes |= 1 << CAUSE_TX_SLOT
+    if any(gap < MIN_SPACING for n, gap in chirp.get("gaps", {}).items() if 0 < n < taken):
+        causes |= 1 << CAUSE_SPACING
+    return causes
+
+
 def put(chirp, lane, n, value_i, value_q):
     chirp["i"][n][lane] = value_i
     chirp["q"][n][lane] = value_q
@@ -167,6 +187,8 @@ class Bench:
         self.expected_jobs = [0] * NUM_SLOTS
         self.seen_jobs = [0] * NUM_SLOTS
         self.expected_drops = 0
+        self.events = []
+        self.expected_events = []
         self.stored = 0
         self.dropped = 0
         self.checked = 0
@@ -227,6 +249,9 @@ class Bench:
             self.seen_blanked[int(dut.blanked_frame.value)] += blanked
             self.stored += int(dut.event_stored.value)
             self.dropped += int(dut.event_dropped.value)
+            event = (int(dut.event_dropped.value), int(dut.event_cause.value), int(dut.event_missing.value))
+            if any(event):
+                self.events.append(event)
             if int(dut.job_valid.value):
                 frame = int(dut.job_frame.value)
                 self.jobs.append(
@@ -293,8 +318,14 @@ class Bench:
                 assert sample == reference, f"job {key} sample {n}: {sample}, expected {reference}"
             self.checked += 1
 
-    async def frame(self, profile, chirps, spacing, rng=None, wait=True):
-        """Drive one frame and queue what its range transforms must hold."""
+    async def frame(self, profile, chirps, spacing, rng=None, wait=True, end_frame=False):
+        """Drive one frame and queue what its range transforms and drop events must hold.
+
+        A chirp may carry "cut" (valids before the next chirp-start or the
+        frame's end), "tx" (its TX slot) and "gaps" (cycles from valid n - 1
+        to valid n, by n). A frame of fewer than T x L chirps must end with
+        END_FRAME or the next frame-start.
+        """
         dut = self.dut
         size = 1 << profile["log_size"]
 
@@ -311,20 +342,32 @@ class Bench:
             tx = position % profile["tx_slots"]
             loop = position // profile["tx_slots"]
             outputs, blanked = self.chain.chirp(profile, chirp)
-            self.expected_blanked[slot] += blanked
-            if "cut" in chirp:
+            causes = chirp_causes(profile, chirp, chirp.get("tx", tx))
+            if causes:
                 self.expected_drops += 1
+                self.expected_events.append((1, causes, 0))
             else:
+                self.expected_blanked[slot] += blanked
                 self.expected_jobs[slot] += len(outputs)
                 for rank, values in outputs.items():
                     self.expected[(slot, loop, tx, rank)] = values
 
+        # A chirp still open when the frame is cut reports the missing positions with its own causes
+        missing = (profile["tx_slots"] << profile["log_loops"]) - len(chirps)
+        if missing and "cut" in chirps[-1]:
+            _, causes, _ = self.expected_events.pop()
+            self.expected_events.append((1, causes | 1 << CAUSE_MISSING, missing))
+        elif missing:
+            self.expected_events.append((0, 1 << CAUSE_MISSING, missing))
+
         for position, chirp in enumerate(chirps):
-            tx = position % profile["tx_slots"]
             dut.fe_chirp_start.value = 1
-            dut.fe_tx_slot.value = tx
+            dut.fe_tx_slot.value = chirp.get("tx", position % profile["tx_slots"])
+            gaps = chirp.get("gaps", {})
             for n in range(chirp.get("cut", size)):
-                if n:
+                if n in gaps:
+                    await ClockCycles(dut.clk, gaps[n] - 1)
+                elif n:
                     gap = spacing if rng is None else rng.randint(spacing, spacing + 4)
                     await ClockCycles(dut.clk, gap - 1)
                     await RisingEdge(dut.clk)
@@ -335,7 +378,12 @@ class Bench:
                 dut.fe_valid.value = 0
                 dut.fe_chirp_start.value = 0
             await ClockCycles(dut.clk, spacing - 1)
-        dut._log.info(f"frame in slot {slot}: {len(chirps)} chirps driven")
+        if end_frame:
+            await ClockCycles(dut.clk, spacing)
+            dut.end_frame.value = 1
+            await RisingEdge(dut.clk)
+            dut.end_frame.value = 0
+        dut._log.info(f"frame in slot {slot}: {len(chirps)} chirps driven" + (", then END_FRAME" if end_frame else ""))
         if wait:
             await self.drain()
 
@@ -348,7 +396,11 @@ class Bench:
             f"blanked counts by frame slot {self.seen_blanked}, expected {self.expected_blanked}"
         )
         assert self.dropped == self.expected_drops, f"{self.dropped} drops, expected {self.expected_drops}"
-        dut._log.info(f"{self.checked} transforms checked, blanked counts {self.seen_blanked}")
+        assert self.events == self.expected_events, (
+            f"drop events (dropped, cause, missing) {self.events}, expected {self.expected_events}"
+        )
+        dut._log.info(f"{self.checked} transforms checked, blanked counts {self.seen_blanked}, "
+                      f"{len(self.events)} drop events")
 
 
 def pack(values):
@@ -494,3 +546,45 @@ async def test_two_ports_small_slots(dut):
     assert bench.checked == expected
     dut._log.info(f"bank conflicts lost by port 0 and port 1: {bench.refused}")
     assert bench.refused[0] > 0 and bench.refused[1] > 0, "the ports never met at the bank arbitration"
+
+
+@cocotb.test()
+async def test_drop_cause_bits(dut):
+    """Every cause of a dropped chirp in its event, missing positions at END_FRAME and at a frame-start."""
+    bench = Bench(dut)
+    await bench.start()
+    cocotb.start_soon(bench.watchdog(60000))
+    rng = random.Random(29)
+    profile = profile_of(lane_mask=0x000F, log_size=4, tx_slots=2, log_loops=2, group=2, threshold=3000)
+
+    def chirp(**shape):
+        made = noise_chirp(rng, 16, 800, 100)
+        for lane in range(4):
+            for n in range(16):
+                if rng.random() < 0.15:
+                    put(made, lane, n, burst_value(rng), 0)
+
+        # The last sample of the last lane pair is counted by the chirp's final flush pass
+        put(made, 3, 15, 0, burst_value(rng))
+        made.update(shape)
+        return made
+
+    # Frame with causes alone and together, ended early by END_FRAME
+    first = [
+        chirp(),
+        chirp(cut=9),
+        chirp(tx=2),
+        chirp(gaps={5: 3}),
+        chirp(cut=6, tx=3, gaps={3: 2}),
+        chirp(gaps={4: MIN_SPACING}),
+    ]
+    await bench.frame(profile, first, MIN_SPACING, wait=False, end_frame=True)
+
+    # Frame cut by the next frame-start in a short chirp, a close last valid before it
+    second = [chirp(), chirp(gaps={15: MIN_SPACING - 1}), chirp(), chirp(cut=5)]
+    await bench.frame(profile, second, MIN_SPACING, wait=False)
+    third = [chirp() for _ in range(8)]
+    await bench.frame(profile, third, MIN_SPACING)
+    assert bench.checked == (2 + 2 + 8) * 4
+    assert bench.dropped == 6
+    assert all(count > 0 for count in bench.seen_blanked)
