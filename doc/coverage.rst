@@ -130,7 +130,9 @@ are these:
 * 40 entries of the CFAR reciprocal table, for training cell counts that no
   test configures,
 * the CFAR send state, entered only when the peak stage has not yet taken the
-  last cell of a range pass as the scan ends,
+  last cell of a range pass as the scan ends (the peak grouping refuses cells
+  only after the last cell of a pass, so the held-cell test of the detection
+  chain does not reach it either),
 * the saturating rounding of the angle multiplier and of the Doppler
   reader's window product, which no test drives to full scale,
 * the saturation of the ECC pending counts in the ingest and of the blanking
@@ -142,12 +144,29 @@ bursts, and a Doppler transform dropped at its start because its frame was
 aborted. The top-level groups ``write_limit`` and ``abort_offer`` were added
 for the last two, and a coverage build of these two groups alone hits them
 (6,941 cycles at 128 outstanding bursts, and one dropped transform on each
-pipeline). The held CFAR cell is still never hit. The group ``cfar_hold``
-runs a long list followed by a small frame, but the sequencer starts the
-small frame's Doppler pass only after the peak grouping has sent the last
-record of the list, so the CFAR never meets a busy peak grouping at the top
-level, and the group fails and runs by name only. The full ``make coverage``
-has not been run again with the new groups.
+pipeline).
+
+The held CFAR cell is not reached from the top level. The sequencer starts
+the next frame's Doppler pass 3 cycles after the peak grouping's
+``pk_seq_done``, so the CFAR never meets a busy peak grouping. The top-level
+group ``cfar_hold`` runs a long list followed by a small frame, fails on this
+and runs by name only. The detection chain testbench holds the peak grouping
+from its record output instead. In ``test_peak_holds_cfar`` it takes no
+record of a frame's list until the next frame's first cell has waited 24
+cycles, and it checks every cell and record of the three frames against the
+model. The sequencer gives the NCI, the CFAR and the peak grouping one frame
+slot, so the testbench drives the peak grouping's slot on its own and keeps
+it on the frame whose list is being sent until its ``pk_seq_done``. The
+coverage job of that testbench alone hits the cover property
+(``mrs_cfar_chk.sv``, the first of its unlabelled covers) twice, once for
+each held frame::
+
+    make test-job-detect RTL_COVERAGE=1
+    make coverage-report
+
+Run this way, the report holds the data of the detection chain only, so its
+figures are not those of the table above. The full ``make coverage`` has not
+been run again with the new groups and this test.
 
 Exclusions
 ----------

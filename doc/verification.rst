@@ -193,6 +193,13 @@ Test plan
        one count, CHIRP_DROP; no blanked sample of a dropped chirp counted
      - ``test_drop_causes``
      - passing
+   * - Drop events of the ingest: cause bits of a short chirp, a chirp of
+       TX slot T or above and close valids (the last valid too), alone and
+       together; a valid 8 cycles after the one before stored; missing
+       positions at ``END_FRAME`` and at a frame-start that cuts a short
+       chirp; blanked samples of stored chirps only
+     - ``test_drop_cause_bits`` (ingest unit testbench)
+     - passing
    * - A frame that finds no descriptor slot loses every chirp as
        NO_BUFFER, with more and with fewer chirps than T x L
      - ``test_frame_abort``, ``test_angle_abort``
@@ -284,6 +291,12 @@ Test plan
        count, windows shrinking at both edges
      - ``test_detect``
      - passing
+   * - Next frame's first CFAR cell refused by the peak grouping while it
+       still sends the list of the frame before (no record taken for 24
+       cycles of the wait), then taken; three frames in other slots and
+       modes, every cell and record exact
+     - ``test_peak_holds_cfar`` (detection chain testbench)
+     - passing
    * - Full frame bit-exact: range cube, range-Doppler cube, list and
        header, 1 us read latency, long AW and W backpressure at the end
      - ``test_frame_exact``
@@ -359,7 +372,8 @@ Test plan
      - ``test_cfar_hold`` (by name only, not in ``make test``)
      - failing: both frames are exact, but no cell is held, because the
        next frame's Doppler pass starts only after the peak grouping's
-       ``pk_seq_done``
+       ``pk_seq_done`` (the held cell is reached in the detection chain
+       testbench, see above)
    * - Angle gathers of 1 to 192 beats across 512-byte boundaries with read
        errors and 1 us latency, Doppler pass with gathers, aborts
      - ``test_doppler_reader``
