@@ -158,8 +158,8 @@ model. The sequencer gives the NCI, the CFAR and the peak grouping one frame
 slot, so the testbench drives the peak grouping's slot on its own and keeps
 it on the frame whose list is being sent until its ``pk_seq_done``. The
 coverage job of that testbench alone hits the cover property
-(``mrs_cfar_chk.sv``, the first of its unlabelled covers) twice, once for
-each held frame::
+``c_cell_held`` in ``mrs_cfar_chk.sv`` twice, once for each held frame, and
+the cover is required, so ``make coverage`` fails when it is missed::
 
     make test-job-detect RTL_COVERAGE=1
     make coverage-report

@@ -210,6 +210,7 @@ module mrs_cfar_chk #(
   else $error("mrs_cfar_chk: done longer than one cycle");
 
   // Cover a stalled cell, a detection and a Doppler pass handover
+  c_cell_held :
   cover property (@(posedge clk) disable iff (!rst_n || checks_off)
       cfar_pk_valid && !cfar_pk_ready ##1 cfar_pk_valid && cfar_pk_ready);
 
