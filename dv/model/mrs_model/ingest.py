@@ -32,7 +32,11 @@ class Chirp:
 
     i and q hold one row per lane and one column per valid, including valids
     beyond N. gaps[j] is the number of cycles from the chirp-start (j = 0) or
-    from the previous valid to valid j.
+    from the previous valid to valid j, so gaps[0] is 0 when the first valid
+    comes with the chirp-start. lead is the number of cycles from the last
+    fe_valid before the chirp-start, whatever it belonged to, to the
+    chirp-start. It is None when no valid has come since reset, or when the
+    last one came too long ago to matter.
     """
 
     tx_slot: int
@@ -40,6 +44,7 @@ class Chirp:
     q: np.ndarray
     gaps: np.ndarray
     tail: int = 32
+    lead: int | None = None
 
     @property
     def valids(self) -> int:
@@ -135,18 +140,30 @@ def blank(d_i, d_q, threshold: int):
     return b_i, b_q, changed
 
 
+def valid_spacing(chirp: "Chirp", n_points: int) -> np.ndarray:
+    """Return the cycles from the valid before each of the chirp's valids up to the Nth or its cut.
+
+    The first valid is spaced from the last valid before the chirp-start, and
+    counts as far from it when the chirp has no lead.
+    """
+    spacing = np.asarray(chirp.gaps[:n_points], dtype=np.int64).copy()
+    if spacing.size:
+        spacing[0] = MIN_VALID_SPACING if chirp.lead is None else chirp.lead + spacing[0]
+    return spacing
+
+
 def first_close_valid(chirp: "Chirp", n_points: int) -> int | None:
     """Return the index of the first of the chirp's valids up to the Nth that came too soon, or None."""
-    counted = chirp.gaps[1:n_points]
-    close = np.flatnonzero(counted < MIN_VALID_SPACING)
-    return int(close[0]) + 1 if close.size else None
+    close = np.flatnonzero(valid_spacing(chirp, n_points) < MIN_VALID_SPACING)
+    return int(close[0]) if close.size else None
 
 
 class IngestModel:
     """Lane state and chirp classification of the ingest.
 
     The mean of every lane follows every chirp that reaches its Nth valid,
-    stored or not. A chirp-start that the block ignores (outside a frame or
+    stored or not. The first valid of a chirp is spaced from the last valid
+    before its chirp-start, which the chirp's lead gives. A chirp-start that the block ignores (outside a frame or
     beyond T x L) is given no position and does not touch the means. A
     dropped chirp records every cause that applies to it, and only a stored
     chirp counts blanked samples.

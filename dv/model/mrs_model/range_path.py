@@ -316,6 +316,11 @@ class RangePathModel:
             self._end_frame()
         return fate
 
+    def stray_valids(self, count: int = 1):
+        """Valids of no chirp that no chirp event carries, such as those before the first chirp-start of a frame."""
+        self.counters["extra_samples"] += count
+        self.irq_status |= IRQ_EXTRA_SAMPLES
+
     def end_frame(self):
         """CTRL.END_FRAME."""
         self._end_frame()

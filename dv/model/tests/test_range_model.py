@@ -169,6 +169,70 @@ def test_spacing_extra_and_short():
     assert fate.stored and fate.extra_samples == 3
 
 
+def led_chirp(tx_slot, points, lead, first_gap=SPACING, valids=None):
+    """Return a chirp whose chirp-start comes lead cycles after the valid before it."""
+    chirp = constant_chirp(tx_slot, points if valids is None else valids, 1)
+    chirp.gaps[0] = first_gap
+    chirp.lead = lead
+    return chirp
+
+
+def test_spacing_from_the_valid_before():
+    profile = plain_profile()
+    spacing = {ingest.CAUSE_SPACING}
+    print("a first valid 7 cycles after the valid before drops the chirp, with or without a chirp-start between")
+    for lead, first_gap in ((7, 0), (6, 1), (3, 4), (1, 6)):
+        fate = ingest.IngestModel().take(led_chirp(0, 8, lead, first_gap), 0, profile, None)
+        assert fate.causes == spacing and not fate.stored, (lead, first_gap)
+
+    print("8 and 9 cycles keep it")
+    for total in (8, 9):
+        for first_gap in (0, 1, total - 1):
+            fate = ingest.IngestModel().take(led_chirp(0, 8, total - first_gap, first_gap), 0, profile, None)
+            assert fate.stored and not fate.causes, (total, first_gap)
+
+    print("without a lead only the chirp's own valids are spaced")
+    fate = ingest.IngestModel().take(led_chirp(0, 8, None, 0), 0, profile, None)
+    assert fate.stored
+
+    print("valids beyond N do not count for the chirp, close or not")
+    chirp = led_chirp(1, 8, 20, valids=11)
+    chirp.gaps[9] = 1
+    fate = ingest.IngestModel().take(chirp, 0, profile, None)
+    assert fate.stored and fate.extra_samples == 3
+
+    print("a close first valid of a short chirp adds SPACING to SHORT")
+    fate = ingest.IngestModel().take(led_chirp(0, 8, 5, 2, valids=5), 0, profile, None)
+    assert fate.causes == {ingest.CAUSE_SHORT, ingest.CAUSE_SPACING}
+    assert list(ingest.valid_spacing(led_chirp(0, 8, 5, 2, valids=5), 8)) == [7, 8, 8, 8, 8]
+
+
+def test_close_chirp_after_a_kept_chirp():
+    profile = plain_profile(log_size=4, bin_count=16)
+    points = profile.points
+    model = RangePathModel()
+    model.commit(profile)
+    frame = model.frame_start()
+    assert frame.profile == profile
+    print("a stray valid before the first chirp-start counts as an extra sample")
+    model.stray_valids()
+    assert model.counters["extra_samples"] == 1
+    assert model.irq_status & range_path.IRQ_EXTRA_SAMPLES
+
+    print("chirp 1 starts 7 cycles after the last valid of chirp 0: chirp 1 dropped, chirp 0 kept")
+    model.chirp(led_chirp(0, points, 9, 0))
+    model.chirp(led_chirp(1, points, 7, 0))
+    model.chirp(led_chirp(0, points, 8, 0, valids=points + 2))
+    model.chirp(led_chirp(1, points, 4, 3))
+    model.chirp(led_chirp(0, points, 8, 1))
+    assert [fate.stored for fate in frame.fates] == [True, False, True, False, True]
+    assert model.counters["chirps_dropped"] == 2
+    assert model.counters["drop_cause"] == 1 << ingest.CAUSE_SPACING
+    assert model.counters["extra_samples"] == 3
+    assert model.counters["chirps_stored"] == 3
+    assert len(frame.tiles) == 3 * profile.lanes
+
+
 def test_frame_cube_and_counters():
     profile = plain_profile(range_window_enable=False, bin_start=2, bin_count=16, log_size=5)
     model = RangePathModel()
