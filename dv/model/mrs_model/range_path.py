@@ -318,8 +318,9 @@ class RangePathModel:
 
     def stray_valids(self, count: int = 1):
         """Valids of no chirp that no chirp event carries, such as those before the first chirp-start of a frame."""
-        self.counters["extra_samples"] += count
-        self.irq_status |= IRQ_EXTRA_SAMPLES
+        if count:
+            self.counters["extra_samples"] += count
+            self.irq_status |= IRQ_EXTRA_SAMPLES
 
     def end_frame(self):
         """CTRL.END_FRAME."""

@@ -215,6 +215,8 @@ def test_close_chirp_after_a_kept_chirp():
     frame = model.frame_start()
     assert frame.profile == profile
     print("a stray valid before the first chirp-start counts as an extra sample")
+    model.stray_valids(0)
+    assert model.irq_status == 0
     model.stray_valids()
     assert model.counters["extra_samples"] == 1
     assert model.irq_status & range_path.IRQ_EXTRA_SAMPLES
