@@ -193,6 +193,16 @@ Test plan
        one count, CHIRP_DROP; no blanked sample of a dropped chirp counted
      - ``test_drop_causes``
      - passing
+   * - Valid spacing across chirps: a first valid 7, 8 and 9 cycles after
+       the last valid of the chirp before, with the chirp-start between them
+       or in the cycle of the valid, after extra valids (one of them 5 cycles
+       after the Nth valid), after a valid outside a frame (9 cycles) and
+       after a valid between a frame-start and its first chirp-start; each
+       chirp stored or dropped as SPACING as the rule gives, the chirp before
+       kept, ``CHIRPS_DROPPED``, ``DROP_CAUSE``, ``EXTRA_SAMPLES`` and the
+       kept range tiles exact
+     - ``test_valid_spacing``
+     - passing
    * - A frame that finds no descriptor slot loses every chirp as
        NO_BUFFER, with more and with fewer chirps than T x L
      - ``test_frame_abort``, ``test_angle_abort``
@@ -335,6 +345,13 @@ Test plan
        cut at both cube edges and with the Doppler window wrapping, then a
        set with RANK above 2 x TRAIN and a set with RANK 0 refused
      - ``test_frame_rank``
+     - passing
+   * - TRAIN 0, 33 and 63 and GUARD 9 and 15 in ``CFAR_RANGE_WINDOW`` and
+       in ``CFAR_DOPPLER_WINDOW``, each committed for its own frame-start:
+       the set refused, ``CONFIG_ERRORS`` counted, CONFIG_ERROR raised,
+       ``COMMIT.PENDING`` cleared, and the frame's cubes, list and header
+       exact with the previous profile
+     - ``test_cfar_refusals``
      - passing
    * - AXI read error while chirps keep coming
      - ``test_frame_read_error``
