@@ -296,15 +296,34 @@ OPERATORS = {
 }
 
 
-def mutations(text):
+def op_zero_value(code):
+    match = re.match(
+        r"^((?:assign\s+)?[A-Za-z_]\w*(?:\[[^\]]*\])*(?:\.\w+(?:\[[^\]]*\])*)*\s*(?:<=|=)(?!=))\s*(.+);$",
+        code,
+    )
+    if not match or match.group(2).strip() in ("'0", "0"):
+        return None
+    return f"{match.group(1)} '0;"
+
+
+# Operators left out of a draw unless named with --extra-operators. A plain
+# copy (a header field, a select) has no operator of the fixed list.
+EXTRA_OPERATORS = {
+    "zero-value": op_zero_value,
+}
+
+
+def mutations(text, extra=()):
     """Map every operator that applies to the line onto its new text."""
     code, comment = split_comment(text.strip())
     if not code or '"' in code or DECLARATION.match(code) or ELABORATION.search(code):
         return {}
     if not STATEMENT.search(code):
         return {}
+    operators = dict(OPERATORS)
+    operators.update({name: EXTRA_OPERATORS[name] for name in extra})
     result = {}
-    for name, operator in OPERATORS.items():
+    for name, operator in operators.items():
         new_code = operator(code)
         if new_code is not None and new_code != code:
             result[name] = f"{new_code} {comment}".rstrip() if comment else new_code
@@ -371,7 +390,7 @@ def command_draw(args):
         for number, text in enumerate(path.read_text(encoding="utf-8").split("\n"), start=1):
             if (relative, number) in taken or (lines is not None and number not in lines):
                 continue
-            options = mutations(text)
+            options = mutations(text, args.extra_operators)
             if not options:
                 continue
             key = f"{relative}:{number}"
@@ -694,6 +713,8 @@ def main():
     draw.add_argument("--test", required=True, help="make arguments, e.g. '-C dv/tb/fft GROUP TESTCASE=NAME'")
     draw.add_argument("--seed", type=int, default=1)
     draw.add_argument("--lines", help="draw only from lines FIRST-LAST of the files, e.g. one block")
+    draw.add_argument("--extra-operators", nargs="+", default=[], choices=sorted(EXTRA_OPERATORS),
+                      help="operators added to the fixed list for this draw")
     draw.add_argument("--dry-run", action="store_true")
 
     check = commands.add_parser("check", help="report rows whose line is gone or that do not build")
