@@ -115,7 +115,8 @@ class Partners:
         signal.value = 0
 
     # Ingest: a frame-start, the chirps with their range jobs, blanking and the frame end
-    async def frame(self, post, angle, calibration_bank, array_map_bank, blanked=(), hold_range=None):
+    async def frame(self, post, angle, calibration_bank, array_map_bank, blanked=(), hold_range=None,
+                    abort_at_decision=False):
         dut = self.dut
         dut.profile_post_enable.value = post
         dut.profile_angle_enable.value = angle
@@ -123,7 +124,11 @@ class Partners:
         dut.profile_array_map_bank.value = array_map_bank
         dut.commit_pending.value = 1
         await self.pulse(dut.frame_start)
-        for _ in range(6):
+
+        # Raise ABORT_POST in the cycle in which the sequencer decides the frame-start
+        if abort_at_decision:
+            await self.command_abort()
+        for _ in range(6 - int(abort_at_decision)):
             await RisingEdge(dut.clk)
         dut.commit_pending.value = 0
         await ReadOnly()
@@ -570,6 +575,65 @@ async def test_slot_rule(dut):
                  f"{[header['number'] for _, header in partners.headers]}, list bases {partners.list_bits}")
     finish(dut, errors, "slot rule")
     partners.log("slot rule: passed")
+
+
+@cocotb.test()
+async def test_abort_both(dut):
+    """ABORT_POST in the cycle of a frame-start abort: both frames aborted, two events, the numbers in order."""
+    partners = Partners(dut)
+    await partners.start()
+    errors = []
+
+    async def body():
+        # Range-only frame 0, so the frame aborted by the command has a number other than 0
+        await partners.frame(post=0, angle=0, calibration_bank=1, array_map_bank=1)
+        await partners.wait_for(lambda: partners.done_count == 1, 2000, "frame_done of frame 0")
+
+        # Frame 1 held in its CFAR pass, frames 2 and 3 waiting
+        partners.hold_cfar = True
+        slot1 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await partners.wait_for(lambda: partners.first("CFAR start", slot=slot1) is not None, 5000, "CFAR start")
+        slot2 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        slot3 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await ClockCycles(dut.clk, 100)
+
+        partners.log("frame 4 aborts frame 2 while ABORT_POST hits frame 1")
+        slot4 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1, abort_at_decision=True)
+        await partners.wait_for(lambda: partners.aborted_count == 2, 20, "two abort events")
+        await ClockCycles(dut.clk, 20)
+        if partners.aborted_count != 2:
+            errors.append(f"{partners.aborted_count} abort events, expected 2")
+
+        partners.hold_cfar = False
+        await partners.wait_for(lambda: len(partners.headers) == 3, 20000, "three headers")
+        await partners.wait_for(lambda: partners.done_count == 4, 2000, "four frame_done events")
+        await ClockCycles(dut.clk, 50)
+        return slot1, slot2, slot3, slot4
+
+    slot1, slot2, slot3, slot4 = await with_timeout(body(), WATCHDOG_CYCLES * CLOCK_NS, "ns")
+
+    if slot4 != slot2:
+        errors.append(f"frame 4 took slot {slot4}, expected slot {slot2} of the waiting frame 2")
+    if partners.aborted_numbers != [2, 1]:
+        errors.append(f"abort events with ABORTED_FRAME {partners.aborted_numbers}, expected [2, 1]")
+    cycles = [cycle for cycle, name, _ in partners.events if name == "frame aborted"]
+    if len(cycles) == 2 and cycles[1] != cycles[0] + 1:
+        errors.append(f"abort events in cycles {cycles}, expected in two cycles back to back")
+    want = [
+        (slot1, {"number": 1, "count": 0, "aborted": 1, "blanked": 0, "blanked_count": 0, "slot": slot1}),
+        (slot3, {"number": 3, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot3}),
+        (slot4, {"number": 4, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot4}),
+    ]
+    if partners.headers != want:
+        errors.append(f"headers {partners.headers}, expected {want}")
+    if partners.done_count != 4:
+        errors.append(f"{partners.done_count} frame_done events, expected 4")
+    if partners.list_bits != [0, 1, 0]:
+        errors.append(f"list bases {partners.list_bits} at the Doppler starts, expected [0, 1, 0]")
+    partners.log(f"abort events {partners.aborted_numbers} in cycles {cycles}, headers of frames "
+                 f"{[header['number'] for _, header in partners.headers]}")
+    finish(dut, errors, "abort both")
+    partners.log("abort both: passed")
 
 
 @cocotb.test()
