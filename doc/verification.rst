@@ -556,8 +556,75 @@ row leaves the table only when its line is gone or it does not build.
 Rows are drawn with ``scripts/mutants.py draw``, which takes candidate lines
 from the files given, or only from one block of them when you give
 ``--lines FIRST-LAST``, half of them control lines and half data lines,
-and one operator for each. Commit the drawn rows before you run them. Run
-some rows alone with ``scripts/mutants.py run --units UNIT --ids "ID ..."``
+and one operator for each. A plain copy, such as a header field taken from
+a register, has no operator in the fixed list. Add
+``--extra-operators zero-value`` to draw such a line with its right-hand
+side replaced by zero. Commit the drawn rows before you run them. Run some
+rows alone with ``scripts/mutants.py run --units UNIT --ids "ID ..."``
 and an absolute ``--work`` folder, or ``make mutants MUTANT_UNITS=UNIT``.
 A row that survives gets a new or a stronger test, and its test column then
 names the test that kills it.
+
+The table holds 66 rows, two of them waived. Most rows run against a unit
+testbench, the others against a top-level group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Tests
+   * - FFT
+     - 5
+     - FFT testbench ``exact``
+   * - Reorder
+     - 4
+     - FFT testbench ``ring`` (3) and ``exact`` (1)
+   * - Ingest
+     - 14
+     - ingest testbench (8), top-level ``drops`` (3) and ``start_gap`` (3)
+   * - Host port
+     - 7
+     - host testbench (4), top-level ``regs`` (2) and ``accept`` (1)
+   * - Sequencer
+     - 12
+     - sequencer testbench ``frames`` (9), top-level ``frame_end`` (3)
+   * - Cube writer
+     - 4
+     - top-level ``accept`` (3) and ``frame_exact`` (1)
+   * - Doppler reader
+     - 8
+     - Doppler reader testbench (6), top-level ``frame_read_error`` (2)
+   * - NCI, CFAR, peak grouping
+     - 2, 6, 2
+     - detection chain testbench
+   * - Angle unit
+     - 2
+     - angle unit testbench
+
+The first three sequencer rows, the two waived ones among them, sit in the
+job queues, the range input and the profile kept at a frame-start. The other
+nine are drawn block by block from the
+slot rule and the post-processing control, and each runs against the
+``frames`` group of the sequencer testbench, whose bound checker follows
+every slot and phase. With ``scripts/mutants.py run`` all nine are killed,
+six by that checker and three by the list-base and ``ABORTED_FRAME`` checks
+of the tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Rows
+   * - Waiting frames, the older waiting frame, the frame-start decision
+       (``mrs_sequencer_frames``)
+     - ``sequencer-004`` to ``006``
+   * - ``ABORT_POST`` and its report beside a frame-start abort
+       (``mrs_sequencer_frames``)
+     - ``sequencer-007`` and ``008``
+   * - List base at each Doppler start (``mrs_sequencer_frames``)
+     - ``sequencer-009``
+   * - End of the detection pass and its write wait (``mrs_sequencer_post``)
+     - ``sequencer-010`` and ``011``
+   * - Slot field of the list header (``mrs_sequencer_post``, zero-value)
+     - ``sequencer-012``
