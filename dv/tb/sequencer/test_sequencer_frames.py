@@ -115,7 +115,8 @@ class Partners:
         signal.value = 0
 
     # Ingest: a frame-start, the chirps with their range jobs, blanking and the frame end
-    async def frame(self, post, angle, calibration_bank, array_map_bank, blanked=(), hold_range=None):
+    async def frame(self, post, angle, calibration_bank, array_map_bank, blanked=(), hold_range=None,
+                    abort_with_start=False):
         dut = self.dut
         dut.profile_post_enable.value = post
         dut.profile_angle_enable.value = angle
@@ -123,6 +124,10 @@ class Partners:
         dut.profile_array_map_bank.value = array_map_bank
         dut.commit_pending.value = 1
         await self.pulse(dut.frame_start)
+        # Give ABORT_POST in the cycle that decides the frame-start
+        if abort_with_start:
+            self.mark("ABORT_POST with the frame-start")
+            await self.pulse(dut.abort_post)
         for _ in range(6):
             await RisingEdge(dut.clk)
         dut.commit_pending.value = 0
@@ -570,6 +575,45 @@ async def test_slot_rule(dut):
                  f"{[header['number'] for _, header in partners.headers]}, list bases {partners.list_bits}")
     finish(dut, errors, "slot rule")
     partners.log("slot rule: passed")
+
+
+@cocotb.test()
+async def test_abort_both(dut):
+    """ABORT_POST in the cycle of a frame-start that aborts a waiting frame: both counted, one after the other."""
+    partners = Partners(dut)
+    await partners.start()
+    errors = []
+
+    async def body():
+        partners.hold_cfar = True
+        slot0 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await partners.wait_for(lambda: partners.first("CFAR start", slot=slot0) is not None, 5000, "CFAR start")
+        slot1 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await ClockCycles(dut.clk, 60)
+        slot3 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1, abort_with_start=True)
+        await partners.wait_for(lambda: partners.aborted_count == 2, 20, "two abort events")
+        if slot3 != slot1:
+            errors.append(f"frame 3 took slot {slot3}, expected slot {slot1} of the older waiting frame")
+        partners.hold_cfar = False
+        await partners.wait_for(lambda: len(partners.headers) == 3, 20000, "three headers")
+        await partners.wait_for(lambda: partners.done_count == 3, 2000, "three frame_done events")
+        return slot0
+
+    slot0 = await with_timeout(body(), WATCHDOG_CYCLES * CLOCK_NS, "ns")
+
+    aborts = [cycle for cycle, name, _ in partners.events if name == "frame aborted"]
+    if partners.aborted_numbers != [1, 0] or len(aborts) != 2 or aborts[1] != aborts[0] + 1:
+        errors.append(f"abort events in cycles {aborts} with ABORTED_FRAME {partners.aborted_numbers}, "
+                      "expected frame 1 and then frame 0 in the next cycle")
+    numbers = [(header["number"], header["aborted"], header["count"]) for _, header in partners.headers]
+    if numbers != [(0, 1, 0), (2, 0, DETECTIONS), (3, 0, DETECTIONS)]:
+        errors.append(f"headers (number, aborted, count) {numbers}, expected frame 0 aborted, frames 2 and 3 whole")
+    if partners.headers and partners.headers[0][0] != slot0:
+        errors.append(f"first header on slot {partners.headers[0][0]}, expected slot {slot0}")
+    partners.log(f"abort events in cycles {aborts}, ABORTED_FRAME {partners.aborted_numbers}, headers {numbers}")
+    finish(dut, errors, "abort both")
+    partners.log("abort both: passed")
 
 
 @cocotb.test()
