@@ -135,16 +135,19 @@ The list header of a frame does not hold the next frame's Doppler pass.
      - Measured per frame at a period of P\ :sub:`min`
    * - R = 4, T = 1, N = 16, L = 16, K = 16
      - 4,200 + 1,024 + 832 + 64 + 250 = 6,370 (15.9 us)
-     - Doppler pass 4,770 and CFAR and peak pass 993 cycles, every frame
-       exact, none waiting
+     - Doppler pass 4,770 and CFAR and peak pass 1,003 cycles, none
+       waiting
    * - R = 4, T = 1, N = 32, L = 32, K = 32
      - 4,200 + 4,096 + 2,688 + 128 + 250 = 11,362 (28.4 us)
-     - Doppler pass 6,354 and CFAR and peak pass 2,881 cycles, every frame
-       exact, none waiting
+     - Doppler pass 6,354 and CFAR and peak pass 2,891 cycles, none
+       waiting
 
-The measured figures come from ``make test`` (``test_frame_period``), run
-before the CFAR and peak pass of a frame without the angle pass waited for
-the frame's last write response. They have not been measured again since.
+The measured figures come from ``make -C dv/tb/top frame_period``
+(``test_period_keeps_up`` and ``_larger``). The CFAR and peak pass is 10
+cycles longer than before the pass waited for the frame's last write
+response. In these runs every cube word and record matched the model, but
+both tests failed on list-header bits 57:56, the slot, which the model does
+not give yet.
 
 A frame is in range processing from its frame-start until every range
 transform of its chirps has left the pipelines and every range write has its
@@ -176,6 +179,13 @@ The block behaves as follows for a steady frame period P:
 * Below P\ :sub:`range`, a frame-start can find two frames in range
   processing and the third slot in post-processing. The new frame is then not
   taken, and its chirps are dropped with cause NO_BUFFER.
+
+At the first profile of the table with frames 2,400 cycles apart, which is
+below both periods, 10 frames gave 4 done, 4 aborted while waiting and 2 not
+taken, each of the 2 at a frame-start that found one frame in its Doppler
+pass and two in range processing. These counts come from
+``make -C dv/tb/top frame_period`` (``test_period_below``), whose own checks
+still follow the earlier rule and fail.
 
 ``CTRL.ABORT_POST`` ends the frame in post-processing early, for example when
 memory stops answering. Its list header is still written, with the aborted
