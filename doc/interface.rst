@@ -861,7 +861,14 @@ Requests that meet
    * - Frame-start and ``ABORT_POST``
      - both take effect. The frame-start never aborts the frame in
        post-processing, and the command never touches a waiting frame or the
-       new one
+       new one. When both abort a frame, ``FRAMES_ABORTED`` counts two, the
+       command's abort is reported one cycle after the frame-start's, and
+       ``ABORTED_FRAME`` ends with the number of the frame aborted by the
+       command
+   * - ``ABORT_POST`` and the start of a Doppler pass
+     - the frame whose pass starts in that cycle is aborted
+   * - ``ABORT_POST`` on a frame already aborted
+     - no effect, nothing counted
    * - FRAME_OVERRUN, header and FRAME_DONE of one frame
      - a frame aborted while waiting raises FRAME_OVERRUN in the cycle after
        the frame-start and has no header. A frame aborted by ``ABORT_POST``
