@@ -95,10 +95,9 @@ Frame period
 ~~~~~~~~~~~~
 
 Post-processing works on one frame at a time. A frame holds it from the start
-of its Doppler pass until its CFAR and peak pass has released the detection
-map and every write of the frame issued by then has its response, and with
-the angle pass until that pass has ended. Post-processing keeps up when this time fits in
-one frame period. Without the angle pass, and with
+of its Doppler pass until its list header has its write response, so at most
+one slot is ever in post-processing. Post-processing keeps up when this time
+fits in one frame period. Without the angle pass, and with
 ``CFAR_CTRL.DOPPLER_ENABLE`` set, the shortest frame period P\ :sub:`min` in
 cycles is::
 
@@ -116,16 +115,16 @@ cycles is::
   hand-overs of the Doppler pass.
 * C is about 250 cycles for the first read, the last map writes, the CFAR
   flush and peak grouping, with a memory that answers within a few cycles.
-  Add the read latency of your memory to it, and the write-response latency
-  as well, because the next Doppler pass waits for the last write response
-  of the frame.
+  Add the read latency of your memory to it, and twice the write-response
+  latency, because the header waits for the last record's response and the
+  next Doppler pass for the header's.
 
 K x V and C were fitted to the two profiles of the table below, so treat
 P\ :sub:`min` as an estimate for other profiles. With the angle pass, add
 LAT + D x t\ :sub:`det`, where D is the list length and t\ :sub:`det` the
 cycles per detection of the angle pass (about 150 at V = 16, A = 16, E = 8
 with 1 us read latency, from the measured 2.63 detections per microsecond).
-The list header of a frame does not hold the next frame's Doppler pass.
+The next frame's Doppler pass waits for the list header's write response.
 
 .. list-table::
    :header-rows: 1
@@ -194,13 +193,9 @@ bit set and no records.
 AXI does not order reads after writes, so the sequencer counts each frame's
 outstanding writes. A frame's Doppler pass starts after the write responses
 of all its range tiles, and its angle pass after those of all its range-Doppler
-writes. The next frame's Doppler pass starts only after the CFAR and peak pass
-has released the detection map, every range-Doppler write of the frame has
-its response and the angle pass, when the frame has one, has ended. No
-range-Doppler write of one frame is therefore in flight during the Doppler
-pass of the next. Note that the last record writes of a frame with the angle
-pass can still be open when the next Doppler pass starts. They go to the
-frame's own list base.
+writes. The next frame's Doppler pass starts only after the list header of
+the frame has its write response. No write of one frame is therefore in
+flight during the Doppler pass of the next.
 
 Ingest and chirp buffer
 -----------------------

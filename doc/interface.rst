@@ -203,7 +203,11 @@ A ``fe_chirp_start`` beyond the T x L positions of a frame, or outside a frame,
 is ignored and counted in ``EXTRA_CHIRPS``. Every valid that belongs to no
 chirp is discarded and counted in ``EXTRA_SAMPLES``: valids beyond the Nth,
 valids outside a frame and valids after an ignored chirp-start. A valid in the
-same cycle as ``fe_chirp_start`` is the first sample of the new chirp.
+same cycle as ``fe_chirp_start`` is the first sample of the new chirp, and a
+valid in the same cycle as ``fe_frame_start`` belongs to the new frame and to
+no chirp. A frame-start in the cycle of a chirp's Nth valid therefore cuts
+that chirp short (cause SHORT) and the valid is counted in
+``EXTRA_SAMPLES``.
 
 Registers
 ---------
@@ -767,10 +771,10 @@ range write has its response; waiting, for a frame with ``POST_ENABLE`` set,
 until its Doppler pass starts; and post-processing, from the start of its
 Doppler pass until its list header has its write response. A range-only
 frame is done at the end of its range processing and never waits. The
-Doppler pass of the oldest waiting frame starts when the previous frame's
-CFAR and peak pass has released the detection map, its angle pass (if any)
-has ended and every range-Doppler write of the previous frame has its
-response.
+Doppler pass of the oldest waiting frame starts when the previous frame in
+post-processing is done, that is when its list header has its write
+response, so at most one frame is in post-processing at a time and every
+AXI write belongs to the frame in whose phase it is issued.
 
 Every frame-start is decided in one cycle, and a slot whose frame is done in
 that cycle counts as free:
@@ -784,8 +788,9 @@ that cycle counts as free:
   banks at once. ``FRAMES_ABORTED`` counts it, ``ABORTED_FRAME`` takes its
   number and FRAME_OVERRUN is raised. It raises no FRAME_DONE.
 * When no slot is free and no frame is waiting, which needs two frames in
-  range processing at once, the new frame is not taken and its chirps are
-  dropped with cause NO_BUFFER.
+  range processing at once (the third slot holds the frame in
+  post-processing), the new frame is not taken and its chirps are dropped
+  with cause NO_BUFFER.
 
 The frame in post-processing is never aborted by a frame-start, so below the
 shortest post-processing period the block completes one frame per

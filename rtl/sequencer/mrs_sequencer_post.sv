@@ -162,12 +162,14 @@ module mrs_sequencer_post
   logic finish_found;
   logic [FrameIdWidth-1:0] finish_slot;
 
-  // Find the oldest frame waiting for post-processing
+  // Find the oldest frame waiting for post-processing. A frame writing its
+  // header still holds post-processing, so that a frame-start never finds two
+  // slots in post-processing and refuses a frame while range load is low.
   always_comb begin
     post_busy = 1'b0;
     for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
       waiting[slot] = frames_post_phase[slot] == FrameWaitPost;
-      if (frames_post_phase[slot] inside {FrameDoppler, FrameDetect, FrameAngle}) begin
+      if (frames_post_phase[slot] inside {FrameDoppler, FrameDetect, FrameAngle, FrameList}) begin
         post_busy = 1'b1;
       end
     end
