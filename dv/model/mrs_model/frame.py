@@ -15,6 +15,8 @@ DOPPLER_GROUP = 8
 READ_BURST_BEATS = 16
 LIST_BASES = 2
 WORD_MASK = 0xFFFF_FFFF
+NUM_SLOTS = 3
+HEADER_SLOT_SHIFT = 56
 
 # Register addresses of the post-processing profile
 REG_DOPPLER_SCHEDULE = 0x114
@@ -29,10 +31,12 @@ REG_ANGLE_CTRL = 0x13C
 REG_PHASE_STEP = 0x140
 REG_DOPPLER_CUBE_BASE = 0x168
 REG_LIST_BASE = (0x170, 0x178)
+REG_ABORTED_FRAME = 0x028
 REG_AXI_READ_ERRORS = 0x218
 REG_FIRST_READ_ERROR_LO = 0x224
 REG_FIRST_READ_ERROR_HI = 0x228
 REG_FRAMES_DONE = 0x23C
+REG_FRAMES_ABORTED = 0x240
 REG_LIST_OVERFLOWS = 0x248
 
 CFAR_MODE_ORDERED = 1 << 0
@@ -195,6 +199,14 @@ def list_base(profile, number: int) -> int:
     return profile.list_bases[number % LIST_BASES]
 
 
+def place_range_cube(frame: rp.FrameResult, base: int):
+    """Move a modelled frame's range tiles to the cube at base, the cube of its descriptor slot."""
+    shift = base - frame.base
+    frame.words = {address + shift: word for address, word in frame.words.items()}
+    frame.tiles = [address + shift for address in frame.tiles]
+    frame.base = base
+
+
 # ---------------------------------------------------------------------------
 # Inputs of the Doppler pass
 
@@ -268,10 +280,13 @@ class PostResult:
     angle_overflows: int = 0
     angle_saturations: int = 0
     angle_read_errors: int = 0
+    # Doppler passes started since reset before this one, and the descriptor slot
+    list_index: int | None = None
+    slot: int = 0
 
     @property
     def list_base(self) -> int:
-        return list_base(self.profile, self.number)
+        return list_base(self.profile, self.number if self.list_index is None else self.list_index)
 
     def record_addresses(self) -> list[int]:
         return [self.list_base + BEAT_BYTES * (1 + index) for index in range(len(self.records))]
@@ -303,12 +318,15 @@ def angle_pass(profile: FrameProfile, records, doppler_i, doppler_q, angle_table
 
 
 def post_process(frame: rp.FrameResult, image, doppler_tables, error_beats=(), write_error=False,
-                 range_overflow=False, angle_tables=None, gather_errors=()) -> PostResult:
+                 range_overflow=False, angle_tables=None, gather_errors=(), list_index=None, slot=0) -> PostResult:
     """Run the Doppler, detection, angle and list phases of a frame on a memory image.
 
     The angle pass runs when the profile sets angle_enable, on the tables in
     angle_tables (see angle_pass), with reads of the beats in gather_errors
-    failing.
+    failing. list_index counts the Doppler passes started before this one
+    and picks the list base; without it the frame number does, which is the
+    same while every frame reaches its Doppler pass. slot is the frame's
+    descriptor slot, given in the header.
     """
     profile = frame.profile
     if not profile.post_enable:
@@ -359,8 +377,8 @@ def post_process(frame: rp.FrameResult, image, doppler_tables, error_beats=(), w
         fft_overflow=bool(overflow.any()) or range_overflow or angle_overflows > 0,
         blanked=frame.blanked,
     )
-    header = det.header(frame.number, len(records), found.overflow, flags)
-    base = list_base(profile, frame.number)
+    header = det.header(frame.number, len(records), found.overflow, flags) | slot << HEADER_SLOT_SHIFT
+    base = list_base(profile, frame.number if list_index is None else list_index)
     beats = {base: header}
     for index, record in enumerate(records):
         beats[base + BEAT_BYTES * (1 + index)] = record
@@ -386,6 +404,8 @@ def post_process(frame: rp.FrameResult, image, doppler_tables, error_beats=(), w
         angle_overflows=angle_overflows,
         angle_saturations=sum(result.saturations for result in angle_results),
         angle_read_errors=angle_read_errors,
+        list_index=list_index,
+        slot=slot,
     )
 
 
@@ -420,8 +440,152 @@ def unpack_header(word: int) -> dict:
         "dropped": word >> 53 & 1,
         "fft_overflow": word >> 54 & 1,
         "blanked": word >> 55 & 1,
+        "slot": word >> HEADER_SLOT_SHIFT & 3,
         "dropped_count": word >> 64 & WORD_MASK,
         "overflow_count": word >> 96 & WORD_MASK,
         "blanked_count": word >> 128 & WORD_MASK,
         "rest": word >> 160,
     }
+
+
+# ---------------------------------------------------------------------------
+# Descriptor slots
+
+
+RANGE = "range"
+WAITING = "waiting"
+POST = "post"
+DONE = "done"
+ABORTED = "aborted"
+
+
+class SlotRuleError(ValueError):
+    """An event that the frame-level rule does not allow in the present state."""
+
+
+@dataclass
+class SlotFrame:
+    """A taken frame and its phase."""
+
+    number: int
+    slot: int
+    post_enable: bool
+    phase: str = RANGE
+    list_index: int | None = None
+
+
+@dataclass
+class SlotDecision:
+    """Outcome of one frame-start: the slot taken, or None, and the waiting frame aborted, if any."""
+
+    number: int
+    slot: int | None
+    victim: int | None = None
+
+    @property
+    def taken(self) -> bool:
+        return self.slot is not None
+
+
+class FrameSlots:
+    """Descriptor slots, list bases, aborts and refusals of a run of frames.
+
+    Give the events in cycle order. Events of one cycle that end a phase or
+    start a Doppler pass come before a frame-start of the same cycle, because
+    the block decides a frame-start on the slots as they are at the end of
+    the cycle's other events.
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.slots: list[SlotFrame | None] = [None] * NUM_SLOTS
+        self.frames: dict[int, SlotFrame] = {}
+        self.decisions: dict[int, SlotDecision] = {}
+        self.refused: list[int] = []
+        self.aborted: list[int] = []
+        self.completed: list[int] = []
+        self.doppler_starts = 0
+        self.frames_done = 0
+        self.frames_aborted = 0
+        self.aborted_frame = 0
+        self.irq_status = 0
+
+    def phase(self, number) -> str | None:
+        frame = self.frames.get(number)
+        return None if frame is None else frame.phase
+
+    def waiting(self) -> list[int]:
+        """Return the waiting frames, oldest first."""
+        return sorted(frame.number for frame in self.slots if frame is not None and frame.phase == WAITING)
+
+    def decide(self, number, started=()) -> SlotDecision:
+        """Return the outcome of a frame-start, with the frames in started taken as already in their Doppler pass."""
+        free = [slot for slot, frame in enumerate(self.slots) if frame is None]
+        if free:
+            return SlotDecision(number, free[0])
+        waiting = [frame for frame in self.waiting() if frame not in started]
+        if waiting:
+            victim = self.frames[waiting[0]]
+            return SlotDecision(number, victim.slot, victim.number)
+        return SlotDecision(number, None)
+
+    def frame_start(self, number, post_enable=True, decision=None) -> SlotDecision:
+        """Apply a frame-start, by the rule or as the given decision."""
+        decision = decision or self.decide(number)
+        if decision.victim is not None:
+            victim = self._live(decision.victim, WAITING)
+            victim.phase = ABORTED
+            self.slots[victim.slot] = None
+            self.aborted.append(victim.number)
+            self.frames_aborted += 1
+            self.aborted_frame = victim.number
+            self.irq_status |= rp.IRQ_FRAME_OVERRUN
+        if decision.taken:
+            if self.slots[decision.slot] is not None:
+                raise SlotRuleError(f"frame {number} given slot {decision.slot}, held by frame "
+                                    f"{self.slots[decision.slot].number}")
+            frame = SlotFrame(number, decision.slot, post_enable)
+            self.frames[number] = frame
+            self.slots[decision.slot] = frame
+        else:
+            self.refused.append(number)
+        self.decisions[number] = decision
+        return decision
+
+    def range_end(self, number):
+        """Every range write of the frame has its response: it waits, or is done when range-only."""
+        frame = self._live(number, RANGE)
+        if frame.post_enable:
+            frame.phase = WAITING
+        else:
+            self._done(frame)
+
+    def doppler_start(self, number) -> int:
+        """Start the Doppler pass of the oldest waiting frame and return its list base index."""
+        frame = self._live(number, WAITING)
+        oldest = self.waiting()[0]
+        if oldest != number:
+            raise SlotRuleError(f"frame {number} starts its Doppler pass while frame {oldest} waits longer")
+        frame.phase = POST
+        frame.list_index = self.doppler_starts % LIST_BASES
+        self.doppler_starts += 1
+        return frame.list_index
+
+    def post_end(self, number):
+        """The frame's list header has its write response."""
+        self._done(self._live(number, POST))
+
+    def _live(self, number, phase) -> SlotFrame:
+        frame = self.frames.get(number)
+        if frame is None or frame.phase != phase:
+            raise SlotRuleError(f"frame {number} is {self.phase(number) or 'not taken'}, not {phase}")
+        return frame
+
+    def _done(self, frame: SlotFrame):
+        frame.phase = DONE
+        self.slots[frame.slot] = None
+        self.completed.append(frame.number)
+        self.frames_done += 1
+        self.irq_status |= rp.IRQ_FRAME_DONE
