@@ -108,8 +108,9 @@ class Attribution:
     (aborted before it) owns only a header at its list base.
     """
 
-    def __init__(self, frames, starts, writes, reads=()):
+    def __init__(self, frames, starts, writes, reads=(), list_bases=None):
         self.frames = {frame.number: frame for frame in frames if frame.taken}
+        self.list_bases = list_bases
         self.regions = []
         self.owned = defaultdict(lambda: defaultdict(list))
         self.headers = {}
@@ -120,6 +121,12 @@ class Attribution:
         self._attribute(writes)
 
     # regions
+
+    def list_base(self, number):
+        """Return a frame's list base, from the given map when there is one, None for a frame without a list."""
+        if self.list_bases is not None:
+            return self.list_bases.get(number)
+        return list_base(self.frames[number].profile, number)
 
     def _place(self, starts, writes, reads):
         ranges = {}
@@ -143,7 +150,7 @@ class Attribution:
                 first_reads.setdefault(region.number, burst.cycle)
 
         # Open each post-processing frame's regions at that read, and close them after its header
-        bases = {list_base(self.frames[number].profile, number) for number in ranges}
+        bases = {self.list_base(number) for number in ranges}
         at_base = defaultdict(list)
         for index, burst in enumerate(writes):
             if burst.address in bases:
@@ -152,7 +159,9 @@ class Attribution:
             profile = self.frames[number].profile
             if not profile.post_enable:
                 continue
-            base = list_base(profile, number)
+            base = self.list_base(number)
+            if base is None:
+                continue
             first = first_reads.get(number)
             if first is None:
                 self.readless.append((number, base, ranges[number].opened))
@@ -261,6 +270,6 @@ class Attribution:
         header = self.headers.get(number)
         for burst in self.bursts(number, LIST):
             if burst is not header and not burst.failed:
-                records[(burst.address - list_base(self.frames[number].profile, number)) // fm.BEAT_BYTES - 1] = \
+                records[(burst.address - self.list_base(number)) // fm.BEAT_BYTES - 1] = \
                     burst.beat(0)
         return header, records

@@ -462,6 +462,7 @@ class FrameEnv(TopEnv):
         self.bus = BusMonitor(dut)
         self.error_beats = {}
         self.results = {}
+        self.placement = {}
         self._image = None
         self._image_frames = 0
         self.range_overflow = set()
@@ -579,7 +580,8 @@ class FrameEnv(TopEnv):
                                                    self.error_beats.get(number, ()),
                                                    range_overflow=number in self.range_overflow,
                                                    angle_tables=self.angle_tables,
-                                                   gather_errors=self.gather_errors.get(number, ()))
+                                                   gather_errors=self.gather_errors.get(number, ()),
+                                                   **self.placement.get(number, {}))
             found = self.results[number]
             self.progress(f"model frame {number}: {len(found.records)} records, "
                           f"{int(found.value.max())} largest map value, {frame.dropped} chirps dropped")

@@ -183,6 +183,10 @@ def player_records(events):
     rows = []
     for event in events:
         if isinstance(event, FrameStart):
+            # Raise a frame-start without delay in the cycle of the record before it
+            if event.delay == 0 and rows:
+                rows[-1][-1, 0] |= np.uint64(FRAME_START_BIT)
+                continue
             header = np.zeros((1, 17), dtype=np.uint64)
             header[0, 0] = min(event.delay, MAX_DELAY) << DELAY_SHIFT | FRAME_START_BIT
             rows.append(header)
@@ -394,6 +398,7 @@ class TopEnv:
         self.watchdog = None
         self.player_file = cocotb.plusargs.get("player_file", "player.hex")
         self.frame_starts = []
+        self.list_bases = None
         self._owners = (None, None)
         cocotb.start_soon(self._watch_frame_starts())
         cocotb.start_soon(self._forget_frame_starts())
@@ -615,7 +620,7 @@ class TopEnv:
         writes, reads = self.write_log(), self.read_log()
         key = (len(frames), frames[0].number if frames else None, len(self.frame_starts), len(writes), len(reads))
         if self._owners[0] != key:
-            self._owners = (key, Attribution(frames, self.frame_starts, writes, reads))
+            self._owners = (key, Attribution(frames, self.frame_starts, writes, reads, self.list_bases))
         return self._owners[1]
 
     def owner_errors(self):
