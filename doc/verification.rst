@@ -128,6 +128,11 @@ lengths are not run in CI.
    * - List overflow, header bit 48 at the top
      - ``test_detect`` (overflow in the detection chain testbench)
      - ``test_header_overflow``
+   * - Frames faster than post-processing, frame-start swept over an event
+     - ``test_overload`` (6 frames a period), ``test_overload_sweep`` (3
+       offsets an event)
+     - ``test_overload_long`` (16 frames a period, offsets -7 to +8 around
+       the last valid and -32 to +16 around the Doppler read)
 
 Test plan
 ---------
@@ -350,6 +355,39 @@ Test plan
        next frames exact
      - ``test_abort_offer``
      - passing
+   * - Frames with the angle pass and 100 or more records each, back to back
+       and 12,000 cycles apart (between the refusal period and the
+       post-processing period): no chirp dropped, every range cube exact at
+       its slot's base, every completed list exact, consecutive lists in
+       alternate bases, at least one frame per post-processing time less
+       one, every aborted frame counted once with no header and the last
+       one in ``ABORTED_FRAME``
+     - ``test_overload``, ``test_overload_long`` (``make acceptance``)
+     - STATE_DENSE
+   * - Range-only frames at the same periods: every frame done, no header,
+       no abort
+     - ``test_overload`` (``test_overload_range_only``)
+     - STATE_RANGE
+   * - Frames 2,400 cycles apart, below the refusal period: every
+       frame-start taken, taken in place of a waiting frame or refused with
+       NO_BUFFER drops of all its chirps, counters, cubes and lists as the
+       model
+     - ``test_overload`` (``test_overload_below``)
+     - STATE_BELOW
+   * - Frame-start from 1 cycle before to 1 cycle after the last valid of a
+       frame (7 before to 8 after in acceptance), and 40 and 2 cycles before
+       and 12 after the first Doppler read of a waiting frame (every cycle
+       from 32 before to 16 after in acceptance) while the frame before it
+       writes its header: every range tile in its own frame's cube, no frame
+       that read its cube aborted, counters as the model
+     - ``test_overload_sweep``, ``test_overload_long`` (``make
+       acceptance``)
+     - STATE_SWEEP
+   * - Reset in an overloaded run, an APB read in the first cycle after
+       ``rst_n`` rises, then a clean frame in slot 0 with its list at
+       ``LIST_BASE_0``
+     - ``test_overload`` (``test_overload_reset``)
+     - STATE_RESET
    * - Cube writer at its limit of 128 write bursts outstanding under 1,400
        to 1,600 cycles of B latency, never more, range cube exact
      - ``test_write_limit``
@@ -451,6 +489,8 @@ f-th frame-start after reset, and the testbench records the cycle of each
      - 4,097 x 32 from ``LIST_BASE_0`` or ``_1`` by f mod 2
      - as the range-Doppler cube
 
+The overload tests take each frame's range cube and list base from the
+frame-level model instead, as described under Frame slots under overload.
 The live spans follow the frame flow of the design chapter. A Doppler pass
 reads only after the responses of all range tiles of its frame, one frame at
 a time is in post-processing, and the list header is the last write of a
@@ -464,6 +504,43 @@ bursts. Each frame's range tiles, range-Doppler beats, records and header are
 then compared with the model write by write, each expected once. A later
 frame that overwrites part of an older cube therefore cannot hide an error of
 the older frame, which a check of the final memory alone would miss.
+
+Frame slots under overload
+--------------------------
+
+When frames come faster than post-processing, the outcome of a frame-start
+depends on the phase of every frame in the cycle of the decision, and the
+testbench cannot predict those cycles. The overload tests therefore run the
+frame-level model (``FrameSlots`` in the model) on the order of events seen
+at the AXI ports, and check the block against what the model allows in that
+order:
+
+* a frame's range processing ends with the response of its last range tile,
+  found by address at its slot's range cube base,
+* its Doppler pass has started by its first read of that cube,
+* its post-processing ends with the response of its list header, found by
+  the frame number in the header.
+
+The Doppler pass starts a few cycles before its first read, and no earlier
+than the frame's range end and the last range-Doppler write response and
+gather read of the frame before it. The testbench also takes it to start at
+most 64 cycles before its first read, because ``axi_arready`` is never held
+in these tests. That bound is the testbench's, not the specification's. A frame-start in that gap, which would
+abort the oldest waiting frame if it had not started, is decided by whether
+that frame ever reads its cube. Every other frame-start has exactly one
+outcome. The model then places each taken frame's range cube at its slot's
+base, gives each Doppler pass its list base in turn and each header its
+slot, and the memory, the write bursts, the lists and the counters are
+compared with it as in the other full-frame tests.
+
+The design chapter does not give the period below which a frame can be
+refused. The tests take it from the rule of the interface chapter: a refusal
+needs two frames in range processing at a frame-start, so frames of S cycles
+from frame-start to last valid cannot be refused while 2 x P >= S + LAT +
+G x R x N / 2 plus the longest write response latency. A frame-start can
+also be refused in the few cycles between the Doppler grant of a waiting
+frame and the header response of the frame before it, which the grant sweep
+aims at.
 
 Point-target scenes
 -------------------

@@ -14,6 +14,9 @@ from top_env import CUBE_BASES, ChirpStart, FrameStart, event_cycles
 PASS_LATENCY = 4200
 POST_FIXED = 250
 
+# A Doppler pass issues its first read within this many cycles of its grant while reads are never held
+READ_ISSUE_CYCLES = 64
+
 # Phase ends sort before a Doppler start, and both before a frame-start of the same cycle
 ORDER_END = 0
 ORDER_DOPPLER = 1
@@ -117,7 +120,8 @@ class SlotTimeline:
     depends on whether the oldest waiting frame has started, is decided by
     whether that frame ever reads its cube, and only when the pass could
     have started by then: after the frame's range end and after every
-    range-Doppler write and gather of the frame before it.
+    range-Doppler write and gather of the frame before it, and no more than
+    READ_ISSUE_CYCLES before its first read.
     """
 
     def __init__(self, observed: Observed, profiles, starts, tile_counts, cut=()):
@@ -237,6 +241,8 @@ class SlotTimeline:
         first = self.first_reads.get(oldest)
         if first is None:
             return ruled, f"frame {oldest} may have started from cycle {bound} but never read"
+        if first > start + READ_ISSUE_CYCLES:
+            return ruled, f"frame {oldest} waiting, its first read at cycle {first} is too late to have started"
         self.started.add(oldest)
         try:
             self.slots.doppler_start(oldest)

@@ -7,7 +7,7 @@ from test_overload_sweep import sweep_end, sweep_grant
 
 LONG_FRAMES = 16
 END_WINDOW = range(-7, 9)
-GRANT_WINDOW = range(-16, 9)
+GRANT_WINDOW = range(-32, 17)
 
 
 @cocotb.test()
@@ -30,5 +30,5 @@ async def test_end_sweep_long(dut):
 
 @cocotb.test()
 async def test_grant_sweep_long(dut):
-    """Frame-start at every cycle from 16 before to 8 after the first Doppler read of a waiting frame."""
+    """Frame-start at every cycle from 32 before to 16 after the first Doppler read of a waiting frame."""
     await sweep_grant(dut, GRANT_WINDOW, "grant sweep long")

@@ -20,7 +20,7 @@ RUN_CYCLES = 60_000
 
 # Offsets of frame 3's frame-start from frame 2's last valid, and from frame 1's first Doppler read
 END_OFFSETS = (-1, 0, 1)
-GRANT_OFFSETS = (-12, -1, 4)
+GRANT_OFFSETS = (-40, -2, 12)
 
 
 def sweep_frames(env):
