@@ -198,10 +198,12 @@ Test plan
        one count, CHIRP_DROP; no blanked sample of a dropped chirp counted
      - ``test_drop_causes``
      - passing
-   * - A frame that finds no descriptor slot loses every chirp as
-       NO_BUFFER, with more and with fewer chirps than T x L
-     - ``test_frame_abort``, ``test_angle_abort``
-     - passing
+   * - A frame that finds no descriptor slot, because one frame is in
+       post-processing and two are in range processing with their write
+       responses held, loses every chirp as NO_BUFFER with more and with
+       fewer chirps than T x L, and no frame is aborted
+     - ``test_frame_abort``
+     - not yet run on the RTL of the slot rule
    * - Registers read from the interface chapter: reset values, access
        types, ones and zeros, reserved bits, PSLVERR cases, W1C, W1S and WC,
        agreement of the register header
@@ -259,12 +261,14 @@ Test plan
        acceptance``)
      - passing
    * - Frames at the shortest frame period of two profiles all complete
-       exact with no wait of a period; frames below it: every frame-start
-       against the slot and range-cube abort rules, completed frames exact,
-       aborted frames' headers and counts, untaken frames' chirps as
-       NO_BUFFER drops
+       exact in the lowest free slots with no wait of a period; frames below
+       it: every frame-start against the slot rule (lowest free slot, else
+       the oldest waiting frame aborted, else not taken), every frame whose
+       Doppler pass started completes exact, frames aborted while waiting
+       and untaken frames write no header, ``FRAMES_ABORTED`` and
+       ``ABORTED_FRAME``
      - ``test_frame_period``
-     - passing
+     - not yet run on the RTL of the slot rule
    * - Interference blanking: burst lengths, single and all lanes, chirp
        edges, overlapping ramps, threshold changed by commit, header bit 55
        and count, scene with bursts, dropped chirps with bursts counting
@@ -344,19 +348,30 @@ Test plan
    * - AXI read error while chirps keep coming
      - ``test_frame_read_error``
      - passing
-   * - Abort in mid Doppler pass, the next frames exact, no read burst of the
-       aborted pass issued after the abort; both pipelines ending a Doppler
-       block together, Doppler input and frame busy cycles within 5 %
+   * - ``ABORT_POST`` in mid Doppler pass while two frames wait, the waiting
+       frames exact, no read burst of the aborted pass issued after the
+       abort; both pipelines ending a Doppler block together, Doppler input
+       and frame busy cycles within 5 %
      - ``test_frame_abort``
-     - passing
-   * - Abort while a Doppler transform of the aborted frame is offered and
-       waits behind range transforms: it starts and is dropped, no other
-       transform of the pass starts, no busy cycle is counted for it, the
-       next frames exact
+     - not yet run on the RTL with ``ABORT_POST``
+   * - ``ABORT_POST`` while a Doppler transform of the aborted frame is
+       offered and waits behind range transforms: it starts and is dropped,
+       no other transform of the pass starts, no busy cycle is counted for
+       it, the next frames exact
      - ``test_abort_offer``
-     - passing
+     - not yet run on the RTL with ``ABORT_POST``
+   * - ``ABORT_POST`` in the Doppler pass with a frame waiting, in the CFAR
+       and peak pass with records in flight, and in the angle pass: header
+       with bit 49, count 0 and the slot, only a prefix of the list and exact
+       range-Doppler beats before it, nothing after it, ``FRAMES_ABORTED``,
+       ``ABORTED_FRAME``, FRAME_OVERRUN at the command and FRAME_DONE after
+       the header's response, the waiting and the next frames exact.
+       ``ABORT_POST`` while a header waits for its response, with no frame
+       live and during range processing: no effect, nothing counted
+     - ``test_abort_command``
+     - not yet run on the RTL with ``ABORT_POST``
    * - Frames with the angle pass and 100 or more records each, back to back
-       and 12,000 cycles apart (between the refusal period and the
+       and 12,000 cycles apart (between the minimum range period and the
        post-processing period): no chirp dropped, every range cube exact at
        its slot's base, every completed list exact, consecutive lists in
        alternate bases, at least one frame per post-processing time less
@@ -368,7 +383,7 @@ Test plan
        no abort
      - ``test_overload`` (``test_overload_range_only``)
      - STATE_RANGE
-   * - Frames 2,400 cycles apart, below the refusal period: every
+   * - Frames 2,400 cycles apart, below the minimum range period: every
        frame-start taken, taken in place of a waiting frame or refused with
        NO_BUFFER drops of all its chirps, counters, cubes and lists as the
        model
@@ -430,9 +445,10 @@ Test plan
    * - AXI read error during the angle gathers
      - ``test_angle_read_error``
      - passing
-   * - Abort in the angle pass, later frames exact
+   * - ``ABORT_POST`` in the angle pass while two frames wait, at most one
+       record after the command, the waiting frames exact
      - ``test_angle_abort``
-     - passing
+     - not yet run on the RTL with ``ABORT_POST``
    * - A 256-point azimuth transform of 192 channels clamps at 24 bits
        (header bit 54, ``FFT_OVERFLOWS``, its interrupt); azimuth and
        elevation outputs clamp at 16 bits, counted in
@@ -478,7 +494,7 @@ f-th frame-start after reset, and the testbench records the cycle of each
      - Bytes
      - Live
    * - Range cube
-     - K x V x L x 4 from ``RANGE_CUBE_BASE_0`` to ``_2`` by f mod 3
+     - K x V x L x 4 from ``RANGE_CUBE_BASE_s`` of the slot s that f took
      - from the frame-start of f to the frame-start of the next taken frame
        whose range cube overlaps it
    * - Range-Doppler cube
@@ -486,17 +502,28 @@ f-th frame-start after reset, and the testbench records the cycle of each
      - from the first read of the Doppler pass of f, up to and including the
        list header of f
    * - Detection list
-     - 4,097 x 32 from ``LIST_BASE_0`` or ``_1`` by f mod 2
+     - 4,097 x 32 from ``LIST_BASE_0`` or ``_1``, alternating over the frames
+       that start a Doppler pass
      - as the range-Doppler cube
 
-The overload tests take each frame's range cube and list base from the
-frame-level model instead, as described under Frame slots under overload.
+The slot of a frame follows the slot rule of the interface chapter from what
+the bus shows. A frame with post-processing is done at the write response of
+its list header, found by its frame number, and a range-only frame at the
+last response of its range tiles. A frame takes the lowest slot that is free
+at its frame-start. When a release falls within 16 cycles of a frame-start,
+either outcome is allowed, and the first range write after the frame-start
+picks between them. Tests that see the slots inside the sequencer give the
+slots and the waiting frames that were aborted to the testbench directly.
+
+The overload tests give the testbench the slot of every frame and the
+waiting frames that were aborted, as the frame-level model decides them from
+the bus (see Frame slots under overload).
+
 The live spans follow the frame flow of the design chapter. A Doppler pass
 reads only after the responses of all range tiles of its frame, one frame at
 a time is in post-processing, and the list header is the last write of a
-frame. A frame that was aborted before its Doppler pass has never read, so it
-owns only the first header at its list base after its frame-start that no
-other frame owns.
+frame. A frame that was aborted while waiting has never read, so it owns
+nothing beyond its range cube, and a header at its list base has no owner.
 
 A write that lies in no live region or in two, and a burst that runs past the
 end of its region, fail every test that checks the memory or the write
@@ -533,14 +560,13 @@ base, gives each Doppler pass its list base in turn and each header its
 slot, and the memory, the write bursts, the lists and the counters are
 compared with it as in the other full-frame tests.
 
-The design chapter does not give the period below which a frame can be
-refused. The tests take it from the rule of the interface chapter: a refusal
-needs two frames in range processing at a frame-start, so frames of S cycles
-from frame-start to last valid cannot be refused while 2 x P >= S + LAT +
-G x R x N / 2 plus the longest write response latency. A frame-start can
-also be refused in the few cycles between the Doppler grant of a waiting
-frame and the header response of the frame before it, which the grant sweep
-aims at.
+The periods of the tests come from the design chapter, section Frame period:
+the minimum range period P\ :sub:`range`, with the longest write response
+latency as W, and the post-processing period P\ :sub:`min` with the angle
+term at 150 cycles a record. Note that a frame-start can also be refused
+between the two periods, in the few cycles between the Doppler grant of a
+waiting frame and the header response of the frame before it, because the
+frame before still holds its slot. The grant sweep aims at those cycles.
 
 Point-target scenes
 -------------------

@@ -8,11 +8,8 @@ from dataclasses import dataclass, field
 from frame_env import DOPPLER_CUBE_BASE, LIST_BASES, FrameEnv, write_burst_errors
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
+from test_frame_period import PASS_LATENCY, shortest_period
 from top_env import CUBE_BASES, ChirpStart, FrameStart, event_cycles
-
-# Pipeline latency of one pass and the fixed cycles of the Doppler and CFAR passes, from the design chapter
-PASS_LATENCY = 4200
-POST_FIXED = 250
 
 # A Doppler pass issues its first read within this many cycles of its grant while reads are never held
 READ_ISSUE_CYCLES = 64
@@ -25,29 +22,15 @@ NEVER = math.inf
 
 def post_period(profile, records=0, cycles_per_record=0):
     """Return the shortest post-processing period of the design chapter, with the angle term when enabled."""
-    doppler = profile.bin_count * profile.channels * profile.loops
-    range_samples = profile.channels * profile.loops * profile.points
-    reach = profile.cfar.doppler_window.train + profile.cfar.doppler_window.guard
-    cfar = 2 * profile.bin_count * (profile.loops + reach)
-    period = PASS_LATENCY + (doppler + range_samples) // 2 + cfar + profile.bin_count * profile.channels + POST_FIXED
+    period = shortest_period(profile)
     if profile.angle_enable:
         period += PASS_LATENCY + records * cycles_per_record
     return period
 
 
-def range_drain(profile, write_latency=0):
-    """Return the cycles from a frame's last valid to the last response of its range writes, at most."""
+def range_period(profile, write_latency=0):
+    """Return the minimum range period of the design chapter, with the longest write response latency as W."""
     return PASS_LATENCY + profile.group_chirps * profile.lanes * profile.points // 2 + write_latency
-
-
-def refusal_period(profile, span, write_latency=0):
-    """Return the period below which two frames can be in range processing at a frame-start.
-
-    A frame spans span cycles from its frame-start to its last valid and then
-    drains, and the frame-start two periods later finds it still in range
-    processing when 2 x P < span + drain.
-    """
-    return (span + range_drain(profile, write_latency) + 1) // 2
 
 
 def chirp_span(events):
@@ -267,11 +250,12 @@ class OverloadEnv(FrameEnv):
     def restart(self):
         """Forget the expectations of the run before a reset."""
         self.results.clear()
-        self.placement.clear()
         self.range_overflow.clear()
+        self.known_slots.clear()
+        self.waiting_aborts.clear()
         self._image = None
         self._image_frames = 0
-        self.list_bases = None
+        self._placed = None
         self._owners = (None, None)
 
     def tile_counts(self, frames, profile):
@@ -310,11 +294,18 @@ class OverloadEnv(FrameEnv):
                 elif isinstance(event, ChirpStart):
                     self.model.chirp(event.chirp, no_buffer=event.no_buffer)
         self.model.end_frame()
-        self.list_bases = {}
+
+        # Hand the slots and the aborts of waiting frames to the placement of the environment
+        for number, decision in timeline.slots.decisions.items():
+            if decision.taken:
+                self.known_slots[number] = decision.slot
+            if decision.victim is not None:
+                self.waiting_aborts[decision.victim] = number
+        self.place_frames()
         for number, slot_frame in timeline.slots.frames.items():
-            if slot_frame.list_index is not None:
-                self.placement[number] = {"list_index": slot_frame.list_index, "slot": slot_frame.slot}
-                self.list_bases[number] = LIST_BASES[slot_frame.list_index]
+            if slot_frame.list_index is not None and self.list_base_of(number) != LIST_BASES[slot_frame.list_index]:
+                timeline.errors.append(f"frame {number}: list base {self.list_base_of(number):#x} placed, the model "
+                                       f"gives {LIST_BASES[slot_frame.list_index]:#x}")
         self._owners = (None, None)
         return timeline
 

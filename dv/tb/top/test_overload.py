@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge
 
 from angle_env import angle_profile, dense_chirps, grid_cfar, grid_targets, linear_array, random_calibration
 from mrs_model import range_path as rp
-from overload_env import (OverloadEnv, at_period, chirp_span, post_period, range_drain, refusal_period)
+from overload_env import OverloadEnv, at_period, chirp_span, post_period, range_period
 from test_frame_period import PERIOD_PROFILE, period_frames
 from test_range_reset import first_cycle_read
 from top_env import RESET_VALUES, FrameStart, report, seed_for
@@ -85,7 +85,7 @@ def post_rate(env, timeline, label):
 
 
 async def run_dense(dut, period_name, label, count=FRAMES):
-    """Frames with the angle pass and long lists at a period between refusal and the post-processing period."""
+    """Frames with the angle pass and long lists at a period between the minimum range and post-processing periods."""
     env = OverloadEnv(dut, seed_for(label))
     await env.reset()
     env.memory.latency = WRITE_LATENCY
@@ -95,13 +95,13 @@ async def run_dense(dut, period_name, label, count=FRAMES):
     choices, span = periods(frames, DENSE)
     period = choices[period_name]
     at_period(frames, period)
-    refusal = refusal_period(DENSE, span, WRITE_LATENCY[1])
+    minimum = range_period(DENSE, WRITE_LATENCY[1])
     estimate = post_period(DENSE, len(grid_targets(env.rng, DENSE)), RECORD_CYCLES_ESTIMATE)
-    env.progress(f"{label}: frames {period} cycles apart ({span} of chirps), refusal below {refusal}, "
+    env.progress(f"{label}: frames {period} cycles apart ({span} of chirps), minimum range period {minimum}, "
                  f"post-processing period about {estimate} with {RECORD_CYCLES_ESTIMATE} cycles a record")
     errors = []
-    if not refusal < period < estimate:
-        errors.append(f"stimulus: period {period} is not between {refusal} and {estimate}")
+    if not minimum < period < estimate:
+        errors.append(f"stimulus: period {period} is not between {minimum} and {estimate}")
     env.start_watchdog(count * period + DRAIN_CYCLES, label)
     await env.start_frames(DENSE, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN,
                            calibration=random_calibration(env.rng), array_map=array_map)
@@ -117,7 +117,7 @@ async def run_dense(dut, period_name, label, count=FRAMES):
     errors += env.check_reads(slots.completed)
     for number in slots.completed:
         env.progress(f"frame {number}: slot {slots.frames[number].slot}, {len(env.result(number).records)} records, "
-                     f"list base {env.list_bases[number]:#x}")
+                     f"list base {env.list_base_of(number):#x}")
     dropped = await env.read(rp.REG_CHIRPS_DROPPED)
     cause = await env.read(rp.REG_DROP_CAUSE)
     if dropped or cause:
@@ -155,7 +155,7 @@ async def test_overload_range_only(dut):
     at_period(frames[:half + 1], choices["back to back"])
     at_period(frames[half:], choices["middle"])
     env.progress(f"{label}: {half} frames {choices['back to back']} cycles apart, then {FRAMES - half} frames "
-                 f"{choices['middle']} apart, range drain at most {range_drain(RANGE_ONLY, WRITE_LATENCY[1])}")
+                 f"{choices['middle']} apart, minimum range period {range_period(RANGE_ONLY, WRITE_LATENCY[1])}")
     env.start_watchdog(FRAMES * choices["middle"] + DRAIN_CYCLES, label)
     await env.start_frames(RANGE_ONLY, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
     await env.play_segment([event for events in frames for event in events])
@@ -177,14 +177,14 @@ async def test_overload_range_only(dut):
 
 @cocotb.test()
 async def test_overload_below(dut):
-    """Frames below the refusal period: each frame-start taken, aborting a waiting frame, or refused."""
+    """Frames below the minimum range period: each frame-start taken, aborting a waiting frame, or refused."""
     label = "overload below"
     env = OverloadEnv(dut, seed_for(label))
     await env.reset()
     frames, _ = period_frames(env.rng, PERIOD_PROFILE, BELOW_FRAMES, BELOW_PERIOD)
-    refusal = refusal_period(PERIOD_PROFILE, chirp_span(frames[0]))
-    env.progress(f"{label}: frames {BELOW_PERIOD} cycles apart, refusal possible below {refusal}")
-    errors = [] if BELOW_PERIOD < refusal else [f"stimulus: period {BELOW_PERIOD} is not below {refusal}"]
+    minimum = range_period(PERIOD_PROFILE)
+    env.progress(f"{label}: frames {BELOW_PERIOD} cycles apart, minimum range period {minimum}")
+    errors = [] if BELOW_PERIOD < minimum else [f"stimulus: period {BELOW_PERIOD} is not below {minimum}"]
     env.start_watchdog(BELOW_FRAMES * BELOW_PERIOD + DRAIN_CYCLES, label)
     await env.start_frames(PERIOD_PROFILE, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
     await env.play_segment([event for events in frames for event in events])

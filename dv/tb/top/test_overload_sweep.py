@@ -6,7 +6,7 @@ import cocotb
 
 from frame_env import frame_profile
 from mrs_model import range_path as rp
-from overload_env import OverloadEnv, chirp_span, post_period, refusal_period
+from overload_env import OverloadEnv, chirp_span, post_period, range_period
 from test_frame_period import chirp_cycles, period_frames
 from top_env import report, seed_for
 
@@ -62,7 +62,7 @@ def outcome(timeline, number=SWEEP_FRAMES - 1):
 
 def describe_stimulus(env, frames):
     span = chirp_span(frames[0])
-    env.progress(f"frames of {span} cycles, refusal below {refusal_period(SWEEP, span)}, post-processing period "
+    env.progress(f"frames of {span} cycles, minimum range period {range_period(SWEEP)}, post-processing period "
                  f"about {post_period(SWEEP)}")
 
 
