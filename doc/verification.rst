@@ -129,8 +129,8 @@ lengths are not run in CI.
      - ``test_detect`` (overflow in the detection chain testbench)
      - ``test_header_overflow``
    * - Frames faster than post-processing, frame-start swept over an event
-     - ``test_overload`` (6 frames a period), ``test_overload_sweep`` (3
-       offsets an event)
+     - ``test_overload`` (5 frames a period), ``test_overload_sweep`` (2
+       offsets around the last valid, 3 around the Doppler read)
      - ``test_overload_long`` (16 frames a period, offsets -7 to +8 around
        the last valid and -32 to +16 around the Doppler read)
 
@@ -378,31 +378,39 @@ Test plan
        one, every aborted frame counted once with no header and the last
        one in ``ABORTED_FRAME``
      - ``test_overload``, ``test_overload_long`` (``make acceptance``)
-     - STATE_DENSE
+     - passing
    * - Range-only frames at the same periods: every frame done, no header,
        no abort
      - ``test_overload`` (``test_overload_range_only``)
-     - STATE_RANGE
+     - passing
    * - Frames 2,400 cycles apart, below the minimum range period: every
        frame-start taken, taken in place of a waiting frame or refused with
        NO_BUFFER drops of all its chirps, counters, cubes and lists as the
        model
      - ``test_overload`` (``test_overload_below``)
-     - STATE_BELOW
-   * - Frame-start from 1 cycle before to 1 cycle after the last valid of a
-       frame (7 before to 8 after in acceptance), and 40 and 2 cycles before
-       and 12 after the first Doppler read of a waiting frame (every cycle
-       from 32 before to 16 after in acceptance) while the frame before it
-       writes its header: every range tile in its own frame's cube, no frame
-       that read its cube aborted, counters as the model
+     - passing
+   * - Frame-start 1 cycle before and 1 cycle after the last valid of a
+       frame (every cycle from 7 before to 8 after in acceptance), and 40
+       and 2 cycles before and 12 after the first Doppler read of a waiting
+       frame (every cycle from 32 before to 16 after in acceptance) while
+       the frame before it writes its header: every range tile in its own
+       frame's cube, no frame that read its cube aborted, counters as the
+       model, and the three outcomes (waiting frame aborted, new frame
+       refused, slot of the finished frame taken) across the grant offsets
      - ``test_overload_sweep``, ``test_overload_long`` (``make
        acceptance``)
-     - STATE_SWEEP
+     - passing in CI, the long windows not run
+   * - Frame-start in the cycle of the last valid of a frame: the chirp is
+       complete, so it is kept and its tiles land in its frame's cube
+     - ``test_overload_edge`` (by name only, not in ``make test``)
+     - failing: the block drops the chirp as SHORT and counts its last
+       valid in ``EXTRA_SAMPLES``, so the next frame's DC removal differs
+       too
    * - Reset in an overloaded run, an APB read in the first cycle after
        ``rst_n`` rises, then a clean frame in slot 0 with its list at
        ``LIST_BASE_0``
      - ``test_overload`` (``test_overload_reset``)
-     - STATE_RESET
+     - passing
    * - Cube writer at its limit of 128 write bursts outstanding under 1,400
        to 1,600 cycles of B latency, never more, range cube exact
      - ``test_write_limit``

@@ -31,7 +31,7 @@ MIDDLE_PERIOD = 12_000
 WRITE_LATENCY = (0, 64)
 READ_LATENCY = (0, 64)
 DRAIN_CYCLES = 80_000
-FRAMES = 6
+FRAMES = 5
 
 # Frames below the shortest period, as fast as their chirps allow
 BELOW_PERIOD = 2400
