@@ -198,12 +198,29 @@ Test plan
        one count, CHIRP_DROP; no blanked sample of a dropped chirp counted
      - ``test_drop_causes``
      - passing
+   * - Valid spacing across chirps: a first valid 7, 8 and 9 cycles after
+       the last valid of the chirp before, with the chirp-start between them
+       or in the cycle of the valid, after extra valids (one of them 5 cycles
+       after the Nth valid), after a valid outside a frame (9 cycles) and
+       after a valid between a frame-start and its first chirp-start; each
+       chirp stored or dropped as SPACING as the rule gives, the chirp before
+       kept, ``CHIRPS_DROPPED``, ``DROP_CAUSE``, ``EXTRA_SAMPLES`` and the
+       kept range tiles exact
+     - ``test_valid_spacing``
+     - passing
    * - A frame that finds no descriptor slot, because one frame is in
        post-processing and two are in range processing with their write
        responses held, loses every chirp as NO_BUFFER with more and with
        fewer chirps than T x L, and no frame is aborted
      - ``test_frame_abort``
      - not yet run on the RTL of the slot rule
+   * - Drop events of the ingest: cause bits of a short chirp, a chirp of
+       TX slot T or above and close valids (the last valid too), alone and
+       together; a valid 8 cycles after the one before stored; missing
+       positions at ``END_FRAME`` and at a frame-start that cuts a short
+       chirp; blanked samples of stored chirps only
+     - ``test_drop_cause_bits`` (ingest unit testbench)
+     - passing
    * - Registers read from the interface chapter: reset values, access
        types, ones and zeros, reserved bits, PSLVERR cases, W1C, W1S and WC,
        agreement of the register header
@@ -293,6 +310,12 @@ Test plan
        count, windows shrinking at both edges
      - ``test_detect``
      - passing
+   * - Next frame's first CFAR cell refused by the peak grouping while it
+       still sends the list of the frame before (no record taken for 24
+       cycles of the wait), then taken; three frames in other slots and
+       modes, every cell and record exact
+     - ``test_peak_holds_cfar`` (detection chain testbench)
+     - passing
    * - Full frame bit-exact: range cube, range-Doppler cube, list and
        header, 1 us read latency, long AW and W backpressure at the end
      - ``test_frame_exact``
@@ -344,6 +367,13 @@ Test plan
        cut at both cube edges and with the Doppler window wrapping, then a
        set with RANK above 2 x TRAIN and a set with RANK 0 refused
      - ``test_frame_rank``
+     - passing
+   * - TRAIN 0, 33 and 63 and GUARD 9 and 15 in ``CFAR_RANGE_WINDOW`` and
+       in ``CFAR_DOPPLER_WINDOW``, each committed for its own frame-start:
+       the set refused, ``CONFIG_ERRORS`` counted, CONFIG_ERROR raised,
+       ``COMMIT.PENDING`` cleared, and the frame's cubes, list and header
+       exact with the previous profile
+     - ``test_cfar_refusals``
      - passing
    * - AXI read error while chirps keep coming
      - ``test_frame_read_error``
@@ -420,7 +450,8 @@ Test plan
      - ``test_cfar_hold`` (by name only, not in ``make test``)
      - failing: both frames are exact, but no cell is held, because the
        next frame's Doppler pass starts only after the peak grouping's
-       ``pk_seq_done``
+       ``pk_seq_done`` (the held cell is reached in the detection chain
+       testbench, see above)
    * - Angle gathers of 1 to 192 beats across 512-byte boundaries with read
        errors and 1 us latency, Doppler pass with gathers, aborts
      - ``test_doppler_reader``
@@ -611,8 +642,75 @@ row leaves the table only when its line is gone or it does not build.
 Rows are drawn with ``scripts/mutants.py draw``, which takes candidate lines
 from the files given, or only from one block of them when you give
 ``--lines FIRST-LAST``, half of them control lines and half data lines,
-and one operator for each. Commit the drawn rows before you run them. Run
-some rows alone with ``scripts/mutants.py run --units UNIT --ids "ID ..."``
+and one operator for each. A plain copy, such as a header field taken from
+a register, has no operator in the fixed list. Add
+``--extra-operators zero-value`` to draw such a line with its right-hand
+side replaced by zero. Commit the drawn rows before you run them. Run some
+rows alone with ``scripts/mutants.py run --units UNIT --ids "ID ..."``
 and an absolute ``--work`` folder, or ``make mutants MUTANT_UNITS=UNIT``.
 A row that survives gets a new or a stronger test, and its test column then
 names the test that kills it.
+
+The table holds 66 rows, two of them waived. Most rows run against a unit
+testbench, the others against a top-level group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Tests
+   * - FFT
+     - 5
+     - FFT testbench ``exact``
+   * - Reorder
+     - 4
+     - FFT testbench ``ring`` (3) and ``exact`` (1)
+   * - Ingest
+     - 14
+     - ingest testbench (8), top-level ``drops`` (3) and ``start_gap`` (3)
+   * - Host port
+     - 7
+     - host testbench (4), top-level ``regs`` (2) and ``accept`` (1)
+   * - Sequencer
+     - 12
+     - sequencer testbench ``frames`` (9), top-level ``frame_end`` (3)
+   * - Cube writer
+     - 4
+     - top-level ``accept`` (3) and ``frame_exact`` (1)
+   * - Doppler reader
+     - 8
+     - Doppler reader testbench (6), top-level ``frame_read_error`` (2)
+   * - NCI, CFAR, peak grouping
+     - 2, 6, 2
+     - detection chain testbench
+   * - Angle unit
+     - 2
+     - angle unit testbench
+
+The first three sequencer rows, the two waived ones among them, sit in the
+job queues, the range input and the profile kept at a frame-start. The other
+nine are drawn block by block from the
+slot rule and the post-processing control, and each runs against the
+``frames`` group of the sequencer testbench, whose bound checker follows
+every slot and phase. With ``scripts/mutants.py run`` all nine are killed,
+six by that checker and three by the list-base and ``ABORTED_FRAME`` checks
+of the tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Rows
+   * - Waiting frames, the older waiting frame, the frame-start decision
+       (``mrs_sequencer_frames``)
+     - ``sequencer-004`` to ``006``
+   * - ``ABORT_POST`` and its report beside a frame-start abort
+       (``mrs_sequencer_frames``)
+     - ``sequencer-007`` and ``008``
+   * - List base at each Doppler start (``mrs_sequencer_frames``)
+     - ``sequencer-009``
+   * - End of the detection pass and its write wait (``mrs_sequencer_post``)
+     - ``sequencer-010`` and ``011``
+   * - Slot field of the list header (``mrs_sequencer_post``, zero-value)
+     - ``sequencer-012``
