@@ -128,6 +128,11 @@ lengths are not run in CI.
    * - List overflow, header bit 48 at the top
      - ``test_detect`` (overflow in the detection chain testbench)
      - ``test_header_overflow``
+   * - Frames faster than post-processing, frame-start swept over an event
+     - ``test_overload`` (5 frames a period), ``test_overload_sweep`` (2
+       offsets around the last valid, 3 around the Doppler read)
+     - ``test_overload_long`` (16 frames a period, offsets -7 to +8 around
+       the last valid and -32 to +16 around the Doppler read)
 
 Test plan
 ---------
@@ -395,6 +400,47 @@ Test plan
        live and during range processing: no effect, nothing counted
      - ``test_abort_command``
      - not yet run on the RTL with ``ABORT_POST``
+   * - Frames with the angle pass and 100 or more records each, back to back
+       and 12,000 cycles apart (between the minimum range period and the
+       post-processing period): no chirp dropped, every range cube exact at
+       its slot's base, every completed list exact, consecutive lists in
+       alternate bases, at least one frame per post-processing time less
+       one, every aborted frame counted once with no header and the last
+       one in ``ABORTED_FRAME``
+     - ``test_overload``, ``test_overload_long`` (``make acceptance``)
+     - passing
+   * - Range-only frames at the same periods: every frame done, no header,
+       no abort
+     - ``test_overload`` (``test_overload_range_only``)
+     - passing
+   * - Frames 2,400 cycles apart, below the minimum range period: every
+       frame-start taken, taken in place of a waiting frame or refused with
+       NO_BUFFER drops of all its chirps, counters, cubes and lists as the
+       model
+     - ``test_overload`` (``test_overload_below``)
+     - passing
+   * - Frame-start 1 cycle before and 1 cycle after the last valid of a
+       frame (every cycle from 7 before to 8 after in acceptance), and 40
+       and 2 cycles before and 12 after the first Doppler read of a waiting
+       frame (every cycle from 32 before to 16 after in acceptance) while
+       the frame before it writes its header: every range tile in its own
+       frame's cube, no frame that read its cube aborted, counters as the
+       model, and the three outcomes (waiting frame aborted, new frame
+       refused, slot of the finished frame taken) across the grant offsets
+     - ``test_overload_sweep``, ``test_overload_long`` (``make
+       acceptance``)
+     - passing in CI, the long windows not run
+   * - Frame-start in the cycle of the last valid of a frame: the chirp is
+       complete, so it is kept and its tiles land in its frame's cube
+     - ``test_overload_edge`` (by name only, not in ``make test``)
+     - failing: the block drops the chirp as SHORT and counts its last
+       valid in ``EXTRA_SAMPLES``, so the next frame's DC removal differs
+       too
+   * - Reset in an overloaded run, an APB read in the first cycle after
+       ``rst_n`` rises, then a clean frame in slot 0 with its list at
+       ``LIST_BASE_0``
+     - ``test_overload`` (``test_overload_reset``)
+     - passing
    * - Cube writer at its limit of 128 write bursts outstanding under 1,400
        to 1,600 cycles of B latency, never more, range cube exact
      - ``test_write_limit``
@@ -508,6 +554,10 @@ either outcome is allowed, and the first range write after the frame-start
 picks between them. Tests that see the slots inside the sequencer give the
 slots and the waiting frames that were aborted to the testbench directly.
 
+The overload tests give the testbench the slot of every frame and the
+waiting frames that were aborted, as the frame-level model decides them from
+the bus (see Frame slots under overload).
+
 The live spans follow the frame flow of the design chapter. A Doppler pass
 reads only after the responses of all range tiles of its frame, one frame at
 a time is in post-processing, and the list header is the last write of a
@@ -520,6 +570,42 @@ bursts. Each frame's range tiles, range-Doppler beats, records and header are
 then compared with the model write by write, each expected once. A later
 frame that overwrites part of an older cube therefore cannot hide an error of
 the older frame, which a check of the final memory alone would miss.
+
+Frame slots under overload
+--------------------------
+
+When frames come faster than post-processing, the outcome of a frame-start
+depends on the phase of every frame in the cycle of the decision, and the
+testbench cannot predict those cycles. The overload tests therefore run the
+frame-level model (``FrameSlots`` in the model) on the order of events seen
+at the AXI ports, and check the block against what the model allows in that
+order:
+
+* a frame's range processing ends with the response of its last range tile,
+  found by address at its slot's range cube base,
+* its Doppler pass has started by its first read of that cube,
+* its post-processing ends with the response of its list header, found by
+  the frame number in the header.
+
+The Doppler pass starts a few cycles before its first read, and no earlier
+than the frame's range end and the last range-Doppler write response and
+gather read of the frame before it. The testbench also takes it to start at
+most 64 cycles before its first read, because ``axi_arready`` is never held
+in these tests. That bound is the testbench's, not the specification's. A frame-start in that gap, which would
+abort the oldest waiting frame if it had not started, is decided by whether
+that frame ever reads its cube. Every other frame-start has exactly one
+outcome. The model then places each taken frame's range cube at its slot's
+base, gives each Doppler pass its list base in turn and each header its
+slot, and the memory, the write bursts, the lists and the counters are
+compared with it as in the other full-frame tests.
+
+The periods of the tests come from the design chapter, section Frame period:
+the minimum range period P\ :sub:`range`, with the longest write response
+latency as W, and the post-processing period P\ :sub:`min` with the angle
+term at 150 cycles a record. Note that a frame-start can also be refused
+between the two periods, in the few cycles between the Doppler grant of a
+waiting frame and the header response of the frame before it, because the
+frame before still holds its slot. The grant sweep aims at those cycles.
 
 Point-target scenes
 -------------------

@@ -187,6 +187,10 @@ def player_records(events):
     rows = []
     for event in events:
         if isinstance(event, FrameStart):
+            # Raise a frame-start without delay in the cycle of the record before it
+            if event.delay == 0 and rows:
+                rows[-1][-1, 0] |= np.uint64(FRAME_START_BIT)
+                continue
             header = np.zeros((1, 17), dtype=np.uint64)
             header[0, 0] = min(event.delay, MAX_DELAY) << DELAY_SHIFT | FRAME_START_BIT
             rows.append(header)
