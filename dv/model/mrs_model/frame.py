@@ -493,7 +493,9 @@ class FrameSlots:
     Give the events in cycle order. Events of one cycle that end a phase or
     start a Doppler pass come before a frame-start of the same cycle, because
     the block decides a frame-start on the slots as they are at the end of
-    the cycle's other events.
+    the cycle's other events. A Doppler pass starts only when no frame is in
+    post-processing, so a frame-start is refused only when two frames are in
+    range processing.
     """
 
     def __init__(self):
@@ -516,12 +518,27 @@ class FrameSlots:
         frame = self.frames.get(number)
         return None if frame is None else frame.phase
 
+    def in_phase(self, phase) -> list[int]:
+        """Return the live frames in a phase, oldest first."""
+        return sorted(frame.number for frame in self.slots if frame is not None and frame.phase == phase)
+
     def waiting(self) -> list[int]:
         """Return the waiting frames, oldest first."""
-        return sorted(frame.number for frame in self.slots if frame is not None and frame.phase == WAITING)
+        return self.in_phase(WAITING)
+
+    def can_start(self) -> int | None:
+        """Return the frame whose Doppler pass may start now, or None."""
+        waiting = self.waiting()
+        if not waiting or self.in_phase(POST):
+            return None
+        return waiting[0]
 
     def decide(self, number, started=()) -> SlotDecision:
         """Return the outcome of a frame-start, with the frames in started taken as already in their Doppler pass."""
+        for frame in started:
+            if frame != self.can_start():
+                raise SlotRuleError(f"frame {frame} cannot start its Doppler pass: waiting {self.waiting()}, in "
+                                    f"post-processing {self.in_phase(POST)}")
         free = [slot for slot, frame in enumerate(self.slots) if frame is None]
         if free:
             return SlotDecision(number, free[0])
@@ -568,6 +585,9 @@ class FrameSlots:
         oldest = self.waiting()[0]
         if oldest != number:
             raise SlotRuleError(f"frame {number} starts its Doppler pass while frame {oldest} waits longer")
+        busy = self.in_phase(POST)
+        if busy:
+            raise SlotRuleError(f"frame {number} starts its Doppler pass while frame {busy[0]} is in post-processing")
         frame.phase = POST
         frame.list_index = self.doppler_starts % LIST_BASES
         self.doppler_starts += 1

@@ -78,7 +78,11 @@ def test_older_of_two_waiting_frames_is_aborted():
     model = slots_after(FULL + [("range", 2)])
     assert model.waiting() == [1, 2]
     assert model.decide(3).victim == 1
-    assert model.decide(3, started=(1,)).victim == 2
+    print("frame 0 done, frame 3 in range: frame 2 gives way when frame 1 starts in the decision cycle")
+    model = slots_after(FULL + [("range", 2), ("post", 0), ("start", 3)])
+    assert model.decisions[3] == fm.SlotDecision(3, 0)
+    assert model.decide(4).victim == 1
+    assert model.decide(4, started=(1,)).victim == 2
 
 
 def test_refused_with_two_frames_in_range():
@@ -95,9 +99,60 @@ def test_refused_with_two_frames_in_range():
 
 def test_doppler_start_in_the_decision_cycle():
     print("a frame whose Doppler pass starts in the cycle of the frame-start is not waiting")
-    model = slots_after([("start", 0), ("range", 0), ("doppler", 0), ("start", 1), ("range", 1), ("start", 2)])
-    assert model.decide(3) == fm.SlotDecision(3, 1, 1)
-    assert model.decide(3, started=(1,)) == fm.SlotDecision(3, None)
+    model = slots_after([("start", 0), ("start", 1), ("start", 2), ("range", 0)])
+    assert model.decide(3) == fm.SlotDecision(3, 0, 0)
+    assert model.decide(3, started=(0,)) == fm.SlotDecision(3, None)
+    assert model.in_phase(fm.RANGE) == [1, 2]
+
+
+def test_doppler_pass_waits_for_the_header():
+    print("frame 1 waits while frame 0 is in post-processing, and may start once its header has its response")
+    model = slots_after(FULL)
+    assert model.can_start() is None
+    with pytest.raises(fm.SlotRuleError):
+        model.doppler_start(1)
+    with pytest.raises(fm.SlotRuleError):
+        model.decide(3, started=(1,))
+    model.post_end(0)
+    assert model.can_start() == 1
+    assert model.doppler_start(1) == 1
+    assert model.in_phase(fm.POST) == [1]
+
+
+def legal_events(model, next_number):
+    events = [("start", next_number)]
+    events += [("range", number) for number in model.in_phase(fm.RANGE)]
+    events += [("post", number) for number in model.in_phase(fm.POST)]
+    if model.can_start() is not None:
+        events.append(("doppler", model.can_start()))
+    return events
+
+
+def test_refused_only_with_two_frames_in_range():
+    print("random walks over the legal events: one frame at most in post-processing, and every refused frame-start, "
+          "with or without a Doppler start in its cycle, finds two or three frames in range processing")
+    rng = np.random.default_rng(11)
+    refusals = 0
+    for _ in range(200):
+        model = fm.FrameSlots()
+        number = 0
+        for _ in range(60):
+            choices = legal_events(model, number)
+            kind, frame = choices[rng.integers(len(choices))]
+            if kind == "start":
+                startable = model.can_start()
+                for started in ((), (startable,)) if startable is not None else ((),):
+                    if not model.decide(number, started).taken:
+                        refusals += 1
+                        assert len(model.in_phase(fm.RANGE)) >= 2, (model.slots, started)
+                model.frame_start(number)
+                number += 1
+            else:
+                apply = {"range": model.range_end, "doppler": model.doppler_start, "post": model.post_end}
+                apply[kind](frame)
+            assert len(model.in_phase(fm.POST)) <= 1
+    print(f"{refusals} refused frame-starts, each with two or more frames in range processing")
+    assert refusals > 0
 
 
 def test_done_in_the_decision_cycle_frees_the_slot():
@@ -127,6 +182,8 @@ def test_rule_errors():
     model = slots_after(FULL + [("range", 2)])
     with pytest.raises(fm.SlotRuleError):
         model.doppler_start(2)
+    with pytest.raises(fm.SlotRuleError):
+        model.doppler_start(1)
     with pytest.raises(fm.SlotRuleError):
         model.post_end(1)
     with pytest.raises(fm.SlotRuleError):
