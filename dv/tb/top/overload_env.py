@@ -1,11 +1,12 @@
 """Frame slots under overload"""
 
+import copy
 import heapq
 import math
 from collections import Counter
 from dataclasses import dataclass, field
 
-from frame_env import DOPPLER_CUBE_BASE, LIST_BASES, FrameEnv, write_burst_errors
+from frame_env import LIST_BASES, FrameEnv, write_burst_errors
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
 from test_frame_period import PASS_LATENCY, shortest_period
@@ -36,6 +37,19 @@ def range_period(profile, write_latency=0):
 def chirp_span(events):
     """Return the cycles from a frame's frame-start to its last valid."""
     return event_cycles([event for event in events if isinstance(event, ChirpStart)])
+
+
+def start_on_last_valid(frames, number):
+    """Return the frames as the model takes them when frame number + 1 starts in the cycle of frame number's last valid.
+
+    That valid belongs to the new frame and to no chirp, so the chirp ends one
+    valid short and the valid counts in EXTRA_SAMPLES.
+    """
+    modelled = copy.deepcopy(frames)
+    chirp = modelled[number][-1].chirp
+    valids = chirp.valids - 1
+    chirp.i, chirp.q, chirp.gaps = chirp.i[:, :valids], chirp.q[:, :valids], chirp.gaps[:valids]
+    return modelled, {number + 1: 1}
 
 
 def at_period(frames, period):
@@ -102,9 +116,8 @@ class SlotTimeline:
     cycles before its first read. A frame-start in that gap, whose outcome
     depends on whether the oldest waiting frame has started, is decided by
     whether that frame ever reads its cube, and only when the pass could
-    have started by then: after the frame's range end and after every
-    range-Doppler write and gather of the frame before it, and no more than
-    READ_ISSUE_CYCLES before its first read.
+    have started by then: after the frame's range end, with no frame left in
+    post-processing, and no more than READ_ISSUE_CYCLES before its first read.
     """
 
     def __init__(self, observed: Observed, profiles, starts, tile_counts, cut=()):
@@ -155,14 +168,17 @@ class SlotTimeline:
             self.errors.append(f"frame {number}: {len(found)} list headers written")
         return found[0].response if found else None
 
-    def start_bound(self, number, now):
-        """Return the earliest cycle at which the frame's Doppler pass can have started, seen from the bus."""
-        cutoff = self.first_reads.get(number) or now + 1
-        low, high = DOPPLER_CUBE_BASE, DOPPLER_CUBE_BASE + max(profile.cube_bytes() for profile in self.profiles)
-        responses = [write.response for write in self.seen.writes if low <= write.burst.address < high
-                     and write.cycle < cutoff]
-        gathers = self.seen.reads_in(low, high, -1, cutoff)
-        return max([self.range_ends[number]] + responses + gathers)
+    def start_bound(self, number):
+        """Return the earliest cycle at which the frame's Doppler pass can have started: its range end and the
+        header response of the last frame to leave post-processing."""
+        headers = [self.header_responses[done] for done in self.slots.completed
+                   if self.header_responses.get(done) is not None]
+        return max([self.range_ends[number]] + headers)
+
+    def in_range(self, cycle, exclude=()):
+        """Return the taken frames in range processing at a cycle, seen from the bus."""
+        return [number for number, end in self.range_ends.items()
+                if number not in exclude and self.starts[number] < cycle < end]
 
     # events
 
@@ -215,12 +231,13 @@ class SlotTimeline:
         if not waiting:
             return ruled, ""
         oldest = waiting[0]
+        busy = self.slots.in_phase(fm.POST)
+        if busy:
+            return ruled, f"frame {oldest} waiting behind frame {busy[0]} in post-processing"
         if_started = self.slots.decide(number, started=(oldest,))
         if if_started == ruled:
             return ruled, ""
-        bound = self.start_bound(oldest, start)
-        if bound > start:
-            return ruled, f"frame {oldest} waiting, its pass could not start before cycle {bound}"
+        bound = self.start_bound(oldest)
         first = self.first_reads.get(oldest)
         if first is None:
             return ruled, f"frame {oldest} may have started from cycle {bound} but never read"
@@ -270,8 +287,11 @@ class OverloadEnv(FrameEnv):
                     scratch.chirp(event.chirp)
         return [len(frame.tiles) for frame in scratch.frames]
 
-    def resolve(self, frames, profile, cut=()) -> SlotTimeline:
-        """Run the slot timeline on the bus, then model every frame with the slot, list and header it gets."""
+    def resolve(self, frames, profile, cut=(), stray=None) -> SlotTimeline:
+        """Run the slot timeline on the bus, then model every frame with the slot, list and header it gets.
+
+        stray gives the valids of no chirp that follow a frame's frame-start, by frame number.
+        """
         profiles = [profile] * len(frames)
         if len(self.frame_starts) != len(frames):
             raise AssertionError(f"{len(self.frame_starts)} frame-starts seen, {len(frames)} played")
@@ -291,6 +311,7 @@ class OverloadEnv(FrameEnv):
                     frame = self.model.frame_start(taken=decision.taken)
                     if decision.taken:
                         fm.place_range_cube(frame, CUBE_BASES[decision.slot])
+                    self.model.stray_valids((stray or {}).get(number, 0))
                 elif isinstance(event, ChirpStart):
                     self.model.chirp(event.chirp, no_buffer=event.no_buffer)
         self.model.end_frame()

@@ -122,6 +122,8 @@ async def run_dense(dut, period_name, label, count=FRAMES):
     cause = await env.read(rp.REG_DROP_CAUSE)
     if dropped or cause:
         errors.append(f"CHIRPS_DROPPED {dropped} and DROP_CAUSE {cause:#x}, no chirp may be dropped")
+    if slots.refused:
+        errors.append(f"frames {slots.refused} not taken, none may be refused above the minimum range period")
     if not slots.aborted:
         errors.append("stimulus: no frame was aborted, so the run never overloaded post-processing")
     errors += post_rate(env, timeline, label)

@@ -5,8 +5,9 @@ import copy
 import cocotb
 
 from frame_env import frame_profile
+from mrs_model import ingest
 from mrs_model import range_path as rp
-from overload_env import OverloadEnv, chirp_span, post_period, range_period
+from overload_env import OverloadEnv, chirp_span, post_period, range_period, start_on_last_valid
 from test_frame_period import chirp_cycles, period_frames
 from top_env import report, seed_for
 
@@ -18,8 +19,9 @@ SWEEP_FRAMES = 4
 SETTLE_CYCLES = 6_000
 RUN_CYCLES = 60_000
 
-# Offsets of frame 3's frame-start from frame 2's last valid, and from frame 1's first Doppler read. The
-# frame-start in the cycle of the last valid fails and runs by name only, in test_overload_edge.
+# Offsets of frame 3's frame-start from frame 2's last valid and from frame 1's first Doppler read. The
+# frame-start in the cycle of the last valid and those around frame 0's header response have their own groups,
+# test_overload_edge and test_overload_header.
 END_OFFSETS = (-1, 1)
 GRANT_OFFSETS = (-40, -2, 12)
 
@@ -29,15 +31,18 @@ def sweep_frames(env):
     return frames
 
 
-async def play_run(env, frames, label, cut=()):
-    """Reset, play the frames, let the last one finish its range writes and decide every frame-start."""
+async def play_run(env, frames, label, cut=(), modelled=None, stray=None):
+    """Reset, play the frames, let the last one finish its range writes and decide every frame-start.
+
+    modelled and stray give the frames as the model takes them when that differs from the played events.
+    """
     await env.reset()
     env.restart()
     env.start_watchdog(RUN_CYCLES, label)
     await env.start_frames(SWEEP, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
     await env.play_segment([event for events in frames for event in events])
     await env.clock_cycles(SETTLE_CYCLES)
-    timeline = env.resolve(frames, SWEEP, cut)
+    timeline = env.resolve(modelled or frames, SWEEP, cut, stray)
     env.stop_watchdog()
     return timeline
 
@@ -84,14 +89,23 @@ async def sweep_end(dut, offsets, label="end sweep"):
             frames[3][0].delay = gap + offset
         else:
             frames[3][0].delay = offset
+        modelled, stray = start_on_last_valid(frames, 2) if offset == 0 else (None, None)
         run = f"{label} offset {offset:+d}"
-        timeline = await play_run(env, frames, run, cut=(2,) if offset < 0 else ())
+        timeline = await play_run(env, frames, run, cut=(2,) if offset <= 0 else (), modelled=modelled, stray=stray)
         last_valid = env.frame_starts[2] + chirp_span(base[2])
         seen = env.frame_starts[3] - last_valid
         env.progress(f"{run}: frame-start 3 at cycle {env.frame_starts[3]}, {seen:+d} from the last valid "
                      f"(cycle {last_valid}), {outcome(timeline)}")
         if seen != offset:
             errors.append(f"{run}: frame-start {seen:+d} cycles from the last valid")
+
+        # Check that the model cuts the last chirp when the frame-start meets or precedes its Nth valid
+        fate = env.model.frames[2].fates[-1]
+        env.progress(f"{run}: model keeps the last chirp of frame 2 {fate.stored}, causes {sorted(fate.causes)}, "
+                     f"EXTRA_SAMPLES {env.model.counters['extra_samples']}")
+        if offset <= 0 and (fate.stored or fate.causes != {ingest.CAUSE_SHORT}):
+            errors.append(f"{run}: the model gives the last chirp stored {fate.stored} causes {fate.causes}, SHORT "
+                          "expected")
         errors += await run_checks(env, timeline, run)
         victims.append(timeline.slots.decisions[3].victim)
     if all(victim is None for victim in victims):
@@ -99,8 +113,11 @@ async def sweep_end(dut, offsets, label="end sweep"):
     report(errors, label)
 
 
-async def sweep_grant(dut, offsets, label="grant sweep"):
-    """Frame 3's frame-start around frame 1's Doppler grant, while frame 0 ends and frame 2 runs range."""
+async def sweep_grant(dut, offsets, label="grant sweep", header_offsets=()):
+    """Frame 3's frame-start around frame 1's Doppler grant, while frame 0 ends and frame 2 runs range.
+
+    offsets count from frame 1's first read in a run without frame 3, header_offsets from frame 0's header response.
+    """
     env = OverloadEnv(dut, seed_for(label))
     base = sweep_frames(env)
     describe_stimulus(env, base)
@@ -115,6 +132,13 @@ async def sweep_grant(dut, offsets, label="grant sweep"):
     last_valid = env.frame_starts[2] + chirp_span(base[2])
     env.progress(f"{label}: frame 1 range end {reference.range_ends[1]}, first Doppler read {grant}, frame 0 header "
                  f"response {reference.header_responses.get(0)}, frame 2 range end {reference.range_ends.get(2)}")
+
+    # Turn the header offsets into offsets from the first read
+    header = reference.header_responses.get(0)
+    if header is None and header_offsets:
+        report(errors + ["stimulus: frame 0 wrote no header in the reference"], label)
+        return
+    offsets = sorted(set(offsets) | {header - grant + offset for offset in header_offsets})
 
     outcomes = set()
     for offset in offsets:
@@ -132,6 +156,14 @@ async def sweep_grant(dut, offsets, label="grant sweep"):
             errors.append(f"{run}: frame-start {seen:+d} cycles from the grant, {offset:+d} intended")
         errors += await run_checks(env, timeline, run)
         outcomes.add(outcome(timeline))
+
+        # Check that the block refuses frame 3 only with two frames in range processing
+        in_range = timeline.in_range(env.frame_starts[3], exclude=(3,))
+        refused = bool(await env.read(rp.REG_DROP_CAUSE) & 1 << ingest.CAUSE_NO_BUFFER)
+        env.progress(f"{run}: frames {in_range} in range processing at frame-start 3, NO_BUFFER drops {refused}")
+        if len(in_range) < 2 and (refused or not timeline.slots.decisions[3].taken):
+            errors.append(f"{run}: frame 3 refused (NO_BUFFER {refused}, model taken "
+                          f"{timeline.slots.decisions[3].taken}) with frames {in_range} in range processing")
     env.progress(f"{label}: outcomes {sorted(outcomes)}")
     if len(outcomes) < 2:
         errors.append(f"stimulus: one outcome {outcomes} over the window, so it does not straddle the grant")
@@ -146,5 +178,5 @@ async def test_end_sweep(dut):
 
 @cocotb.test()
 async def test_grant_sweep(dut):
-    """Frame-start before, near and after the first Doppler read of a waiting frame."""
+    """Frame-start before, near and after the first Doppler read of a waiting frame: never refused."""
     await sweep_grant(dut, GRANT_OFFSETS)
