@@ -130,7 +130,8 @@ lengths are not run in CI.
      - ``test_header_overflow``
    * - Frames faster than post-processing, frame-start swept over an event
      - ``test_overload`` (5 frames a period), ``test_overload_sweep`` (2
-       offsets around the last valid, 3 around the Doppler read)
+       offsets around the last valid, 3 around the Doppler read),
+       ``test_overload_edge`` (the cycle of the last valid)
      - ``test_overload_long`` (16 frames a period, offsets -7 to +8 around
        the last valid and -32 to +16 around the Doppler read)
 
@@ -285,7 +286,7 @@ Test plan
        and untaken frames write no header, ``FRAMES_ABORTED`` and
        ``ABORTED_FRAME``
      - ``test_frame_period``
-     - not yet run on the RTL of the slot rule
+     - passing
    * - Interference blanking: burst lengths, single and all lanes, chirp
        edges, overlapping ramps, threshold changed by commit, header bit 55
        and count, scene with bursts, dropped chirps with bursts counting
@@ -402,11 +403,12 @@ Test plan
      - not yet run on the RTL with ``ABORT_POST``
    * - Frames with the angle pass and 100 or more records each, back to back
        and 12,000 cycles apart (between the minimum range period and the
-       post-processing period): no chirp dropped, every range cube exact at
-       its slot's base, every completed list exact, consecutive lists in
-       alternate bases, at least one frame per post-processing time less
-       one, every aborted frame counted once with no header and the last
-       one in ``ABORTED_FRAME``
+       post-processing period): no frame refused and no chirp dropped, a
+       Doppler pass only after the header response of the frame before,
+       every range cube exact at its slot's base, every completed list
+       exact, consecutive lists in alternate bases, at least one frame per
+       post-processing time less one, every aborted frame counted once with
+       no header and the last one in ``ABORTED_FRAME``
      - ``test_overload``, ``test_overload_long`` (``make acceptance``)
      - passing
    * - Range-only frames at the same periods: every frame done, no header,
@@ -425,17 +427,25 @@ Test plan
        frame (every cycle from 32 before to 16 after in acceptance) while
        the frame before it writes its header: every range tile in its own
        frame's cube, no frame that read its cube aborted, counters as the
-       model, and the three outcomes (waiting frame aborted, new frame
-       refused, slot of the finished frame taken) across the grant offsets
+       model, both outcomes (waiting frame aborted, slot of the finished
+       frame taken) across the grant offsets, and no frame refused, since
+       only one frame is in range processing at these offsets
      - ``test_overload_sweep``, ``test_overload_long`` (``make
        acceptance``)
      - passing in CI, the long windows not run
-   * - Frame-start in the cycle of the last valid of a frame: the chirp is
-       complete, so it is kept and its tiles land in its frame's cube
-     - ``test_overload_edge`` (by name only, not in ``make test``)
-     - failing: the block drops the chirp as SHORT and counts its last
-       valid in ``EXTRA_SAMPLES``, so the next frame's DC removal differs
-       too
+   * - Frame-start in the cycle of the last valid of a frame: the valid
+       belongs to the new frame, so the chirp is dropped as SHORT, its
+       tiles stay unwritten and the valid counts in ``EXTRA_SAMPLES``
+     - ``test_overload_edge``
+     - passing
+   * - Frame-start one cycle before and in the cycle of the header response
+       of the frame in post-processing: first the waiting frame is
+       aborted, then the finished frame's slot is free, the new frame takes
+       it and nothing is aborted
+     - ``test_overload_header`` (by name only, not in ``make test``)
+     - failing: in the cycle of the header response the block still treats
+       the finished frame's slot as live, aborts the waiting frame and
+       gives its slot to the new frame
    * - Reset in an overloaded run, an APB read in the first cycle after
        ``rst_n`` rises, then a clean frame in slot 0 with its list at
        ``LIST_BASE_0``
@@ -588,10 +598,11 @@ order:
   the frame number in the header.
 
 The Doppler pass starts a few cycles before its first read, and no earlier
-than the frame's range end and the last range-Doppler write response and
-gather read of the frame before it. The testbench also takes it to start at
-most 64 cycles before its first read, because ``axi_arready`` is never held
-in these tests. That bound is the testbench's, not the specification's. A frame-start in that gap, which would
+than the frame's range end and the header response of the frame before it,
+so the model refuses a Doppler pass while another frame is in
+post-processing. The testbench also takes it to start at most 64 cycles
+before its first read, because ``axi_arready`` is never held in these
+tests. That bound is the testbench's, not the specification's. A frame-start in that gap, which would
 abort the oldest waiting frame if it had not started, is decided by whether
 that frame ever reads its cube. Every other frame-start has exactly one
 outcome. The model then places each taken frame's range cube at its slot's
@@ -602,10 +613,11 @@ compared with it as in the other full-frame tests.
 The periods of the tests come from the design chapter, section Frame period:
 the minimum range period P\ :sub:`range`, with the longest write response
 latency as W, and the post-processing period P\ :sub:`min` with the angle
-term at 150 cycles a record. Note that a frame-start can also be refused
-between the two periods, in the few cycles between the Doppler grant of a
-waiting frame and the header response of the frame before it, because the
-frame before still holds its slot. The grant sweep aims at those cycles.
+term at 150 cycles a record. Between the two periods at most one frame is
+in range processing, so no frame-start may be refused there. The grant sweep
+checks this around the Doppler grant of a waiting frame, where the frame
+before gives up its slot at its header response and the waiting frame
+starts its pass in the cycles after.
 
 Point-target scenes
 -------------------
