@@ -250,7 +250,7 @@ module mrs_sequencer_input (
       if (promote) begin
         active_valid_q   <= 1'b1;
         active_source_q  <= SourceRange;
-        active_discard_q <= 1'b0;
+        active_discard_q <= frames_input_aborted[next_job_q.desc.frame];
         active_first_q   <= 1'b1;
       end else if (post_start) begin
         active_valid_q   <= !post_last;
