@@ -494,8 +494,8 @@ class FrameSlots:
     start a Doppler pass come before a frame-start of the same cycle, because
     the block decides a frame-start on the slots as they are at the end of
     the cycle's other events. A Doppler pass starts only when no frame is in
-    post-processing, so a frame-start is refused only when two frames are in
-    range processing.
+    post-processing, so a frame-start is refused only when two or three frames
+    are in range processing.
     """
 
     def __init__(self):
