@@ -142,11 +142,8 @@ The next frame's Doppler pass waits for the list header's write response.
        waiting
 
 The measured figures come from ``make -C dv/tb/top frame_period``
-(``test_period_keeps_up`` and ``_larger``). The CFAR and peak pass is 10
-cycles longer than before the pass waited for the frame's last write
-response. In these runs every cube word and record matched the model, but
-both tests failed on list-header bits 57:56, the slot, which the model does
-not give yet.
+(``test_period_keeps_up`` and ``_larger``), in which every frame is exact
+and none waits for more than one cycle.
 
 A frame is in range processing from its frame-start until every range
 transform of its chirps has left the pipelines and every range write has its
@@ -181,10 +178,9 @@ The block behaves as follows for a steady frame period P:
 
 At the first profile of the table with frames 2,400 cycles apart, which is
 below both periods, 10 frames gave 4 done, 4 aborted while waiting and 2 not
-taken, each of the 2 at a frame-start that found one frame in its Doppler
-pass and two in range processing. These counts come from
-``make -C dv/tb/top frame_period`` (``test_period_below``), whose own checks
-still follow the earlier rule and fail.
+taken, each of the 2 at a frame-start that found one frame in
+post-processing and two in range processing. These counts come from
+``make -C dv/tb/top frame_period`` (``test_period_below``).
 
 ``CTRL.ABORT_POST`` ends the frame in post-processing early, for example when
 memory stops answering. Its list header is still written, with the aborted

@@ -330,7 +330,14 @@ part in it. The rows below are its findings. The design carries every fix.
        frame is not waiting.
      - ``make test``: ``test_grant_sweep`` in ``test_overload_sweep``
        (frame-start swept over the Doppler grant, no frame whose reads were
-       issued is aborted)
+       issued is aborted, and no frame refused while one frame is in range
+       processing)
+
+The fix of the first row left a gap that the grant sweep found: the next
+frame's Doppler pass could start while the previous frame still wrote its
+header, so two slots were in post-processing and a frame-start with one
+frame in range processing was refused. The next Doppler pass now waits for
+the header's write response.
 
 With frame-starts no longer aborting a frame in post-processing, the abort of
 a frame in post-processing is a host command (``CTRL.ABORT_POST``), so the
