@@ -1,12 +1,12 @@
 # One followed sample of any transform leaves the reorder once, at its bin's
 # place in the window, with its tag and value
 
-# Unbounded proof by k-induction over 8 steps, with the helper invariants
+# Unbounded proof by k-induction over 6 steps, with the helper invariants
 # asserted in the harness
 
 [options]
 mode prove
-depth 8
+depth 6
 
 [engines]
 smtbmc yices

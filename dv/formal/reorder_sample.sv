@@ -751,6 +751,13 @@ module mrs_reorder_sample_fv
   ptr_t write_front;
   ptr_t stream_next;
   ptr_t stream_back;
+  logic stage_valid[5];
+  ptr_t stage_stream[5];
+  ptr_t stage_base[5];
+  offset_t stage_offset[5];
+  ptr_t stage_addr[5];
+  logic stage_last[5];
+  logic [3:0] stage_highs;
   ptr_t hold_stream;
   logic hold_pending;
   logic [SkidDepth-1:0][PairWidth-1:0] skid_entry;
@@ -827,6 +834,36 @@ module mrs_reorder_sample_fv
   assign stream_back = stream_next - ptr_t'(u_reorder.u_write.valid_s0) -
       ptr_t'(u_reorder.u_write.valid_s1) - ptr_t'(u_reorder.u_write.valid_s2) -
       ptr_t'(u_reorder.u_write.scaled_valid_s3) - ptr_t'(u_reorder.u_write.valid_s4);
+  // Place every sample in the write stages by its stream pointer
+  always_comb begin
+    ptr_t stream;
+    stream = stream_next;
+    for (int stage = 0; stage < 5; stage++) begin
+      stream = stream - 1'b1;
+      stage_stream[stage] = stream;
+      stage_base[stage] = {stream[PtrWidth-1:OffsetWidth], OffsetWidth'(0)};
+      stage_offset[stage] = {stream[0], stream[1], stream[2]};
+      stage_addr[stage] = stage_base[stage] | ptr_t'(stage_offset[stage]);
+      stage_last[stage] = stream[OffsetWidth-1:0] == OffsetWidth'(Points - 1);
+      if (!stage_valid[stage]) begin
+        stream = stream + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    stage_highs = '0;
+    for (int stage = 0; stage < 5; stage++) begin
+      stage_highs = stage_highs + 4'(stage_valid[stage] && stage_stream[stage][0]);
+    end
+  end
+
+  assign stage_valid[0] = u_reorder.u_write.valid_s0;
+  assign stage_valid[1] = u_reorder.u_write.valid_s1;
+  assign stage_valid[2] = u_reorder.u_write.valid_s2;
+  assign stage_valid[3] = u_reorder.u_write.scaled_valid_s3;
+  assign stage_valid[4] = u_reorder.u_write.valid_s4;
+
   assign hold_stream = write_front + ptr_t'({skid_level, 1'b0});
   assign hold_pending = stream_back != hold_stream;
 
@@ -879,6 +916,43 @@ module mrs_reorder_sample_fv
                             u_reorder.u_write.hold_addr_high_q ==
                             stream_addr(hold_stream) + ptr_t'(Points / 2) &&
                             u_reorder.u_write.hold_bank_low_q == stream_addr(hold_stream)[0]));
+
+      a_inv_skid_room : assert (skid_level + stage_highs <= 4'd8 &&
+                                (!ro_fft_advance || skid_level + stage_highs <= 4'd7));
+      a_inv_stage_valid : assert (u_reorder.u_write.u_scale.valid_s1 == u_reorder.u_write.valid_s1 &&
+                                  u_reorder.u_write.u_scale.valid_s2 == u_reorder.u_write.valid_s2);
+      a_inv_stage_s0 : assert (!u_reorder.u_write.valid_s0 ||
+                               (u_reorder.u_write.size_s0 == SizeMax &&
+                                u_reorder.u_write.position_s0 == stage_stream[0][OffsetWidth-1:0] &&
+                                u_reorder.u_write.last_s0 == stage_last[0] &&
+                                write_base == stage_base[0]));
+      a_inv_stage_s1 : assert (!u_reorder.u_write.valid_s1 ||
+                               (u_reorder.u_write.offset_s1 == stage_offset[1] &&
+                                u_reorder.u_write.half_s1 == OffsetWidth'(Points / 2) &&
+                                u_reorder.u_write.base_s1 == stage_base[1] &&
+                                u_reorder.u_write.low_s1 == !stage_stream[1][0] &&
+                                u_reorder.u_write.last_s1 == stage_last[1]));
+      a_inv_stage_s2 : assert (!u_reorder.u_write.valid_s2 ||
+                               (u_reorder.u_write.addr_low_s2 == stage_addr[2] &&
+                                u_reorder.u_write.addr_high_s2 == (stage_addr[2] | ptr_t'(Points / 2)) &&
+                                u_reorder.u_write.bank_low_s2 == stage_addr[2][0] &&
+                                u_reorder.u_write.low_s2 == !stage_stream[2][0] &&
+                                u_reorder.u_write.last_s2 == stage_last[2]));
+      a_inv_stage_s3 : assert (!u_reorder.u_write.scaled_valid_s3 ||
+                               (u_reorder.u_write.addr_low_s3 == stage_addr[3] &&
+                                u_reorder.u_write.addr_high_s3 == (stage_addr[3] | ptr_t'(Points / 2)) &&
+                                u_reorder.u_write.bank_low_s3 == stage_addr[3][0] &&
+                                u_reorder.u_write.low_s3 == !stage_stream[3][0] &&
+                                u_reorder.u_write.last_s3 == stage_last[3]));
+      a_inv_stage_s4 : assert (!u_reorder.u_write.valid_s4 ||
+                               (u_reorder.u_write.addr_low_s4 == stage_addr[4] &&
+                                u_reorder.u_write.addr_high_s4 == (stage_addr[4] | ptr_t'(Points / 2)) &&
+                                u_reorder.u_write.bank_low_s4 == stage_addr[4][0] &&
+                                u_reorder.u_write.low_s4 == !stage_stream[4][0] &&
+                                u_reorder.u_write.last_s4 == stage_last[4]));
+      a_inv_followed_s4 : assert (!(followed_busy && followed_s4_q) ||
+                                  (u_reorder.u_write.valid_s4 &&
+                                   u_reorder.u_write.code_s4 == followed_code));
 
       // Followed sample
       a_inv_taken : assert (!followed_busy || (u_reorder.u_reorder_flow_chk.track_taken_q ==
