@@ -40,6 +40,11 @@ wait in the design chapter.
      - ``reorder_flow_bmc34``
      - 8-point transforms and a 16-entry ring, bounded at 34 cycles, which
        covers the outputs of the first transform and no ring wrap
+   * - One followed sample of any transform leaves the reorder once, at the
+       place of its bin in the window, with its tag and value
+     - ``reorder_sample``
+     - 8-point transforms and a 16-entry ring, k-induction of depth 6, not
+       closed (see Reorder sample proof)
    * - A chirp-buffer half is written only while it is being filled
      - ``ingest_half_writes``
      - every profile within the limits, unbounded (k-induction)
@@ -56,6 +61,97 @@ wait in the design chapter.
      - ``sequencer_range_wait``
      - 8- to 32-point range slots, Doppler and angle transforms of up to 32
        samples, unbounded (k-induction)
+
+Reorder sample proof
+--------------------
+
+``reorder_sample`` checks the reorder alone, with no FFT in front, on the
+build of 8-point transforms and a 16-entry ring (``LogMaxSize`` 3,
+``Entries`` 16). The harness ``mrs_reorder_sample_fv`` leaves the input
+sample, tag and descriptor, ``ro_sink_ready`` and the reset free, and keeps the
+input to these rules of the reorder section of the FFT chapter:
+
+* the samples of a transform are taken in consecutive advancing cycles, from
+  the one marked first to the one marked last, all of one size,
+* every transform has 8 points, the only size of this build,
+* each transform has one descriptor, taken with its first sample, with an
+  ``out_shift`` of at most 8,
+* a range window has a ``bin_count`` of at least 1 and a ``bin_start`` plus
+  ``bin_count`` of at most 8,
+* ``host_ro_inject`` is 0.
+
+The bound checker ``mrs_reorder_flow_chk`` lets the prover pick the followed
+transform at any first sample and the followed sample within it. The followed
+transform has free data, overflow flags and descriptor fields. Every other
+transform has zero data, overflow flags, ``frame``, ``channel``, ``index``,
+``aux``, ``fft_shift`` and ``out_shift``, with a free job and window. Only the
+job, size and window steer the reorder, so the free values of the followed
+transform stand for all (argued, not proved).
+
+.. list-table:: Properties of reorder_sample
+   :header-rows: 1
+
+   * - Assertion
+     - Statement
+   * - ``a_ro_sample_bin``
+     - the n-th output sample of the followed transform carries bin
+       ``bin_start`` + n (0 + n for other jobs)
+   * - ``a_ro_sample_first``, ``a_ro_sample_last``
+     - ``first`` is set on its first output sample only and ``last`` on the
+       sample at the end of the window only
+   * - ``a_ro_sample_origin``, ``a_ro_sample_shift``, ``a_ro_sample_overflow``
+     - every output sample of the followed transform carries its job, frame,
+       channel, index, aux, size, shift total and the OR of its overflow flags
+   * - ``a_ro_flow_*``
+     - the six properties of ``mrs_reorder_flow_chk`` in the FFT chapter, among
+       them the value of the followed sample at its bin
+
+The harness also asserts about 100 helper invariants, and
+``mrs_reorder_fifo_view`` (bound to every ``mrs_fifo``) checks the level,
+pointers and flags of each queue. The helpers tie the checker's count of open
+transforms to the queues of the reorder (write stages, region store,
+preparation queue, region being read, read stages, output queue and output
+register), place the descriptor, window and rows of the followed transform by
+the number of transforms ahead of it, keep the write base, read base, free
+pointer and the write front of the skid buffer in step, and place the followed
+sample in the hold register, the skid buffer, its ring entry, an output row
+or the output register. They name internal signals of the reorder, so a
+correct change there can fail the proof until they are updated.
+
+The proof does not close. The base case holds for 6 cycles from reset, and
+``make formal FORMAL_PROOFS=reorder_sample`` stops the induction step at its
+600 s limit, so the target fails. Each earlier run of the step either found a
+gap in the helpers, closed one at a time, or was stopped undecided (depth 8
+at 600 s). A bounded run of an earlier helper set reached 12 cycles in 80 s,
+short of the first output at cycle 29, so ``reorder_flow_bmc34`` stays the
+bounded check of the first transform. A window across the two ring halves
+cannot occur in this build, because every 8-point region fills one half. It
+needs mixed 8- and 16-point transforms on a 32-entry ring, which only the
+``reduced`` group of the FFT testbench runs.
+
+Four faults were planted by hand in a copy of the reorder to see which check
+finds them. They are deliberate test bugs and are not in the repository. A
+failed induction step names a helper that the fault breaks but is not a trace
+from reset.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+
+   * - Fault
+     - ``reorder_sample``
+     - ``reorder_flow_bmc34``
+   * - Read row one past ``cur_row_q``
+     - induction step fails, ``a_inv_followed_row`` (176 s)
+     - fails, ``a_only_followed_marked`` (75 s)
+   * - First row of a region without the window offset
+     - induction step fails, ``a_inv_prep`` (71 s)
+     - fails, ``a_only_followed_marked`` (74 s)
+   * - Free pointer one row ahead of the read
+     - induction step fails, ``a_inv_cur`` (77 s)
+     - passes (110 s), the hazard needs a ring wrap
+   * - Ring space checked on the low address of a pair
+     - induction step fails, ``a_inv_front`` (80 s)
+     - passes (133 s), the hazard needs a ring wrap
 
 Make targets
 ------------
