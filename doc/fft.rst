@@ -671,6 +671,12 @@ with all properties joined into one. On a build with 16-point transforms and a
 32-entry ring, where a window can cross the ring halves, it stalled at frame 28
 after 5 minutes, and abc bmc3 took 106 s for the 30th cycle alone.
 
+A second harness, ``reorder_sample``, drives the reorder alone from free
+inputs and tries to prove the same by k-induction with helper invariants over
+the ring pointers and the followed sample. It does not close within the time
+limit of ``make formal`` and runs by name only. The verification chapter,
+section Formal proofs, gives its state.
+
 In simulation the checker follows about one transform in four and a sample
 picked by its LFSR, with the real sample values. It stops comparing data after
 the first ``host_ro_inject`` pulse, because a double-bit error leaves the data

@@ -120,7 +120,8 @@ correct change there can fail the proof until they are updated.
 
 The proof does not close. The base case holds for 6 cycles from reset, and
 ``make formal FORMAL_PROOFS=reorder_sample`` stops the induction step at its
-600 s limit, so the target fails. Each earlier run of the step either found a
+600 s limit, so the target fails. It is left out of the proofs that
+``make formal`` runs by default and is run by name. Each earlier run of the step either found a
 gap in the helpers, closed one at a time, or was stopped undecided (depth 8
 at 600 s). A bounded run of an earlier helper set reached 12 cycles in 80 s,
 short of the first output at cycle 29, so ``reorder_flow_bmc34`` stays the
