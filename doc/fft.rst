@@ -675,7 +675,7 @@ A second harness, ``reorder_sample``, drives the reorder alone from free
 inputs and tries to prove the same by k-induction with helper invariants over
 the ring pointers and the followed sample. It does not close within the time
 limit of ``make formal`` and runs by name only. The verification chapter,
-section Formal proofs, gives its state.
+section Reorder sample proof, gives its state.
 
 In simulation the checker follows about one transform in four and a sample
 picked by its LFSR, with the real sample values. It stops comparing data after
