@@ -40,6 +40,9 @@ PEAKS = frame_profile(lane_mask=0x0001, log_size=6, tx_slots=1, log_loops=5, bin
 
 ANGLE = angle_profile()
 
+# The same with some 50 noise peaks, more gathers than the reader can take while AR is held
+ANGLE_PEAKS = angle_profile(cfar=NOISE_PEAKS)
+
 
 def scene(env, profile, count=TARGETS, array_map=None):
     targets = random_targets(env.rng, profile, count, SNR_DB)
@@ -171,10 +174,15 @@ async def test_abort_cfar_peak(dut):
     await env.run(scene(env, PEAKS, 0))
     await settle(env, 2, label)
     errors = await check_abort(env, label, watch, [1], command_cycle, irq, ("CFAR and peak",))
+
+    # Records of a frame without the angle pass may still follow the command, so only ask for some in flight
     _, records = env.attribution().list_of(0)
-    env.progress(f"frame 0: {len(records)} of {len(env.result(0).records)} records written")
-    if len(records) >= len(env.result(0).records):
-        errors.append("stimulus: frame 0 wrote its whole list, so the abort cut nothing")
+    addresses = {LIST_BASES[0] + fm.BEAT_BYTES * (1 + index) for index in records}
+    later = [cycle for cycle, address in env.bus.aw if cycle > command_cycle and address in addresses]
+    env.progress(f"frame 0: {len(records)} of {len(env.result(0).records)} records written, {len(later)} of them "
+                 "after the command")
+    if not later:
+        errors.append("stimulus: frame 0 wrote no record after the command, so none was in flight")
     watch.stop()
     env.stop_watchdog()
     report(errors, label)
@@ -185,16 +193,16 @@ async def test_abort_angle(dut):
     """ABORT_POST while frame 0's angle pass gathers: frame 0 aborted after its drain, frame 1 exact."""
     label = "abort in the angle pass"
     array_map = linear_array(ANGLE.channels, 1 << ANGLE.azimuth_log_size)
-    env, watch = await start(dut, "abort_command_angle", ANGLE, 2, array_map=array_map)
+    env, watch = await start(dut, "abort_command_angle", ANGLE_PEAKS, 2, array_map=array_map)
     env.reader.latency = (READ_LATENCY_CYCLES, READ_LATENCY_CYCLES)
 
     # Hold AR once the Doppler reads and the first gather are through
-    doppler_reads = len(fm.read_bursts(ANGLE, ANGLE.range_cube_bases[0]))
+    doppler_reads = len(fm.read_bursts(ANGLE_PEAKS, ANGLE_PEAKS.range_cube_bases[0]))
     state = {"hold": True}
     env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, doppler_reads + HELD_GATHERS, state))
     env.memory.slow_addresses[LIST_BASES[0]] = HEADER_LATENCY
     angle_bus = AngleBusMonitor(dut, ANGLE.cube_bytes())
-    await env.run(scene(env, ANGLE, 6, array_map))
+    await env.run(scene(env, ANGLE_PEAKS, 6, array_map))
     await First(angle_bus.first_gather.wait(), Timer(WAIT_CYCLES * CLOCK_PERIOD_PS, unit="ps"))
     angle_bus.stop()
     if not angle_bus.first_gather.is_set():
@@ -208,8 +216,9 @@ async def test_abort_angle(dut):
     await env.wait_frames_done(1, 2 * WAIT_CYCLES, "frame 0")
     await follow
 
-    # Play frame 1 with the same profile
+    # Play frame 1 with the usual CFAR
     await env.write(rp.REG_IRQ_ENABLE, rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
+    await env.set_profile(ANGLE)
     await env.run(scene(env, ANGLE, 3, array_map))
     await settle(env, 2, label)
     found = env.result(0)
@@ -228,7 +237,7 @@ async def test_abort_angle(dut):
 
 async def no_effect_errors(env, label, numbers):
     """Every frame in numbers complete and exact, nothing aborted and no FRAME_OVERRUN."""
-    errors = await check_frames(env, numbers, 0)
+    errors = await check_frames(env, numbers, 0, irq_numbers=numbers[:1])
     count = await env.read(REG_FRAMES_ABORTED)
     last = await env.read(REG_ABORTED_FRAME)
     status = await env.read(rp.REG_IRQ_STATUS)
