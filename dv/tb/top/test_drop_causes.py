@@ -2,9 +2,10 @@
 
 import cocotb
 
-from frame_env import FrameEnv, frame_profile, hold_reads, post_budget, random_targets, scene_events
+from frame_env import FrameEnv, post_budget
 from mrs_model import ingest
 from mrs_model import range_path as rp
+from test_frame_abort import TINY, refusal_setup
 from top_env import (CUBE_BASES, ChirpStart, EndFrame, FrameStart, TopEnv, frame_budget, radar_chirp, report,
                      seed_for, start_range)
 
@@ -21,12 +22,6 @@ RANGE = rp.Profile(lane_mask=0x0C03, log_size=6, tx_slots=2, log_loops=4, bin_st
                    group_chirps=8, group_count=4, range_out_shift=2, range_window_enable=False,
                    blank_enable=True, blank_threshold=THRESHOLD, post_enable=False, range_cube_bases=CUBE_BASES)
 
-# Frame 0 is held in its Doppler pass, frames 1 and 2 take the other slots, frame 3 finds none
-LONG_FEWER = frame_profile(tx_slots=1, group_chirps=16)
-SHORT = frame_profile(lane_mask=0x0003)
-HELD_READS = 8
-TARGETS = 3
-SNR_DB = (20.0, 28.0)
 
 NO_BUFFER = ingest.CAUSE_NO_BUFFER
 SHORT_CUT = ingest.CAUSE_SHORT
@@ -121,19 +116,13 @@ async def test_causes_in_taken_frame(dut):
 @cocotb.test()
 async def test_causes_without_buffer(dut):
     """A chirp of a frame without a slot records NO_BUFFER beside its other causes, and counts once."""
+    label = "causes without a buffer"
     env = FrameEnv(dut, seed_for("drop_causes_no_buffer"))
     await env.reset()
-    env.start_watchdog(post_budget(SHORT, 4), "causes without a buffer")
-    await env.start_frames(LONG_FEWER, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
+    env.start_watchdog(post_budget(TINY, 4), label)
 
-    # Hold frame 0 in its Doppler pass while frames 1 and 2 take the other slots
-    state = {"hold": True}
-    env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, HELD_READS, state))
-    await env.run(scene_events(env.rng, LONG_FEWER, random_targets(env.rng, LONG_FEWER, TARGETS, SNR_DB)))
-    await env.set_profile(SHORT)
-    events = []
-    for _ in (1, 2):
-        events += scene_events(env.rng, SHORT, random_targets(env.rng, SHORT, TARGETS, SNR_DB))
+    # Hold frame 0 in its Doppler pass and frames 1 and 2 in range processing, so no slot is free or waiting
+    state, events = await refusal_setup(env, label)
     await env.run(events)
     await env.write(rp.REG_DROP_CAUSE, 0)
     await env.write(rp.REG_IRQ_STATUS, rp.IRQ_CHIRP_DROP)
@@ -143,22 +132,23 @@ async def test_causes_without_buffer(dut):
     errors = []
     cases = (("whole chirp", {}, set()),) + CASES
     position = 0
-    for number, (label, shape, causes) in enumerate(cases):
-        dropped = case_chirp(env.rng, SHORT, position, **shape)
-        plain = case_chirp(env.rng, SHORT, position + 1)
+    for number, (case, shape, causes) in enumerate(cases):
+        dropped = case_chirp(env.rng, TINY, position, **shape)
+        plain = case_chirp(env.rng, TINY, position + 1)
         events = [FrameStart(taken=False)] if number == 0 else []
         events += [ChirpStart(dropped, CHIRP_GAP, no_buffer=True), ChirpStart(plain, CHIRP_GAP, no_buffer=True)]
-        env.progress(f"frame 3 position {position}: {label}, then a whole chirp")
+        env.progress(f"frame 3 position {position}: {case}, then a whole chirp")
         await env.run(events)
         fates = env.model.frames[3].fates
         if fates[-1].causes != {NO_BUFFER}:
-            errors.append(f"{label}: the whole chirp after it has causes {sorted(fates[-1].causes)} in the model")
-        await check_case(env, f"no slot, {label}", causes | {NO_BUFFER}, fates[-2], errors)
+            errors.append(f"{case}: the whole chirp after it has causes {sorted(fates[-1].causes)} in the model")
+        await check_case(env, f"no slot, {case}", causes | {NO_BUFFER}, fates[-2], errors)
         position += 2
 
+    # No frame waits, so nothing is aborted
     aborts = await env.read(REG_FRAMES_ABORTED)
-    if aborts != 1:
-        errors.append(f"FRAMES_ABORTED {aborts}, expected 1 (frame 0 at the start of frame 3)")
+    if aborts != 0:
+        errors.append(f"FRAMES_ABORTED {aborts}, expected 0, because no frame waits at the start of frame 3")
     state["hold"] = False
     env.stop_watchdog()
-    report(errors, "causes without a buffer")
+    report(errors, label)
