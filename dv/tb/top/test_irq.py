@@ -17,9 +17,13 @@ IRQ_SETTLE_CYCLES = 4
 FRAME_CYCLES = 60_000
 WATCHDOG_CYCLES = 1_200_000
 
+# Gap before each frame-start of the overrun, longer than the range processing of the frame before
+WAIT_GAP = 8_000
+
 REG_ECC_SINGLE = 0x22C
 REG_ECC_DOUBLE = 0x230
 REG_FRAMES_ABORTED = 0x240
+REG_ABORTED_FRAME = 0x028
 INJECT_SINGLE = 1 << 0
 INJECT_DOUBLE = 1 << 1
 INJECT_CHIRP_BUFFER = 1 << 4
@@ -222,7 +226,11 @@ async def test_irq_sources(dut):
 
 @cocotb.test()
 async def test_irq_overrun(dut):
-    """FRAME_OVERRUN: reads held while four frames arrive, twice, with the enable, W1C and FRAMES_ABORTED."""
+    """FRAME_OVERRUN: reads held while four frames arrive, twice, with the enable, W1C and FRAMES_ABORTED.
+
+    The first frame is held in its Doppler pass and the next two wait, so the
+    fourth frame-start aborts the older waiting frame and takes its slot.
+    """
     env = FrameEnv(dut, seed_for("irq_overrun"))
     await env.reset()
     env.start_watchdog(WATCHDOG_CYCLES, "frame overrun")
@@ -237,20 +245,29 @@ async def test_irq_overrun(dut):
 
     async def overrun():
         before = await env.read(REG_FRAMES_ABORTED)
+        dropped = await env.read(rp.REG_CHIRPS_DROPPED)
+        waiting = len(env.frame_starts) + 1
         hold["on"] = True
         events = []
-        for _ in range(4):
-            events += scene_events(env.rng, TINY_POST, [])
+        for index in range(4):
+            events += scene_events(env.rng, TINY_POST, [], first_delay=WAIT_GAP if index else 64)
         await env.run(events)
         hold["on"] = False
         done = await env.read(rp.REG_FRAMES_DONE)
         await env.wait_frames_done(done + 3, 4 * FRAME_CYCLES, "frames after the hold")
         await env.clock_cycles(2000)
+
+        # The second frame of the four is the older waiting one, and every frame-start finds a slot
+        aborted = await env.read(REG_ABORTED_FRAME)
+        if aborted != waiting:
+            errors.append(f"FRAME_OVERRUN: ABORTED_FRAME {aborted}, expected frame {waiting}")
+        if await env.read(rp.REG_CHIRPS_DROPPED) != dropped:
+            errors.append("FRAME_OVERRUN: chirps dropped, so a frame-start found no slot")
         return await env.read(REG_FRAMES_ABORTED) - before
 
     errors = []
 
-    # Frame 3 finds no free slot, so frame 0 is aborted and frame 3 is not taken
+    # Every overrun aborts exactly one waiting frame
     async def counted():
         count = await overrun()
         if count != 1:
