@@ -190,7 +190,9 @@ Test plan
      - passing
    * - Causes that meet in one chirp (short, TX slot of T, close valids, no
        free half in a frame without a slot): every cause in ``DROP_CAUSE``,
-       one count, CHIRP_DROP; no blanked sample of a dropped chirp counted
+       one count, CHIRP_DROP and no blanked sample of a dropped chirp
+       counted. The frame without a slot finds one frame in post-processing
+       and two in range processing, and no frame is aborted
      - ``test_drop_causes``
      - passing
    * - A frame that finds no descriptor slot, because one frame is in
@@ -198,14 +200,16 @@ Test plan
        responses held, loses every chirp as NO_BUFFER with more and with
        fewer chirps than T x L, and no frame is aborted
      - ``test_frame_abort``
-     - not yet run on the RTL of the slot rule
+     - passing
    * - Registers read from the interface chapter: reset values, access
        types, ones and zeros, reserved bits, PSLVERR cases, W1C, W1S and WC,
        agreement of the register header
      - ``test_regs_map``, ``test_range_regs``
      - passing
    * - Every interrupt source set, masked, cleared and set again, with its
-       counter; counter saturation and clear at a reduced width
+       counter. FRAME_OVERRUN comes from a frame-start that aborts the older
+       of two waiting frames, named in ``ABORTED_FRAME``. Counter saturation
+       and clear at a reduced width
      - ``test_irq``, ``test_host_counter``
      - passing
    * - W1C write and counter clear meeting an event
@@ -263,7 +267,7 @@ Test plan
        and untaken frames write no header, ``FRAMES_ABORTED`` and
        ``ABORTED_FRAME``
      - ``test_frame_period``
-     - not yet run on the RTL of the slot rule
+     - passing
    * - Interference blanking: burst lengths, single and all lanes, chirp
        edges, overlapping ramps, threshold changed by commit, header bit 55
        and count, scene with bursts, dropped chirps with bursts counting
@@ -348,23 +352,24 @@ Test plan
        abort; both pipelines ending a Doppler block together, Doppler input
        and frame busy cycles within 5 %
      - ``test_frame_abort``
-     - not yet run on the RTL with ``ABORT_POST``
+     - passing
    * - ``ABORT_POST`` while a Doppler transform of the aborted frame is
        offered and waits behind range transforms: it starts and is dropped,
        no other transform of the pass starts, no busy cycle is counted for
        it, the next frames exact
      - ``test_abort_offer``
-     - not yet run on the RTL with ``ABORT_POST``
+     - passing
    * - ``ABORT_POST`` in the Doppler pass with a frame waiting, in the CFAR
-       and peak pass with records in flight, and in the angle pass: header
-       with bit 49, count 0 and the slot, only a prefix of the list and exact
-       range-Doppler beats before it, nothing after it, ``FRAMES_ABORTED``,
-       ``ABORTED_FRAME``, FRAME_OVERRUN at the command and FRAME_DONE after
-       the header's response, the waiting and the next frames exact.
+       and peak pass with records in flight, and in the angle pass before
+       every gather is issued: header with bit 49, count 0 and the slot, only
+       a prefix of the list and exact range-Doppler beats before it, nothing
+       after it, ``FRAMES_ABORTED``, ``ABORTED_FRAME``, FRAME_OVERRUN at the
+       command and FRAME_DONE after the header's response, the waiting and
+       the next frames exact.
        ``ABORT_POST`` while a header waits for its response, with no frame
        live and during range processing: no effect, nothing counted
      - ``test_abort_command``
-     - not yet run on the RTL with ``ABORT_POST``
+     - passing
    * - Cube writer at its limit of 128 write bursts outstanding under 1,400
        to 1,600 cycles of B latency, never more, range cube exact
      - ``test_write_limit``
@@ -410,7 +415,7 @@ Test plan
    * - ``ABORT_POST`` in the angle pass while two frames wait, at most one
        record after the command, the waiting frames exact
      - ``test_angle_abort``
-     - not yet run on the RTL with ``ABORT_POST``
+     - passing
    * - A 256-point azimuth transform of 192 channels clamps at 24 bits
        (header bit 54, ``FFT_OVERFLOWS``, its interrupt); azimuth and
        elevation outputs clamp at 16 bits, counted in

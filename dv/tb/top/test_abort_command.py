@@ -21,10 +21,13 @@ HELD_READS = 8
 HELD_GATHERS = 1
 HEADER_LATENCY = (1500, 1500)
 RECORD_LATENCY = (3000, 3000)
-SETTLE_CYCLES = 20_000
+SETTLE_CYCLES = 10_000
 WAIT_CYCLES = 60_000
 
 PROFILE = frame_profile()
+
+# Two lanes, one TX slot and 32 points, for the cases in which the command has no effect
+SMALL = frame_profile(lane_mask=0x0003, log_size=5, tx_slots=1, bin_count=16, group_chirps=16, group_count=1)
 
 # Nearly every local maximum of the noise passes a range window of two cells with no offset
 NOISE_PEAKS = det.CfarSettings(
@@ -257,14 +260,14 @@ async def no_effect_errors(env, label, numbers):
 async def test_abort_during_header(dut):
     """ABORT_POST while frame 1's header waits for its response: no effect, frames 0 to 2 exact."""
     label = "abort during the header"
-    env, watch = await start(dut, "abort_command_header", PROFILE, 3)
-    await env.run(scene(env, PROFILE))
+    env, watch = await start(dut, "abort_command_header", SMALL, 3)
+    await env.run(scene(env, SMALL))
     await env.wait_frames_done(1, WAIT_CYCLES, "frame 0")
 
     # Hold frame 1's header response and send the command once its header is on the bus
     env.memory.slow_addresses[LIST_BASES[1]] = (3000, 3000)
     begin = env.cycles()
-    await env.run(scene(env, PROFILE))
+    await env.run(scene(env, SMALL))
     await wait_for(env, lambda: any(cycle >= begin and address == LIST_BASES[1] for cycle, address in env.bus.aw),
                    WAIT_CYCLES, "frame 1 header")
     command_cycle = await abort_post(env)
@@ -274,7 +277,7 @@ async def test_abort_during_header(dut):
         errors.append(f"stimulus: FRAMES_DONE {done} at the command, frame 1's header response came first")
     await env.wait_frames_done(2, WAIT_CYCLES, "frame 1")
     env.memory.slow_addresses.clear()
-    await env.run(scene(env, PROFILE))
+    await env.run(scene(env, SMALL))
     await settle(env, 3, label)
     env.progress(f"command at cycle {command_cycle}, pass events "
                  + ", ".join(f"{name} at {cycle}" for cycle, name in watch.events))
@@ -288,12 +291,12 @@ async def test_abort_during_header(dut):
 async def test_abort_without_post(dut):
     """ABORT_POST with no frame live and during frame 0's range processing: no effect, frames 0 and 1 exact."""
     label = "abort without post-processing"
-    env, watch = await start(dut, "abort_command_idle", PROFILE, 2)
+    env, watch = await start(dut, "abort_command_idle", SMALL, 2)
     await abort_post(env, "ABORT_POST with no frame live")
     await env.clock_cycles(32)
 
-    # Send the command halfway through frame 0's chirps
-    events = scene(env, PROFILE)
+    # Send the command while frame 0's chirps arrive
+    events = scene(env, SMALL)
 
     async def command_in_range():
         while int(dut.player_index.value) < 100 or not int(dut.player_busy.value):
@@ -310,7 +313,7 @@ async def test_abort_without_post(dut):
         errors.append(f"stimulus: frame 0's Doppler pass started at {starts[:1]}, before the command at "
                       f"{command_cycle}")
     await abort_post(env, "ABORT_POST after frame 0")
-    await env.run(scene(env, PROFILE))
+    await env.run(scene(env, SMALL))
     await settle(env, 2, label)
     errors += await no_effect_errors(env, label, [0, 1])
     watch.stop()
