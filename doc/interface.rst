@@ -203,7 +203,11 @@ A ``fe_chirp_start`` beyond the T x L positions of a frame, or outside a frame,
 is ignored and counted in ``EXTRA_CHIRPS``. Every valid that belongs to no
 chirp is discarded and counted in ``EXTRA_SAMPLES``: valids beyond the Nth,
 valids outside a frame and valids after an ignored chirp-start. A valid in the
-same cycle as ``fe_chirp_start`` is the first sample of the new chirp.
+same cycle as ``fe_chirp_start`` is the first sample of the new chirp, and a
+valid in the same cycle as ``fe_frame_start`` belongs to the new frame and to
+no chirp. A frame-start in the cycle of a chirp's Nth valid therefore cuts
+that chirp short (cause SHORT) and the valid is counted in
+``EXTRA_SAMPLES``.
 
 Registers
 ---------
@@ -767,10 +771,10 @@ range write has its response; waiting, for a frame with ``POST_ENABLE`` set,
 until its Doppler pass starts; and post-processing, from the start of its
 Doppler pass until its list header has its write response. A range-only
 frame is done at the end of its range processing and never waits. The
-Doppler pass of the oldest waiting frame starts when the previous frame's
-CFAR and peak pass has released the detection map, its angle pass (if any)
-has ended and every range-Doppler write of the previous frame has its
-response.
+Doppler pass of the oldest waiting frame starts when the previous frame in
+post-processing is done, that is when its list header has its write
+response, so at most one frame is in post-processing at a time and every
+AXI write belongs to the frame in whose phase it is issued.
 
 Every frame-start is decided in one cycle, and a slot whose frame is done in
 that cycle counts as free:
@@ -784,8 +788,9 @@ that cycle counts as free:
   banks at once. ``FRAMES_ABORTED`` counts it, ``ABORTED_FRAME`` takes its
   number and FRAME_OVERRUN is raised. It raises no FRAME_DONE.
 * When no slot is free and no frame is waiting, which needs two frames in
-  range processing at once, the new frame is not taken and its chirps are
-  dropped with cause NO_BUFFER.
+  range processing at once (the third slot holds the frame in
+  post-processing), the new frame is not taken and its chirps are dropped
+  with cause NO_BUFFER.
 
 The frame in post-processing is never aborted by a frame-start, so below the
 shortest post-processing period the block completes one frame per
@@ -861,7 +866,14 @@ Requests that meet
    * - Frame-start and ``ABORT_POST``
      - both take effect. The frame-start never aborts the frame in
        post-processing, and the command never touches a waiting frame or the
-       new one
+       new one. When both abort a frame, ``FRAMES_ABORTED`` counts two, the
+       command's abort is reported one cycle after the frame-start's, and
+       ``ABORTED_FRAME`` ends with the number of the frame aborted by the
+       command
+   * - ``ABORT_POST`` and the start of a Doppler pass
+     - the frame whose pass starts in that cycle is aborted
+   * - ``ABORT_POST`` on a frame already aborted
+     - no effect, nothing counted
    * - FRAME_OVERRUN, header and FRAME_DONE of one frame
      - a frame aborted while waiting raises FRAME_OVERRUN in the cycle after
        the frame-start and has no header. A frame aborted by ``ABORT_POST``

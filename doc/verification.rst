@@ -128,6 +128,11 @@ lengths are not run in CI.
    * - List overflow, header bit 48 at the top
      - ``test_detect`` (overflow in the detection chain testbench)
      - ``test_header_overflow``
+   * - Frames faster than post-processing, frame-start swept over an event
+     - ``test_overload`` (5 frames a period), ``test_overload_sweep`` (2
+       offsets around the last valid, 3 around the Doppler read)
+     - ``test_overload_long`` (16 frames a period, offsets -7 to +8 around
+       the last valid and -32 to +16 around the Doppler read)
 
 Test plan
 ---------
@@ -195,11 +200,28 @@ Test plan
        and two in range processing, and no frame is aborted
      - ``test_drop_causes``
      - passing
+   * - Valid spacing across chirps: a first valid 7, 8 and 9 cycles after
+       the last valid of the chirp before, with the chirp-start between them
+       or in the cycle of the valid, after extra valids (one of them 5 cycles
+       after the Nth valid), after a valid outside a frame (9 cycles) and
+       after a valid between a frame-start and its first chirp-start; each
+       chirp stored or dropped as SPACING as the rule gives, the chirp before
+       kept, ``CHIRPS_DROPPED``, ``DROP_CAUSE``, ``EXTRA_SAMPLES`` and the
+       kept range tiles exact
+     - ``test_valid_spacing``
+     - passing
    * - A frame that finds no descriptor slot, because one frame is in
        post-processing and two are in range processing with their write
        responses held, loses every chirp as NO_BUFFER with more and with
        fewer chirps than T x L, and no frame is aborted
      - ``test_frame_abort``
+     - passing
+   * - Drop events of the ingest: cause bits of a short chirp, a chirp of
+       TX slot T or above and close valids (the last valid too), alone and
+       together; a valid 8 cycles after the one before stored; missing
+       positions at ``END_FRAME`` and at a frame-start that cuts a short
+       chirp; blanked samples of stored chirps only
+     - ``test_drop_cause_bits`` (ingest unit testbench)
      - passing
    * - Registers read from the interface chapter: reset values, access
        types, ones and zeros, reserved bits, PSLVERR cases, W1C, W1S and WC,
@@ -292,6 +314,12 @@ Test plan
        count, windows shrinking at both edges
      - ``test_detect``
      - passing
+   * - Next frame's first CFAR cell refused by the peak grouping while it
+       still sends the list of the frame before (no record taken for 24
+       cycles of the wait), then taken; three frames in other slots and
+       modes, every cell and record exact
+     - ``test_peak_holds_cfar`` (detection chain testbench)
+     - passing
    * - Full frame bit-exact: range cube, range-Doppler cube, list and
        header, 1 us read latency, long AW and W backpressure at the end
      - ``test_frame_exact``
@@ -344,6 +372,13 @@ Test plan
        set with RANK above 2 x TRAIN and a set with RANK 0 refused
      - ``test_frame_rank``
      - passing
+   * - TRAIN 0, 33 and 63 and GUARD 9 and 15 in ``CFAR_RANGE_WINDOW`` and
+       in ``CFAR_DOPPLER_WINDOW``, each committed for its own frame-start:
+       the set refused, ``CONFIG_ERRORS`` counted, CONFIG_ERROR raised,
+       ``COMMIT.PENDING`` cleared, and the frame's cubes, list and header
+       exact with the previous profile
+     - ``test_cfar_refusals``
+     - passing
    * - AXI read error while chirps keep coming
      - ``test_frame_read_error``
      - passing
@@ -370,6 +405,47 @@ Test plan
        live and during range processing: no effect, nothing counted
      - ``test_abort_command``
      - passing
+   * - Frames with the angle pass and 100 or more records each, back to back
+       and 12,000 cycles apart (between the minimum range period and the
+       post-processing period): no chirp dropped, every range cube exact at
+       its slot's base, every completed list exact, consecutive lists in
+       alternate bases, at least one frame per post-processing time less
+       one, every aborted frame counted once with no header and the last
+       one in ``ABORTED_FRAME``
+     - ``test_overload``, ``test_overload_long`` (``make acceptance``)
+     - passing
+   * - Range-only frames at the same periods: every frame done, no header,
+       no abort
+     - ``test_overload`` (``test_overload_range_only``)
+     - passing
+   * - Frames 2,400 cycles apart, below the minimum range period: every
+       frame-start taken, taken in place of a waiting frame or refused with
+       NO_BUFFER drops of all its chirps, counters, cubes and lists as the
+       model
+     - ``test_overload`` (``test_overload_below``)
+     - passing
+   * - Frame-start 1 cycle before and 1 cycle after the last valid of a
+       frame (every cycle from 7 before to 8 after in acceptance), and 40
+       and 2 cycles before and 12 after the first Doppler read of a waiting
+       frame (every cycle from 32 before to 16 after in acceptance) while
+       the frame before it writes its header: every range tile in its own
+       frame's cube, no frame that read its cube aborted, counters as the
+       model, and the three outcomes (waiting frame aborted, new frame
+       refused, slot of the finished frame taken) across the grant offsets
+     - ``test_overload_sweep``, ``test_overload_long`` (``make
+       acceptance``)
+     - passing in CI, the long windows not run
+   * - Frame-start in the cycle of the last valid of a frame: the chirp is
+       complete, so it is kept and its tiles land in its frame's cube
+     - ``test_overload_edge`` (by name only, not in ``make test``)
+     - failing: the block drops the chirp as SHORT and counts its last
+       valid in ``EXTRA_SAMPLES``, so the next frame's DC removal differs
+       too
+   * - Reset in an overloaded run, an APB read in the first cycle after
+       ``rst_n`` rises, then a clean frame in slot 0 with its list at
+       ``LIST_BASE_0``
+     - ``test_overload`` (``test_overload_reset``)
+     - passing
    * - Cube writer at its limit of 128 write bursts outstanding under 1,400
        to 1,600 cycles of B latency, never more, range cube exact
      - ``test_write_limit``
@@ -379,7 +455,8 @@ Test plan
      - ``test_cfar_hold`` (by name only, not in ``make test``)
      - failing: both frames are exact, but no cell is held, because the
        next frame's Doppler pass starts only after the peak grouping's
-       ``pk_seq_done``
+       ``pk_seq_done`` (the held cell is reached in the detection chain
+       testbench, see above)
    * - Angle gathers of 1 to 192 beats across 512-byte boundaries with read
        errors and 1 us latency, Doppler pass with gathers, aborts
      - ``test_doppler_reader``
@@ -482,6 +559,10 @@ either outcome is allowed, and the first range write after the frame-start
 picks between them. Tests that see the slots inside the sequencer give the
 slots and the waiting frames that were aborted to the testbench directly.
 
+The overload tests give the testbench the slot of every frame and the
+waiting frames that were aborted, as the frame-level model decides them from
+the bus (see Frame slots under overload).
+
 The live spans follow the frame flow of the design chapter. A Doppler pass
 reads only after the responses of all range tiles of its frame, one frame at
 a time is in post-processing, and the list header is the last write of a
@@ -494,6 +575,42 @@ bursts. Each frame's range tiles, range-Doppler beats, records and header are
 then compared with the model write by write, each expected once. A later
 frame that overwrites part of an older cube therefore cannot hide an error of
 the older frame, which a check of the final memory alone would miss.
+
+Frame slots under overload
+--------------------------
+
+When frames come faster than post-processing, the outcome of a frame-start
+depends on the phase of every frame in the cycle of the decision, and the
+testbench cannot predict those cycles. The overload tests therefore run the
+frame-level model (``FrameSlots`` in the model) on the order of events seen
+at the AXI ports, and check the block against what the model allows in that
+order:
+
+* a frame's range processing ends with the response of its last range tile,
+  found by address at its slot's range cube base,
+* its Doppler pass has started by its first read of that cube,
+* its post-processing ends with the response of its list header, found by
+  the frame number in the header.
+
+The Doppler pass starts a few cycles before its first read, and no earlier
+than the frame's range end and the last range-Doppler write response and
+gather read of the frame before it. The testbench also takes it to start at
+most 64 cycles before its first read, because ``axi_arready`` is never held
+in these tests. That bound is the testbench's, not the specification's. A frame-start in that gap, which would
+abort the oldest waiting frame if it had not started, is decided by whether
+that frame ever reads its cube. Every other frame-start has exactly one
+outcome. The model then places each taken frame's range cube at its slot's
+base, gives each Doppler pass its list base in turn and each header its
+slot, and the memory, the write bursts, the lists and the counters are
+compared with it as in the other full-frame tests.
+
+The periods of the tests come from the design chapter, section Frame period:
+the minimum range period P\ :sub:`range`, with the longest write response
+latency as W, and the post-processing period P\ :sub:`min` with the angle
+term at 150 cycles a record. Note that a frame-start can also be refused
+between the two periods, in the few cycles between the Doppler grant of a
+waiting frame and the header response of the frame before it, because the
+frame before still holds its slot. The grant sweep aims at those cycles.
 
 Point-target scenes
 -------------------
@@ -530,8 +647,75 @@ row leaves the table only when its line is gone or it does not build.
 Rows are drawn with ``scripts/mutants.py draw``, which takes candidate lines
 from the files given, or only from one block of them when you give
 ``--lines FIRST-LAST``, half of them control lines and half data lines,
-and one operator for each. Commit the drawn rows before you run them. Run
-some rows alone with ``scripts/mutants.py run --units UNIT --ids "ID ..."``
+and one operator for each. A plain copy, such as a header field taken from
+a register, has no operator in the fixed list. Add
+``--extra-operators zero-value`` to draw such a line with its right-hand
+side replaced by zero. Commit the drawn rows before you run them. Run some
+rows alone with ``scripts/mutants.py run --units UNIT --ids "ID ..."``
 and an absolute ``--work`` folder, or ``make mutants MUTANT_UNITS=UNIT``.
 A row that survives gets a new or a stronger test, and its test column then
 names the test that kills it.
+
+The table holds 66 rows, two of them waived. Most rows run against a unit
+testbench, the others against a top-level group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Tests
+   * - FFT
+     - 5
+     - FFT testbench ``exact``
+   * - Reorder
+     - 4
+     - FFT testbench ``ring`` (3) and ``exact`` (1)
+   * - Ingest
+     - 14
+     - ingest testbench (8), top-level ``drops`` (3) and ``start_gap`` (3)
+   * - Host port
+     - 7
+     - host testbench (4), top-level ``regs`` (2) and ``accept`` (1)
+   * - Sequencer
+     - 12
+     - sequencer testbench ``frames`` (9), top-level ``frame_end`` (3)
+   * - Cube writer
+     - 4
+     - top-level ``accept`` (3) and ``frame_exact`` (1)
+   * - Doppler reader
+     - 8
+     - Doppler reader testbench (6), top-level ``frame_read_error`` (2)
+   * - NCI, CFAR, peak grouping
+     - 2, 6, 2
+     - detection chain testbench
+   * - Angle unit
+     - 2
+     - angle unit testbench
+
+The first three sequencer rows, the two waived ones among them, sit in the
+job queues, the range input and the profile kept at a frame-start. The other
+nine are drawn block by block from the
+slot rule and the post-processing control, and each runs against the
+``frames`` group of the sequencer testbench, whose bound checker follows
+every slot and phase. With ``scripts/mutants.py run`` all nine are killed,
+six by that checker and three by the list-base and ``ABORTED_FRAME`` checks
+of the tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Rows
+   * - Waiting frames, the older waiting frame, the frame-start decision
+       (``mrs_sequencer_frames``)
+     - ``sequencer-004`` to ``006``
+   * - ``ABORT_POST`` and its report beside a frame-start abort
+       (``mrs_sequencer_frames``)
+     - ``sequencer-007`` and ``008``
+   * - List base at each Doppler start (``mrs_sequencer_frames``)
+     - ``sequencer-009``
+   * - End of the detection pass and its write wait (``mrs_sequencer_post``)
+     - ``sequencer-010`` and ``011``
+   * - Slot field of the list header (``mrs_sequencer_post``, zero-value)
+     - ``sequencer-012``
