@@ -802,7 +802,9 @@ Writing 1 to ``CTRL.ABORT_POST`` aborts the frame in its Doppler, CFAR and
 peak or angle pass, for example to recover when memory stops answering. No
 new transform of it is issued, transforms already issued drain normally,
 and its list header is written with bit 49 set and a count of 0 once that
-work has drained. ``FRAMES_ABORTED`` counts it, ``ABORTED_FRAME`` takes its
+work has drained. A CFAR and peak pass that has no transforms runs to its
+end, so records found before or after the command can still be written to
+the list. The count of 0 tells the host to ignore them. ``FRAMES_ABORTED`` counts it, ``ABORTED_FRAME`` takes its
 number, FRAME_OVERRUN is raised at the command, and FRAME_DONE follows the
 header's response as for any frame. The command has no effect on a frame in
 range processing or waiting, on a frame whose header is being written, or
