@@ -39,6 +39,10 @@ sequencer: frame descriptors, job queues, scheduling     host port: APB4, shadow
   phase compensation and channel calibration, a run-time virtual-array map,
   zero-filled azimuth transforms per array row and elevation transforms for
   the two strongest azimuth peaks, all on the shared pipelines.
+- Range processing that never loses a frame to a post-processing backlog:
+  each of three descriptor slots owns its range cube, and a frame-start that
+  finds no free slot aborts the frame waiting for post-processing, never the
+  one in it. A host command aborts the frame in post-processing.
 - Shadowed per-frame profiles with a commit bit and a limit check, banked
   tables, counters and interrupts on an APB4 port.
 
@@ -64,7 +68,7 @@ cocotbext-apb, NumPy, pytest).
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets |
-| `make formal` | SymbiYosys proofs of the three invariants at reduced sizes |
+| `make formal` | SymbiYosys proofs of the three invariants at reduced sizes (`reorder_sample`, which does not close, runs only by name) |
 | `make test` | model tests, unit tests and testbenches |
 | `make coverage` | the jobs of `make test` on coverage builds, then line, branch and cover-property figures |
 | `make mutants` | planted faults of the mutation table against their tests |
@@ -101,9 +105,17 @@ cocotbext-apb, NumPy, pytest).
 | Consecutive frames with other N, K and L, range-Doppler cubes of 12, 8, 4 and 12 KiB in overlapping regions, 5, 1, 2 and 4 records | every frame bit-exact, every write given to one frame by address | 0 words differ, each of 1,744 write bursts given to one frame | `make test` (`test_frame_sizes`) |
 | Ordered statistic at RANK 64 with TRAIN 32, in the map and at truncated range edges, and RANK above 2 x TRAIN or 0 refused | bit-exact, refused sets counted | exact, both refused | `make test` (`test_frame_rank`) |
 | A chirp that is short, has a TX slot at or above T and comes too soon, in a taken frame and in a frame without a chirp-buffer slot | every cause that applies recorded, the chirp counted once, no blanked sample counted | all causes recorded, counted once, blanked count 0 | `make test` (`test_drop_causes`) |
-| Frames at and below the shortest frame period | every frame exact at the period, the abort rule at each frame-start below it | exact at 6,370-cycle (N = L = K = 16) and 11,362-cycle (32) periods; at 2,400 cycles 1 of 10 frames completes, 5 aborted, 4 not taken, each as the rule says | `make test` (`test_frame_period`) |
+| Frames at and below the shortest frame period | every frame exact at the period, the slot rule at each frame-start below it | exact at 6,370-cycle (N = L = K = 16) and 11,362-cycle (32) periods; at 2,400 cycles 4 of 10 frames complete, 4 aborted while waiting, 2 not taken, each as the rule says | `make test` (`test_frame_period`) |
+| Frames faster than post-processing, angle pass with about 124 records a frame, periods of 8,512 and 12,000 cycles | no chirp dropped, every cube exact, each completed list exact in alternate bases, completions at least the whole post-processing times less one | no chirp dropped, all exact, 3 and 4 frames completed (2 and 4 whole post-processing times), 2 and 1 waiting frames aborted with no header | `make test` (`test_overload`) |
+| Range-only frames at the same periods | every frame done | all 5 done, no header, no abort | `make test` (`test_overload_range_only`) |
+| Frames 2,400 cycles apart, below the minimum range period of 4,712 cycles | each frame-start as the rule says | 4 completed, 4 aborted while waiting, 2 refused with every chirp a NO_BUFFER drop, each refusal with two frames in range processing | `make test` (`test_overload_below`) |
+| Frame-start swept over a frame's last valid and over a Doppler grant | every tile in its own frame's cube, no frame aborted once its reads are issued, no refusal with one frame in range processing | as required at every offset run | `make test` (`test_end_sweep`, `test_grant_sweep`, `test_end_same_cycle`) |
+| Reset in the middle of an overload run, APB read in the first cycle after it | read completed, next frame exact | completed after 3 wait cycles, next frame exact in slot 0 and list base 0 | `make test` (`test_overload_reset`) |
+| `ABORT_POST` in the Doppler, CFAR and peak and angle passes, during the header, with no frame in post-processing and in range processing | aborted header, counted, `ABORTED_FRAME`, FRAME_OVERRUN before FRAME_DONE, next frame exact; no effect in the last three | as required | `make test` (`test_abort_command`) |
+| Valid gaps of 7, 8 and 9 cycles across a chirp boundary, after an extra valid and after a valid of no chirp | SPACING exactly when the gap is below 8 | as the model, every kept tile exact | `make test` (`test_valid_spacing`) |
+| TRAIN 0, 33 and 63 and GUARD 9 and 15 in both CFAR directions | refused, counted, previous profile kept | all 10 refused, frames exact with the old profile | `make test` (`test_cfar_refusals`) |
 | Cube writer at its limit of outstanding write bursts, B latency 1,400 to 1,600 cycles | at most 128, cube exact | 128 for 6,941 cycles, never more, cube exact | `make test` (`test_write_limit`) |
-| Doppler transform whose first sample waits when its frame is aborted | at most one dropped per pipeline, no busy cycle for it | one per pipeline, busy cycles as the model | `make test` (`test_abort_offer`) |
+| Doppler transform whose first sample waits when its frame is aborted by `ABORT_POST` | at most one dropped per pipeline, no busy cycle for it | one per pipeline, busy cycles as the model | `make test` (`test_abort_offer`) |
 | Angle pass with a long list while the next frame runs range at 80 % load | no chirp dropped, records exact, no lasting hold | 246 detections, hold 0 cycles; 1,257 detections, hold 0 cycles | `make test` (`test_angle_load`), `make acceptance` (`test_angle_load_long`) |
 | Angle pass throughput, V = 16, A = 16, E = 8, one row, 1 us read latency | stated, no target | 2.63 detections per microsecond alone, 1.57 to 1.83 under 80 % range load | `make test` (`test_angle_rate`, `test_angle_load`) |
 | Angle unit throughput at V = 12, A = 16, 4 rows and V = 192, A = 64, 3 rows | stated, no target | 2.72 and 1.40 detections per microsecond | `make test` (angle unit testbench, `test_throughput_*`) |
@@ -227,9 +239,10 @@ Not run or partly run:
 - The shared round-and-clamp stage of the FFT multiplier was proved equal to
   the old one with Yosys at one resolution. The same proof for the W8 rotator
   was undecided after 900 s. Both pass every FFT test bit-exact.
-- The cover of a CFAR cell held by the peak grouping is never hit, because
-  the sequencer starts the next frame's Doppler pass 3 cycles after the peak
-  grouping's done, and no top-level stimulus found reaches it. Its test
+- A CFAR cell held by the peak grouping is reached only in the detection
+  chain testbench (`test_peak_holds_cfar`), which holds the peak grouping
+  from its record output. From the top it is not reached, because the next
+  frame's CFAR pass starts after the peak grouping's done. The top-level test
   `test_cfar_hold` fails on that and runs by name only
   (`make -C dv/tb/top cfar_hold`).
 - Counter saturation at 2^32 - 1 is tested at a reduced width (8 bits) in a
@@ -244,13 +257,34 @@ Not run or partly run:
   releases. The RTL changes of this release (the 7-bit `RANK`, drop causes
   and blanked counts, the range-cube abort, the Doppler reader's error reset
   and the new size parameters) have not been synthesized at full size.
-- No test checks that TRAIN 0, TRAIN above 32 or GUARD above 8 is refused.
-  Only the RANK, bin-window, group-count and array-map-row refusals are
-  tested.
+- TRAIN 0 also breaks the RANK rule, so its refusal cannot be told apart
+  from a RANK refusal at the ports.
 - The shortest-frame-period formula was measured at two profiles only
   (R = 4, T = 1, N = L = K = 16 and 32, no angle pass), and its K x V and C
   terms were fitted to them, so elsewhere it is an estimate. The angle-pass
-  term and the slot condition are not tested.
+  term is not tested, and the minimum range period P<sub>range</sub> is
+  read from the RTL and not measured.
+- `test_overload_header` fails and runs by name only
+  (`make -C dv/tb/top overload_header`). A frame-start in the cycle of the
+  list header's write response of the frame in post-processing aborts the
+  waiting frame, while the specification counts a slot whose frame is done
+  in the decision cycle as free. The specification does not give the
+  latency from the B handshake and from `fe_frame_start` to that decision,
+  and the RTL decides a few cycles after both. One cycle either way changes
+  which frame survives, never the data of a frame that completes.
+- `reorder_sample` (the reorder alone at 8 points, 16-entry ring, free
+  inputs, k-induction of depth 6 with about 100 helper invariants) does not
+  close: the base case holds and the induction step is undecided at the
+  600 s limit. It runs only by name (`make formal FORMAL_PROOFS=reorder_sample`).
+  Hand-planted faults in a copy of the reorder broke its helpers in four of
+  four cases, two of which `reorder_flow_bmc34` misses. A window across the
+  ring halves needs a 32-entry ring with mixed sizes, which no proof covers.
+- The gate-level check of the reduced FFT (`make gate BLOCK=mrs_fft`, 16
+  points, synthesized netlist) fails: the fields of `fft_ro_tag` other than
+  `valid` are unknown after reset, because the delay lines are not reset.
+  `valid` is known and 0, so no unknown sample is taken downstream. Clearing
+  the tag of invalid samples breaks the FFT flow checker, which follows the
+  tag of invalid samples too.
 
 Weaknesses:
 
@@ -264,17 +298,21 @@ Weaknesses:
 - The angle pass throughput falls to about 0.2 detections per microsecond
   when populated rows times the azimuth size is near 4,096, because a
   pipeline's spectra pool then holds only two detections.
-- Below the shortest frame period most frames are lost (1 of 10 completes at
-  2,400 cycles), because a frame-start that finds three live slots aborts the
-  frame in post-processing as well as refusing the new one.
-- The range-cube abort is hit by only one or two frame-starts per run of
-  `test_period_below`, and no proof or mutation row covers it. The mutation
-  table has no rows on the drop-cause collection or on the ingest's
-  per-chirp blanked-count hold either.
-- A chirp whose first valid comes within 8 cycles of the previous chirp's
-  last valid, or of an extra valid, is dropped as SPACING by the RTL, while
-  the specification and the model look only at the chirp's own valids. No
-  test covers it.
+- Below the minimum range period a frame-start can find two frames in range
+  processing and the third slot in post-processing, and the new frame is
+  refused with all its chirps. At 2,400 cycles 2 of 10 frames were refused.
+- The frame-start decision is a long combinational chain (the Doppler start
+  feeds the choice of the waiting frame, which feeds the load enables of the
+  descriptor slots). The sequencer with this change reached detailed routing
+  with +712.9 ps of setup slack after global routing, but no routed timing.
+- `ABORT_POST` during a CFAR and peak pass without the angle pass does not
+  shorten that pass, whose records are still written, so it recovers a frame
+  only once memory answers again.
+- The top-level testbench has two models of the slot rule, one in
+  `dv/model/mrs_model/frame.py` and one in `dv/model/mrs_model/abort.py`,
+  used by different tests. They agree in every test run.
+- Some testbench timelines bound the start of a Doppler pass by at most 64
+  cycles before its first read, a testbench assumption.
 - The detection map is 16 bits wide and sits in 32-bit macros, so half of its
   macro bits are unused.
 - The per-sample overflow flag at the FFT output is not specified, only its
