@@ -509,12 +509,13 @@ report. A run fails on any of the following:
 Results
 ~~~~~~~
 
-No unit has been routed to the end yet, so no unit has a verdict. The runs
-below were made with ``make pnr BLOCK=<unit>`` at two or three threads on an
-8-core machine shared with simulations, each as one attempt, and were stopped
-for time at the stage given. The slack figures come from the flow's own
-reports with estimated parasitics (placement after CTS, global routing after
-global routing), at the WC corner, before the report step.
+No unit has been routed to the end, so no unit has a verdict. The runs below
+were made with ``make pnr BLOCK=<unit>`` at one or two threads on an 8-core
+machine shared with simulations, each as one attempt, and were stopped at the
+stage given. Two were killed for memory: the peak grouping's detailed router
+grew past 11 GB in its first pass, and the kernel killed the reorder's at
+9.7 GB. The slack figures come from the flow's own report of the global
+routing step (WC, global-routing parasitics), before the report step.
 
 .. list-table::
    :header-rows: 1
@@ -523,74 +524,93 @@ global routing), at the WC corner, before the report step.
      - Size
      - Cells, macros
      - Furthest stage
-     - Setup slack after CTS, after global routing (ps)
+     - Setup slack after global routing (ps)
      - Global routing usage, overflow
-   * - ``mrs_host``
-     - Full
-     - 33,459, 28
-     - Detailed routing started
-     - +476.1, +335.5
-     - 9.0 %, none
+   * - ``mrs_fft_bf``
+     - Entry butterfly of the 4,096-point pipeline
+     - 4,731, 20
+     - Detailed routing, second pass (970 violations after the first)
+     - +1,151.6
+     - 5.8 %, none
+   * - ``mrs_fft_cmul``
+     - Entry multiplier with the 4,096-point twiddle ROM
+     - 23,355
+     - Detailed routing, first pass 80 % done (3,504 violations), stopped
+     - +687.3
+     - 15.6 %, none
    * - ``mrs_sequencer``
-     - Full
-     - 19,840, none
-     - Detailed routing started
-     - +662.6, +611.5
-     - 14.0 %, none
-   * - ``mrs_peak``
-     - Full
-     - 11,852, 80
-     - First detailed routing pass, 10 % done with no violation
-     - +343.5, +285.0
-     - 5.0 %, none
+     - Full, with the slot rule
+     - 20,652
+     - Detailed routing, first pass
+     - +712.9
+     - 14.1 %, none
    * - ``mrs_reorder``
      - Full
      - 23,065, 16
-     - Detailed routing started
-     - +1,068.6, +1,068.6
+     - Detailed routing, first pass 10 % with no violation, killed for memory
+     - +1,068.6
      - 3.8 %, none
-   * - ``mrs_cfar``
-     - Reduced
-     - 30,737
-     - Detailed routing started
-     - not read, +454.2
-     - 8.8 %, none
+   * - ``mrs_peak``
+     - Full
+     - 11,852, 80
+     - Detailed routing, first pass 10 % with no violation, stopped for memory
+     - +285.0
+     - 5.0 %, none
    * - ``mrs_fft``
      - Reduced
      - 32,272
-     - Global routing
-     - +700.9, not read
-     - not read
-   * - ``mrs_nci``
-     - Full
-     - 24,705, 260
-     - Placement
+     - Pin access of detailed routing, stopped
+     - +638.6
+     - 6.6 %, none
+   * - ``mrs_host``
+     - Full, with ``ABORT_POST``
+     - 34,147, 28
+     - Placement, stopped
      - not reached
      - not reached
-   * - ``mrs_cube_writer``
-     - Reduced
-     - 39,210
-     - Placement
-     - not reached
-     - not reached
-   * - ``mrs_doppler_reader``
-     - Reduced
-     - 39,752
-     - Placement
-     - not reached
-     - not reached
-   * - ``mrs_ingest``, ``mrs_angle``
-     - Reduced
-     - 46,417 and 169,399
-     - Refused, above 40,000 cells
-     -
-     -
 
-Timing repair after CTS found no setup violation in these seven runs. Hold
-repair inserted 1,410 buffers in the peak stage, 797 in the reorder and
-1,120 in the host port with the earlier settings, mostly at macro pins,
-because the fakeram models ask for 50 ps of hold at both corners. It found
-no hold violation in the other runs.
+Hold repair after CTS inserted 149 buffers in the entry butterfly, 797 in
+the reorder, 1,410 in the peak grouping and 1 in the sequencer, mostly at
+macro pins, because the fakeram models ask for 50 ps of hold at both corners.
+It found no hold violation in the entry multiplier and the reduced FFT.
+
+The angle unit and the ingest are laid out unit by unit. Their submodules,
+synthesized alone with ``make -C syn synth-only BLOCK=<module> SIZE=reduced``
+(16-point azimuth, 4 lanes), are all below the 40,000-cell limit, so each can
+be laid out whole. None has been laid out yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells, macros
+   * - ``mrs_angle_tables``
+     - 14,731
+   * - ``mrs_angle_request``
+     - 2,726
+   * - ``mrs_angle_intake``
+     - 25,983, 1
+   * - ``mrs_angle_issue``
+     - 17,535, 24
+   * - ``mrs_angle_spectra``
+     - 13,362
+   * - ``mrs_angle_pick``
+     - 3,355
+   * - ``mrs_ingest_front``
+     - 1,582
+   * - ``mrs_ingest_blank``
+     - 5,201
+   * - ``mrs_ingest_lanes``
+     - 19,623
+   * - ``mrs_ingest_buffer``
+     - 9,442, 16
+   * - ``mrs_ingest_read``
+     - 3,897
+   * - ``mrs_ingest_jobs``
+     - 2,553, 16
+
+The glue logic of ``mrs_angle``, ``mrs_angle_lane`` and ``mrs_ingest``
+outside these modules is not laid out in this way.
 
 Reduced sizes
 ~~~~~~~~~~~~~
