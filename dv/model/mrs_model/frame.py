@@ -459,6 +459,16 @@ DONE = "done"
 ABORTED = "aborted"
 
 
+# A fe_frame_start counts a phase as ended from this many cycles after the B handshake that ends it
+# (Interface, section Requests that meet), so a handshake in the frame-start's own cycle is not yet seen.
+PHASE_END_LAG = 1
+
+
+def end_seen_from(response_cycle):
+    """Return the first frame-start cycle that counts the phase ended by a B handshake at response_cycle."""
+    return response_cycle + PHASE_END_LAG
+
+
 class SlotRuleError(ValueError):
     """An event that the frame-level rule does not allow in the present state."""
 
@@ -490,12 +500,11 @@ class SlotDecision:
 class FrameSlots:
     """Descriptor slots, list bases, aborts and refusals of a run of frames.
 
-    Give the events in cycle order. Events of one cycle that end a phase or
-    start a Doppler pass come before a frame-start of the same cycle, because
-    the block decides a frame-start on the slots as they are at the end of
-    the cycle's other events. A Doppler pass starts only when no frame is in
-    post-processing, so a frame-start is refused only when two or three frames
-    are in range processing.
+    Give the events in the order a frame-start sees them. A phase end counts
+    from end_seen_from() of its B handshake, and it and a Doppler start of
+    the same cycle come before a frame-start of that cycle. A Doppler pass
+    starts only when no frame is in post-processing, so a frame-start is
+    refused only when two or three frames are in range processing.
     """
 
     def __init__(self):

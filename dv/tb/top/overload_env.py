@@ -112,7 +112,8 @@ class SlotTimeline:
 
     The last range write response of a frame ends its range processing, its
     first read of its range cube shows that its Doppler pass has started and
-    the response of its list header ends it. The Doppler pass starts some
+    the response of its list header ends it. A frame-start sees either end
+    from fm.end_seen_from() of its response. The Doppler pass starts some
     cycles before its first read. A frame-start in that gap, whose outcome
     depends on whether the oldest waiting frame has started, is decided by
     whether that frame ever reads its cube, and only when the pass could
@@ -170,21 +171,25 @@ class SlotTimeline:
 
     def start_bound(self, number):
         """Return the earliest cycle at which the frame's Doppler pass can have started: its range end and the
-        header response of the last frame to leave post-processing."""
+        header response of the last frame to leave post-processing, as a frame-start sees them."""
         headers = [self.header_responses[done] for done in self.slots.completed
                    if self.header_responses.get(done) is not None]
-        return max([self.range_ends[number]] + headers)
+        return fm.end_seen_from(max([self.range_ends[number]] + headers))
 
     def in_range(self, cycle, exclude=()):
-        """Return the taken frames in range processing at a cycle, seen from the bus."""
+        """Return the taken frames in range processing for a frame-start at a cycle, seen from the bus."""
         return [number for number, end in self.range_ends.items()
-                if number not in exclude and self.starts[number] < cycle < end]
+                if number not in exclude and self.starts[number] < cycle < fm.end_seen_from(end)]
 
     # events
 
     def push(self, cycle, order, kind, number):
         if cycle is not None and cycle != NEVER:
             heapq.heappush(self.events, (cycle, order, number, kind))
+
+    def push_end(self, response, kind, number):
+        if response is not None and response != NEVER:
+            self.push(fm.end_seen_from(response), ORDER_END, kind, number)
 
     def apply(self, cycle, kind, number):
         try:
@@ -196,7 +201,7 @@ class SlotTimeline:
                 if number not in self.started:
                     self.started.add(number)
                     self.slots.doppler_start(number)
-                self.push(self.header_responses.get(number), ORDER_END, "post", number)
+                self.push_end(self.header_responses.get(number), "post", number)
             elif kind == "post":
                 self.slots.post_end(number)
         except fm.SlotRuleError as error:
@@ -220,7 +225,7 @@ class SlotTimeline:
                     self.range_ends[number] = end
                     self.first_reads[number] = self.first_read(number, decision.slot, end)
                     self.header_responses[number] = self.header_response(number)
-                    self.push(end, ORDER_END, "range", number)
+                    self.push_end(end, "range", number)
         self.advance(NEVER)
         return self
 
