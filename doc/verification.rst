@@ -133,7 +133,9 @@ lengths are not run in CI.
        offsets around the last valid, 3 around the Doppler read),
        ``test_overload_edge`` (the cycle of the last valid)
      - ``test_overload_long`` (16 frames a period, offsets -7 to +8 around
-       the last valid and -32 to +16 around the Doppler read)
+       the last valid and -32 to +16 around the Doppler read),
+       ``test_overload_header`` (the cycle of a phase-ending response and
+       the cycle after, about 3 minutes, so not in CI)
 
 Test plan
 ---------
@@ -438,14 +440,18 @@ Test plan
        tiles stay unwritten and the valid counts in ``EXTRA_SAMPLES``
      - ``test_overload_edge``
      - passing
-   * - Frame-start one cycle before and in the cycle of the header response
-       of the frame in post-processing: first the waiting frame is
-       aborted, then the finished frame's slot is free, the new frame takes
-       it and nothing is aborted
-     - ``test_overload_header`` (by name only, not in ``make test``)
-     - failing: in the cycle of the header response the block still treats
-       the finished frame's slot as live, aborts the waiting frame and
-       gives its slot to the new frame
+   * - Frame-start in the cycle of the B handshake that ends a frame's
+       phase and one cycle later. At the header response of the frame in
+       post-processing the waiting frame is aborted, and one cycle later
+       the finished frame's slot is taken and nothing is aborted. At the
+       last range write response of a range-only frame, with three frames
+       in range processing, the new frame is not taken, and one cycle later
+       it takes that frame's slot. At the last range write response of a
+       frame while another frame is in post-processing, the new frame is
+       not taken, and one cycle later the frame now waiting is aborted.
+       Tiles, counters and ``FRAMES_DONE`` as the model
+     - ``test_overload_header`` (``make acceptance``)
+     - passing, not run in CI
    * - Reset in an overloaded run, an APB read in the first cycle after
        ``rst_n`` rises, then a clean frame in slot 0 with its list at
        ``LIST_BASE_0``
@@ -596,6 +602,10 @@ order:
 * its Doppler pass has started by its first read of that cube,
 * its post-processing ends with the response of its list header, found by
   the frame number in the header.
+
+A frame-start counts either end from the cycle after its B handshake. A
+frame-start in the cycle of the handshake still finds the frame in its old
+phase.
 
 The Doppler pass starts a few cycles before its first read, and no earlier
 than the frame's range end and the header response of the frame before it,

@@ -13,9 +13,8 @@ GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change f
   requests_meet angle_numeric angle_traffic drop_causes frame_period write_limit abort_offer frame_sizes abort_command \
   valid_spacing cfar_refusals overload overload_sweep overload_edge
 
-# cfar_hold fails, because no top-level stimulus found makes the peak grouping hold a cell, and
-# overload_header fails, because a frame-start in the cycle of a header's response does not find the
-# finished frame's slot free, so both run by name only
+# cfar_hold fails, because no top-level stimulus found makes the peak grouping hold a cell, so it runs by
+# name only
 NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_error frame_edges frame_rank \
   frame_scenes frame_abort frame_scenes_long angle_exact angle_load angle_read_error angle_abort \
   angle_scenes angle_load_long angle_scenes_long regs_map irq ecc_traffic header_bits blanking \
@@ -25,7 +24,7 @@ NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_erro
   valid_spacing cfar_refusals overload overload_sweep overload_long overload_edge overload_header
 RANGE_GROUPS := $(filter-out $(NAMED_GROUPS),$(GROUPS))
 LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long header_overflow \
-  frame_modes_long frame_sequence_long range_load_long review_cases_long overload_long
+  frame_modes_long frame_sequence_long range_load_long review_cases_long overload_long overload_header
 
 .PHONY: all long compile clean $(GROUPS) $(LONG_GROUPS)
 
