@@ -19,7 +19,8 @@ RANGE_ONLY = replace(SWEEP, post_enable=False)
 # Range-only frames of one chirp group each, so three of them are in range processing at once
 SHORT_FRAME_CHIRPS = SWEEP.group_chirps
 
-# Frame 2 ends on a group boundary at least this many cycles before the response it meets
+# Frame 2 ends on a group boundary at least this many cycles before the response it meets. A partial last
+# group would still hold a chirp-buffer half when frame 3 begins and drop its first chirps as NO_BUFFER.
 END_MARGIN = 24
 
 
