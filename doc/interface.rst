@@ -776,8 +776,11 @@ post-processing is done, that is when its list header has its write
 response, so at most one frame is in post-processing at a time and every
 AXI write belongs to the frame in whose phase it is issued.
 
-Every frame-start is decided in one cycle, and a slot whose frame is done in
-that cycle counts as free:
+Every frame-start is decided in one cycle. At the ports, a ``fe_frame_start``
+in cycle t sees a frame as done, or as waiting, when the write response (B
+handshake) that ends its range processing or its list header came in cycle
+t - 1 or earlier. A response in cycle t itself is seen by the next
+frame-start only. The decision is:
 
 * When a slot is free, the new frame takes the lowest-numbered free slot.
 * When no slot is free and a frame is waiting, the waiting frame is aborted
@@ -857,14 +860,17 @@ Requests that meet
        is not taken leaves the commit pending for the next frame-start that
        is taken
    * - Frame-start and a frame becoming done
-     - the frame's slot counts as free, and its FRAME_DONE is raised as usual
+     - the frame's slot counts as free when the B handshake that ends the
+       frame came at least one cycle before ``fe_frame_start``, and its
+       FRAME_DONE is raised as usual
    * - Frame-start and the start of a Doppler pass
      - the frame whose pass starts is in post-processing and is not aborted.
        If no other frame is waiting and no slot is free, the new frame is not
        taken
    * - Frame-start and the last range write response of a frame
-     - the frame is waiting (or done, if range-only) in that cycle and can be
-       aborted (or its slot taken)
+     - the frame is waiting (or done, if range-only) and can be aborted (or
+       its slot taken) when that B handshake came at least one cycle before
+       ``fe_frame_start``, and is still in range processing otherwise
    * - Frame-start and ``ABORT_POST``
      - both take effect. The frame-start never aborts the frame in
        post-processing, and the command never touches a waiting frame or the

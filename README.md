@@ -110,6 +110,7 @@ cocotbext-apb, NumPy, pytest).
 | Range-only frames at the same periods | every frame done | all 5 done, no header, no abort | `make test` (`test_overload_range_only`) |
 | Frames 2,400 cycles apart, below the minimum range period of 4,712 cycles | each frame-start as the rule says | 4 completed, 4 aborted while waiting, 2 refused with every chirp a NO_BUFFER drop, each refusal with two frames in range processing | `make test` (`test_overload_below`) |
 | Frame-start swept over a frame's last valid and over a Doppler grant | every tile in its own frame's cube, no frame aborted once its reads are issued, no refusal with one frame in range processing | as required at every offset run | `make test` (`test_end_sweep`, `test_grant_sweep`, `test_end_same_cycle`) |
+| Frame-start in the cycle of, and one cycle after, the B handshake that ends a frame's list header or its range processing | the slot rule of the interface chapter, a response seen from the next cycle | as required at both offsets in all three cases; D = 1 measured at -4 to +4 | `make acceptance` (`test_overload_header`) |
 | Reset in the middle of an overload run, APB read in the first cycle after it | read completed, next frame exact | completed after 3 wait cycles, next frame exact in slot 0 and list base 0 | `make test` (`test_overload_reset`) |
 | `ABORT_POST` in the Doppler, CFAR and peak and angle passes, during the header, with no frame in post-processing and in range processing | aborted header, counted, `ABORTED_FRAME`, FRAME_OVERRUN before FRAME_DONE, next frame exact; no effect in the last three | as required | `make test` (`test_abort_command`) |
 | Valid gaps of 7, 8 and 9 cycles across a chirp boundary, after an extra valid and after a valid of no chirp | SPACING exactly when the gap is below 8 | as the model, every kept tile exact | `make test` (`test_valid_spacing`) |
@@ -264,14 +265,6 @@ Not run or partly run:
   terms were fitted to them, so elsewhere it is an estimate. The angle-pass
   term is not tested, and the minimum range period P<sub>range</sub> is
   read from the RTL and not measured.
-- `test_overload_header` fails and runs by name only
-  (`make -C dv/tb/top overload_header`). A frame-start in the cycle of the
-  list header's write response of the frame in post-processing aborts the
-  waiting frame, while the specification counts a slot whose frame is done
-  in the decision cycle as free. The specification does not give the
-  latency from the B handshake and from `fe_frame_start` to that decision,
-  and the RTL decides a few cycles after both. One cycle either way changes
-  which frame survives, never the data of a frame that completes.
 - `reorder_sample` (the reorder alone at 8 points, 16-entry ring, free
   inputs, k-induction of depth 6 with about 100 helper invariants) does not
   close: the base case holds and the induction step is undecided at the
