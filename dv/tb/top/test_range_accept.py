@@ -93,7 +93,7 @@ async def test_range_acceptance(dut):
     await env.set_profile(WINDOWED)
     env.progress("frame 1: bins 40 to 199")
     await run_frame(env, WINDOWED, "frame 1")
-    errors = env.check_memory(failing)
+    errors = env.check_memory({0: failing})
     errors += await env.check_counters()
     frame_number = await env.read(rp.REG_FRAME_NUMBER)
     if frame_number != 1:

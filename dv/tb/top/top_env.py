@@ -593,11 +593,16 @@ class TopEnv:
     # checks
 
     def expected_image(self, error_tiles=()):
-        """Return the expected memory words after every modelled frame."""
+        """Return the expected memory words after every modelled frame.
+
+        error_tiles holds the tile addresses that failed in every frame, or a
+        dict of them by frame number, because a later frame in the same slot
+        writes over the tiles that failed in an earlier one.
+        """
         self.place_frames()
         image = self.fill.copy()
-        failed = set(error_tiles)
         for frame in self.model.frames:
+            failed = set(error_tiles.get(frame.number, ()) if isinstance(error_tiles, dict) else error_tiles)
             addresses = np.fromiter(frame.words.keys(), dtype=np.int64, count=len(frame.words))
             values = np.fromiter(frame.words.values(), dtype=np.uint32, count=len(frame.words))
             if failed:
