@@ -128,33 +128,38 @@ cocotbext-apb, NumPy, pytest).
 | Host port, CFAR, cube writer, FFT post-synthesis setup slack, slow corner | at least 0 | 1,007.0, 994.5, 989.0 and 703.3 ps | `make synth BLOCK=mrs_host` (and `mrs_cfar`, `mrs_cube_writer`, `mrs_fft`) |
 | Ingest and sequencer post-synthesis setup slack, slow corner, after the range job hand-over change | at least 0 | 1,023.4 ps (85,596 cells) and 998.2 ps (19,840 cells) | `make synth BLOCK=mrs_ingest` (and `mrs_sequencer`) |
 | Reorder and peak grouping post-synthesis setup slack, slow corner | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
-| SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points, `reorder_flow_bmc34` bounded at 34 (first transform only, see known issues) | `make formal` |
+| SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points with the slot rule, `reorder_flow_bmc34` bounded at 34 (first transform only); `reorder_sample` undecided at 600 s (see known issues) | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 28 of 28 required hit (70 of all 71 cover properties, the CFAR cell held by the peak stage is missed) | `make coverage` |
-| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | no unit routed to the end: host port, sequencer, peak grouping, reorder and reduced CFAR reached detailed routing, reduced FFT global routing, NCI and reduced cube writer and Doppler reader placement, all stopped for time; reduced ingest (46,417 cells) and angle unit (169,399) refused (see known issues) | `make pnr BLOCK=<unit>` |
-| Setup slack with global-routing parasitics, WC, host port, sequencer, peak grouping, reorder, reduced CFAR (all full size but the CFAR) | at least 0 | +335.5, +611.5, +285.0, +1,068.6 and +454.2 ps, global routing without overflow | `make pnr BLOCK=<unit>` (flow report of the global routing step) |
-| Cells after synthesis at the layout size: CFAR (`MaxTrain` 16), cube writer (`PackerDepth` 1), Doppler reader (`MaxReadBursts` 1), FFT (`LogMaxSize` 4), ingest (`NumLanes` 4), angle unit (`LogMaxAzimuth` 4) | at most 40,000 | 30,737, 39,210, 39,752, 32,272; 46,417 and 169,399 not met | `make -C syn synth-only BLOCK=<unit> SIZE=reduced` |
-| Gate-level reset of `mrs_cfar`, synthesized netlist: control outputs known with the clock stopped in reset, in the last reset cycle and for 256 cycles after | every one known | passed, 3 checked, 3 left out by rule | `make gate BLOCK=mrs_cfar` |
+| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met, no unit routed to the end. Entry butterfly of the 4,096-point FFT and sequencer in detailed routing at the time of writing, entry multiplier, reorder, peak grouping, reduced FFT and host port stopped (two killed for memory); NCI, CFAR, cube writer, Doppler reader and the angle and ingest submodules not run in this release (see known issues) | `make pnr BLOCK=<unit>` |
+| Setup slack with global-routing parasitics, WC: entry butterfly, entry multiplier, sequencer, reorder, peak grouping, reduced FFT | at least 0 | +1,151.6, +687.3, +712.9, +1,068.6, +285.0 and +638.6 ps, global routing without overflow | `make pnr BLOCK=<unit>` (flow report of the global routing step) |
+| Cells after synthesis at the layout size: entry butterfly, entry multiplier, sequencer, host port, reorder, peak grouping, reduced FFT | at most 40,000 | 4,731, 23,355, 20,652, 34,147, 23,065, 11,852, 32,272 | `make pnr BLOCK=<unit>` |
+| Cells of the angle and ingest submodules at 16-point azimuth and 4 lanes | at most 40,000 | every one met, largest `mrs_angle_intake` 25,983 and `mrs_ingest_lanes` 19,623 (design chapter, section Layout) | `make -C syn synth-only BLOCK=<module> SIZE=reduced` |
+| Cells after synthesis at the layout size: CFAR (`MaxTrain` 16), cube writer (`PackerDepth` 1), Doppler reader (`MaxReadBursts` 1), ingest (`NumLanes` 4), angle unit (`LogMaxAzimuth` 4), earlier release | at most 40,000 | 30,737, 39,210, 39,752; 46,417 and 169,399 not met | `make -C syn synth-only BLOCK=<unit> SIZE=reduced` |
+| Gate-level reset of `mrs_host` with `ABORT_POST`, synthesized netlist of this release | every control output known | passed, 11 checked, 6 left out | `make gate BLOCK=mrs_host` |
+| Gate-level reset of the reduced `mrs_fft` (16 points), synthesized netlist | every control output known | failed, `fft_ro_tag` unknown but for its valid bit (see known issues) | `make gate BLOCK=mrs_fft` |
+| Gate-level reset of `mrs_cfar`, synthesized netlist of an earlier release: control outputs known with the clock stopped in reset, in the last reset cycle and for 256 cycles after | every one known | passed, 3 checked, 3 left out by rule | `make gate BLOCK=mrs_cfar` |
 | The same for `mrs_cube_writer`, synthesized netlist | every one known | passed, 12 checked, 13 left out | `make gate BLOCK=mrs_cube_writer` |
-| The same for `mrs_doppler_reader`, synthesized netlist of this release (52,464 cells) | every one known | passed, 10 checked, 21 left out (it failed before the read-error frame and address got a reset) | `make gate BLOCK=mrs_doppler_reader` |
-| The same for `mrs_host`, synthesized netlist | every one known | passed, 10 checked, 6 left out | `make gate BLOCK=mrs_host` |
+| The same for `mrs_doppler_reader`, synthesized netlist (52,464 cells) | every one known | passed, 10 checked, 21 left out (it failed before the read-error frame and address got a reset) | `make gate BLOCK=mrs_doppler_reader` |
 | The same for `mrs_nci`, synthesized netlist | every one known | passed, 3 checked, 1 left out | `make gate BLOCK=mrs_nci` |
 | The same for `mrs_peak`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_peak` |
 | The same for `mrs_reorder`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_reorder` |
 | The same for `mrs_sequencer`, synthesized netlist | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
 | The same for `mrs_sequencer`, netlist after CTS written from `4_cts.odb` | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer GATE_NETLIST=<file>` |
-| The same for `mrs_angle`, `mrs_fft` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
+| The same for `mrs_angle` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
 | Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 16-point azimuth) | every kept bin bit-exact | exact, 2 frames, 5.2 minutes | `COMPILE_ARGS='-GFftLogMaxSize=8 -GAngleLogMaxAzimuth=4' make -f dv/tb/top/Makefile accept` |
-| Range frame at 256 points on the reduced-size `mrs_top` netlist, backpressure, 1 us latency, write errors | every kept bin bit-exact | not run, the synthesis was stopped in ABC mapping after 51 minutes (see known issues) | `make gate-top` |
+| Range frame at 256 points on the reduced-size `mrs_top` netlist, backpressure, 1 us latency, write errors | every kept bin bit-exact | not run, no reduced netlist (see known issues) | `make gate-top` |
 | CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | 2,160 s on this 8-core machine with 8 jobs (lint and elab 123 s, formal 260 s, coverage 958 s, mutants 819 s) | `bash .ci/run` |
 | Mutation table, 51 deliberate test bugs | every one killed, at most 2 waived | 49 killed, 2 waived | `make mutants` |
 
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model.
 The figures of `make acceptance` (the 4,096-point range frame, the 200-scene
-runs, the full-length load, angle-load and 60 % runs) and of `make synth` come
-from earlier releases and were not run again on this one. The reorder and
-peak grouping synthesis figures are older still. The other figures were
-measured on this release.
+runs, the full-length load, angle-load and 60 % runs), of `make synth` and of
+the gate-level rows marked as earlier come from earlier releases and were not
+run again on this one, which changed the sequencer's frame-slot rule, the
+host port and the list header. `test_overload_header` and the grant sweep of
+`test_overload_long` are the only acceptance groups run on this release. The
+other figures were measured on this release.
 
 ## Known issues
 
@@ -162,31 +167,32 @@ Not run or partly run:
 
 - No unit has been laid out to the end, so the layout requirement (every
   net routed, no router DRC violation, no negative setup or hold slack at
-  WC and BC) is not shown for any unit. Every run was a single attempt at
-  two or three threads on a machine shared with simulations, and was
-  stopped for time: the host port, sequencer, peak grouping, reorder and
-  reduced CFAR in detailed routing (the peak's first pass was 10 % done with
-  no violation), the reduced FFT in global routing, and the NCI and the
-  reduced cube writer and Doppler reader after placement. The report step
-  has not read a routed design.
-- The cause given for the host port's earlier routing violations (4 um
-  channels between macros with no rows for cells, fed by 75-pin columns) was
-  found by reading its floorplan. A second run with the earlier settings was
-  stopped at the start of detailed routing too, so the two settings have not
-  been compared on a routed result.
-- The ingest and the angle unit have no layout. At their reduced sizes
-  (4 lanes, 16-point azimuth) they have 46,417 and 169,399 cells, above the
-  40,000-cell limit of `make pnr`, because about 33,000 ingest cells and
-  most angle cells do not depend on the size parameter. One angle pipeline
-  alone has 62,869 cells at 16 bins. Laying out their submodules one by one
-  was not tried.
-- The layout runs of this release took their RTL from the commits of the
-  time they started, before the Doppler reader's error reset and the last
-  merges of this release.
-- The gate-level reset check (`make gate`) has been run on the synthesized
-  netlists of eight units and on the sequencer netlist after CTS (290 clock
-  buffers, given with `GATE_NETLIST`). No routed netlist was checked, and
-  `mrs_angle`, `mrs_fft` and `mrs_ingest` had no netlist at hand.
+  WC and BC) is not shown for any unit. In this release seven runs started
+  together on a machine shared with the simulations of this release, at
+  one or two threads each. Detailed routing took 10 to 30 minutes per tenth
+  of a pass at one thread, and memory ran out: the peak grouping's router
+  passed 11 GB in its first pass and was stopped, and the kernel killed the
+  reorder's at 9.7 GB. The entry multiplier (3,504 violations at 80 % of the
+  first pass), the reduced FFT and the host port were stopped to give the
+  others memory and time. This is the second release whose layout attempt
+  ends without a routed unit. The remaining route within the requirements is
+  one or two layout runs at a time with six or more threads each, with no
+  simulation beside them.
+- The host port's routing cause (4 um channels between macros with no rows
+  for cells, fed by 75-pin columns) was found by reading its floorplan and is
+  neither confirmed nor refuted on a routed result. Its run of this release
+  was stopped in placement.
+- The angle unit and the ingest have no layout. Their submodules are all
+  below 40,000 cells at the reduced sizes and can be laid out one by one
+  (`make pnr BLOCK=mrs_angle_intake` and so on), which has not been run.
+  The glue logic of their parents would stay without a layout.
+- The NCI, CFAR, cube writer and Doppler reader were not laid out in this
+  release. Their earlier runs reached placement or detailed routing only.
+- The gate-level reset check (`make gate`) has been run on synthesized
+  netlists only: in this release on the host port and the reduced FFT, in
+  earlier releases on seven more units and the sequencer after CTS. No
+  routed netlist was checked, and `mrs_angle` and `mrs_ingest` had no
+  netlist at hand.
 - The gate-level rule picks data outputs by name, so it also leaves out
   `host_seq_profile` and `seq_ing_frame_slot`, whose `_valid` partners are a
   check result and a level rather than strobes. Both are known after reset.
@@ -195,14 +201,13 @@ Not run or partly run:
   not race, so hold and clock skew are not simulated. The sequencer netlist
   after CTS passes with and without the delay, and only a two-flop netlist
   run once shows the race.
-- No top-level test has run on a netlist. The synthesis of `mrs_top` for
-  `make gate-top` (256-point pipelines, 16-point azimuth, one thread) was
-  stopped in ABC mapping after 51 minutes, so there is no reduced netlist.
-  Even reduced, the netlist keeps the 16-lane ingest (the test uses lanes up
-  to 11), and a Verilator build of the 33,260-cell host netlist took 713 s at
-  two jobs, so a build of several hundred thousand cells would take hours.
-  The full-size netlist is not simulated. The same sizes pass the test on
-  the RTL.
+- No top-level test has run on a netlist. `make gate-top` was not run in
+  this release, because the layout runs needed the machine's memory. Its
+  reduced `mrs_top` synthesis (256-point pipelines, 16-point azimuth) was
+  stopped in ABC mapping after 51 minutes in an earlier release. Even
+  reduced, the netlist keeps the 16-lane ingest, and a Verilator build of a
+  33,260-cell netlist took 713 s at two jobs, so a build of several hundred
+  thousand cells would take hours. The same sizes pass the test on the RTL.
 - The reduced layout builds (CFAR at 16 training cells, cube writer at one
   packer entry, Doppler reader at one read burst, FFT at 16 points) are
   linted and synthesized. Only the 16-point FFT is simulated in a make target.
@@ -211,11 +216,9 @@ Not run or partly run:
   reader is 248 cells under the 40,000-cell limit.
 - `reorder_flow_bmc34` does not reach two ring wraps or a window across the
   ring halves. At depth 34 it checks the first outputs of the first
-  transform of an 8-point build. Two wraps need about 61 cycles, abc bmc3
-  time grows 1.5 to 2 times per cycle, abc pdr stalled at frame 21 (frame 28
-  on a 32-entry ring), and k-induction lacks helper invariants over the
-  reorder's queues. The reduced reorder builds run bit-exact against the
-  model in the FFT testbench (`reduced`, `reduced8`).
+  transform of an 8-point build. The second attempt, `reorder_sample`, does
+  not close either (next item). The reduced reorder builds run bit-exact
+  against the model in the FFT testbench (`reduced`, `reduced8`).
 - `fft_flow_desc` is unbounded only together with `fft_flow`, whose
   descriptor push, pop and spacing properties it assumes. It gives the
   followed transform an all-ones descriptor and zeros elsewhere, which
@@ -248,16 +251,19 @@ Not run or partly run:
   (`make -C dv/tb/top cfar_hold`).
 - Counter saturation at 2^32 - 1 is tested at a reduced width (8 bits) in a
   unit test of the counter only.
-- `make acceptance` was not run on this release. Its groups (4,096-point
-  range frame, both 200-scene runs, full-length load, mode-change and
-  frame-sequence runs, angle load, the 60 % case and the list overflow) were
-  last run on earlier releases, before the range-cube abort, the drop-cause
-  rule, the 7-bit `RANK` and the attribution of writes by address, and their
-  figures above come from those runs.
-- The syntheses in the table above (`make synth`) were run on earlier
-  releases. The RTL changes of this release (the 7-bit `RANK`, drop causes
-  and blanked counts, the range-cube abort, the Doppler reader's error reset
-  and the new size parameters) have not been synthesized at full size.
+- `make acceptance` was not run in full on this release. Of its groups only
+  `overload_header` and the grant sweep of `overload_long` ran. The
+  4,096-point range frame, both 200-scene runs, the full-length load,
+  mode-change, frame-sequence, angle-load, 60 % and list-overflow runs were
+  last run on earlier releases, before the slot rule, and their figures
+  come from those runs.
+- The syntheses in the results table (`make synth`) were run on earlier
+  releases. The RTL changes of this release and the last (the slot rule,
+  `ABORT_POST`, the header slot field, the 7-bit `RANK`, drop causes and
+  blanked counts, the Doppler reader's error reset) have not been
+  synthesized at full size. The layout runs synthesized the sequencer and
+  host port of this release (20,652 and 34,147 cells) and timed them with
+  global-routing parasitics (sequencer) only.
 - TRAIN 0 also breaks the RANK rule, so its refusal cannot be told apart
   from a RANK refusal at the ports.
 - The shortest-frame-period formula was measured at two profiles only
