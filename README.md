@@ -136,6 +136,7 @@ cocotbext-apb, NumPy, pytest).
 | Cells of the angle and ingest submodules at 16-point azimuth and 4 lanes | at most 40,000 | every one met, largest `mrs_angle_intake` 25,983 and `mrs_ingest_lanes` 19,623 (design chapter, section Layout) | `make -C syn synth-only BLOCK=<module> SIZE=reduced` |
 | Cells after synthesis at the layout size: CFAR (`MaxTrain` 16), cube writer (`PackerDepth` 1), Doppler reader (`MaxReadBursts` 1), ingest (`NumLanes` 4), angle unit (`LogMaxAzimuth` 4), earlier release | at most 40,000 | 30,737, 39,210, 39,752; 46,417 and 169,399 not met | `make -C syn synth-only BLOCK=<unit> SIZE=reduced` |
 | Gate-level reset of `mrs_host` with `ABORT_POST`, synthesized netlist of this release | every control output known | passed, 11 checked, 6 left out | `make gate BLOCK=mrs_host` |
+| Gate-level reset of `mrs_sequencer` with the slot rule, synthesized netlist of this release | every control output known | passed, 33 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
 | Gate-level reset of the reduced `mrs_fft` (16 points), synthesized netlist | every control output known | failed, `fft_ro_tag` unknown but for its valid bit (see known issues) | `make gate BLOCK=mrs_fft` |
 | Gate-level reset of `mrs_cfar`, synthesized netlist of an earlier release: control outputs known with the clock stopped in reset, in the last reset cycle and for 256 cycles after | every one known | passed, 3 checked, 3 left out by rule | `make gate BLOCK=mrs_cfar` |
 | The same for `mrs_cube_writer`, synthesized netlist | every one known | passed, 12 checked, 13 left out | `make gate BLOCK=mrs_cube_writer` |
@@ -189,7 +190,8 @@ Not run or partly run:
 - The NCI, CFAR, cube writer and Doppler reader were not laid out in this
   release. Their earlier runs reached placement or detailed routing only.
 - The gate-level reset check (`make gate`) has been run on synthesized
-  netlists only: in this release on the host port and the reduced FFT, in
+  netlists only: in this release on the host port, the sequencer and the
+  reduced FFT, in
   earlier releases on seven more units and the sequencer after CTS. No
   routed netlist was checked, and `mrs_angle` and `mrs_ingest` had no
   netlist at hand.
