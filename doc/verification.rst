@@ -586,6 +586,14 @@ Test plan
        back, range priority, blanking count in the header
      - ``test_sequencer_input``, ``test_sequencer_frames``
      - passing
+   * - Slot rule in the sequencer alone: lowest free slot, the older of two
+       waiting frames aborted, refusal with two frames in range processing,
+       list bases per Doppler start, ``ABORT_POST`` in each phase and in the
+       cycle of a frame-start abort (both counted, ``ABORTED_FRAME`` in
+       order), random frame-starts against the bound checker
+     - ``test_slot_rule``, ``test_abort_post``, ``test_abort_both``,
+       ``test_random_frames`` (sequencer testbench)
+     - passing
    * - Angle unit against the angle model: several rows, unused channels,
        positions at or above A, single row, single column, empty map, zero
        detections, read errors, abort, backpressure, throughput
