@@ -328,7 +328,11 @@ Weaknesses:
   repeat parts of their set-up. The tests added in this release repeat
   some set-up too: the abort-at-offer case repeats part of the mid-Doppler
   abort case, the two reduced FFT groups share their driver code, and the
-  ingest read and range-wait harnesses share their front-end rules.
+  ingest read and range-wait harnesses share their front-end rules. The
+  tests of this release add more: `reorder_sample` repeats about 50 lines of
+  the `reorder_flow` harness set-up, `test_cfar_refusals` repeats the refusal
+  loop of `test_frame_rank`, the sequencer testbench's abort cases repeat
+  their frame set-up, and the slot rule is modelled twice (above).
 - Two mutants of the sequencer's choice between two free pipelines survive and
   are waived, because that choice is free in the specification.
 - The case of a range job becoming ready on the cycle after an angle
