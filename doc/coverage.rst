@@ -65,8 +65,8 @@ last run.
 Results
 -------
 
-``make coverage`` with ``JOBS=3`` passed every one of its 46 test jobs and
-gave these figures, after the exclusions below.
+``make coverage`` in ``bash .ci/run`` on a clean clone passed every one of its
+test jobs and gave these figures, after the exclusions below.
 
 .. list-table::
    :header-rows: 1
@@ -75,10 +75,10 @@ gave these figures, after the exclusions below.
      - Lines
      - Branches
    * - angle
-     - 780 of 785 (99.4 %)
-     - 253 of 256 (98.8 %)
+     - 781 of 785 (99.5 %)
+     - 254 of 256 (99.2 %)
    * - cfar
-     - 410 of 456 (89.9 %)
+     - 440 of 455 (96.7 %)
      - 123 of 126 (97.6 %)
    * - common
      - 115 of 115 (100 %)
@@ -87,17 +87,17 @@ gave these figures, after the exclusions below.
      - 258 of 258 (100 %)
      - 102 of 102 (100 %)
    * - doppler_reader
-     - 493 of 496 (99.4 %)
-     - 195 of 196 (99.5 %)
+     - 496 of 499 (99.4 %)
+     - 194 of 196 (99.0 %)
    * - fft
-     - 2,055 of 2,055 (100 %)
-     - 116 of 116 (100 %)
+     - 2,065 of 2,066 (100 %)
+     - 118 of 118 (100 %)
    * - host
-     - 528 of 528 (100 %)
+     - 532 of 532 (100 %)
      - 138 of 138 (100 %)
    * - ingest
-     - 750 of 750 (100 %)
-     - 263 of 266 (98.9 %)
+     - 770 of 770 (100 %)
+     - 262 of 264 (99.2 %)
    * - nci
      - 381 of 382 (99.7 %)
      - 48 of 48 (100 %)
@@ -105,27 +105,23 @@ gave these figures, after the exclusions below.
      - 280 of 280 (100 %)
      - 80 of 80 (100 %)
    * - pkg
-     - 9 of 9 (100 %)
+     - 11 of 11 (100 %)
      - 2 of 2 (100 %)
    * - reorder
      - 339 of 339 (100 %)
      - 126 of 126 (100 %)
    * - sequencer
-     - 585 of 585 (100 %)
-     - 210 of 214 (98.1 %)
+     - 611 of 611 (100 %)
+     - 227 of 230 (98.7 %)
    * - total
-     - 6,983 of 7,038 (99.2 %)
-     - 1,710 of 1,724 (99.2 %)
+     - 7,079 of 7,103 (99.7 %)
+     - 1,728 of 1,740 (99.3 %)
 
-All 28 cover properties labelled ``c_`` were hit.
-
-The same run took 25 min 41 s of wall time, against 19 min 34 s for ``make
-test`` with ``JOBS=3``. Both started from an empty build folder on a shared
-8-core machine. The test jobs took 4,470 s and 3,417 s added up, so the
-coverage builds cost about 31 % more than the plain ones. Run in place of
-``make test``, ``make coverage`` adds that difference only, because the tests
-run once. The largest uncovered areas
-are these:
+All 34 cover properties labelled ``c_`` were hit, and so were the other 42.
+The run took 1,528 s of wall time with eight jobs, on a machine that also ran
+two layout runs. In an earlier run the coverage builds cost about 31 % more
+than the plain ones, so ``make coverage`` run in place of ``make test`` adds
+only that difference. The largest uncovered areas are these:
 
 * 40 entries of the CFAR reciprocal table, for training cell counts that no
   test configures,
@@ -138,13 +134,10 @@ are these:
 * the saturation of the ECC pending counts in the ingest and of the blanking
   count in the sequencer.
 
-Three unlabelled cover properties were never hit in that run: a CFAR cell
-held by the peak stage, the cube writer at its limit of outstanding write
-bursts, and a Doppler transform dropped at its start because its frame was
-aborted. The top-level groups ``write_limit`` and ``abort_offer`` were added
-for the last two, and a coverage build of these two groups alone hits them
-(6,941 cycles at 128 outstanding bursts, and one dropped transform on each
-pipeline).
+The cube writer at its limit of outstanding write bursts and a Doppler
+transform dropped at its start because its frame was aborted are reached by
+the top-level groups ``write_limit`` and ``abort_offer`` (6,941 cycles at 128
+outstanding bursts, and one dropped transform on each pipeline).
 
 The held CFAR cell is not reached from the top level. The sequencer starts
 the next frame's Doppler pass 3 cycles after the peak grouping's
@@ -165,8 +158,8 @@ the cover is required, so ``make coverage`` fails when it is missed::
     make coverage-report
 
 Run this way, the report holds the data of the detection chain only, so its
-figures are not those of the table above. The full ``make coverage`` has not
-been run again with the new groups and this test.
+figures are not those of the table above. The full run of the table counts
+the cover twice as well.
 
 Exclusions
 ----------

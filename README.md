@@ -129,7 +129,7 @@ cocotbext-apb, NumPy, pytest).
 | Ingest and sequencer post-synthesis setup slack, slow corner, after the range job hand-over change | at least 0 | 1,023.4 ps (85,596 cells) and 998.2 ps (19,840 cells) | `make synth BLOCK=mrs_ingest` (and `mrs_sequencer`) |
 | Reorder and peak grouping post-synthesis setup slack, slow corner | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points with the slot rule, `reorder_flow_bmc34` bounded at 34 (first transform only); `reorder_sample` undecided at 600 s (see known issues) | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
-| Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 28 of 28 required hit (70 of all 71 cover properties, the CFAR cell held by the peak stage is missed) | `make coverage` |
+| Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 34 of 34 required hit (76 of all 76 cover properties) | `make coverage` |
 | Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met, no unit routed to the end. Entry butterfly of the 4,096-point FFT and sequencer in detailed routing at the time of writing, entry multiplier, reorder, peak grouping, reduced FFT and host port stopped (two killed for memory); NCI, CFAR, cube writer, Doppler reader and the angle and ingest submodules not run in this release (see known issues) | `make pnr BLOCK=<unit>` |
 | Setup slack with global-routing parasitics, WC: entry butterfly, entry multiplier, sequencer, reorder, peak grouping, reduced FFT | at least 0 | +1,151.6, +687.3, +712.9, +1,068.6, +285.0 and +638.6 ps, global routing without overflow | `make pnr BLOCK=<unit>` (flow report of the global routing step) |
 | Cells after synthesis at the layout size: entry butterfly, entry multiplier, sequencer, host port, reorder, peak grouping, reduced FFT | at most 40,000 | 4,731, 23,355, 20,652, 34,147, 23,065, 11,852, 32,272 | `make pnr BLOCK=<unit>` |
@@ -149,8 +149,8 @@ cocotbext-apb, NumPy, pytest).
 | The same for `mrs_angle` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
 | Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 16-point azimuth) | every kept bin bit-exact | exact, 2 frames, 5.2 minutes | `COMPILE_ARGS='-GFftLogMaxSize=8 -GAngleLogMaxAzimuth=4' make -f dv/tb/top/Makefile accept` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist, backpressure, 1 us latency, write errors | every kept bin bit-exact | not run, no reduced netlist (see known issues) | `make gate-top` |
-| CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | 2,160 s on this 8-core machine with 8 jobs (lint and elab 123 s, formal 260 s, coverage 958 s, mutants 819 s) | `bash .ci/run` |
-| Mutation table, 51 deliberate test bugs | every one killed, at most 2 waived | 49 killed, 2 waived | `make mutants` |
+| CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | lint, elab, formal and coverage passed in 1,894 s on this 8-core machine beside two layout runs (formal 6 of 6 in 230 s, coverage 1,528 s); the mutants step then stopped on three table rows whose lines had moved, which were renumbered and the step run again on its own (next row) | `bash .ci/run` |
+| Mutation table, 66 deliberate test bugs | every one killed, at most 2 waived | @@MUT@@ | `make mutants` |
 
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model.
