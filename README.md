@@ -191,8 +191,8 @@ Not run or partly run:
   release. Their earlier runs reached placement or detailed routing only.
 - The gate-level reset check (`make gate`) has been run on synthesized
   netlists only: in this release on the host port, the sequencer and the
-  reduced FFT, in
-  earlier releases on seven more units and the sequencer after CTS. No
+  reduced FFT, in earlier releases on seven more units and the sequencer
+  after CTS. No
   routed netlist was checked, and `mrs_angle` and `mrs_ingest` had no
   netlist at hand.
 - The gate-level rule picks data outputs by name, so it also leaves out
@@ -219,7 +219,7 @@ Not run or partly run:
 - `reorder_flow_bmc34` does not reach two ring wraps or a window across the
   ring halves. At depth 34 it checks the first outputs of the first
   transform of an 8-point build. The second attempt, `reorder_sample`, does
-  not close either (next item). The reduced reorder builds run bit-exact
+  not close either (see below). The reduced reorder builds run bit-exact
   against the model in the FFT testbench (`reduced`, `reduced8`).
 - `fft_flow_desc` is unbounded only together with `fft_flow`, whose
   descriptor push, pop and spacing properties it assumes. It gives the
@@ -271,7 +271,7 @@ Not run or partly run:
 - The shortest-frame-period formula was measured at two profiles only
   (R = 4, T = 1, N = L = K = 16 and 32, no angle pass), and its K x V and C
   terms were fitted to them, so elsewhere it is an estimate. The angle-pass
-  term is not tested, and the minimum range period P<sub>range</sub> is
+  term is not tested, and the minimum range period (Prange) is
   read from the RTL and not measured.
 - `reorder_sample` (the reorder alone at 8 points, 16-entry ring, free
   inputs, k-induction of depth 6 with about 100 helper invariants) does not
