@@ -165,7 +165,7 @@ Range tiles
 The cube writer packs every 16 consecutive kept bins of one range transform
 into a tile of 64 bytes and writes it as one 2-beat burst at the range-cube
 address of the Memory formats section, using the range cube base of the
-frame's number modulo 3. The tiles of one transform are written in order of
+frame's descriptor slot. The tiles of one transform are written in order of
 k. Bins outside the window are never written, and neither are the tiles of a
 dropped or missing chirp.
 
