@@ -149,8 +149,8 @@ cocotbext-apb, NumPy, pytest).
 | The same for `mrs_angle` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
 | Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 16-point azimuth) | every kept bin bit-exact | exact, 2 frames, 5.2 minutes | `COMPILE_ARGS='-GFftLogMaxSize=8 -GAngleLogMaxAzimuth=4' make -f dv/tb/top/Makefile accept` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist, backpressure, 1 us latency, write errors | every kept bin bit-exact | not run, no reduced netlist (see known issues) | `make gate-top` |
-| CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | lint, elab, formal and coverage passed in 1,894 s on this 8-core machine beside two layout runs (formal 6 of 6 in 230 s, coverage 1,528 s); the mutants step then stopped on three table rows whose lines had moved, which were renumbered and the step run again on its own (next row) | `bash .ci/run` |
-| Mutation table, 66 deliberate test bugs | every one killed, at most 2 waived | @@MUT@@ | `make mutants` |
+| CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | lint, elab, formal and coverage passed in 1,894 s on this 8-core machine beside two layout runs (formal 6 of 6 in 230 s, coverage 1,528 s); the mutants step then stopped on three table rows whose lines had moved, which were renumbered and the step run again on its own and passed (next row) | `bash .ci/run` |
+| Mutation table, 66 deliberate test bugs | every one killed, at most 2 waived | 64 killed, 2 waived (1,365 s with eight jobs) | `make mutants` |
 
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model.
