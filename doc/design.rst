@@ -529,7 +529,7 @@ routing step (WC, global-routing parasitics), before the report step.
    * - ``mrs_fft_bf``
      - Entry butterfly of the 4,096-point pipeline
      - 4,731, 20
-     - Detailed routing, second pass (970 violations after the first)
+     - Detailed routing, second pass 80 % done (412 violations), stopped
      - +1,151.6
      - 5.8 %, none
    * - ``mrs_fft_cmul``
@@ -541,7 +541,7 @@ routing step (WC, global-routing parasitics), before the report step.
    * - ``mrs_sequencer``
      - Full, with the slot rule
      - 20,652
-     - Detailed routing, first pass
+     - Detailed routing, first pass 80 % done (2,441 violations), stopped
      - +712.9
      - 14.1 %, none
    * - ``mrs_reorder``

@@ -130,7 +130,7 @@ cocotbext-apb, NumPy, pytest).
 | Reorder and peak grouping post-synthesis setup slack, slow corner | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points with the slot rule, `reorder_flow_bmc34` bounded at 34 (first transform only); `reorder_sample` undecided at 600 s (see known issues) | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 34 of 34 required hit (76 of all 76 cover properties) | `make coverage` |
-| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met, no unit routed to the end. Entry butterfly of the 4,096-point FFT and sequencer in detailed routing at the time of writing, entry multiplier, reorder, peak grouping, reduced FFT and host port stopped (two killed for memory); NCI, CFAR, cube writer, Doppler reader and the angle and ingest submodules not run in this release (see known issues) | `make pnr BLOCK=<unit>` |
+| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met, no unit routed to the end. Entry butterfly of the 4,096-point FFT (second detailed-routing pass 80 % done, 412 violations) and sequencer (first pass 80 % done, 2,441 violations) stopped for time, entry multiplier, reorder, peak grouping, reduced FFT and host port stopped earlier (two for memory); NCI, CFAR, cube writer, Doppler reader and the angle and ingest submodules not run in this release (see known issues) | `make pnr BLOCK=<unit>` |
 | Setup slack with global-routing parasitics, WC: entry butterfly, entry multiplier, sequencer, reorder, peak grouping, reduced FFT | at least 0 | +1,151.6, +687.3, +712.9, +1,068.6, +285.0 and +638.6 ps, global routing without overflow | `make pnr BLOCK=<unit>` (flow report of the global routing step) |
 | Cells after synthesis at the layout size: entry butterfly, entry multiplier, sequencer, host port, reorder, peak grouping, reduced FFT | at most 40,000 | 4,731, 23,355, 20,652, 34,147, 23,065, 11,852, 32,272 | `make pnr BLOCK=<unit>` |
 | Cells of the angle and ingest submodules at 16-point azimuth and 4 lanes | at most 40,000 | every one met, largest `mrs_angle_intake` 25,983 and `mrs_ingest_lanes` 19,623 (design chapter, section Layout) | `make -C syn synth-only BLOCK=<module> SIZE=reduced` |
