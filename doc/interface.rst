@@ -10,8 +10,13 @@ pipeline.
 Ports
 -----
 
-Every port is synchronous to ``clk``. The block has one clock of 400 MHz and
-one reset.
+The block has one clock of 400 MHz and one reset. Every port except ``rst_n``
+is synchronous to ``clk``, and the design chapter, section Timing
+constraints, gives the input and output delays that the block is timed
+against. The Reset column gives the value of an output while the internal
+reset is asserted (see Reset). An output without a reset value is qualified
+by a valid or ready signal of its own interface, and you must not use it
+while that signal is 0.
 
 .. list-table:: Clock, reset and interrupt
    :header-rows: 1
@@ -19,18 +24,22 @@ one reset.
    * - Port
      - Dir
      - Width
+     - Reset
      - Meaning
    * - ``clk``
      - in
      - 1
+     -
      - clock
    * - ``rst_n``
      - in
      - 1
+     -
      - asynchronous active-low reset
    * - ``irq``
      - out
      - 1
+     - 0
      - level interrupt, the OR of the enabled bits of ``IRQ_STATUS``
 
 .. list-table:: Front end
@@ -47,11 +56,12 @@ one reset.
    * - ``fe_i``
      - in
      - 16 x 16
-     - in-phase sample per lane, ``fe_i[lane]``, two's complement
+     - in-phase sample per lane, two's complement, lane l in bits 16 l + 15
+       to 16 l (``fe_i[l]``)
    * - ``fe_q``
      - in
      - 16 x 16
-     - quadrature sample per lane
+     - quadrature sample per lane, packed as ``fe_i``
    * - ``fe_frame_start``
      - in
      - 1
@@ -71,82 +81,121 @@ one reset.
    * - Port
      - Dir
      - Width
+     - Reset
      - Meaning
    * - ``apb_psel``
      - in
      - 1
+     -
      - select
    * - ``apb_penable``
      - in
      - 1
+     -
      - access phase
    * - ``apb_pwrite``
      - in
      - 1
+     -
      - write
    * - ``apb_paddr``
      - in
      - 16
+     -
      - byte address
    * - ``apb_pwdata``
      - in
      - 32
+     -
      - write data
    * - ``apb_pstrb``
      - in
      - 4
-     - write strobes, ignored
+     -
+     - write strobes, ignored, so every write writes the whole word
    * - ``apb_pprot``
      - in
      - 3
+     -
      - protection, ignored
    * - ``apb_prdata``
      - out
      - 32
-     - read data
+     - none
+     - read data, qualified by ``apb_pready`` in a read
    * - ``apb_pready``
      - out
      - 1
+     - 0
      - ready
    * - ``apb_pslverr``
      - out
      - 1
-     - error response
+     - none
+     - error response, qualified by ``apb_pready``
 
 .. list-table:: Memory port (AXI4 master)
    :header-rows: 1
 
    * - Channel
      - Ports
+     - Reset
      - Use
    * - AW
      - ``axi_awid`` (4), ``axi_awaddr`` (64), ``axi_awlen`` (8), ``axi_awsize``
        (3), ``axi_awburst`` (2), ``axi_awlock``, ``axi_awcache`` (4),
        ``axi_awprot`` (3), ``axi_awqos`` (4), ``axi_awvalid``, ``axi_awready``
+     - ``axi_awvalid`` 0
      - every write
    * - W
      - ``axi_wdata`` (256), ``axi_wstrb`` (32), ``axi_wlast``, ``axi_wvalid``,
        ``axi_wready``
+     - ``axi_wvalid`` 0
      - write data
    * - B
      - ``axi_bid`` (4), ``axi_bresp`` (2), ``axi_bvalid``, ``axi_bready``
+     - ``axi_bready`` 0
      - write responses
    * - AR
      - ``axi_arid`` (4), ``axi_araddr`` (64), ``axi_arlen`` (8),
        ``axi_arsize`` (3), ``axi_arburst`` (2), ``axi_arlock``,
        ``axi_arcache`` (4), ``axi_arprot`` (3), ``axi_arqos`` (4),
        ``axi_arvalid``, ``axi_arready``
+     - ``axi_arvalid`` 0
      - every read
    * - R
      - ``axi_rid`` (4), ``axi_rdata`` (256), ``axi_rresp`` (2),
        ``axi_rlast``, ``axi_rvalid``, ``axi_rready``
+     - ``axi_rready`` 0
      - read data
 
-Every burst is INCR with a size of 32 bytes (``axsize`` = 5), ID 0, lock 0,
-cache 4'b0011, protection 0 and QoS 0. Every write beat has all 32 strobes set.
-At most 128 write bursts and 32 read bursts are outstanding. ``axi_bready`` is
-always 1 outside reset, and ``axi_rready`` never drops while a read burst is
-outstanding, because read space is reserved when a burst is issued.
+Directions are those of an AXI4 master, and the widths in parentheses are in
+bits (1 where none is given). The payload outputs of each channel have no
+reset value. Every burst is INCR with a size of 32 bytes (``axsize`` = 5),
+ID 0, lock 0, cache 4'b0011, protection 0 and QoS 0, so every response
+carries ID 0. Every write beat has all 32 strobes set. Write bursts have one
+or two beats (see Memory formats), and read bursts have at most 16 beats, as
+the chapters on detection and angle processing describe. At most 128 write
+bursts and 32 read bursts are outstanding. ``axi_bready`` is always 1 outside
+reset, and ``axi_rready`` never drops while a read burst is outstanding,
+because read space is reserved when a burst is issued.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``FftLogMaxSize``
+     - 12
+     - log2 of the largest transform of both pipelines
+   * - ``AngleLogMaxAzimuth``
+     - 8
+     - log2 of the largest azimuth transform
+
+This chapter describes the block at the default parameters. Smaller values
+serve only the reduced ``mrs_top`` of the netlist test in the design chapter
+(section Top-level test on a netlist).
 
 Front end
 ---------
@@ -223,9 +272,10 @@ second access cycle, or later when it meets a frame-start (see Requests that
 meet). A table read takes at most one wait state, whatever the units read at
 the time, and a table write never waits.
 
-Access codes: RW read and write, RO read only, WO write only (reads 0), W1C write 1 to clear, W1S write
-1 to set, WC any write clears, SH shadowed (taken by a frame only after a
-commit).
+Access codes: RW read and write, RO read only, WO write only (reads 0), W1C
+write 1 to clear, W1S write 1 to set, WC any write clears, SH shadowed (taken
+by a frame only after a commit). A read of a shadow register returns the
+value last written to it, not the profile of a frame in flight.
 
 .. list-table:: Control and status
    :header-rows: 1
@@ -261,7 +311,9 @@ commit).
      - ``STATUS``
      - RO
      - 0
-     - RANGE_ACTIVE [0], POST_ACTIVE [1], FRAMES_LIVE [3:2]
+     - RANGE_ACTIVE [0], a frame is in range processing; POST_ACTIVE [1], a
+       frame is in post-processing; FRAMES_LIVE [3:2], frames that hold a
+       descriptor slot (0 to 3)
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
@@ -298,10 +350,17 @@ commit).
 the shadow set, when the set is refused, and by any write to a shadow
 register. A host therefore writes every shadow register it wants to change and
 then sets ``COMMIT``. A frame-start without a pending commit keeps the profile
-of the previous frame. ``END_FRAME`` ends the frame in range processing as
+of the previous frame. A frame uses the set it took at its frame-start in
+every phase, post-processing included, so a later commit never changes a
+frame in flight. ``END_FRAME`` ends the frame in range processing as
 described under Front end. ``ABORT_POST`` aborts the frame in post-processing
 as described under Errors, and has no effect when no frame is in its Doppler,
-CFAR and peak or angle pass.
+CFAR and peak or angle pass. Because ``CTRL`` is one RW word, write
+``END_FRAME`` and ``ABORT_POST`` together with ``ENABLE`` set, or the same
+write stops the front end.
+
+``FRAME_NUMBER`` reads 0 both after reset and after the first frame-start,
+because frames are numbered from 0 (see Memory formats).
 
 A write to ``ERR_INJECT`` arms an error for the next word written to each
 selected buffer (the chirp buffer, the reorder ring of pipeline 0 or 1) after
@@ -347,10 +406,12 @@ and DOUBLE wins if both are set. The register always reads 0.
      - a transform clamps
    * - 10
      - EXTRA_SAMPLES
-     - valids beyond N, or chirps beyond T x L, are discarded
+     - a valid is discarded and counted in ``EXTRA_SAMPLES``, or a
+       chirp-start beyond T x L is ignored
 
-A W1C write and a new event on the same bit in the same cycle leave the bit
-set.
+An event sets its bit in ``IRQ_STATUS`` whatever ``IRQ_ENABLE`` holds, so
+setting the enable of a bit that is already set raises ``irq``. A W1C write
+and a new event on the same bit in the same cycle leave the bit set.
 
 .. list-table:: Shadowed profile (all RW and SH)
    :header-rows: 1
@@ -379,7 +440,8 @@ set.
    * - 0x110
      - ``RANGE_SCHEDULE``
      - 0x0008_0000
-     - stage shifts S0 [1:0] to S6 [13:12], OUT_SHIFT [19:16] (0 to 8)
+     - stage shifts S0 [1:0] to S6 [13:12] (0 to 2, positions as in the
+       FFT chapter, section Chain), OUT_SHIFT [19:16] (0 to 8)
    * - 0x114
      - ``DOPPLER_SCHEDULE``
      - 0x0008_0000
@@ -414,7 +476,7 @@ set.
    * - 0x130
      - ``CFAR_RANGE_OFFSET``
      - 0x0000_0300
-     - OFFSET [15:0], Q8.8
+     - OFFSET [15:0], unsigned Q8.8
    * - 0x134
      - ``CFAR_DOPPLER_WINDOW``
      - 0x0008_0208
@@ -461,15 +523,16 @@ set.
      - 0
      - as above
 
-Bits [11:0] of every base register read 0. A frame with ``POST_ENABLE`` at 0
-is a range-only frame: it is done when every write of its range cube has its
-response, ``FRAME_DONE`` is raised then, and no list is written. The reset profile is 4 lanes,
-256 points, 3 TX slots and 16 loops with all 256 bins kept, groups of 16
-chirps, DC removal on, both windows off, no FFT shift and an output shift of
-8. It names bank 0 of every table, so bank 0 stays busy until a committed set
-names other banks. Load a window into bank 1, name it in ``TABLE_SELECT``
-with the window enabled and commit, and bank 0 becomes free from the next
-frame on.
+Bits [11:0] of every base register read 0. Every base resets to 0, so write
+the bases and commit them before the first frame. A frame with
+``POST_ENABLE`` at 0 is a range-only frame: it is done when every write of
+its range cube has its response, ``FRAME_DONE`` is raised then, and no list
+is written. The reset profile is 4 lanes, 256 points, 3 TX slots and 16
+loops with all 256 bins kept, groups of 16 chirps, DC removal on, both
+windows off, no FFT shift and an output shift of 8. It names bank 0 of every
+table, so bank 0 stays busy until a committed set names other banks. Load a
+window into bank 1, name it in ``TABLE_SELECT`` with the window enabled and
+commit, and bank 0 becomes free from the next frame on.
 
 A pending commit is checked at the frame-start that would take it. The set is
 refused, ``CONFIG_ERRORS`` counted and ``IRQ_STATUS.CONFIG_ERROR`` raised, and
@@ -493,7 +556,7 @@ still holds the last group of the long frame, and that group takes G x R x N /
 2 cycles of the pipelines. A chirp that finds no free half is dropped with
 cause NO_BUFFER, even though the load of either frame is low.
 
-.. list-table:: Counters (RO, any write clears)
+.. list-table:: Counters (WC, reset 0)
    :header-rows: 1
 
    * - Address
@@ -565,8 +628,7 @@ cause NO_BUFFER, even though the load of either frame is low.
 Counters saturate at 2\ :sup:`32` - 1. A clearing write and an event in the
 same cycle leave the counter at the count of that event, which is 1 for a
 single event and the blanked samples of one chirp for ``BLANKED_SAMPLES``. A
-read returns
-the value before any event of the same cycle.
+read returns the value before any event of the same cycle.
 
 .. list-table:: Table windows (RW)
    :header-rows: 1
@@ -594,9 +656,10 @@ the value before any event of the same cycle.
 
 Addresses of channels 192 to 255 in the calibration and array-map banks are
 unmapped. After reset every array-map entry reads 0 (disabled) until it is
-written, so the populated rows of a bank are always defined. The windows are symmetric and only their first half is stored: sample n of
-an N-point chirp is multiplied by coefficient ``min(n, N - 1 - n)``. Table
-contents are not reset.
+written, so the populated rows of a bank are always defined. The windows are
+symmetric and only their first half is stored: sample n of an N-point chirp
+is multiplied by coefficient ``min(n, N - 1 - n)``. Table contents are not
+reset.
 
 A bank is busy while it is named by a live frame whose remaining phases still
 use that table, by the profile that the next frame-start would keep, or by a
@@ -606,8 +669,9 @@ at the start of the pass. A frame that is aborted during its CFAR and peak pass
 still runs its angle pass to drop its records, so its calibration and
 array-map banks stay busy until that pass has drained. A write to a busy bank
 returns ``apb_pslverr`` and is dropped. Reads are always allowed. The host
-loads a free bank, names it in ``TABLE_SELECT`` and commits. ``BANK_BUSY`` shows the busy banks, and after
-reset it reads 0x1111 because the reset profile names bank 0 of every table.
+loads a free bank, names it in ``TABLE_SELECT`` and commits. ``BANK_BUSY``
+shows the busy banks, and after reset it reads 0x1111 because the reset
+profile names bank 0 of every table.
 
 Memory formats
 --------------
@@ -633,6 +697,9 @@ transform), v the channel, l the loop, d the Doppler bin in natural order
    * - Detection list
      - base + 32 x (1 + i) for record i, header at base
      - one beat per record, then the header
+
+A range cube and the range-Doppler cube each span K x V x L x 4 bytes from
+their base, and a list spans at most 32 x 4,097 bytes.
 
 Each of the three descriptor slots owns one range cube, so slot s writes at
 ``RANGE_CUBE_BASE_s``. A taken frame holds the lowest-numbered free slot, or
@@ -723,6 +790,12 @@ pass. The header is written
 after every record of its list has its write response, and
 ``IRQ_STATUS.FRAME_DONE`` follows the header's own response.
 
+The header of a frame aborted by ``ABORT_POST`` has bit 49 set, a count of 0,
+bit 48 clear and bits 127:96 at 0. Its frame number, slot, dropped chirps
+(bit 53 and bits 95:64) and blanked samples (bit 55 and bits 159:128) are
+those of a complete frame, and bit 54 is set when a range transform of the
+frame clamped.
+
 Errors
 ------
 
@@ -802,16 +875,19 @@ The design chapter, section Frame period, gives that period and the minimum
 frame period below which a frame can be refused.
 
 Writing 1 to ``CTRL.ABORT_POST`` aborts the frame in its Doppler, CFAR and
-peak or angle pass, for example to recover when memory stops answering. No
-new transform of it is issued, transforms already issued drain normally,
+peak or angle pass, for example to recover when memory stops answering. The
+command acts in the cycle after the access cycle in which its write
+completes, and the requests that meet it below are counted from that cycle.
+No new transform of it is issued, transforms already issued drain normally,
 and its list header is written with bit 49 set and a count of 0 once that
 work has drained. A CFAR and peak pass that has no transforms runs to its
 end, so records found before or after the command can still be written to
-the list. The count of 0 tells the host to ignore them. ``FRAMES_ABORTED`` counts it, ``ABORTED_FRAME`` takes its
-number, FRAME_OVERRUN is raised at the command, and FRAME_DONE follows the
-header's response as for any frame. The command has no effect on a frame in
-range processing or waiting, on a frame whose header is being written, or
-when no frame is in post-processing, and nothing is counted then.
+the list. The count of 0 tells the host to ignore them. ``FRAMES_ABORTED``
+counts it, ``ABORTED_FRAME`` takes its number, FRAME_OVERRUN is raised at the
+command, and FRAME_DONE follows the header's response as for any frame. The
+command has no effect on a frame in range processing or waiting, on a frame
+whose header is being written, or when no frame is in post-processing, and
+nothing is counted then.
 
 A frame that is not taken has no chirp positions. Every ``fe_chirp_start``
 from its frame-start up to the next ``fe_frame_start`` or ``END_FRAME`` is one
@@ -844,6 +920,10 @@ Requests that meet
        event, 1 for a single event)
    * - APB read of a counter and an event
      - the read returns the value before the event
+   * - Events of two sources, or two events of one counter
+     - each event sets its own bit and is counted. A counter adds every
+       event of the cycle, for example single-bit errors of the chirp buffer
+       and of both reorder rings
    * - ``ERR_INJECT`` write and a buffer write
      - the error goes to the next buffer write after the register write
    * - Write to a table bank and a frame-start that makes it busy
