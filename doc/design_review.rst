@@ -76,9 +76,10 @@ and were not part of a separate review of those additions.
      - Two range window banks and four of every other table. A bank is busy
        only while a frame that still uses that table names it.
      - ``make test``: ``test_mode_change`` alternates range-window banks
-       under traffic, and ``test_frame_modes`` rewrites the range and Doppler
-       window tables during every frame. Rewriting the calibration and
-       array-map tables each frame is not tested.
+       under traffic, ``test_frame_modes`` rewrites the range and Doppler
+       window tables during every frame, and ``test_angle_tables_rewritten``
+       in ``test_angle_traffic`` loads and commits the calibration and
+       array-map banks of the next frame during each of four frames
    * - Both pipelines writing the last channel of a block in lockstep hit one
        map bank in the same cycle.
      - medium
@@ -181,7 +182,7 @@ and were not part of a separate review of those additions.
      - A frame that is not taken has no chirp positions. Every chirp-start
        up to the next frame-start is one NO_BUFFER drop, and the ingest
        keeps the profile of the last frame taken.
-     - ``make test``: ``test_abort_drops_whole_frame`` and
+     - ``make test``: ``test_refused_whole_frame`` and
        ``test_untaken_frame_positions`` in ``test_frame_abort``,
        ``test_angle_abort``
    * - An APB read of a table bank waited without limit while a unit read
@@ -263,8 +264,8 @@ and were not part of a separate review of those additions.
      - The ingest holds the count of the chirp being written and adds it
        only when the chirp is stored, in one step.
      - ``make test``: ``test_drop_causes``, ``test_blanking`` (short, spacing
-       and TX-slot drops with bursts), ``test_short_chirp_counts`` in
-       ``test_ingest``
+       and TX-slot drops with bursts), ``test_short_chirp_counts`` in the
+       ingest unit testbench
 
 Review of the overload rule
 ---------------------------
