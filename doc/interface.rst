@@ -365,7 +365,11 @@ because frames are numbered from 0 (see Memory formats).
 A write to ``ERR_INJECT`` arms an error for the next word written to each
 selected buffer (the chirp buffer, the reorder ring of pipeline 0 or 1) after
 the write. SINGLE inverts bit 0 of the 39-bit codeword and DOUBLE bits 0 and 1,
-and DOUBLE wins if both are set. The register always reads 0.
+and DOUBLE wins if both are set. The register always reads 0. An error is
+found and counted only when its word is read. A reorder ring never reads the
+samples outside the range-bin window of a range transform, and the chirp
+buffer never reads the samples that a dropped chirp wrote (see the ingest
+chapter), so an error that lands on one of them is not counted.
 
 .. list-table:: Interrupts (``IRQ_STATUS`` and ``IRQ_ENABLE`` bits)
    :header-rows: 1
@@ -602,7 +606,8 @@ cause NO_BUFFER, even though the load of either frame is low.
      - transforms that clamped
    * - 0x238
      - ``OUTPUT_SATURATIONS``
-     - reorder samples clamped to 16 bits
+     - reorder samples clamped to 16 bits, those outside the range-bin window
+       included
    * - 0x23C
      - ``FRAMES_DONE``
      - frames that raised FRAME_DONE
@@ -818,7 +823,8 @@ Errors
    * - SECDED single-bit error
      - corrected, counted, ECC_SINGLE raised
    * - SECDED double-bit error
-     - counted, the sample's tag marked, ECC_DOUBLE raised, header bit 52
+     - counted, the sample's tag marked and its data undefined, ECC_DOUBLE
+       raised, header bit 52
    * - FFT clamp
      - the transform's tag marked, counted per transform, FFT_OVERFLOW raised,
        header bit 54
