@@ -17,6 +17,10 @@
 #define MRS_ABORTED_FRAME           0x028u
 
 #define MRS_ID_VALUE                0x4D525350u
+#define MRS_VERSION_MAJOR_SHIFT     16
+#define MRS_VERSION_MAJOR_MASK      (0xFFFFu << 16)
+#define MRS_VERSION_MINOR_SHIFT     0
+#define MRS_VERSION_MINOR_MASK      (0xFFFFu << 0)
 
 #define MRS_CTRL_ENABLE             (1u << 0)
 #define MRS_CTRL_END_FRAME          (1u << 8)
@@ -46,6 +50,10 @@
 #define MRS_BANK_BUSY_DOPPLER_WINDOW_SHIFT 4
 #define MRS_BANK_BUSY_CALIBRATION_SHIFT    8
 #define MRS_BANK_BUSY_ARRAY_MAP_SHIFT      12
+#define MRS_BANK_BUSY_RANGE_WINDOW_MASK    (0x3u << 0)
+#define MRS_BANK_BUSY_DOPPLER_WINDOW_MASK  (0xFu << 4)
+#define MRS_BANK_BUSY_CALIBRATION_MASK     (0xFu << 8)
+#define MRS_BANK_BUSY_ARRAY_MAP_MASK       (0xFu << 12)
 
 /* Error injection */
 #define MRS_ERR_INJECT_SINGLE       (1u << 0)
@@ -87,36 +95,60 @@
 #define MRS_LIST_BASE_1_HI          0x17Cu
 
 /* Profile fields */
-#define MRS_CHIRP_PROFILE_RANGE_LOG_SIZE_SHIFT 0
-#define MRS_CHIRP_PROFILE_TX_SLOTS_SHIFT       4
-#define MRS_CHIRP_PROFILE_LOG_LOOPS_SHIFT      8
-#define MRS_RANGE_BINS_START_SHIFT             0
-#define MRS_RANGE_BINS_COUNT_SHIFT             16
-#define MRS_GROUP_CHIRPS_SHIFT                 0
-#define MRS_GROUP_COUNT_SHIFT                  16
-#define MRS_SCHEDULE_STAGE_SHIFT(stage)        (2u * (stage))
-#define MRS_SCHEDULE_OUT_SHIFT_SHIFT           16
-#define MRS_INGEST_DC_ENABLE                   (1u << 0)
-#define MRS_INGEST_RANGE_WINDOW_ENABLE         (1u << 1)
-#define MRS_INGEST_DOPPLER_WINDOW_ENABLE       (1u << 2)
-#define MRS_INGEST_BLANK_ENABLE                (1u << 3)
-#define MRS_INGEST_BLANK_THRESHOLD_SHIFT       16
-#define MRS_TABLE_RANGE_WINDOW_SHIFT           0
-#define MRS_TABLE_DOPPLER_WINDOW_SHIFT         4
-#define MRS_TABLE_CALIBRATION_SHIFT            8
-#define MRS_TABLE_ARRAY_MAP_SHIFT              12
-#define MRS_CFAR_MODE_ORDERED                  (1u << 0)
-#define MRS_CFAR_DOPPLER_ENABLE                (1u << 1)
-#define MRS_CFAR_TRAIN_SHIFT                   0
-#define MRS_CFAR_TRAIN_MASK                    (0x3Fu << 0)
-#define MRS_CFAR_GUARD_SHIFT                   8
-#define MRS_CFAR_GUARD_MASK                    (0xFu << 8)
-#define MRS_CFAR_RANK_SHIFT                    16
-#define MRS_CFAR_RANK_MASK                     (0x7Fu << 16)
-#define MRS_ANGLE_ENABLE                       (1u << 0)
-#define MRS_FRAME_POST_ENABLE                  (1u << 0)
-#define MRS_ANGLE_AZIMUTH_LOG_SIZE_SHIFT       4
-#define MRS_ANGLE_ELEVATION_LOG_SIZE_SHIFT     8
+#define MRS_LANE_MASK_MASK_SHIFT                 0
+#define MRS_LANE_MASK_MASK_MASK                  0xFFFFu
+#define MRS_CHIRP_PROFILE_RANGE_LOG_SIZE_SHIFT   0
+#define MRS_CHIRP_PROFILE_RANGE_LOG_SIZE_MASK    (0xFu << 0)
+#define MRS_CHIRP_PROFILE_TX_SLOTS_SHIFT         4
+#define MRS_CHIRP_PROFILE_TX_SLOTS_MASK          (0xFu << 4)
+#define MRS_CHIRP_PROFILE_LOG_LOOPS_SHIFT        8
+#define MRS_CHIRP_PROFILE_LOG_LOOPS_MASK         (0xFu << 8)
+#define MRS_RANGE_BINS_BIN_START_SHIFT           0
+#define MRS_RANGE_BINS_BIN_START_MASK            (0xFFFu << 0)
+#define MRS_RANGE_BINS_BIN_COUNT_SHIFT           16
+#define MRS_RANGE_BINS_BIN_COUNT_MASK            (0x1FFFu << 16)
+#define MRS_GROUP_CHIRPS_SHIFT                   0
+#define MRS_GROUP_CHIRPS_MASK                    (0xFFFu << 0)
+#define MRS_GROUP_COUNT_SHIFT                    16
+#define MRS_GROUP_COUNT_MASK                     (0x1FFFu << 16)
+#define MRS_SCHEDULE_STAGE_SHIFT(stage)          (2u * (stage))
+#define MRS_SCHEDULE_STAGE_MASK(stage)           (0x3u << (2u * (stage)))
+#define MRS_SCHEDULE_OUT_SHIFT_SHIFT             16
+#define MRS_SCHEDULE_OUT_SHIFT_MASK              (0xFu << 16)
+#define MRS_INGEST_DC_ENABLE                     (1u << 0)
+#define MRS_INGEST_RANGE_WINDOW_ENABLE           (1u << 1)
+#define MRS_INGEST_DOPPLER_WINDOW_ENABLE         (1u << 2)
+#define MRS_INGEST_BLANK_ENABLE                  (1u << 3)
+#define MRS_INGEST_BLANK_THRESHOLD_SHIFT         16
+#define MRS_INGEST_BLANK_THRESHOLD_MASK          (0xFFFFu << 16)
+#define MRS_TABLE_RANGE_WINDOW_BANK              (1u << 0)
+#define MRS_TABLE_RANGE_WINDOW_BANK_SHIFT        0
+#define MRS_TABLE_RANGE_WINDOW_BANK_MASK         (0x1u << 0)
+#define MRS_TABLE_DOPPLER_WINDOW_BANK_SHIFT      4
+#define MRS_TABLE_DOPPLER_WINDOW_BANK_MASK       (0x3u << 4)
+#define MRS_TABLE_CALIBRATION_BANK_SHIFT         8
+#define MRS_TABLE_CALIBRATION_BANK_MASK          (0x3u << 8)
+#define MRS_TABLE_ARRAY_MAP_BANK_SHIFT           12
+#define MRS_TABLE_ARRAY_MAP_BANK_MASK            (0x3u << 12)
+#define MRS_CFAR_MODE                            (1u << 0)
+#define MRS_CFAR_DOPPLER_ENABLE                  (1u << 1)
+#define MRS_CFAR_TRAIN_SHIFT                     0
+#define MRS_CFAR_TRAIN_MASK                      (0x3Fu << 0)
+#define MRS_CFAR_GUARD_SHIFT                     8
+#define MRS_CFAR_GUARD_MASK                      (0xFu << 8)
+#define MRS_CFAR_RANK_SHIFT                      16
+#define MRS_CFAR_RANK_MASK                       (0x7Fu << 16)
+#define MRS_CFAR_OFFSET_SHIFT                    0
+#define MRS_CFAR_OFFSET_MASK                     (0xFFFFu << 0)
+#define MRS_ANGLE_ENABLE                         (1u << 0)
+#define MRS_ANGLE_AZIMUTH_LOG_SIZE_SHIFT         4
+#define MRS_ANGLE_AZIMUTH_LOG_SIZE_MASK          (0xFu << 4)
+#define MRS_ANGLE_ELEVATION_LOG_SIZE_SHIFT       8
+#define MRS_ANGLE_ELEVATION_LOG_SIZE_MASK        (0xFu << 8)
+#define MRS_PHASE_STEP_SHIFT                     0
+#define MRS_PHASE_STEP_MASK                      (0xFFFFFFu << 0)
+#define MRS_FRAME_POST_ENABLE                    (1u << 0)
+#define MRS_BASE_LO_MASK                         0xFFFFF000u
 
 /* Counters, any write clears */
 #define MRS_CHIRPS_STORED           0x200u
@@ -154,11 +186,16 @@
 #define MRS_DOPPLER_WINDOW(bank, k) (0x8000u + 0x400u * (bank) + 4u * (k))
 #define MRS_CALIBRATION(bank, v)    (0x9000u + 0x400u * (bank) + 4u * (v))
 #define MRS_ARRAY_MAP(bank, v)      (0xA000u + 0x400u * (bank) + 4u * (v))
-#define MRS_ARRAY_MAP_AZIMUTH_SHIFT   0
-#define MRS_ARRAY_MAP_AZIMUTH_MASK    0xFFu
-#define MRS_ARRAY_MAP_ELEVATION_SHIFT 8
-#define MRS_ARRAY_MAP_ELEVATION_MASK  (0x1Fu << 8)
-#define MRS_ARRAY_MAP_ENABLE        (1u << 31)
+#define MRS_ARRAY_MAP_AZIMUTH_SHIFT     0
+#define MRS_ARRAY_MAP_AZIMUTH_MASK      0xFFu
+#define MRS_ARRAY_MAP_ELEVATION_SHIFT   8
+#define MRS_ARRAY_MAP_ELEVATION_MASK    (0x1Fu << 8)
+#define MRS_ARRAY_MAP_ENABLE            (1u << 31)
+#define MRS_WINDOW_COEFFICIENT_MASK     0x3FFFFu
+#define MRS_CALIBRATION_REAL_SHIFT      0
+#define MRS_CALIBRATION_REAL_MASK       0xFFFFu
+#define MRS_CALIBRATION_IMAGINARY_SHIFT 16
+#define MRS_CALIBRATION_IMAGINARY_MASK  (0xFFFFu << 16)
 
 /* List header, bit positions in the 256-bit beat */
 #define MRS_HEADER_FRAME_NUMBER_BIT     0

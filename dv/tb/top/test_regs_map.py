@@ -63,7 +63,11 @@ def check_header(registers) -> list:
 
     # Fields of the control registers, the drop causes and the CFAR windows
     prefixes = {"CTRL": "MRS_CTRL_", "COMMIT": "MRS_COMMIT_", "STATUS": "MRS_STATUS_", "ERR_INJECT": "MRS_ERR_INJECT_",
-                "DROP_CAUSE": "MRS_DROP_", "INGEST_CTRL": "MRS_INGEST_", "CFAR_RANGE_WINDOW": "MRS_CFAR_"}
+                "DROP_CAUSE": "MRS_DROP_", "LANE_MASK": "MRS_LANE_MASK_", "CHIRP_PROFILE": "MRS_CHIRP_PROFILE_",
+                "RANGE_BINS": "MRS_RANGE_BINS_", "GROUP": "MRS_", "RANGE_SCHEDULE": "MRS_SCHEDULE_",
+                "INGEST_CTRL": "MRS_INGEST_", "TABLE_SELECT": "MRS_TABLE_", "CFAR_CTRL": "MRS_CFAR_",
+                "CFAR_RANGE_WINDOW": "MRS_CFAR_", "CFAR_RANGE_OFFSET": "MRS_CFAR_", "ANGLE_CTRL": "MRS_ANGLE_",
+                "PHASE_STEP": "MRS_PHASE_", "FRAME_CTRL": "MRS_FRAME_"}
     by_name = {register.name: register for register in registers.values()}
     checked = 0
     for register_name, prefix in prefixes.items():
@@ -79,6 +83,14 @@ def check_header(registers) -> list:
                 checked += 1
                 if defines[macro + "_MASK"] != bits:
                     errors.append(f"header {macro}_MASK is {defines[macro + '_MASK']:#x}, expected {bits:#x}")
+            elif bits and re.fullmatch(r"[A-Z][A-Z0-9]*(_[A-Z][A-Z0-9]*)*", field_name) \
+                    and not re.fullmatch(r"S\d+_S\d+", field_name):
+                errors.append(f"header lacks {macro}_MASK ({bits:#x})")
+
+            # Every field of more than one bit needs its shift too
+            if bits and bits & (bits - 1) and macro + "_SHIFT" not in defines \
+                    and not re.fullmatch(r"S\d+_S\d+", field_name):
+                errors.append(f"header lacks {macro}_SHIFT")
             if bits and macro + "_SHIFT" in defines:
                 checked += 1
                 low = (bits & -bits).bit_length() - 1
