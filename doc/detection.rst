@@ -4,8 +4,11 @@ Doppler pass and detection
 After its range cube is written, a frame with ``POST_ENABLE`` set runs three
 post-processing phases: the Doppler pass, which writes the range-Doppler cube
 and builds the detection map, the CFAR and peak pass, which finds the
-detections, and the list phase (with the angle pass once it is built), which
-writes the detection list. Only one frame is in post-processing at a time.
+detections, and the list phase, which writes the detection list. When
+``ANGLE_CTRL.ENABLE`` is also set, the angle pass starts with the CFAR and
+peak pass and adds the angle fields to every record before it is written (see
+the chapter on angle processing). Only one frame is in post-processing at a
+time.
 This chapter defines each step bit-exactly. ``rhe``, ``sat16`` and the FFT are
 as in the chapter on the FFT pipeline, and the memory formats are in the
 interface chapter.
@@ -14,9 +17,10 @@ Doppler pass
 ------------
 
 The Doppler pass starts when every range-tile write of the frame has its
-response and the previous frame's CFAR and peak pass has released the map. It
-walks the kept range bins in blocks of 16, and in each block the channels in
-order v = 0 to V - 1. For block b and channel v the Doppler reader reads the L
+response and the previous frame in post-processing is done, that is when its
+list header has its write response. It walks the kept range bins in blocks of
+16, and in each block the channels in order v = 0 to V - 1. For block b and
+channel v the Doppler reader reads the L
 range tiles of (b, v), which are contiguous in the range cube, as bursts of 16
 beats. It then offers 16 Doppler transforms, one per range bin k = 16 b to
 16 b + 15 of the block, and sends bin k to pipeline k mod 2. So every

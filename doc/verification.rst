@@ -394,7 +394,7 @@ Test plan
        edges, overlapping ramps, threshold changed by commit, header bit 55
        and count, scene with bursts, dropped chirps with bursts counting
        nothing
-     - ``test_ingest``, ``test_blanking``
+     - ``test_ingest_blank`` (ingest unit testbench), ``test_blanking``
      - passing
    * - Both chirp-buffer read ports reading one half at N of 8, 16 and 32
        with 1 and 2 lanes and random consumer stalls, every sample exact,
