@@ -180,6 +180,15 @@ bursts and 32 read bursts are outstanding. ``axi_bready`` is always 1 outside
 reset, and ``axi_rready`` never drops while a read burst is outstanding,
 because read space is reserved when a burst is issued.
 
+A write burst raises ``axi_awvalid`` and the ``axi_wvalid`` of its first beat
+in the same cycle, so write data never comes before its address. The slave
+can take AW and W in either order, and the next burst is offered only when
+both the address and the last beat of the previous one have been taken. The
+block ignores ``axi_bid`` and ``axi_rid`` and gives each write response and
+each read beat to the oldest outstanding burst of its channel. Because every
+burst has ID 0, the slave must return B responses and R bursts in the order
+of the addresses, as AXI requires for one ID.
+
 .. list-table:: Parameters
    :header-rows: 1
 
@@ -208,7 +217,18 @@ apart (the first at cycle t, the next at t + 8 or later), whatever chirp they
 belong to, because the datapath takes two lanes per cycle. The first
 ``fe_chirp_start`` of a frame must come at least 8 cycles after its
 ``fe_frame_start``. While ``CTRL.ENABLE`` is 0
-every front-end input is ignored.
+every front-end input is ignored. A write to ``ENABLE`` acts on the inputs
+from the cycle after its access cycle, so an input in the access cycle
+itself is taken or ignored by the old value.
+
+Clearing ``ENABLE`` in the middle of a frame pauses the front end and does
+not end the frame. The frame stays in range processing, a chirp in progress
+stays open, and both continue with the inputs that come once ``ENABLE`` is
+set again. The frame ends as usual after its T x L positions, at the next
+``fe_frame_start`` or on ``END_FRAME``. ``END_FRAME`` acts whatever
+``ENABLE`` holds, so to stop in the middle of a frame, write ``END_FRAME``
+with ``ENABLE`` at 0. The chirp in progress is then dropped as SHORT and the
+positions not reached count as MISSING.
 
 The chirps of a frame arrive loop by loop. The block counts chirp positions:
 position p belongs to loop ``p / T`` and its TX slot comes from
@@ -264,10 +284,11 @@ Registers
 Registers are 32 bits wide at word-aligned byte addresses. An access whose
 address is unmapped or not word-aligned, a write to a read-only register and a
 write to a table bank that is busy return ``apb_pslverr`` and change nothing.
-Reads of unused bits return 0. Writes take effect at the end of the access
-cycle in which ``apb_pready`` is 1. A register access completes in its first
-access cycle, except a profile write, which is a write to a shadow register or
-to ``COMMIT``. A profile write always takes one wait state and completes in its
+A read that returns ``apb_pslverr`` has ``apb_prdata`` at 0. Reads of unused
+bits return 0. Writes take effect at the end of the access cycle in which
+``apb_pready`` is 1. A register access completes in its first access cycle,
+except a profile write, which is a write to a shadow register or to
+``COMMIT``. A profile write always takes one wait state and completes in its
 second access cycle, or later when it meets a frame-start (see Requests that
 meet). A table read takes at most one wait state, whatever the units read at
 the time, and a table write never waits.
@@ -353,23 +374,59 @@ then sets ``COMMIT``. A frame-start without a pending commit keeps the profile
 of the previous frame. A frame uses the set it took at its frame-start in
 every phase, post-processing included, so a later commit never changes a
 frame in flight. ``END_FRAME`` ends the frame in range processing as
-described under Front end. ``ABORT_POST`` aborts the frame in post-processing
-as described under Errors, and has no effect when no frame is in its Doppler,
-CFAR and peak or angle pass. Because ``CTRL`` is one RW word, write
-``END_FRAME`` and ``ABORT_POST`` together with ``ENABLE`` set, or the same
-write stops the front end.
+described under Front end. It acts only while a frame takes input, from its
+``fe_frame_start`` until its last position or the next ``fe_frame_start``.
+At any other time it has no effect and counts nothing, for example after the
+last position of a frame that is still in range processing. ``ABORT_POST``
+aborts the frame in post-processing as described under Errors, and has no
+effect when no frame is in its Doppler, CFAR and peak or angle pass. Because
+``CTRL`` is one RW word, write ``END_FRAME`` and ``ABORT_POST`` together with
+``ENABLE`` set, or the same write stops the front end.
 
 ``FRAME_NUMBER`` reads 0 both after reset and after the first frame-start,
 because frames are numbered from 0 (see Memory formats).
 
+``STATUS`` follows the descriptor slots with a fixed delay. In the cycles
+below, t is the cycle of a ``fe_frame_start`` that is taken, b the cycle of
+the B handshake that ends a frame's range processing, and h the cycle of the
+B handshake of a list header. A read sees the new value when its access
+cycle is the cycle given or later.
+
+.. list-table:: ``STATUS`` timing
+   :header-rows: 1
+
+   * - Field
+     - Sets
+     - Clears
+   * - RANGE_ACTIVE
+     - t + 5
+     - b + 6, when no other frame is in range processing
+   * - POST_ACTIVE
+     - b + 7 when the frame's Doppler pass starts at once, otherwise h + 7
+       with h the header handshake of the frame before it
+     - h + 6
+   * - FRAMES_LIVE
+     - counts the new frame from t + 5
+     - drops the frame from b + 6 (range-only frame) or h + 6
+
+A frame aborted while waiting hands its slot to the new frame, so
+FRAMES_LIVE does not change, and a frame that is not taken changes no field.
+When a frame waits behind the frame in post-processing, POST_ACTIVE reads 0
+in cycle h + 6 only. ``IRQ_STATUS.FRAME_DONE`` reads 1 from b + 7 (range-only
+frame) or h + 7, so a host that sees FRAME_DONE also sees the frame gone from
+``STATUS``.
+
 A write to ``ERR_INJECT`` arms an error for the next word written to each
 selected buffer (the chirp buffer, the reorder ring of pipeline 0 or 1) after
-the write. SINGLE inverts bit 0 of the 39-bit codeword and DOUBLE bits 0 and 1,
-and DOUBLE wins if both are set. The register always reads 0. An error is
-found and counted only when its word is read. A reorder ring never reads the
-samples outside the range-bin window of a range transform, and the chirp
-buffer never reads the samples that a dropped chirp wrote (see the ingest
-chapter), so an error that lands on one of them is not counted.
+the write. SINGLE inverts bit 0 of the 39-bit codeword and DOUBLE bits 0 and
+1, and DOUBLE wins if both are set. The register always reads 0. A buffer
+holds at most one armed error. A second write that selects a buffer before its
+armed error has been used adds no error, and the armed error becomes DOUBLE if
+either write set DOUBLE. An error is found and counted only when its word is
+read. A reorder ring never reads the samples outside the range-bin window of a
+range transform, and the chirp buffer never reads the samples that a dropped
+chirp wrote (see the ingest chapter), so an error that lands on one of them is
+not counted.
 
 .. list-table:: Interrupts (``IRQ_STATUS`` and ``IRQ_ENABLE`` bits)
    :header-rows: 1
@@ -411,11 +468,19 @@ chapter), so an error that lands on one of them is not counted.
    * - 10
      - EXTRA_SAMPLES
      - a valid is discarded and counted in ``EXTRA_SAMPLES``, or a
-       chirp-start beyond T x L is ignored
+       chirp-start is ignored and counted in ``EXTRA_CHIRPS``
 
 An event sets its bit in ``IRQ_STATUS`` whatever ``IRQ_ENABLE`` holds, so
 setting the enable of a bit that is already set raises ``irq``. A W1C write
-and a new event on the same bit in the same cycle leave the bit set.
+and a new event on the same bit in the same cycle leave the bit set. ``irq``
+is a flop that follows ``IRQ_STATUS`` and ``IRQ_ENABLE`` one cycle later. A
+write to either register with access cycle a changes the register from
+a + 1 and ``irq`` from a + 2, and an event that sets a bit raises ``irq``
+one cycle after the bit reads 1.
+
+A chirp-start outside a frame with no valids after it sets
+``IRQ_STATUS.EXTRA_SAMPLES`` and counts one ``EXTRA_CHIRPS``, and the
+``EXTRA_SAMPLES`` counter does not change.
 
 .. list-table:: Shadowed profile (all RW and SH)
    :header-rows: 1
@@ -635,6 +700,15 @@ same cycle leave the counter at the count of that event, which is 1 for a
 single event and the blanked samples of one chirp for ``BLANKED_SAMPLES``. A
 read returns the value before any event of the same cycle.
 
+``FIRST_WRITE_ERROR_ADDR`` captures the burst address of the first failing
+write after ``AXI_WRITE_ERRORS`` was last cleared, and keeps it until the
+next write to ``AXI_WRITE_ERRORS``. That write re-arms the capture, and a
+failing write counted in the same cycle is captured as the first of the new
+count. A write to either word of ``FIRST_WRITE_ERROR_ADDR`` sets both words
+to 0 and does not re-arm the capture, so they read 0 until
+``AXI_WRITE_ERRORS`` is cleared and another write fails.
+``FIRST_READ_ERROR_ADDR`` and ``AXI_READ_ERRORS`` work the same way.
+
 .. list-table:: Table windows (RW)
    :header-rows: 1
 
@@ -793,13 +867,21 @@ then by range bin. The angle fields and bits 192 to 194 are defined in the
 chapter on angle processing, and they are 0 in a frame without the angle
 pass. The header is written
 after every record of its list has its write response, and
-``IRQ_STATUS.FRAME_DONE`` follows the header's own response.
+``IRQ_STATUS.FRAME_DONE`` follows the header's own response. The same holds
+for the frame's cubes, because the Doppler pass and the CFAR and peak pass
+each end only when every write of the frame has its response. When
+FRAME_DONE is raised, every range tile, range-Doppler and list write of the
+frame therefore has its write response, and so has every range tile of a
+range-only frame.
 
 The header of a frame aborted by ``ABORT_POST`` has bit 49 set, a count of 0,
 bit 48 clear and bits 127:96 at 0. Its frame number, slot, dropped chirps
 (bit 53 and bits 95:64) and blanked samples (bit 55 and bits 159:128) are
-those of a complete frame, and bit 54 is set when a range transform of the
-frame clamped.
+those of a complete frame. Bits 50 to 52 and 54 record every event of the
+frame up to its header, before and after the command. Bit 54 is therefore set
+when a range transform clamped or when a Doppler transform clamped, including
+one that was already issued and drained after the command, and bits 50 to 52
+include the errors of the frame's post-processing before the command.
 
 Errors
 ------
@@ -881,7 +963,8 @@ The design chapter, section Frame period, gives that period and the minimum
 frame period below which a frame can be refused.
 
 Writing 1 to ``CTRL.ABORT_POST`` aborts the frame in its Doppler, CFAR and
-peak or angle pass, for example to recover when memory stops answering. The
+peak or angle pass, for example to give up a frame whose post-processing
+falls behind because memory answers slowly. The
 command acts in the cycle after the access cycle in which its write
 completes, and the requests that meet it below are counted from that cycle.
 No new transform of it is issued, transforms already issued drain normally,
@@ -891,9 +974,20 @@ end, so records found before or after the command can still be written to
 the list. The count of 0 tells the host to ignore them. ``FRAMES_ABORTED``
 counts it, ``ABORTED_FRAME`` takes its number, FRAME_OVERRUN is raised at the
 command, and FRAME_DONE follows the header's response as for any frame. The
-command has no effect on a frame in range processing or waiting, on a frame
-whose header is being written, or when no frame is in post-processing, and
-nothing is counted then.
+command cannot cancel an AXI transaction, so the header waits until every
+read and write that the frame has issued is answered, and only a reset
+recovers from a memory that never answers. The command has no effect on a
+frame in range processing or waiting, on a frame that has moved on to its
+header, or when no frame is in post-processing, and nothing is counted then.
+
+A frame without the angle pass moves on to its header in the fifth cycle after
+the last write response of the frame, or later if its CFAR and peak pass has
+not ended by then. A command that acts in the cycle of that response or in
+the four cycles after it therefore still aborts the frame, and the header
+carries bit 49 and a count of 0 although every record was written. A frame
+with the angle pass moves on when that pass has ended, which can be before
+its last records have their responses, and a command that acts while the
+frame waits for them has no effect.
 
 A frame that is not taken has no chirp positions. Every ``fe_chirp_start``
 from its frame-start up to the next ``fe_frame_start`` or ``END_FRAME`` is one
@@ -921,6 +1015,9 @@ Requests that meet
        ``fe_frame_start`` counts as written before that frame-start
    * - Frame-start and ``END_FRAME``
      - the frame in range processing ends and the new frame starts
+   * - Frame-start and a write to ``CTRL.ENABLE`` in its access cycle
+     - the frame-start is taken when ``ENABLE`` was 1 before the write and
+       ignored when it was 0
    * - W1C write or counter clear and a new event on the same bit
      - the event wins (the bit stays set, the counter reads the count of the
        event, 1 for a single event)
@@ -968,6 +1065,10 @@ Requests that meet
      - the frame whose pass starts in that cycle is aborted
    * - ``ABORT_POST`` on a frame already aborted
      - no effect, nothing counted
+   * - ``ABORT_POST`` and the last write response of a frame without the
+       angle pass
+     - the frame is aborted, as it is when the command acts up to four cycles
+       after that response
    * - FRAME_OVERRUN, header and FRAME_DONE of one frame
      - a frame aborted while waiting raises FRAME_OVERRUN in the cycle after
        the frame-start and has no header. A frame aborted by ``ABORT_POST``
