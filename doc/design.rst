@@ -183,8 +183,9 @@ post-processing and two in range processing. These counts come from
 ``make -C dv/tb/top frame_period`` (``test_period_below``).
 
 ``CTRL.ABORT_POST`` ends the frame in post-processing early, for example when
-memory stops answering. Its list header is still written, with the aborted
-bit set and no records.
+its post-processing falls behind because memory answers slowly. Its list
+header is still written, once every transaction the frame has issued is
+answered, with the aborted bit set and no records.
 
 AXI does not order reads after writes, so the sequencer counts each frame's
 outstanding writes. A frame's Doppler pass starts after the write responses
