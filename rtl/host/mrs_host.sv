@@ -2,7 +2,10 @@
 
 module mrs_host
   import mrs_pkg::*;
-(
+#(
+    parameter int unsigned FftLogMaxSize = LogMaxFftSize,
+    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize
+) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              apb_psel,
@@ -136,6 +139,18 @@ module mrs_host
   localparam int unsigned ShadowListBase0 = 28;
   localparam int unsigned ShadowListBase1 = 30;
 
+  // Reset sizes, cut to the largest the build can run. The check in
+  // mrs_host_check applies the same limits, so a reduced build leaves reset
+  // with a valid set.
+  localparam int unsigned RangeLogReset = FftLogMaxSize < 8 ? FftLogMaxSize : 8;
+  localparam int unsigned BinCountReset = 1 << RangeLogReset;
+  localparam int unsigned AzimuthLogLimit = AngleLogMaxAzimuth < FftLogMaxSize ?
+      AngleLogMaxAzimuth : FftLogMaxSize;
+  localparam int unsigned AzimuthLogReset = AzimuthLogLimit < 6 ? AzimuthLogLimit : 6;
+  localparam logic [ApbDataWidth-1:0] ChirpProfileReset = 32'h0000_0430 | RangeLogReset;
+  localparam logic [ApbDataWidth-1:0] RangeBinsReset = BinCountReset << 16;
+  localparam logic [ApbDataWidth-1:0] AngleCtrlReset = 32'h0000_0300 | (AzimuthLogReset << 4);
+
   // Writable bits and reset values of the shadow words, 0 where unmapped
   localparam logic [ApbDataWidth-1:0] ScheduleMask = 32'h000F_3FFF;
   localparam logic [ApbDataWidth-1:0] CfarWindowMask = 32'h007F_0F3F;
@@ -177,8 +192,8 @@ module mrs_host
   };
   localparam logic [ApbDataWidth-1:0] ShadowReset[NumShadowWords] = '{
       0: 32'h0000_000F,
-      1: 32'h0000_0438,
-      2: 32'h0100_0000,
+      1: ChirpProfileReset,
+      2: RangeBinsReset,
       3: 32'h0003_0010,
       4: 32'h0008_0000,
       5: 32'h0008_0000,
@@ -191,7 +206,7 @@ module mrs_host
       12: 32'h0000_0300,
       13: 32'h0008_0208,
       14: 32'h0000_0300,
-      15: 32'h0000_0360,
+      15: AngleCtrlReset,
       17: 32'h0000_0001,
       default: 32'h0000_0000
   };
@@ -584,8 +599,10 @@ module mrs_host
 
   // Check the set at every change
   mrs_host_check #(
-      .RxCountWidth    (RxCountWidth),
-      .NumElevationRows(NumElevationRows)
+      .FftLogMaxSize     (FftLogMaxSize),
+      .AngleLogMaxAzimuth(AngleLogMaxAzimuth),
+      .RxCountWidth      (RxCountWidth),
+      .NumElevationRows  (NumElevationRows)
   ) u_check (
       .clk                (clk),
       .rst_n              (rst_n),

@@ -3,6 +3,8 @@
 module mrs_host_check
   import mrs_pkg::*;
 #(
+    parameter int unsigned FftLogMaxSize = LogMaxFftSize,
+    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize,
     parameter int unsigned RxCountWidth = $clog2(NumLanes + 1),
     parameter int unsigned NumElevationRows = 1 << ElevationRowWidth
 ) (
@@ -20,22 +22,28 @@ module mrs_host_check
 
   localparam int unsigned Latency = 3;
   localparam int unsigned SettleWidth = $clog2(Latency + 1);
-  localparam int unsigned MinRangeLog = 3;
-  localparam int unsigned MaxRangeLog = 12;
   localparam int unsigned MinTxSlots = 1;
-  localparam int unsigned MinLogLoops = 4;
-  localparam int unsigned MaxLogLoops = 9;
-  localparam int unsigned MinBinCount = 16;
-  localparam int unsigned MaxBinCount = 4096;
   localparam int unsigned BinCountStepBits = 4;
   localparam int unsigned MaxOutShiftValue = MaxOutShift;
   localparam int unsigned MinTrain = 1;
   localparam int unsigned MaxTrain = 32;
   localparam int unsigned MaxGuard = 8;
-  localparam int unsigned MinAzimuthLog = 3;
-  localparam int unsigned MaxAzimuthLog = 8;
-  localparam int unsigned MinElevationLog = 3;
-  localparam int unsigned MaxElevationLog = 5;
+
+  // Size limits of the build. The Doppler, azimuth and elevation transforms
+  // run on the range pipelines, so none can be larger than FftLogMaxSize.
+  localparam int unsigned LoopLogLimit = 9;
+  localparam int unsigned MinRangeLog = LogMinFftSize;
+  localparam int unsigned MaxRangeLog = FftLogMaxSize;
+  localparam int unsigned MinLogLoops = 4;
+  localparam int unsigned MaxLogLoops = FftLogMaxSize < LoopLogLimit ? FftLogMaxSize : LoopLogLimit;
+  localparam int unsigned MinBinCount = 16;
+  localparam int unsigned MaxBinCount = 1 << FftLogMaxSize;
+  localparam int unsigned MinAzimuthLog = LogMinFftSize;
+  localparam int unsigned MaxAzimuthLog = AngleLogMaxAzimuth < FftLogMaxSize ?
+      AngleLogMaxAzimuth : FftLogMaxSize;
+  localparam int unsigned MinElevationLog = LogMinFftSize;
+  localparam int unsigned MaxElevationLog = LogMaxElevationSize < FftLogMaxSize ?
+      LogMaxElevationSize : FftLogMaxSize;
   localparam int unsigned LogBufferSamples = 14;
   localparam int unsigned LogMaxCubeCells = 16;
   localparam logic [1:0] BadShift = 2'd3;
@@ -52,6 +60,22 @@ module mrs_host_check
   localparam int unsigned CompareWidth = 32;
   localparam int unsigned RowCountWidth = $clog2(NumElevationRows + 1);
   localparam int unsigned LogMaxAngleCells = $clog2(MaxAngleCells);
+
+  // Refuse a build whose Doppler or azimuth range would be empty
+  localparam bit SizesValid = FftLogMaxSize >= MinLogLoops && FftLogMaxSize <= LogMaxFftSize &&
+      AngleLogMaxAzimuth >= MinAzimuthLog && AngleLogMaxAzimuth <= LogMaxAzimuthSize;
+
+  if (!SizesValid) begin : g_size_check
+    $error(
+        "mrs_host_check: FftLogMaxSize %0d or AngleLogMaxAzimuth %0d is outside %0d to %0d and %0d to %0d",
+        FftLogMaxSize,
+        AngleLogMaxAzimuth,
+        MinLogLoops,
+        LogMaxFftSize,
+        MinAzimuthLog,
+        LogMaxAzimuthSize
+    );
+  end
 
   // Only the limited fields of the set are checked
   /* verilator lint_off UNUSEDSIGNAL */

@@ -307,7 +307,10 @@ module mrs_top
       .rst_n_out(rst_sync_n)
   );
 
-  mrs_host u_host (
+  mrs_host #(
+      .FftLogMaxSize     (FftLogMaxSize),
+      .AngleLogMaxAzimuth(AngleLogMaxAzimuth)
+  ) u_host (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
       .apb_psel               (apb_psel),

@@ -4,7 +4,13 @@ REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 TB_DIR := $(REPO_ROOT)/dv/tb/host
 BUILD_DIR ?= $(REPO_ROOT)/build/tb_host
 SEED ?= 11
-GROUPS := host
+GROUPS := host reduced reduced4
+REDUCED_GROUPS := reduced reduced4
+
+# Builds of the size limits, at the make gate-top sizes of mrs_top and at the
+# smallest FFT, which also cuts the azimuth and elevation sizes
+PARAMETERS_reduced := -GFftLogMaxSize=8 -GAngleLogMaxAzimuth=4
+PARAMETERS_reduced4 := -GFftLogMaxSize=4 -GAngleLogMaxAzimuth=8
 
 .PHONY: all compile clean $(GROUPS)
 
@@ -15,10 +21,18 @@ all: $(GROUPS)
 compile:
 	$(MAKE) -f $(TB_DIR)/Makefile GROUP=compile BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) compile_inner
 
-$(GROUPS): compile
+host: compile
 	rm -f $(BUILD_DIR)/results_$@.xml
 	$(MAKE) -j1 -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
 	  COCOTB_TEST_MODULES=test_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
+
+# Build and run each reduced size in its own folder
+$(REDUCED_GROUPS):
+	$(MAKE) -f $(TB_DIR)/Makefile GROUP=compile BUILD_DIR=$(BUILD_DIR)/$@ SEED=$(SEED) \
+	  BUILD_PARAMETERS="$(PARAMETERS_$@)" compile_inner
+	rm -f $(BUILD_DIR)/$@/results_$@.xml
+	$(MAKE) -j1 -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR)/$@ SEED=$(SEED) \
+	  COCOTB_TEST_MODULES=test_host_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results_$@.xml sim
 
 clean:
 	rm -rf $(BUILD_DIR)
@@ -42,6 +56,7 @@ ifneq ($(GROUP),compile)
   VERILOG_SOURCES :=
 endif
 EXTRA_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
+COMPILE_ARGS += $(BUILD_PARAMETERS)
 BUILD_ARGS += -j 2
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 export PYTHONPATH := $(REPO_ROOT)/dv/model:$(TB_DIR):$(PYTHONPATH)

@@ -2,7 +2,10 @@
 
 module mrs_host_tb
   import mrs_pkg::*;
-(
+#(
+    parameter int unsigned FftLogMaxSize = LogMaxFftSize,
+    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize
+) (
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         apb_psel,
@@ -66,7 +69,10 @@ module mrs_host_tb
 
   assign profile_array_map_bank = profile.array_map_bank;
 
-  mrs_host u_host (
+  mrs_host #(
+      .FftLogMaxSize     (FftLogMaxSize),
+      .AngleLogMaxAzimuth(AngleLogMaxAzimuth)
+  ) u_host (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .apb_psel               (apb_psel),

@@ -1,4 +1,4 @@
-"""Host port: table read waits, array-map rows, profile write waits, blanking counter, CTRL commands"""
+"""Host port: table read waits, array-map rows, profile write waits, blanking counter, CTRL commands, size limits"""
 
 import random
 
@@ -30,6 +30,11 @@ REG_FRAME_CTRL = 0x144
 REG_RANGE_BINS = 0x108
 REG_IRQ_ENABLE = 0x018
 REG_BLANKED_SAMPLES = 0x254
+REG_LANE_MASK = 0x100
+REG_CHIRP_PROFILE = 0x104
+REG_GROUP = 0x10C
+REG_CONFIG_ERRORS = 0x244
+IRQ_CONFIG_ERROR = 1 << 7
 CHIRP_BLANKED_MAX = 16384
 
 RANGE_DEPTH = 2048
@@ -620,3 +625,138 @@ async def test_ctrl_commands(dut):
         errors.append("FRAME_OVERRUN not raised by the abort events")
     env.stop_watchdog()
     report(errors, "CTRL commands")
+
+
+# ---------------------------------------------------------------------------
+# Size limits of the build
+
+
+def size_limits(fft_log_max, angle_log_max):
+    """Largest range, loop, bin, azimuth and elevation sizes of a build, from Interface, Parameters."""
+    return {
+        "range": fft_log_max,
+        "loops": min(9, fft_log_max),
+        "bins": 1 << fft_log_max,
+        "azimuth": min(angle_log_max, fft_log_max),
+        "elevation": min(5, fft_log_max),
+    }
+
+
+def reset_sizes(limits):
+    """Reset sizes of the build, the default ones cut to its limits."""
+    range_log = min(8, limits["range"])
+    return {"range": range_log, "bins": 1 << range_log, "azimuth": min(6, limits["azimuth"])}
+
+
+def size_set(range_log=4, loops_log=4, bins=16, azimuth_log=3, elevation_log=3):
+    """Shadow writes of 4 lanes, 3 TX slots, groups of one chirp and the angle pass on."""
+    return [
+        (REG_LANE_MASK, 0xF),
+        (REG_CHIRP_PROFILE, range_log | 3 << 4 | loops_log << 8),
+        (REG_RANGE_BINS, bins << 16),
+        (REG_GROUP, 1 | (3 << loops_log) << 16),
+        (REG_ANGLE_CTRL, 1 | azimuth_log << 4 | elevation_log << 8),
+        (REG_FRAME_CTRL, 1),
+    ]
+
+
+def size_cases(limits):
+    """(label, shadow writes, accepted) at and just above every size limit."""
+    largest_range, largest_loops = limits["range"], limits["loops"]
+    return [
+        ("largest range size and bin count", size_set(range_log=largest_range, bins=limits["bins"]), True),
+        ("range size above the limit", size_set(range_log=largest_range + 1), False),
+        ("bin count above the limit", size_set(range_log=largest_range, bins=limits["bins"] + 16), False),
+        ("largest Doppler size", size_set(loops_log=largest_loops), True),
+        ("Doppler size above the limit", size_set(loops_log=largest_loops + 1), False),
+        ("largest azimuth size", size_set(azimuth_log=limits["azimuth"]), True),
+        ("azimuth size above the limit", size_set(azimuth_log=limits["azimuth"] + 1), False),
+        ("largest elevation size", size_set(elevation_log=limits["elevation"]), True),
+        ("elevation size above the limit", size_set(elevation_log=limits["elevation"] + 1), False),
+    ]
+
+
+async def run_reset_profile(dut, fft_log_max, angle_log_max):
+    """The reset set holds sizes the build can run and is offered as a valid commit."""
+    env = HostEnv(dut, 0x5E7 + fft_log_max)
+    env.start_watchdog(5_000, "reset profile")
+    await env.reset()
+    errors = []
+    sizes = reset_sizes(size_limits(fft_log_max, angle_log_max))
+    expected = {
+        REG_CHIRP_PROFILE: sizes["range"] | 3 << 4 | 4 << 8,
+        REG_RANGE_BINS: sizes["bins"] << 16,
+        REG_ANGLE_CTRL: sizes["azimuth"] << 4 | 3 << 8,
+    }
+    env.progress(f"reading the reset sizes of a build with FFT log size {fft_log_max}, azimuth log size {angle_log_max}")
+    for address, value in expected.items():
+        seen = await env.read(address)
+        if seen != value:
+            errors.append(f"register {address:#05x} reads {seen:#010x} after reset, expected {value:#010x}")
+    await env.write(REG_COMMIT, 1)
+    await env.idle(6)
+    if int(dut.commit_pending.value) != 1 or int(dut.profile_valid.value) != 1:
+        errors.append(f"reset set offered with pending {int(dut.commit_pending.value)}, "
+                      f"valid {int(dut.profile_valid.value)}, expected 1 and 1")
+    env.stop_watchdog()
+    report(errors, "reset profile")
+
+
+async def run_size_limits(dut, fft_log_max, angle_log_max):
+    """Commit sets at and just above every size limit and act on the offer as the sequencer does."""
+    env = HostEnv(dut, 0x517E + fft_log_max)
+    env.start_watchdog(20_000, "size limits")
+    await env.reset()
+    errors = []
+    limits = size_limits(fft_log_max, angle_log_max)
+    env.progress(f"limits of the build: {limits}")
+
+    await env.write(REG_IRQ_STATUS, IRQ_CONFIG_ERROR)
+    refused = 0
+    for label, writes, accepted in size_cases(limits):
+        for address, value in writes:
+            await env.write(address, value)
+        await env.write(REG_COMMIT, 1)
+        await env.idle(6)
+        pending = int(dut.commit_pending.value)
+        valid = int(dut.profile_valid.value)
+        env.progress(f"{label}: pending {pending}, valid {valid}")
+        if pending != 1:
+            errors.append(f"{label}: commit not offered")
+        if valid != int(accepted):
+            errors.append(f"{label}: valid {valid}, expected {int(accepted)}")
+
+        # Take or refuse the offer at a frame-start, by the valid flag
+        await FallingEdge(dut.clk)
+        signal = dut.commit_taken if valid else dut.commit_refused
+        signal.value = 1
+        await FallingEdge(dut.clk)
+        signal.value = 0
+        refused += 1 - valid
+        await env.idle(2)
+        if await env.read(REG_COMMIT) != 0:
+            errors.append(f"{label}: COMMIT still pending after the frame-start")
+
+        # Check the refusal count and interrupt
+        count = await env.read(REG_CONFIG_ERRORS)
+        status = await env.read(REG_IRQ_STATUS)
+        if count != refused:
+            errors.append(f"{label}: CONFIG_ERRORS {count}, expected {refused}")
+        if bool(status & IRQ_CONFIG_ERROR) != (not valid):
+            errors.append(f"{label}: IRQ_STATUS {status:#x} after a {'refused' if not valid else 'taken'} commit")
+        await env.write(REG_IRQ_STATUS, IRQ_CONFIG_ERROR)
+    env.progress(f"{len(size_cases(limits))} sets committed, {refused} refused")
+    env.stop_watchdog()
+    report(errors, "size limits")
+
+
+@cocotb.test()
+async def test_reset_profile(dut):
+    """The default build leaves reset with its usual sizes and a valid set."""
+    await run_reset_profile(dut, 12, 8)
+
+
+@cocotb.test()
+async def test_size_limits(dut):
+    """The default build accepts sets at its size limits and refuses sets just above them."""
+    await run_size_limits(dut, 12, 8)
