@@ -206,6 +206,38 @@ This chapter describes the block at the default parameters. Smaller values
 serve only the reduced ``mrs_top`` of the netlist test in the design chapter
 (section Top-level test on a netlist).
 
+The Doppler, azimuth and elevation transforms run on the same pipelines as
+the range transform, so a reduced build also lowers the largest profile sizes
+in the table below, and the commit check refuses a set that exceeds them (see
+Registers). A size whose default reset value is above the largest value of
+the build resets to that largest value instead, so a reduced build comes out
+of reset with a valid set. At the ``make gate-top`` sizes, for example,
+``ANGLE_CTRL`` resets to 0x0000_0340. At the default parameters the limits
+and reset values are those of the shadowed profile table, and no other field
+or limit depends on the parameters.
+
+.. list-table:: Profile sizes that follow the parameters
+   :header-rows: 1
+
+   * - Field
+     - Largest value
+     - Reset value
+   * - ``RANGE_LOG_SIZE`` n
+     - ``FftLogMaxSize``
+     - 8, or ``FftLogMaxSize`` when smaller
+   * - ``BIN_COUNT`` K
+     - 2\ :sup:`FftLogMaxSize`
+     - 2\ :sup:`n` with n at its reset value
+   * - ``LOG_LOOPS``
+     - 9, or ``FftLogMaxSize`` when smaller
+     - 4
+   * - ``AZIMUTH_LOG_SIZE``
+     - ``AngleLogMaxAzimuth``, or ``FftLogMaxSize`` when smaller
+     - 6, or the largest value when smaller
+   * - ``ELEVATION_LOG_SIZE``
+     - 5, or ``FftLogMaxSize`` when smaller
+     - 3
+
 Front end
 ---------
 
@@ -608,7 +640,8 @@ refused, ``CONFIG_ERRORS`` counted and ``IRQ_STATUS.CONFIG_ERROR`` raised, and
 the previous profile kept, when any of these holds (R is the number of lanes in
 the mask, N = 2\ :sup:`n`, L = 2\ :sup:`LOG_LOOPS`):
 
-* a field is outside its range above, or the lane mask is 0,
+* a field is outside its range above, or above the largest size of a
+  reduced build (see Parameters), or the lane mask is 0,
 * R x N > 16,384, or G x R x N > 16,384, or G = 0,
 * G x GROUP_COUNT differs from T x L,
 * BIN_START + K > N, or K x L > 65,536,
