@@ -1,62 +1,11 @@
 # NCI, CFAR and peak cocotb testbench
 
-REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-TB_DIR := $(REPO_ROOT)/dv/tb/detect
-BUILD_DIR ?= $(REPO_ROOT)/build/tb_detect
-SEED ?= 7
 GROUPS := detect
 
-.PHONY: all compile clean $(GROUPS)
+TB_TOPLEVEL := mrs_detect_tb
+TB_LISTS := mrs_common.f mrs_nci.f mrs_cfar.f mrs_peak.f
+TB_CHECKERS := mrs_handshake_chk mrs_fifo_chk mrs_ram_1r1w_chk mrs_common_bind mrs_nci_chk mrs_nci_bind \
+  mrs_cfar_chk mrs_cfar_bind mrs_peak_chk mrs_peak_bind
+TB_SOURCES := mrs_detect_tb.sv
 
-ifndef GROUP
-
-all: $(GROUPS)
-
-compile:
-	$(MAKE) -f $(TB_DIR)/Makefile GROUP=compile BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) compile_inner
-
-$(GROUPS): compile
-	rm -f $(BUILD_DIR)/results_$@.xml
-	$(MAKE) -j1 -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
-	  COCOTB_TEST_MODULES=test_$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
-
-clean:
-	rm -rf $(BUILD_DIR)
-
-else
-
-# Take the common modules from their list, then the three units and their checkers
-LISTED := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(REPO_ROOT)/rtl/mrs_common.f)
-RTL_SOURCES := $(foreach file,$(LISTED),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file)))
-UNIT_SOURCES := $(foreach unit,nci cfar peak,$(wildcard $(REPO_ROOT)/rtl/$(unit)/*.sv))
-CHECKER_NAMES := mrs_handshake_chk mrs_fifo_chk mrs_ram_1r1w_chk mrs_common_bind
-CHECKER_SOURCES := $(wildcard $(foreach name,$(CHECKER_NAMES),$(REPO_ROOT)/rtl/checkers/$(name).sv))
-CHECKER_SOURCES += $(wildcard $(foreach unit,nci cfar peak,$(REPO_ROOT)/rtl/checkers/mrs_$(unit)_*.sv))
-
-SIM = verilator
-TOPLEVEL_LANG = verilog
-COCOTB_TOPLEVEL = mrs_detect_tb
-SIM_BUILD = $(BUILD_DIR)/sim_build
-VERILOG_SOURCES = $(RTL_SOURCES) $(UNIT_SOURCES) $(CHECKER_SOURCES) $(TB_DIR)/mrs_detect_tb.sv
-
-# Run the groups on the model built by compile, so parallel groups never rebuild it
-ifneq ($(GROUP),compile)
-  VERILOG_SOURCES :=
-endif
-EXTRA_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
-BUILD_ARGS += -j 2
-COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
-export PYTHONPATH := $(REPO_ROOT)/dv/model:$(TB_DIR):$(PYTHONPATH)
-
-# Count lines, branches and cover properties in a coverage build, one data file a group
-ifeq ($(RTL_COVERAGE),1)
-  COMPILE_ARGS += --coverage-line --coverage-user --output-split-cfuncs 1000 $(REPO_ROOT)/dv/coverage/exclusions.vlt
-  CUSTOM_COMPILE_DEPS += $(if $(VERILOG_SOURCES),$(REPO_ROOT)/dv/coverage/exclusions.vlt)
-  COCOTB_PLUSARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage_$(GROUP).dat
-endif
-
-include $(shell cocotb-config --makefiles)/Makefile.sim
-
-compile_inner: $(SIM_BUILD)/Vtop
-
-endif
+include $(dir $(lastword $(MAKEFILE_LIST)))../unit.mk

@@ -1,0 +1,79 @@
+# Unit cocotb testbench rules
+
+REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+TB_DIR := $(abspath $(dir $(firstword $(MAKEFILE_LIST))))
+TB_NAME := $(notdir $(TB_DIR))
+BUILD_DIR ?= $(REPO_ROOT)/build/tb/$(TB_NAME)
+SEED ?= 7
+TB_WARNINGS ?= -Wno-fatal
+
+.PHONY: all compile clean $(GROUPS) $(NAMED_GROUPS)
+
+ifndef GROUP
+
+all: $(GROUPS)
+
+# Build once for all groups, unless each group has a simulator of its own
+ifndef BUILD_PER_GROUP
+compile:
+	$(MAKE) -f $(TB_DIR)/Makefile GROUP=compile BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) compile_inner
+
+$(GROUPS) $(NAMED_GROUPS): compile
+endif
+
+$(GROUPS) $(NAMED_GROUPS):
+	@echo "=== $(TB_NAME) group $@"
+	rm -f $(BUILD_DIR)/results_$@.xml
+	$(MAKE) -j1 -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
+	  COCOTB_TEST_MODULES=$(or $(TB_MODULE_$@),test_$@) COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+else
+
+# Take a TB_ variable of this group, or the unit's when the group has none
+pick = $(if $(filter undefined,$(origin $(1)_$(GROUP))),$($(1)),$($(1)_$(GROUP)))
+
+# Take the file lists, then the further RTL, the checkers and the testbench
+TB_LIST_FILES := $(addprefix $(REPO_ROOT)/rtl/,$(call pick,TB_LISTS))
+LISTED := $(if $(TB_LIST_FILES),$(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(TB_LIST_FILES)))
+RTL_SOURCES := $(foreach file,$(LISTED) $(call pick,TB_RTL),$(if $(filter /%,$(file)),$(file),$(REPO_ROOT)/$(file)))
+CHECKER_SOURCES := $(foreach name,$(call pick,TB_CHECKERS),$(REPO_ROOT)/rtl/checkers/$(name).sv)
+
+SIM = verilator
+TOPLEVEL_LANG = verilog
+COCOTB_TOPLEVEL = $(call pick,TB_TOPLEVEL)
+VERILOG_SOURCES = $(RTL_SOURCES) $(CHECKER_SOURCES) $(addprefix $(TB_DIR)/,$(call pick,TB_SOURCES))
+
+ifdef BUILD_PER_GROUP
+  SIM_BUILD = $(BUILD_DIR)/$(GROUP)
+else
+  SIM_BUILD = $(BUILD_DIR)/sim_build
+
+  # Run the groups on the model built by compile, so parallel groups never rebuild it
+  ifneq ($(GROUP),compile)
+    VERILOG_SOURCES :=
+  endif
+endif
+
+EXTRA_ARGS += --assert --x-assign unique --x-initial unique $(TB_WARNINGS)
+COMPILE_ARGS += $(call pick,TB_PARAMETERS)
+BUILD_ARGS += -j 2
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+export PYTHONPATH := $(REPO_ROOT)/dv/model:$(REPO_ROOT)/dv/tb:$(TB_DIR):$(PYTHONPATH)
+export TB_SEED := $(SEED)
+$(foreach setting,$(call pick,TB_ENV),$(eval export $(setting)))
+
+# Count lines, branches and cover properties in a coverage build, one data file a group
+ifeq ($(RTL_COVERAGE),1)
+  COMPILE_ARGS += --coverage-line --coverage-user --output-split-cfuncs 1000 $(REPO_ROOT)/dv/coverage/exclusions.vlt
+  CUSTOM_COMPILE_DEPS += $(if $(VERILOG_SOURCES),$(REPO_ROOT)/dv/coverage/exclusions.vlt)
+  COCOTB_PLUSARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage_$(GROUP).dat
+endif
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
+
+compile_inner: $(SIM_BUILD)/Vtop
+
+endif
