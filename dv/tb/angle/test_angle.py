@@ -1,18 +1,16 @@
 """Angle unit against the angle pass model"""
 
-import os
-import re
 from collections import deque
 from dataclasses import dataclass, field
 
 import numpy as np
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from mrs_model import angle as ang
 from mrs_model import fft, reorder
+from unit_bench import load_package, reset_after_falling_edge
 
 CLOCK_PERIOD_PS = 2500
 CYCLES_PER_US = 400
@@ -21,18 +19,6 @@ TAIL_CYCLES = 64
 
 # Give up when nothing moves for this many cycles
 WATCHDOG_CYCLES = 12000
-
-
-def load_package():
-    """Return the integer localparams of mrs_pkg."""
-    path = os.path.join(os.path.dirname(__file__), "..", "..", "..", "rtl", "pkg", "mrs_pkg.sv")
-    with open(path, encoding="utf-8") as handle:
-        text = handle.read()
-    values = {}
-    pattern = re.compile(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);")
-    for name, expression in pattern.findall(text):
-        values[name] = eval(expression.replace("/", "//"), {}, dict(values))
-    return values
 
 
 PKG = load_package()
@@ -275,15 +261,7 @@ class AngleEnv:
     async def reset(self):
         dut = self.dut
         self.idle_inputs()
-        dut.rst_n.value = 1
-        await Timer(CLOCK_PERIOD_PS, unit="ps")
-        dut.rst_n.value = 0
-        await Timer(CLOCK_PERIOD_PS, unit="ps")
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
-        for _ in range(RESET_CYCLES):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
-        await RisingEdge(dut.clk)
+        await reset_after_falling_edge(dut, CLOCK_PERIOD_PS, RESET_CYCLES)
         self.log.info("reset released")
 
     def idle_inputs(self):

@@ -5,8 +5,9 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from unit_bench import start_in_reset
 
 WIDTH = int(os.environ["UNIT_WIDTH"])
 DEPTH = int(os.environ["UNIT_DEPTH"])
@@ -17,14 +18,7 @@ STALL_LATENCY = 3
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-    dut.rst_n.value = 0
-    dut.in_valid.value = 0
-    dut.in_data.value = 0
-    dut.out_ready.value = 0
-    await ClockCycles(dut.clk, 3)
-    dut.rst_n.value = 1
-    await RisingEdge(dut.clk)
+    await start_in_reset(dut, CLOCK_NS, 3, ("in_valid", "in_data", "out_ready"))
 
 
 class Scoreboard:

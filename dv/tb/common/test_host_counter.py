@@ -4,8 +4,9 @@ import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge
+
+from unit_bench import start_in_reset
 
 WIDTH = int(os.environ["COUNTER_WIDTH"])
 INC_WIDTH = int(os.environ["COUNTER_INC_WIDTH"])
@@ -15,13 +16,7 @@ WATCHDOG_CYCLES = 20_000
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-    dut.rst_n.value = 0
-    dut.clear.value = 0
-    dut.increment.value = 0
-    await ClockCycles(dut.clk, 3)
-    dut.rst_n.value = 1
-    await RisingEdge(dut.clk)
+    await start_in_reset(dut, CLOCK_NS, 3, ("clear", "increment"))
     await FallingEdge(dut.clk)
 
 

@@ -4,8 +4,9 @@ import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from unit_bench import start_in_reset
 
 WIDTH = int(os.environ["UNIT_WIDTH"])
 DEPTH = int(os.environ["UNIT_DEPTH"])
@@ -13,16 +14,7 @@ CLOCK_NS = 10
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-    dut.rst_n.value = 0
-    dut.we.value = 0
-    dut.re.value = 0
-    dut.waddr.value = 0
-    dut.raddr.value = 0
-    dut.wdata.value = 0
-    await ClockCycles(dut.clk, 3)
-    dut.rst_n.value = 1
-    await RisingEdge(dut.clk)
+    await start_in_reset(dut, CLOCK_NS, 3, ("we", "re", "waddr", "raddr", "wdata"))
 
 
 async def stream(dut, rng, cycles, write_rate, read_rate, state):

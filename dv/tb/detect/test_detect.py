@@ -1,16 +1,14 @@
 """NCI, CFAR and peak grouping against the detection model"""
 
-import os
-import re
 from dataclasses import dataclass, field
 
 import numpy as np
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from mrs_model import detection as det
+from unit_bench import load_package, reset_after_falling_edge
 
 CLOCK_PERIOD_PS = 2500
 RESET_CYCLES = 4
@@ -24,18 +22,6 @@ HOLD_CYCLES = 24
 
 CA = det.MODE_CELL_AVERAGE
 OS = det.MODE_ORDERED_STATISTIC
-
-
-def load_package():
-    """Return the integer localparams of mrs_pkg."""
-    path = os.path.join(os.path.dirname(__file__), "..", "..", "..", "rtl", "pkg", "mrs_pkg.sv")
-    with open(path, encoding="utf-8") as handle:
-        text = handle.read()
-    values = {}
-    pattern = re.compile(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);")
-    for name, expression in pattern.findall(text):
-        values[name] = eval(expression.replace("/", "//"), {}, dict(values))
-    return values
 
 
 PKG = load_package()
@@ -257,15 +243,7 @@ class DetectEnv:
         dut = self.dut
         self.idle_inputs()
         self.write_slots()
-        dut.rst_n.value = 1
-        await Timer(CLOCK_PERIOD_PS, unit="ps")
-        dut.rst_n.value = 0
-        await Timer(CLOCK_PERIOD_PS, unit="ps")
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
-        for _ in range(RESET_CYCLES):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
-        await RisingEdge(dut.clk)
+        await reset_after_falling_edge(dut, CLOCK_PERIOD_PS, RESET_CYCLES)
         self.log.info("reset released")
 
     def idle_inputs(self):

@@ -2,7 +2,6 @@
 
 import os
 import random
-import re
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -15,6 +14,7 @@ from cocotbext.axi import AxiRamRead, AxiReadBus
 from cocotbext.axi.constants import AxiResp
 
 from mrs_model import detection as det
+from unit_bench import load_package
 
 CLOCK_PERIOD_PS = 2500
 RESET_CYCLES = 5
@@ -39,18 +39,6 @@ STREAM_READY_CYCLES = 8
 
 # Gathers live above the range cubes
 GATHER_BASE = 0x0020_0000
-
-
-def load_package():
-    """Return the integer localparams of mrs_pkg."""
-    path = os.path.join(os.path.dirname(__file__), "..", "..", "..", "rtl", "pkg", "mrs_pkg.sv")
-    with open(path, encoding="utf-8") as handle:
-        text = handle.read()
-    values = {}
-    pattern = re.compile(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);")
-    for name, expression in pattern.findall(text):
-        values[name] = eval(expression.replace("/", "//"), {}, dict(values))
-    return values
 
 
 PKG = load_package()

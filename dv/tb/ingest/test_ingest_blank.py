@@ -4,8 +4,9 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from unit_bench import start_in_reset
 
 NUM_LANES = 16
 NUM_SLOTS = 3
@@ -198,19 +199,13 @@ class Bench:
 
     async def start(self, ports=1, backpressure=None):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-        for name in ("fe_valid", "fe_i", "fe_q", "fe_frame_start", "fe_chirp_start", "fe_tx_slot",
-                     "end_frame", "read_valid", "read_half", "read_slot", "read1_valid", "read1_half",
-                     "read1_slot"):
-            getattr(dut, name).value = 0
         dut.job_ready.value = 1
         dut.data_ready.value = 1
         dut.data1_ready.value = 1
         self.backpressure = backpressure
-        dut.rst_n.value = 0
-        await ClockCycles(dut.clk, 4)
-        dut.rst_n.value = 1
-        await RisingEdge(dut.clk)
+        await start_in_reset(dut, CLOCK_NS, 4, (
+            "fe_valid", "fe_i", "fe_q", "fe_frame_start", "fe_chirp_start", "fe_tx_slot", "end_frame", "read_valid",
+            "read_half", "read_slot", "read1_valid", "read1_half", "read1_slot"))
         cocotb.start_soon(self.monitor())
         for port in range(ports):
             cocotb.start_soon(self.reader(port))

@@ -3,8 +3,9 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
+
+from unit_bench import start_in_reset
 
 CLOCK_NS = 10
 LOOPS = 8
@@ -70,20 +71,14 @@ class Partners:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-        dut.rst_n.value = 0
-        for name in ("profile_post_enable", "profile_angle_enable", "profile_calibration_bank",
-                     "profile_array_map_bank", "commit_pending", "abort_post", "frame_start", "frame_end", "chirp_stored",
-                     "chirp_frame", "blanked", "blanked_frame", "job_valid", "job_frame", "job_slot", "job_loop",
-                     "cw_pending", "dr_valid", "dr_first", "dr_last", "dr_desc_frame", "dr_desc_channel",
-                     "dr_desc_index", "dr_done", "map_writes", "cfar_done", "pk_done", "pk_count", "ang_done",
-                     "ang_valid", "ang_first", "ang_last", "ang_desc_job", "ang_desc_frame", "ang_desc_index",
-                     "header_done", "header_done_frame"):
-            getattr(dut, name).value = 0
         dut.header_ready.value = 1
-        await ClockCycles(dut.clk, 3)
-        dut.rst_n.value = 1
-        await RisingEdge(dut.clk)
+        await start_in_reset(dut, CLOCK_NS, 3, (
+            "profile_post_enable", "profile_angle_enable", "profile_calibration_bank", "profile_array_map_bank",
+            "commit_pending", "abort_post", "frame_start", "frame_end", "chirp_stored", "chirp_frame", "blanked",
+            "blanked_frame", "job_valid", "job_frame", "job_slot", "job_loop", "cw_pending", "dr_valid", "dr_first",
+            "dr_last", "dr_desc_frame", "dr_desc_channel", "dr_desc_index", "dr_done", "map_writes", "cfar_done",
+            "pk_done", "pk_count", "ang_done", "ang_valid", "ang_first", "ang_last", "ang_desc_job", "ang_desc_frame",
+            "ang_desc_index", "header_done", "header_done_frame"))
         for task in (self.clock_count, self.monitor, self.doppler_reader, self.cfar_and_peak, self.angle_unit,
                      self.cube_writer, self.pending):
             cocotb.start_soon(task())

@@ -5,8 +5,9 @@ from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from unit_bench import start_in_reset
 
 CLOCK_NS = 10
 JOB_RANGE, JOB_DOPPLER, JOB_AZIMUTH, JOB_ELEVATION = 0, 1, 2, 3
@@ -106,17 +107,6 @@ class Bench:
     # Reset and static inputs
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-        dut.rst_n.value = 0
-        for name in ("jobs_input_valid", "dr_seq_valid", "ang_seq_valid", "ing_seq_read_ready",
-                     "ing_seq_data_valid", "ro_fft_advance"):
-            getattr(dut, name).value = 0
-        for name in ("jobs_input_frame", "jobs_input_index", "jobs_input_size", "jobs_input_schedule",
-                     "jobs_input_half", "jobs_input_slot", "dr_seq_data", "dr_seq_first", "dr_seq_last",
-                     "dr_seq_job", "dr_seq_frame", "dr_seq_index", "ang_seq_data", "ang_seq_first",
-                     "ang_seq_last", "ang_seq_job", "ang_seq_frame", "ang_seq_index", "ing_seq_data",
-                     "ing_seq_data_last"):
-            getattr(dut, name).value = 0
         dut.frames_input_aborted.value = self.aborted
         loops = azimuth = elevation = doppler_schedule = azimuth_schedule = elevation_schedule = 0
         for slot, frame in enumerate(FRAMES):
@@ -132,9 +122,12 @@ class Bench:
         dut.frame_doppler_schedule.value = doppler_schedule
         dut.frame_azimuth_schedule.value = azimuth_schedule
         dut.frame_elevation_schedule.value = elevation_schedule
-        await ClockCycles(dut.clk, 3)
-        dut.rst_n.value = 1
-        await RisingEdge(dut.clk)
+        await start_in_reset(dut, CLOCK_NS, 3, (
+            "jobs_input_valid", "dr_seq_valid", "ang_seq_valid", "ing_seq_read_ready", "ing_seq_data_valid",
+            "ro_fft_advance", "jobs_input_frame", "jobs_input_index", "jobs_input_size", "jobs_input_schedule",
+            "jobs_input_half", "jobs_input_slot", "dr_seq_data", "dr_seq_first", "dr_seq_last", "dr_seq_job",
+            "dr_seq_frame", "dr_seq_index", "ang_seq_data", "ang_seq_first", "ang_seq_last", "ang_seq_job",
+            "ang_seq_frame", "ang_seq_index", "ing_seq_data", "ing_seq_data_last"))
 
     # One cycle: drive, settle, sample
     def drive(self):
