@@ -33,7 +33,8 @@ TB_RTL_fifo_ram_macros = $(MACRO_MODELS)
 TB_RTL_ram_1r1w_macros = $(MACRO_MODELS)
 MACRO_MODELS = $(wildcard $(REPO_ROOT)/syn/models/fakeram7_*.sv)
 
-# Width and depth of the FIFO and RAM builds, also given to their tests
+# Width and depth of the FIFO and RAM builds, also given to their tests. The
+# macro builds take the synthesis branch of the RAM wrapper.
 SIZE_fifo := 16 5
 SIZE_fifo_ram := 65 576
 SIZE_ram_1r1w := 16 64
