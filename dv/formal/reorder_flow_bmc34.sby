@@ -14,4 +14,5 @@ prep -top mrs_reorder_flow_fv
 
 [files]
 rtl
+dv/formal/reorder_harness.svh
 dv/formal/reorder_flow.sv

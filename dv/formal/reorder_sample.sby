@@ -27,4 +27,5 @@ opt -fast
 [files]
 rtl
 dv/formal/reorder_fifo_view.sv
+dv/formal/reorder_harness.svh
 dv/formal/reorder_sample.sv
