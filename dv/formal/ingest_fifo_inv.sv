@@ -61,3 +61,23 @@ module mrs_ingest_fifo_inv #(
   end
 
 endmodule
+
+// Keep the level, flags and pointers of every FIFO in step
+bind mrs_fifo mrs_ingest_fifo_inv #(
+    .Width(Width),
+    .Depth(Depth)
+) u_fifo_inv (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mem           (mem),
+    .write_ptr     (write_ptr),
+    .read_ptr      (read_ptr),
+    .level_q       (level_q),
+    .full_q        (full_q),
+    .empty_q       (empty_q),
+    .entry_valid   (),
+    .entry_youngest(),
+    .entry_top     (),
+    .entry_next    (),
+    .entry_low     ()
+);

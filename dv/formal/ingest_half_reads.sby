@@ -11,7 +11,7 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top mrs_ingest_half_reads_fv rtl/pkg/mrs_pkg.sv rtl/common/mrs_fifo.sv rtl/common/mrs_secded_dec.sv ram.sv rtl/ingest/mrs_ingest_buffer.sv rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_jobs.sv rtl/sequencer/mrs_sequencer_jobs.sv rtl/sequencer/mrs_sequencer_input.sv rtl/checkers/mrs_ingest_half_read_chk.sv fifo_inv.sv harness.sv
+read_slang -D FORMAL --top mrs_ingest_half_reads_fv rtl/pkg/mrs_pkg.sv rtl/common/mrs_fifo.sv rtl/common/mrs_secded_dec.sv ram.sv rtl/ingest/mrs_ingest_buffer.sv rtl/ingest/mrs_ingest_read.sv rtl/ingest/mrs_ingest_jobs.sv rtl/sequencer/mrs_sequencer_jobs.sv rtl/sequencer/mrs_sequencer_input.sv rtl/checkers/mrs_ingest_half_read_chk.sv fifo_inv.sv read_ports.sv harness.sv
 # Free the RAM read data before any optimisation, read_slang ties unassigned
 # variables to x
 setundef -undriven -anyseq
@@ -35,4 +35,5 @@ rtl/sequencer/mrs_sequencer_jobs.sv rtl/sequencer/mrs_sequencer_jobs.sv
 rtl/sequencer/mrs_sequencer_input.sv rtl/sequencer/mrs_sequencer_input.sv
 rtl/checkers/mrs_ingest_half_read_chk.sv rtl/checkers/mrs_ingest_half_read_chk.sv
 fifo_inv.sv dv/formal/ingest_fifo_inv.sv
+read_ports.sv dv/formal/ingest_read_ports.sv
 harness.sv dv/formal/ingest_half_reads.sv

@@ -78,14 +78,9 @@ module mrs_ingest_half_reads_fv (
   logic [NumPipelines-1:0] data_last;
   logic [NumPipelines-1:0] data_ready;
   logic [NumPipelines-1:0] buffer_request;
-  logic [NumPipelines-1:0] buffer_first;
   logic [NumPipelines-1:0] buffer_half;
-  logic [NumPipelines-1:0][2:0] buffer_bank;
-  logic [NumPipelines-1:0][10:0] buffer_row;
-  logic [NumPipelines-1:0][TagWidth-1:0] buffer_tag;
   logic [NumPipelines-1:0] buffer_grant;
   logic [NumPipelines-1:0] buffer_valid;
-  logic [NumPipelines-1:0][1:0][EccWordWidth-1:0] buffer_code;
   logic [NumPipelines-1:0][TagWidth-1:0] buffer_read_tag;
 
   // Follow the group the front end holds in each half
@@ -162,28 +157,27 @@ module mrs_ingest_half_reads_fv (
       .seq_ing_job_ready            (job_ready)
   );
 
-  mrs_ingest_buffer #(
-      .TagWidth(TagWidth)
-  ) u_buffer (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .lanes_buffer_write (write_valid),
-      .lanes_buffer_half  (write_half),
-      .lanes_buffer_second(1'b0),
-      .lanes_buffer_bank  ('0),
-      .lanes_buffer_row   ('0),
-      .lanes_buffer_code  ('0),
-      .host_ing_inject    ('0),
-      .read_buffer_request(buffer_request),
-      .read_buffer_first  (buffer_first),
-      .read_buffer_half   (buffer_half),
-      .read_buffer_bank   (buffer_bank),
-      .read_buffer_row    (buffer_row),
-      .read_buffer_tag    (buffer_tag),
-      .buffer_read_grant  (buffer_grant),
-      .buffer_read_valid  (buffer_valid),
-      .buffer_read_code   (buffer_code),
-      .buffer_read_tag    (buffer_read_tag)
+  mrs_ingest_read_ports_fv u_ports (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write_valid    (write_valid),
+      .write_half     (write_half),
+      .read_log_size  (read_log_size),
+      .read_valid     (read_valid),
+      .read_half      (read_half),
+      .read_slot      (read_slot),
+      .read_ready     (read_ready),
+      .data_valid     (data_valid),
+      .data           (data),
+      .data_last      (data_last),
+      .data_ready     (data_ready),
+      .done           (done),
+      .done_half      (done_half),
+      .buffer_request (buffer_request),
+      .buffer_half    (buffer_half),
+      .buffer_grant   (buffer_grant),
+      .buffer_valid   (buffer_valid),
+      .buffer_read_tag(buffer_read_tag)
   );
 
   mrs_sequencer_jobs u_jobs (
@@ -254,35 +248,6 @@ module mrs_ingest_half_reads_fv (
         .input_frames_issue_frame  (),
         .input_host_busy           ()
     );
-
-    mrs_ingest_read u_read (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .seq_ing_read_valid (read_valid[pipe]),
-        .seq_ing_read_half  (read_half[pipe]),
-        .seq_ing_read_slot  (read_slot[pipe]),
-        .ing_seq_read_ready (read_ready[pipe]),
-        .ing_seq_data_valid (data_valid[pipe]),
-        .ing_seq_data       (data[pipe]),
-        .ing_seq_data_last  (data_last[pipe]),
-        .seq_ing_data_ready (data_ready[pipe]),
-        .jobs_read_log_size (read_log_size),
-        .read_buffer_request(buffer_request[pipe]),
-        .read_buffer_first  (buffer_first[pipe]),
-        .read_buffer_half   (buffer_half[pipe]),
-        .read_buffer_bank   (buffer_bank[pipe]),
-        .read_buffer_row    (buffer_row[pipe]),
-        .read_buffer_tag    (buffer_tag[pipe]),
-        .buffer_read_grant  (buffer_grant[pipe]),
-        .buffer_read_valid  (buffer_valid[pipe]),
-        .buffer_read_code   (buffer_code[pipe]),
-        .buffer_read_tag    (buffer_read_tag[pipe]),
-        .read_jobs_done     (done[pipe]),
-        .read_jobs_done_half(done_half[pipe]),
-        .read_events_single (),
-        .read_events_double (),
-        .read_events_half   ()
-    );
   end
 
   // Helper invariants for the induction. Every range job of a half that is
@@ -313,40 +278,25 @@ module mrs_ingest_half_reads_fv (
 
   // Find the tokens of each port
   logic [NumPipelines-1:0][NumHalves-1:0][TokenWidth-1:0] port_tokens;
-  logic [NumPipelines-1:0] flight_legal;
   logic [NumPipelines-1:0] access_fetching;
-  logic [NumPipelines-1:0] pair_legal;
 
   for (genvar pipe = 0; pipe < NumPipelines; pipe++) begin : g_port_inv
     logic fetch_busy;
     logic fetch_half;
-    logic [3:0] flight;
-    logic [3:0] flight_count;
-    logic [3:0] pair_level;
     logic [PairQueueDepth-1:0] pair_valid;
     logic [PairQueueDepth-1:0] pair_half;
     logic [PairQueueDepth-1:0] pair_last;
 
-    assign fetch_busy = g_pipe[pipe].u_read.fetch_busy_q;
-    assign fetch_half = g_pipe[pipe].u_read.fetch_half_q;
-    assign flight = g_pipe[pipe].u_read.flight_q;
-    assign pair_level = g_pipe[pipe].u_read.u_fifo.level_q;
-    assign pair_valid = g_pipe[pipe].u_read.u_fifo.u_fifo_inv.entry_valid;
-    assign pair_half = g_pipe[pipe].u_read.u_fifo.u_fifo_inv.entry_top;
-    assign pair_last = g_pipe[pipe].u_read.u_fifo.u_fifo_inv.entry_next;
-
-    // Keep the pairs in flight counted and within the prefetch FIFO
-    assign flight_count = 4'(u_buffer.grant_r1[pipe]) + 4'(u_buffer.grant_r2[pipe]) +
-        4'(buffer_valid[pipe]) + 4'(g_pipe[pipe].u_read.decode_valid_s4);
-    assign flight_legal[pipe] = flight == flight_count && flight + pair_level <= 4'(PairQueueDepth);
-
-    // Keep the pair in fetch within its slot
-    assign pair_legal[pipe] = !fetch_busy ||
-        g_pipe[pipe].u_read.fetch_pair_q <= g_pipe[pipe].u_read.fetch_pair_last_q;
+    assign fetch_busy = u_ports.g_port[pipe].u_read.fetch_busy_q;
+    assign fetch_half = u_ports.g_port[pipe].u_read.fetch_half_q;
+    assign pair_valid = u_ports.g_port[pipe].u_read.u_fifo.u_fifo_inv.entry_valid;
+    assign pair_half = u_ports.g_port[pipe].u_read.u_fifo.u_fifo_inv.entry_top;
+    assign pair_last = u_ports.g_port[pipe].u_read.u_fifo.u_fifo_inv.entry_next;
 
     // A pair that is not the last of its slot belongs to the slot in fetch
-    assign access_fetching[pipe] = !u_buffer.grant_r1[pipe] || u_buffer.tag_r1[pipe][TagLast] ||
-        (fetch_busy && fetch_half == u_buffer.half_r1[pipe]);
+    assign access_fetching[pipe] = !u_ports.u_buffer.grant_r1[pipe] ||
+        u_ports.u_buffer.tag_r1[pipe][TagLast] ||
+        (fetch_busy && fetch_half == u_ports.u_buffer.half_r1[pipe]);
 
     // Count the slots of each half that the port holds, and the last pairs
     // of each half in its prefetch FIFO
@@ -361,12 +311,12 @@ module mrs_ingest_half_reads_fv (
       logic last_pushed;
       logic [TokenWidth-1:0] queued;
 
-      assign slot_taken = g_pipe[pipe].u_read.request_accept &&
-          g_pipe[pipe].u_read.seq_ing_read_half == 1'(half);
+      assign slot_taken = u_ports.g_port[pipe].u_read.request_accept &&
+          u_ports.g_port[pipe].u_read.seq_ing_read_half == 1'(half);
       assign slot_done = done[pipe] && done_half[pipe] == 1'(half);
-      assign last_pushed = g_pipe[pipe].u_read.decode_valid_s4 &&
-          g_pipe[pipe].u_read.decode_pair_s4.last &&
-          g_pipe[pipe].u_read.decode_pair_s4.half == 1'(half);
+      assign last_pushed = u_ports.g_port[pipe].u_read.decode_valid_s4 &&
+          u_ports.g_port[pipe].u_read.decode_pair_s4.last &&
+          u_ports.g_port[pipe].u_read.decode_pair_s4.half == 1'(half);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -390,10 +340,10 @@ module mrs_ingest_half_reads_fv (
       assign fifo_lasts_counted[half] = fifo_lasts_q[half] == queued;
       assign slots_counted[half] = slots_q[half] == fifo_lasts_q[half] +
           TokenWidth'(fetch_busy && fetch_half == 1'(half)) +
-          TokenWidth'(u_buffer.grant_r1[pipe] && u_buffer.tag_r1[pipe][TagLast] &&
-                      u_buffer.half_r1[pipe] == 1'(half)) +
-          TokenWidth'(u_buffer.grant_r2[pipe] && u_buffer.tag_r2[pipe][TagLast] &&
-                      u_buffer.half_r2[pipe] == 1'(half)) +
+          TokenWidth'(u_ports.u_buffer.grant_r1[pipe] && u_ports.u_buffer.tag_r1[pipe][TagLast] &&
+                      u_ports.u_buffer.half_r1[pipe] == 1'(half)) +
+          TokenWidth'(u_ports.u_buffer.grant_r2[pipe] && u_ports.u_buffer.tag_r2[pipe][TagLast] &&
+                      u_ports.u_buffer.half_r2[pipe] == 1'(half)) +
           TokenWidth'(buffer_valid[pipe] && buffer_read_tag[pipe][TagLast] &&
                       buffer_read_tag[pipe][TagHalf] == 1'(half)) +
           TokenWidth'(last_pushed);
@@ -497,9 +447,7 @@ module mrs_ingest_half_reads_fv (
       assert (last_youngest);
       assert (last_read);
       assert (!u_halves.record_last_s1 || u_halves.record_read_s1);
-      assert (&flight_legal);
       assert (&access_fetching);
-      assert (&pair_legal);
       assert (bank_legal);
     end
   end
@@ -540,28 +488,8 @@ module mrs_ingest_half_reads_fv (
       .read_request(buffer_request),
       .read_grant  (buffer_grant),
       .read_half   (buffer_half),
-      .access_valid(u_buffer.grant_r1),
-      .access_half (u_buffer.half_r1)
+      .access_valid(u_ports.u_buffer.grant_r1),
+      .access_half (u_ports.u_buffer.half_r1)
   );
 
 endmodule
-
-// Keep the level, flags and pointers of every FIFO in step
-bind mrs_fifo mrs_ingest_fifo_inv #(
-    .Width(Width),
-    .Depth(Depth)
-) u_fifo_inv (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .mem           (mem),
-    .write_ptr     (write_ptr),
-    .read_ptr      (read_ptr),
-    .level_q       (level_q),
-    .full_q        (full_q),
-    .empty_q       (empty_q),
-    .entry_valid   (),
-    .entry_youngest(),
-    .entry_top     (),
-    .entry_next    (),
-    .entry_low     ()
-);

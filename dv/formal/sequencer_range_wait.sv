@@ -53,12 +53,8 @@ module mrs_sequencer_range_wait_fv (
   logic data_ready;
   logic [NumPorts-1:0] buffer_request;
   logic [NumPorts-1:0] buffer_half;
-  logic [NumPorts-1:0][2:0] buffer_bank;
-  logic [NumPorts-1:0][10:0] buffer_row;
-  logic [NumPorts-1:0][TagWidth-1:0] buffer_tag;
   logic [NumPorts-1:0] buffer_grant;
   logic [NumPorts-1:0] buffer_valid;
-  logic [NumPorts-1:0][1:0][EccWordWidth-1:0] buffer_code;
   logic [NumPorts-1:0][TagWidth-1:0] buffer_read_tag;
 
   // Keep the chirp size of both halves within the small largest transform
@@ -163,91 +159,43 @@ module mrs_sequencer_range_wait_fv (
   // Give the engine port 0 of the chirp buffer and port 1 free requests, each
   // of a real read port. The arbitration treats both ports alike apart from
   // the reset value of its priority, and both values are reachable.
-  logic [NumPorts-1:0] port_read_valid;
-  logic [NumPorts-1:0] port_read_half;
-  logic [NumPorts-1:0][ChirpSlotWidth-1:0] port_read_slot;
   logic [NumPorts-1:0] port_read_ready;
   logic [NumPorts-1:0] port_data_valid;
   sample_t [NumPorts-1:0] port_data;
   logic [NumPorts-1:0] port_data_last;
-  logic [NumPorts-1:0] port_data_ready;
-  logic [NumPorts-1:0] buffer_first;
 
   assign read_ready = port_read_ready[0];
   assign data_valid = port_data_valid[0];
   assign data = port_data[0];
   assign data_last = port_data_last[0];
 
-  for (genvar port = 0; port < NumPorts; port++) begin : g_port
-    logic own;
-
-    assign own = port == 0;
-    assign port_read_valid[port] = own ? read_valid : other_read_valid;
-    assign port_read_half[port] = own ? read_half : other_read_half;
-    assign port_read_slot[port] = own ? read_slot : other_read_slot;
-    assign port_data_ready[port] = own ? data_ready : other_data_ready;
-
-    mrs_ingest_read u_read (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .seq_ing_read_valid (port_read_valid[port]),
-        .seq_ing_read_half  (port_read_half[port]),
-        .seq_ing_read_slot  (port_read_slot[port]),
-        .ing_seq_read_ready (port_read_ready[port]),
-        .ing_seq_data_valid (port_data_valid[port]),
-        .ing_seq_data       (port_data[port]),
-        .ing_seq_data_last  (port_data_last[port]),
-        .seq_ing_data_ready (port_data_ready[port]),
-        .jobs_read_log_size (jobs_read_log_size),
-        .read_buffer_request(buffer_request[port]),
-        .read_buffer_first  (buffer_first[port]),
-        .read_buffer_half   (buffer_half[port]),
-        .read_buffer_bank   (buffer_bank[port]),
-        .read_buffer_row    (buffer_row[port]),
-        .read_buffer_tag    (buffer_tag[port]),
-        .buffer_read_grant  (buffer_grant[port]),
-        .buffer_read_valid  (buffer_valid[port]),
-        .buffer_read_code   (buffer_code[port]),
-        .buffer_read_tag    (buffer_read_tag[port]),
-        .read_jobs_done     (),
-        .read_jobs_done_half(),
-        .read_events_single (),
-        .read_events_double (),
-        .read_events_half   ()
-    );
-  end
-
-  // Share the banks between both ports, with no chirp being written
-  mrs_ingest_buffer #(
-      .TagWidth(TagWidth)
-  ) u_buffer (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .lanes_buffer_write (1'b0),
-      .lanes_buffer_half  (1'b0),
-      .lanes_buffer_second(1'b0),
-      .lanes_buffer_bank  ('0),
-      .lanes_buffer_row   ('0),
-      .lanes_buffer_code  ('0),
-      .host_ing_inject    ('0),
-      .read_buffer_request(buffer_request),
-      .read_buffer_first  (buffer_first),
-      .read_buffer_half   (buffer_half),
-      .read_buffer_bank   (buffer_bank),
-      .read_buffer_row    (buffer_row),
-      .read_buffer_tag    (buffer_tag),
-      .buffer_read_grant  (buffer_grant),
-      .buffer_read_valid  (buffer_valid),
-      .buffer_read_code   (buffer_code),
-      .buffer_read_tag    (buffer_read_tag)
+  mrs_ingest_read_ports_fv u_ports (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write_valid    (1'b0),
+      .write_half     (1'b0),
+      .read_log_size  (jobs_read_log_size),
+      .read_valid     ({other_read_valid, read_valid}),
+      .read_half      ({other_read_half, read_half}),
+      .read_slot      ({other_read_slot, read_slot}),
+      .read_ready     (port_read_ready),
+      .data_valid     (port_data_valid),
+      .data           (port_data),
+      .data_last      (port_data_last),
+      .data_ready     ({other_data_ready, data_ready}),
+      .done           (),
+      .done_half      (),
+      .buffer_request (buffer_request),
+      .buffer_half    (buffer_half),
+      .buffer_grant   (buffer_grant),
+      .buffer_valid   (buffer_valid),
+      .buffer_read_tag(buffer_read_tag)
   );
 
-  // Helper invariants for the induction, on both read ports and the banks
+  // Helper invariant for the induction on the banks
   localparam int unsigned PairQueueDepth = 8;
 
   logic [NumPorts-1:0] refused_q;
-  logic [NumPorts-1:0] flight_legal;
-  logic [NumPorts-1:0] pair_legal;
   logic bank_legal;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -260,22 +208,9 @@ module mrs_sequencer_range_wait_fv (
 
   assign bank_legal = (refused_q & buffer_request & ~buffer_grant) == '0;
 
-  for (genvar port = 0; port < NumPorts; port++) begin : g_port_inv
-    logic [3:0] flight_count;
-
-    assign flight_count = 4'(u_buffer.grant_r1[port]) + 4'(u_buffer.grant_r2[port]) +
-        4'(buffer_valid[port]) + 4'(g_port[port].u_read.decode_valid_s4);
-    assign flight_legal[port] = g_port[port].u_read.flight_q == flight_count &&
-        g_port[port].u_read.flight_q + g_port[port].u_read.u_fifo.level_q <= 4'(PairQueueDepth);
-    assign pair_legal[port] = !g_port[port].u_read.fetch_busy_q ||
-        g_port[port].u_read.fetch_pair_q <= g_port[port].u_read.fetch_pair_last_q;
-  end
-
   always_comb begin
     if (rst_n) begin
       assert (bank_legal);
-      assert (&flight_legal);
-      assert (&pair_legal);
     end
   end
 
@@ -312,14 +247,14 @@ module mrs_sequencer_range_wait_fv (
   logic blocked;
   logic [NumPorts-1:0] fifo_pop;
 
-  assign fetch_busy = g_port[0].u_read.fetch_busy_q;
-  assign fetch_pair = g_port[0].u_read.fetch_pair_q;
-  assign phase = g_port[0].u_read.phase_q;
-  assign level = g_port[0].u_read.u_fifo.level_q;
-  assign read_ptr = g_port[0].u_read.u_fifo.read_ptr;
-  assign fifo_valid = g_port[0].u_read.u_fifo.u_fifo_inv.entry_valid;
-  assign fifo_last = g_port[0].u_read.u_fifo.u_fifo_inv.entry_next;
-  assign fifo_pop[0] = g_port[0].u_read.fifo_pop;
+  assign fetch_busy = u_ports.g_port[0].u_read.fetch_busy_q;
+  assign fetch_pair = u_ports.g_port[0].u_read.fetch_pair_q;
+  assign phase = u_ports.g_port[0].u_read.phase_q;
+  assign level = u_ports.g_port[0].u_read.u_fifo.level_q;
+  assign read_ptr = u_ports.g_port[0].u_read.u_fifo.read_ptr;
+  assign fifo_valid = u_ports.g_port[0].u_read.u_fifo.u_fifo_inv.entry_valid;
+  assign fifo_last = u_ports.g_port[0].u_read.u_fifo.u_fifo_inv.entry_next;
+  assign fifo_pop[0] = u_ports.g_port[0].u_read.fifo_pop;
 
   // Keep the size of every slot in the port and count the pairs taken from
   // the oldest
@@ -332,9 +267,9 @@ module mrs_sequencer_range_wait_fv (
   logic [PoppedWidth-1:0] second_pairs;
   logic [PoppedWidth-1:0] fetch_pairs;
 
-  assign slot_done   = fifo_pop[0] && g_port[0].u_read.fifo_head.last;
-  assign slot_taken  = g_port[0].u_read.request_accept;
-  assign taken_pairs = PoppedWidth'(1) << (g_port[0].u_read.request_log_size - 1'b1);
+  assign slot_done   = fifo_pop[0] && u_ports.g_port[0].u_read.fifo_head.last;
+  assign slot_taken  = u_ports.g_port[0].u_read.request_accept;
+  assign taken_pairs = PoppedWidth'(1) << (u_ports.g_port[0].u_read.request_log_size - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,16 +298,19 @@ module mrs_sequencer_range_wait_fv (
 
   // List the pairs between grant and FIFO, oldest first
   assign stage_valid = {
-    u_buffer.grant_r1[0], u_buffer.grant_r2[0], buffer_valid[0], g_port[0].u_read.decode_valid_s4
+    u_ports.u_buffer.grant_r1[0],
+    u_ports.u_buffer.grant_r2[0],
+    buffer_valid[0],
+    u_ports.g_port[0].u_read.decode_valid_s4
   };
   assign stage_last = {
-    u_buffer.tag_r1[0][0],
-    u_buffer.tag_r2[0][0],
+    u_ports.u_buffer.tag_r1[0][0],
+    u_ports.u_buffer.tag_r2[0][0],
     buffer_read_tag[0][0],
-    g_port[0].u_read.decode_pair_s4.last
+    u_ports.g_port[0].u_read.decode_pair_s4.last
   };
   assign ungranted = fetch_busy ?
-      PositionWidth'(g_port[0].u_read.fetch_pair_last_q - fetch_pair) + 1'b1 : '0;
+      PositionWidth'(u_ports.g_port[0].u_read.fetch_pair_last_q - fetch_pair) + 1'b1 : '0;
 
   always_comb begin
     logic [PositionWidth-1:0] index;
@@ -448,7 +386,7 @@ module mrs_sequencer_range_wait_fv (
   assign consuming = active_range && !u_input.active_first_q;
   assign fetch_aligned = present + ungranted == (slots_q == '0 ? '0 :
       PositionWidth'(head_pairs) + PositionWidth'(second_pairs)) &&
-      (!fetch_busy || (slots_q != '0 && g_port[0].u_read.fetch_pair_last_q ==
+      (!fetch_busy || (slots_q != '0 && u_ports.g_port[0].u_read.fetch_pair_last_q ==
                        11'(fetch_pairs) - 1'b1)) &&
       (slots_q != 2'd2 || !fetch_busy || present >= PositionWidth'(head_pairs)) &&
       (slots_q == '0 ? popped_q == '0 : popped_q < slot_pairs_q[0]);
@@ -472,7 +410,7 @@ module mrs_sequencer_range_wait_fv (
   logic [ArrivalWidth-1:0] second_start;
   logic head_ready;
 
-  assign blocked = fetch_busy && g_port[0].u_read.flight_q + level >= 4'(PairQueueDepth);
+  assign blocked = fetch_busy && u_ports.g_port[0].u_read.flight_q + level >= 4'(PairQueueDepth);
   assign second_first = PositionWidth'(head_pairs);
 
   always_comb begin
@@ -611,24 +549,4 @@ bind mrs_sequencer_input mrs_sequencer_range_chk #(
     .active_valid  (active_valid_q),
     .active_first  (active_first_q),
     .data_take     (data_take)
-);
-
-// Keep the level, flags and pointers of every FIFO in step
-bind mrs_fifo mrs_ingest_fifo_inv #(
-    .Width(Width),
-    .Depth(Depth)
-) u_fifo_inv (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .mem           (mem),
-    .write_ptr     (write_ptr),
-    .read_ptr      (read_ptr),
-    .level_q       (level_q),
-    .full_q        (full_q),
-    .empty_q       (empty_q),
-    .entry_valid   (),
-    .entry_youngest(),
-    .entry_top     (),
-    .entry_next    (),
-    .entry_low     ()
 );
