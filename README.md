@@ -321,18 +321,25 @@ Weaknesses:
 - Profile writes take one wait state each.
 - Some logic is still repeated where a shared module could serve: the element
   counters of the cube writer's tiles and beats, and the first-found loops over
-  frame slots in the sequencer. In the testbenches, the Makefiles of the unit
-  testbenches repeat the same lines, the read-burst checks of the two
-  top-level abort tests are still written twice, and the FFT and reorder flow
-  checkers each hold their own sample-picking LFSR, as the proof harnesses
-  repeat parts of their set-up. The tests added in this release repeat
-  some set-up too: the abort-at-offer case repeats part of the mid-Doppler
-  abort case, the two reduced FFT groups share their driver code, and the
-  ingest read and range-wait harnesses share their front-end rules. The
-  tests of this release add more: `reorder_sample` repeats about 50 lines of
-  the `reorder_flow` harness set-up, `test_cfar_refusals` repeats the refusal
-  loop of `test_frame_rank`, the sequencer testbench's abort cases repeat
-  their frame set-up, and the slot rule is modelled twice (above).
+  frame slots in the sequencer. The unit testbenches take their build rules
+  from `dv/tb/unit.mk` and their package reader and reset sequences from
+  `dv/tb/unit_bench.py`, but the FFT and top-level testbench Makefiles still
+  hold their own copies of those build rules, and the FFT testbench its own
+  package reader. The Doppler reader and host port testbenches keep their own
+  reset sequences, because they start the clock and release the reset at
+  other edges. The reorder proofs share their set-up in
+  `dv/formal/reorder_harness.svh`, and the ingest read and range-wait proofs
+  share their read ports, chirp-buffer banks and read-port helper invariants
+  in `dv/formal/ingest_read_ports.sv`, but every ingest and sequencer harness
+  still holds its own one-cycle reset, and the two that run the pipeline
+  input engine each connect their own instance of it. In the top-level
+  testbench the read-burst checks of the two abort tests are still written
+  twice, the abort-at-offer case repeats part of the mid-Doppler abort case
+  and `test_cfar_refusals` repeats the refusal loop of `test_frame_rank`. The
+  FFT and reorder flow checkers each hold their own sample-picking LFSR, the
+  two reduced FFT groups repeat their driver code, the sequencer testbench's
+  abort cases repeat their frame set-up, and the slot rule is modelled twice
+  (above).
 - Two mutants of the sequencer's choice between two free pipelines survive and
   are waived, because that choice is free in the specification.
 - The case of a range job becoming ready on the cycle after an angle
