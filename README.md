@@ -340,6 +340,10 @@ Weaknesses:
   two reduced FFT groups repeat their driver code, the sequencer testbench's
   abort cases repeat their frame set-up, and the slot rule is modelled twice
   (above).
+- The unit testbench Makefiles add their Verilator arguments to
+  `COMPILE_ARGS` and `EXTRA_ARGS`. Further arguments must be given in the
+  environment (`COMPILE_ARGS=... make -C dv/tb/host`), because on the make
+  command line they replace the coverage and build-size arguments.
 - Two mutants of the sequencer's choice between two free pipelines survive and
   are waived, because that choice is free in the specification.
 - The case of a range job becoming ready on the cycle after an angle
