@@ -83,7 +83,6 @@ module mrs_fft
   logic filled;
   fft_cplx_t out_data_q;
   fft_tag_t out_tag_q;
-  logic out_valid_q;
   xform_desc_t out_desc_q;
 
   logic desc_push;
@@ -370,26 +369,25 @@ module mrs_fft
     if (ro_fft_advance) begin
       out_data_q.re <= final_re;
       out_data_q.im <= final_im;
-      out_tag_q <= final_tag;
     end
     if (desc_pop) begin
       out_desc_q <= desc_out;
     end
   end
 
+  // Reset the output tag and send zeros until the pipeline has filled. The
+  // tags ahead of the first input come from delay lines that are not reset.
+  // Do not clear the tag of every invalid sample instead, because the flow
+  // checker follows invalid slots entered after reset to the port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
+      out_tag_q <= '0;
     end else if (ro_fft_advance) begin
-      out_valid_q <= final_valid;
+      out_tag_q <= filled ? final_tag : '0;
     end
   end
 
-  always_comb begin
-    fft_ro_tag = out_tag_q;
-    fft_ro_tag.valid = out_valid_q;
-  end
-
+  assign fft_ro_tag  = out_tag_q;
   assign fft_ro_data = out_data_q;
   assign fft_ro_desc = out_desc_q;
 
