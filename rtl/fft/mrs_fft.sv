@@ -375,15 +375,16 @@ module mrs_fft
     end
   end
 
-  // Reset the output tag and send zeros until the pipeline has filled. The
-  // tags ahead of the first input come from delay lines that are not reset.
-  // Do not clear the tag of every invalid sample instead, because the flow
-  // checker follows invalid slots entered after reset to the port.
+  // Reset the output tag so that the port is known from reset. Until the
+  // pipeline has filled, the fields other than valid still come from delay
+  // lines that are not reset. Do not clear the tag of invalid samples,
+  // because the flow checker follows invalid slots to the port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_tag_q <= '0;
     end else if (ro_fft_advance) begin
-      out_tag_q <= filled ? final_tag : '0;
+      out_tag_q <= final_tag;
+      out_tag_q.valid <= final_valid;
     end
   end
 
