@@ -303,7 +303,9 @@ cycles, from the sample marked first to the sample marked last, with the same
 size and schedule on every sample. Between transforms the input may carry any
 number of invalid samples. A new transform of any size and schedule may start
 in the advancing cycle after the last sample of the previous one. Tags of
-invalid samples are ignored.
+invalid samples are ignored. The output tag register is reset to zero, but the
+delay lines behind it are not, so after reset the fields of ``fft_ro_tag``
+other than ``valid`` are undefined until the pipeline has filled once.
 
 The latency is ``mrs_pkg::FftLatency`` advancing cycles from an input sample to
 the output sample at the same stream position, for every size. After reset the
