@@ -82,6 +82,11 @@ module mrs_ingest_front #(
   // Descriptor taken this many cycles after the frame-start pulse leaves
   localparam logic [2:0] LatchDelay = 3'd5;
 
+  // Cycles from the frame-start pulse to the first cycle the sequencer's
+  // answer to it is seen here, and the ages of the frame-starts followed
+  localparam int unsigned AnswerAge = 3;
+  localparam int unsigned NumAges = AnswerAge + 1;
+
   // Drop causes, bit positions of DROP_CAUSE
   localparam int unsigned CauseNoBuffer = 0;
   localparam int unsigned CauseShort = 1;
@@ -112,6 +117,16 @@ module mrs_ingest_front #(
   frame_desc_t desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LaneCountWidth-1:0] desc_lane_count;
+
+  // Frames cut before their descriptor was latched
+  logic [NumAges-1:0] start_age_q;
+  logic [NumAges-1:0] early_cut_q;
+  logic [AnswerAge-1:0] youngest;
+  logic [AnswerAge-1:0] cut_mark;
+  logic answer_seen;
+  logic early_cut;
+  logic [ChirpPositionWidth-1:0] early_total_q;
+  logic [ChirpPositionWidth-1:0] early_missing;
 
   // Positions and groups
   logic [ChirpPositionWidth-1:0] position_q;
@@ -192,7 +207,8 @@ module mrs_ingest_front #(
   assign chirp_ending = chirp_short || sample_last;
   assign frame_end = frame_cut || (chirp_ending && chirp_final_q);
   assign group_close = frame_end || (chirp_ending && chirp_group_last_q);
-  assign missing = (frame_ready_q && frame_valid_q) ? total_q - position_q : '0;
+  assign missing = frame_ready_q ? (frame_valid_q ? total_q - position_q : '0) :
+      (answer_seen ? early_total_q : '0);
 
   // Start a new group after a close in the same cycle
   assign group_position_take = group_close ? '0 : group_position_q;
@@ -230,10 +246,51 @@ module mrs_ingest_front #(
     end
   end
 
+  // Follow the frame-starts until the sequencer's answer is seen
+  always_comb begin
+    for (int unsigned age = 0; age < AnswerAge; age++) begin
+      youngest[age] = start_age_q[age];
+      for (int unsigned younger = 0; younger < age; younger++) begin
+        if (start_age_q[younger]) begin
+          youngest[age] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign answer_seen = (start_age_q[AnswerAge-1:0] == '0);
+  assign early_cut = frame_cut && !frame_ready_q;
+  assign cut_mark = (early_cut && !answer_seen) ? youngest : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_age_q <= '0;
+      early_cut_q <= '0;
+    end else begin
+      start_age_q <= {start_age_q[NumAges-2:0], fe_frame_start_s1};
+      early_cut_q <= {early_cut_q[NumAges-2:0] | cut_mark, 1'b0};
+    end
+  end
+
+  // Take T x L of the new frame from the answer, 0 when it has no slot. No
+  // chirp is taken before the latch, so a frame cut by then misses them all.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_total_q <= '0;
+    end else if (start_age_q[AnswerAge-1]) begin
+      early_total_q <= seq_ing_frame_valid ?
+          ChirpPositionWidth'(desc.tx_slots) << desc.log_loops : '0;
+    end
+  end
+
+  // Report the positions of a frame cut before the answer once it is seen.
+  // No other frame can end with missing positions in that cycle.
+  assign early_missing = early_cut_q[NumAges-1] ? early_total_q : '0;
+
   // Report missing positions with the outcome of the chirp that ended
   always_comb begin
     event_cause = (chirp_ending && !chirp_stored) ? ending_cause : '0;
-    if (frame_end && missing != '0) begin
+    if ((frame_end && missing != '0) || early_missing != '0) begin
       event_cause[CauseMissing] = 1'b1;
     end
   end
@@ -463,7 +520,7 @@ module mrs_ingest_front #(
       front_event_stored <= chirp_stored;
       front_event_dropped <= chirp_ending && !chirp_stored;
       front_event_cause <= event_cause;
-      front_event_missing <= frame_end ? missing : '0;
+      front_event_missing <= early_cut_q[NumAges-1] ? early_missing : (frame_end ? missing : '0);
       front_event_extra_sample <= fe_valid_s1 && !sample_chirp;
       front_event_extra_chirp <= fe_chirp_start_s1 && !chirp_take;
     end

@@ -146,12 +146,15 @@ module mrs_sequencer_frames
   // Frame in range processing
   logic range_open_q;
   logic [FrameIdWidth-1:0] range_slot_q;
+  logic end_held_q;
+  logic frame_end;
 
   // Frame-start, stage 1
   logic start_s1;
   frame_desc_t profile_s1;
   logic commit_pending_s1;
   logic commit_valid_s1;
+  logic commit_answered;
 
   logic [NumFrameSlots-1:0] live;
   logic [NumFrameSlots-1:0] drained;
@@ -183,7 +186,12 @@ module mrs_sequencer_frames
   logic range_active;
   logic post_active;
 
-  // Capture the host set in the cycle of the frame-start
+  // Capture the host set in the cycle of the frame-start. A commit taken or
+  // refused in this cycle or the last one still reads as pending at the host,
+  // so a frame-start right behind it must not answer it a second time.
+  assign commit_answered = (take_frame && commit_pending_s1) || seq_host_commit_taken ||
+      seq_host_commit_refused;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_s1 <= 1'b0;
@@ -192,7 +200,7 @@ module mrs_sequencer_frames
     end else begin
       start_s1 <= ing_seq_frame_start;
       if (ing_seq_frame_start) begin
-        commit_pending_s1 <= host_seq_commit_pending;
+        commit_pending_s1 <= host_seq_commit_pending && !commit_answered;
         commit_valid_s1   <= host_seq_profile_valid;
       end
     end
@@ -379,6 +387,19 @@ module mrs_sequencer_frames
     end
   end
 
+  // Hold a frame end that meets the decision of its frame-start. The ingest
+  // cuts a frame one cycle after its frame-start at the earliest, so such an
+  // end belongs to the frame decided now and acts on its slot a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_held_q <= 1'b0;
+    end else begin
+      end_held_q <= ing_seq_frame_end && start_s1;
+    end
+  end
+
+  assign frame_end = (ing_seq_frame_end && !start_s1) || end_held_q;
+
   // Track the frame in range processing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,7 +408,7 @@ module mrs_sequencer_frames
     end else if (start_s1) begin
       range_open_q <= take_frame;
       range_slot_q <= take_slot;
-    end else if (ing_seq_frame_end) begin
+    end else if (frame_end) begin
       range_open_q <= 1'b0;
     end
   end
@@ -400,7 +421,7 @@ module mrs_sequencer_frames
       aborted_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
-        if (ing_seq_frame_end && range_open_q && range_slot_q == FrameIdWidth'(slot)) begin
+        if (frame_end && range_open_q && range_slot_q == FrameIdWidth'(slot)) begin
           end_seen_q[slot] <= 1'b1;
         end
         if (post_abort[slot]) begin
