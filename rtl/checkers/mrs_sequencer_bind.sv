@@ -24,6 +24,8 @@ bind mrs_sequencer mrs_sequencer_chk #(
     .route_seq_tag           ({route1_seq_tag, route0_seq_tag}),
     .frame_start_s1          (u_frames.start_s1),
     .frame_taken_s1          (u_frames.take_frame),
+    .frame_end               (ing_seq_frame_end),
+    .commit_answer           (seq_host_commit_taken || seq_host_commit_refused),
     .frame_take_slot         (u_frames.take_slot),
     .numbers                 (u_frames.number_q),
     .abort_post              (host_seq_abort_post),

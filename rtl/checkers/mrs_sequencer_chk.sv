@@ -30,6 +30,8 @@ module mrs_sequencer_chk
     input xform_tag_t   [              1:0]                       route_seq_tag,
     input logic                                                   frame_start_s1,
     input logic                                                   frame_taken_s1,
+    input logic                                                   frame_end,
+    input logic                                                   commit_answer,
     input logic         [ FrameIdWidth-1:0]                       frame_take_slot,
     input logic         [NumFrameSlots-1:0][              31:0]   numbers,
     input logic                                                   abort_post,
@@ -313,6 +315,88 @@ module mrs_sequencer_chk
       frame_start_s1 && frame_taken_s1 |=> phase[seq_ing_frame_slot] == FrameRange &&
       !aborted[seq_ing_frame_slot])
   else $error("mrs_sequencer_chk: taken frame not in range processing");
+
+  // Give every frame end to its frame. An end in the cycle of a frame-start
+  // decision belongs to the frame decided then, because the ingest cuts a
+  // frame one cycle after its frame-start at the earliest.
+  localparam int unsigned EndBound = 8;
+  localparam int unsigned EndWaitWidth = $clog2(EndBound + 2);
+
+  logic end_owner_q;
+  logic [FrameIdWidth-1:0] end_slot_q;
+  logic end_owned;
+  logic [FrameIdWidth-1:0] end_slot;
+  logic [NumFrameSlots-1:0] end_due_q;
+  logic [NumFrameSlots-1:0][EndWaitWidth-1:0] end_wait_q;
+
+  assign end_owned = frame_start_s1 ? frame_taken_s1 : end_owner_q;
+  assign end_slot  = frame_start_s1 ? frame_take_slot : end_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_owner_q <= 1'b0;
+      end_slot_q  <= '0;
+    end else if (frame_start_s1) begin
+      end_owner_q <= frame_taken_s1 && !frame_end;
+      end_slot_q  <= frame_take_slot;
+    end else if (frame_end) begin
+      end_owner_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_due_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
+        if (frame_taken_s1 && frame_take_slot == FrameIdWidth'(slot)) begin
+          end_due_q[slot] <= 1'b0;
+        end
+        if (frame_end && end_owned && end_slot == FrameIdWidth'(slot)) begin
+          end_due_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Check that a frame whose end came leaves range processing once its range
+  // work has drained
+  for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_end
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        end_wait_q[slot] <= '0;
+      end else if (end_due_q[slot] && phase[slot] == FrameRange && outstanding[slot] == '0 &&
+                   !pending[slot]) begin
+        if (end_wait_q[slot] <= EndWaitWidth'(EndBound)) begin
+          end_wait_q[slot] <= end_wait_q[slot] + 1'b1;
+        end
+      end else begin
+        end_wait_q[slot] <= '0;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        end_wait_q[slot] <= EndWaitWidth'(EndBound))
+    else $error("mrs_sequencer_chk: slot %0d kept range processing %0d cycles after its end", slot, EndBound);
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+        end_seen[slot] |-> end_due_q[slot] || phase[slot] == FrameIdle)
+    else $error("mrs_sequencer_chk: slot %0d saw an end that was not its own", slot);
+  end
+
+  // Cover an end in the cycle of its frame-start decision and in the cycle after
+  c_end_at_decision :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      frame_end && frame_start_s1 && frame_taken_s1);
+  c_end_after_decision :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      frame_end && $past(frame_start_s1 && frame_taken_s1));
+
+  // Check that a commit is answered once. A frame-start right behind the one
+  // that answered it still finds it pending at the host.
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      commit_answer |=> !commit_answer ##1 !commit_answer)
+  else $error("mrs_sequencer_chk: commit answered twice within three cycles");
 
   // Check that one frame at most is in its Doppler or detection pass
   logic [NumFrameSlots-1:0] in_post;
