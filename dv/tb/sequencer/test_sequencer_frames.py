@@ -727,3 +727,76 @@ async def test_random_frames(dut):
                       f"{len(command_aborted)} aborted by the command")
     finish(dut, errors, "random frames")
     partners.log("random frames: passed")
+
+
+@cocotb.test()
+async def test_end_near_start(dut):
+    """Frame ends 1 to 4 cycles after a frame-start, and frame-starts back to back, each cut by the next."""
+    partners = Partners(dut)
+    await partners.start()
+    errors = []
+    commits = []
+
+    async def count_commits():
+        while True:
+            await ReadOnly()
+            if int(dut.commit_taken.value):
+                commits.append(partners.cycle)
+            await RisingEdge(dut.clk)
+
+    async def starts_and_ends(starts, ends, label):
+        """Pulse frame_start and frame_end in the cycles given from now, then expect one frame_done a frame."""
+        done_before = partners.done_count
+        commits_before = len(commits)
+        for cycle in range(max(starts + ends) + 1):
+            dut.frame_start.value = int(cycle in starts)
+            dut.frame_end.value = int(cycle in ends)
+            await RisingEdge(dut.clk)
+        dut.frame_start.value = 0
+        dut.frame_end.value = 0
+        try:
+            await partners.wait_for(lambda: partners.done_count == done_before + len(starts), 40,
+                                    f"{label}: frame_done events")
+        except AssertionError as error:
+            errors.append(str(error))
+        await ClockCycles(dut.clk, 10)
+        await ReadOnly()
+        done = partners.done_count - done_before
+        taken = len(commits) - commits_before
+        active = int(dut.range_active.value)
+        live = int(dut.frames_live.value)
+        partners.log(f"{label}: {done} frame_done events, {taken} commits taken, RANGE_ACTIVE {active}, "
+                     f"FRAMES_LIVE {live}")
+        if done != len(starts):
+            errors.append(f"{label}: {done} frame_done events, expected {len(starts)}")
+        if taken != 1:
+            errors.append(f"{label}: commit taken {taken} times, expected once")
+        if active or live:
+            errors.append(f"{label}: RANGE_ACTIVE {active} and FRAMES_LIVE {live} after every frame ended")
+        await RisingEdge(dut.clk)
+
+    async def body():
+        cocotb.start_soon(count_commits())
+        dut.profile_post_enable.value = 0
+        dut.commit_pending.value = 1
+
+        # The cycle after a frame-start pulse is the cycle of its decision
+        for delay in range(1, 5):
+            await starts_and_ends([0], [delay], f"end {delay} cycles after the frame-start")
+        await starts_and_ends([0, 1], [1, 5], "two frame-starts back to back")
+        await starts_and_ends([0, 1], [1, 2], "two frame-starts back to back, each ended at its decision")
+        await starts_and_ends([0, 1, 2], [1, 2, 3], "three frame-starts back to back")
+        await starts_and_ends([0, 2], [2, 3], "two frame-starts two cycles apart")
+        dut.commit_pending.value = 0
+
+        # Check that an ordinary frame with post-processing follows
+        slot = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        await partners.wait_for(lambda: len(partners.headers) == 1, 5000, "header of the last frame")
+        return slot
+
+    slot = await with_timeout(body(), WATCHDOG_CYCLES * CLOCK_NS, "ns")
+    frame, header = partners.headers[0]
+    if frame != slot or header["aborted"] or header["count"] != DETECTIONS:
+        errors.append(f"last frame: header {header} on slot {frame}, expected slot {slot} with {DETECTIONS} records")
+    finish(dut, errors, "end near start")
+    partners.log("end near start: passed")
