@@ -266,6 +266,25 @@ and were not part of a separate review of those additions.
      - ``make test``: ``test_drop_causes``, ``test_blanking`` (short, spacing
        and TX-slot drops with bursts), ``test_short_chirp_counts`` in the
        ingest unit testbench
+   * - ``END_FRAME`` acting in the cycle after a frame-start, or a second
+       frame-start one cycle after the first, reached the sequencer in the
+       cycle of the slot decision. The decision won, the frame end was lost
+       and the slot stayed in range processing until reset. An end that
+       acted up to five cycles after the frame-start came before the ingest
+       had latched the descriptor, so ``CHIRPS_DROPPED`` counted no MISSING
+       chirps while the header reported T x L. Frame-starts up to two cycles
+       apart answered one pending commit twice, and a refused set counted
+       two configuration errors. Found by sweeping ``END_FRAME`` around a
+       frame-start at the ports.
+     - high
+     - The sequencer holds an end that meets the slot decision for one cycle
+       and gives it to the frame just decided. The ingest reads the answer to
+       every frame-start three cycles after it, and a frame cut before then
+       reports its T x L missing chirps in the next cycle. A commit answered
+       in the two cycles before is not offered again.
+     - ``make test``: ``test_end_frame`` (``END_FRAME`` from 2 cycles before
+       to 8 after a frame-start, frame-start pairs 1 to 6 cycles apart) and
+       ``test_end_near_start`` in the sequencer testbench
 
 Review of the overload rule
 ---------------------------

@@ -542,6 +542,21 @@ Test plan
        tiles stay unwritten and the valid counts in ``EXTRA_SAMPLES``
      - ``test_overload_edge``
      - passing
+   * - ``END_FRAME`` written with its access cycle from 2 cycles before to
+       8 cycles after a frame-start, on a range-only frame without chirps and
+       on a frame with chirps and post-processing. Every frame is done with
+       ``STATUS`` at 0. When the command acts after the frame-start, T x L
+       MISSING chirps count in ``CHIRPS_DROPPED`` and in the header's drop
+       count, and when it acts in the frame-start cycle or before, the frame
+       runs as usual. A second ``END_FRAME`` on the closed frame counts
+       nothing. Counters, cubes and lists match the model, and so does the
+       next frame. Two frame-starts 1 to 6 cycles apart with a refused set
+       pending end the first frame with every position missing and count one
+       refusal. In the sequencer alone, frame ends 1 to 4 cycles after their
+       frame-start and frame-starts back to back, each cut by the next, give
+       one FRAME_DONE per frame and take the commit once
+     - ``test_end_frame``, ``test_end_near_start`` (sequencer testbench)
+     - passing
    * - Frame-start in the cycle of the B handshake that ends a frame's
        phase and one cycle later. At the header response of the frame in
        post-processing the waiting frame is aborted, and one cycle later
