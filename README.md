@@ -308,6 +308,12 @@ Weaknesses:
 - Below the minimum range period a frame-start can find two frames in range
   processing and the third slot in post-processing, and the new frame is
   refused with all its chirps. At 2,400 cycles 2 of 10 frames were refused.
+- The ingest counts the missing positions of a frame cut in its first cycles
+  from the sequencer's answer, which it reads a fixed three cycles after the
+  frame-start, the same kind of fixed alignment as its descriptor latch. No
+  assertion checks that alignment; `test_end_frame` would catch a change.
+  The ingest's `ing_seq_missing` output still reads 0 for such a frame. The
+  sequencer does not use it, because the header counts from stored chirps.
 - The frame-start decision is a long combinational chain (the Doppler start
   feeds the choice of the waiting frame, which feeds the load enables of the
   descriptor slots). The sequencer with this change reached detailed routing
