@@ -337,6 +337,64 @@ Test plan
    * - W1C write and counter clear meeting an event
      - ``test_requests_meet``
      - passing
+   * - LIST_OVERFLOW as an interrupt source: one frame of 6,144 peaks sets
+       it with its enable off, the list header has bit 48 and a count of
+       4,096, ``LIST_OVERFLOWS`` reads 1, irq follows the enable and the
+       W1C write clears it
+     - ``test_irq_overflow``
+     - passing
+   * - ``STATUS`` read in the cycle before and the cycle of each change:
+       RANGE_ACTIVE and FRAMES_LIVE from t + 5, RANGE_ACTIVE cleared at
+       b + 6 only when no other frame is in range processing, FRAMES_LIVE
+       dropped at b + 6 (range-only) or h + 6, POST_ACTIVE from b + 7, or
+       from h + 7 of the header before it for a frame that waited, and
+       cleared at h + 6, FRAME_DONE from b + 7 or h + 7. A frame-start that
+       aborts a waiting frame leaves FRAMES_LIVE at 3, and one that is not
+       taken changes no field
+     - ``test_status_timing``
+     - passing
+   * - irq from a + 2 after a write to ``IRQ_ENABLE`` or ``IRQ_STATUS``
+       with access cycle a, and one cycle after an event sets its bit.
+       ``apb_prdata`` is 0 in every read that returns PSLVERR. A
+       chirp-start with no valids outside a frame and one beyond T x L each
+       count one ``EXTRA_CHIRPS``, no ``EXTRA_SAMPLES``, and set
+       EXTRA_SAMPLES
+     - ``test_interface_rules``
+     - passing
+   * - A stray valid and a frame-start from two cycles before to two cycles
+       after the access cycle of a write that sets or clears ``ENABLE``
+       follow the old value up to the access cycle. ``ENABLE`` cleared in
+       mid-chirp pauses the frame while a chirp-start, valids and a
+       frame-start are ignored, and the frame completes exact. ``END_FRAME``
+       with ``ENABLE`` at 0 ends the frame, the open chirp SHORT and the
+       positions not reached MISSING
+     - ``test_interface_rules``
+     - passing
+   * - ``FIRST_WRITE_ERROR_ADDR`` and ``FIRST_READ_ERROR_ADDR`` re-armed
+       only by a write to their count, set to 0 and not re-armed by a write
+       to either word. A clear of ``AXI_WRITE_ERRORS`` swept over a failing
+       response: the count reads 1 and the address is the failing burst
+       exactly when the failure counts in or after the cycle of the clear
+     - ``test_interface_rules``
+     - passing
+   * - Two ``ERR_INJECT`` writes before the armed error is used give one
+       error, DOUBLE when either write set it
+     - ``test_interface_rules``
+     - passing
+   * - FRAME_DONE only after every range tile, range-Doppler and list write
+       of the frame has its response, with B responses 200 to 2,500 cycles
+       late, for a frame with post-processing and a range-only frame
+     - ``test_interface_rules``
+     - passing
+   * - ``ABORT_POST`` acting in the cycle of the last write response of a
+       frame without the angle pass and 4 cycles after it aborts the frame
+       (bit 49, count 0, every record written), 5 cycles after it has no
+       effect. After the angle pass has ended, while the last record waits
+       for its response, it has no effect. Header bits 50 to 52 of an
+       aborted frame hold the read, write and double-bit errors answered
+       before the command and the read and write errors answered after it
+     - ``test_interface_rules``
+     - passing
    * - APB table reads wait at most one cycle while units read the bank in
        every cycle
      - ``test_host``, ``test_table_read_wait``

@@ -11,7 +11,8 @@ GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change f
   angle_read_error angle_abort angle_scenes regs_map irq ecc_traffic header_bits blanking \
   table_read_wait range_load range_load_84 range_load_83 range_load_81 start_gap frame_modes frame_sequence \
   requests_meet angle_numeric angle_traffic drop_causes frame_period write_limit abort_offer frame_sizes abort_command \
-  valid_spacing cfar_refusals overload overload_sweep overload_edge
+  valid_spacing cfar_refusals overload overload_sweep overload_edge status_timing interface_rules \
+  irq_overflow
 
 # cfar_hold fails, because no top-level stimulus found makes the peak grouping hold a cell, so it runs by
 # name only
@@ -21,7 +22,8 @@ NAMED_GROUPS := review_cases mode_change frame_exact frame_drops frame_read_erro
   table_read_wait header_overflow range_load range_load_84 range_load_83 range_load_81 frame_modes \
   frame_sequence frame_modes_long frame_sequence_long range_load_long requests_meet review_cases_long \
   angle_numeric angle_traffic drop_causes frame_period write_limit cfar_hold abort_offer frame_sizes abort_command \
-  valid_spacing cfar_refusals overload overload_sweep overload_long overload_edge overload_header
+  valid_spacing cfar_refusals overload overload_sweep overload_long overload_edge overload_header status_timing \
+  interface_rules irq_overflow
 RANGE_GROUPS := $(filter-out $(NAMED_GROUPS),$(GROUPS))
 LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long header_overflow \
   frame_modes_long frame_sequence_long range_load_long review_cases_long overload_long overload_header
