@@ -372,9 +372,12 @@ Test plan
      - passing
    * - ``FIRST_WRITE_ERROR_ADDR`` and ``FIRST_READ_ERROR_ADDR`` re-armed
        only by a write to their count, set to 0 and not re-armed by a write
-       to either word. A clear of ``AXI_WRITE_ERRORS`` swept over a failing
-       response: the count reads 1 and the address is the failing burst
-       exactly when the failure counts in or after the cycle of the clear
+       to either word (the low word only on the read side). A clear of
+       ``AXI_WRITE_ERRORS`` swept over a failing response: the count reads 1
+       and the address is the failing burst exactly when the failure counts
+       in or after the cycle of the clear. A clear that comes after the
+       failure may leave the earlier address or 0, because the interface
+       chapter, section Registers, does not say which (the block reads 0)
      - ``test_interface_rules``
      - passing
    * - Two ``ERR_INJECT`` writes before the armed error is used give one
@@ -389,10 +392,14 @@ Test plan
    * - ``ABORT_POST`` acting in the cycle of the last write response of a
        frame without the angle pass and 4 cycles after it aborts the frame
        (bit 49, count 0, every record written), 5 cycles after it has no
-       effect. After the angle pass has ended, while the last record waits
-       for its response, it has no effect. Header bits 50 to 52 of an
+       effect. In a frame with the angle pass it has no effect 1,500 cycles
+       after the last record's AW while that record waits 4,000 cycles for
+       its response. The testbench takes the angle pass as ended by then,
+       because the ports do not show its end. Header bits 50 to 52 of an
        aborted frame hold the read, write and double-bit errors answered
-       before the command and the read and write errors answered after it
+       before the command and the read and write errors answered after it.
+       Bit 54 from a Doppler transform that drains after the command is not
+       exercised
      - ``test_interface_rules``
      - passing
    * - APB table reads wait at most one cycle while units read the bank in
