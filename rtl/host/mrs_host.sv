@@ -139,17 +139,61 @@ module mrs_host
   localparam int unsigned ShadowListBase0 = 28;
   localparam int unsigned ShadowListBase1 = 30;
 
-  // Reset sizes, cut to the largest the build can run. The check in
-  // mrs_host_check applies the same limits, so a reduced build leaves reset
+  // Reset set, shared with the sequencer. Its sizes are cut to the largest
+  // that the check in mrs_host_check accepts, so a reduced build leaves reset
   // with a valid set.
-  localparam int unsigned RangeLogReset = FftLogMaxSize < 8 ? FftLogMaxSize : 8;
-  localparam int unsigned BinCountReset = 1 << RangeLogReset;
-  localparam int unsigned AzimuthLogLimit = AngleLogMaxAzimuth < FftLogMaxSize ?
-      AngleLogMaxAzimuth : FftLogMaxSize;
-  localparam int unsigned AzimuthLogReset = AzimuthLogLimit < 6 ? AzimuthLogLimit : 6;
-  localparam logic [ApbDataWidth-1:0] ChirpProfileReset = 32'h0000_0430 | RangeLogReset;
-  localparam logic [ApbDataWidth-1:0] RangeBinsReset = BinCountReset << 16;
-  localparam logic [ApbDataWidth-1:0] AngleCtrlReset = 32'h0000_0300 | (AzimuthLogReset << 4);
+  localparam frame_desc_t ResetProfile = reset_profile(FftLogMaxSize, AngleLogMaxAzimuth);
+
+  // Place the fields of the reset set in their shadow words
+  localparam logic [ApbDataWidth-1:0] LaneMaskReset = ApbDataWidth'(ResetProfile.lane_mask);
+  localparam logic [ApbDataWidth-1:0] ChirpProfileReset = ApbDataWidth'({
+      ResetProfile.log_loops, ResetProfile.tx_slots, ResetProfile.range_size});
+  localparam logic [ApbDataWidth-1:0] RangeBinsReset = {
+      3'd0, ResetProfile.bin_count, 4'd0, ResetProfile.bin_start};
+  localparam logic [ApbDataWidth-1:0] GroupReset = {
+      3'd0, ResetProfile.group_count, 4'd0, ResetProfile.group_chirps};
+  localparam logic [ApbDataWidth-1:0] RangeScheduleReset = ApbDataWidth'({
+      ResetProfile.range_out_shift, 2'd0, ResetProfile.range_schedule});
+  localparam logic [ApbDataWidth-1:0] DopplerScheduleReset = ApbDataWidth'({
+      ResetProfile.doppler_out_shift, 2'd0, ResetProfile.doppler_schedule});
+  localparam logic [ApbDataWidth-1:0] AzimuthScheduleReset = ApbDataWidth'({
+      ResetProfile.azimuth_out_shift, 2'd0, ResetProfile.azimuth_schedule});
+  localparam logic [ApbDataWidth-1:0] ElevationScheduleReset = ApbDataWidth'({
+      ResetProfile.elevation_out_shift, 2'd0, ResetProfile.elevation_schedule});
+  localparam logic [ApbDataWidth-1:0] IngestCtrlReset = {
+      ResetProfile.blank_threshold, 12'd0, ResetProfile.blank_enable,
+      ResetProfile.doppler_window_enable, ResetProfile.range_window_enable,
+      ResetProfile.dc_enable};
+  localparam logic [ApbDataWidth-1:0] TableSelectReset = ApbDataWidth'({
+      ResetProfile.array_map_bank, 2'd0, ResetProfile.calibration_bank, 2'd0,
+      ResetProfile.doppler_window_bank, 3'd0, ResetProfile.range_window_bank});
+  localparam logic [ApbDataWidth-1:0] CfarCtrlReset = ApbDataWidth'({
+      ResetProfile.cfar_doppler_enable, ResetProfile.cfar_mode});
+  localparam logic [ApbDataWidth-1:0] CfarRangeWindowReset = ApbDataWidth'({
+      ResetProfile.cfar_range.rank, 4'd0, ResetProfile.cfar_range.guard, 2'd0,
+      ResetProfile.cfar_range.train});
+  localparam logic [ApbDataWidth-1:0] CfarRangeOffsetReset = ApbDataWidth'(
+      ResetProfile.cfar_range.offset);
+  localparam logic [ApbDataWidth-1:0] CfarDopplerWindowReset = ApbDataWidth'({
+      ResetProfile.cfar_doppler.rank, 4'd0, ResetProfile.cfar_doppler.guard, 2'd0,
+      ResetProfile.cfar_doppler.train});
+  localparam logic [ApbDataWidth-1:0] CfarDopplerOffsetReset = ApbDataWidth'(
+      ResetProfile.cfar_doppler.offset);
+  localparam logic [ApbDataWidth-1:0] AngleCtrlReset = ApbDataWidth'({
+      ResetProfile.elevation_size, ResetProfile.azimuth_size, 3'd0, ResetProfile.angle_enable});
+  localparam logic [ApbDataWidth-1:0] PhaseStepReset = ApbDataWidth'(ResetProfile.phase_step);
+  localparam logic [ApbDataWidth-1:0] FrameCtrlReset = ApbDataWidth'(ResetProfile.post_enable);
+
+  // Bases with their low bits, the low word first
+  localparam int unsigned NumBases = 6;
+  localparam logic [NumBases-1:0][2*ApbDataWidth-1:0] BaseReset = '{
+      {ResetProfile.list_base_1, BaseAlignBits'(0)},
+      {ResetProfile.list_base_0, BaseAlignBits'(0)},
+      {ResetProfile.doppler_cube_base, BaseAlignBits'(0)},
+      {ResetProfile.range_cube_base_2, BaseAlignBits'(0)},
+      {ResetProfile.range_cube_base_1, BaseAlignBits'(0)},
+      {ResetProfile.range_cube_base_0, BaseAlignBits'(0)}
+  };
 
   // Writable bits and reset values of the shadow words, 0 where unmapped
   localparam logic [ApbDataWidth-1:0] ScheduleMask = 32'h000F_3FFF;
@@ -191,23 +235,36 @@ module mrs_host
       BaseHighMask
   };
   localparam logic [ApbDataWidth-1:0] ShadowReset[NumShadowWords] = '{
-      0: 32'h0000_000F,
-      1: ChirpProfileReset,
-      2: RangeBinsReset,
-      3: 32'h0003_0010,
-      4: 32'h0008_0000,
-      5: 32'h0008_0000,
-      6: 32'h0008_0000,
-      7: 32'h0008_0000,
-      8: 32'h0000_0001,
-      9: 32'h0000_0000,
-      10: 32'h0000_0002,
-      11: 32'h0008_0208,
-      12: 32'h0000_0300,
-      13: 32'h0008_0208,
-      14: 32'h0000_0300,
-      15: AngleCtrlReset,
-      17: 32'h0000_0001,
+      ShadowLaneMask: LaneMaskReset,
+      ShadowChirpProfile: ChirpProfileReset,
+      ShadowRangeBins: RangeBinsReset,
+      ShadowGroup: GroupReset,
+      ShadowRangeSchedule: RangeScheduleReset,
+      ShadowDopplerSchedule: DopplerScheduleReset,
+      ShadowAzimuthSchedule: AzimuthScheduleReset,
+      ShadowElevationSchedule: ElevationScheduleReset,
+      ShadowIngestCtrl: IngestCtrlReset,
+      ShadowTableSelect: TableSelectReset,
+      ShadowCfarCtrl: CfarCtrlReset,
+      ShadowCfarRangeWindow: CfarRangeWindowReset,
+      ShadowCfarRangeOffset: CfarRangeOffsetReset,
+      ShadowCfarDopplerWindow: CfarDopplerWindowReset,
+      ShadowCfarDopplerOffset: CfarDopplerOffsetReset,
+      ShadowAngleCtrl: AngleCtrlReset,
+      ShadowPhaseStep: PhaseStepReset,
+      ShadowFrameCtrl: FrameCtrlReset,
+      ShadowRangeCubeBase0: BaseReset[0][ApbDataWidth-1:0],
+      ShadowRangeCubeBase0 + 1: BaseReset[0][2*ApbDataWidth-1:ApbDataWidth],
+      ShadowRangeCubeBase1: BaseReset[1][ApbDataWidth-1:0],
+      ShadowRangeCubeBase1 + 1: BaseReset[1][2*ApbDataWidth-1:ApbDataWidth],
+      ShadowRangeCubeBase2: BaseReset[2][ApbDataWidth-1:0],
+      ShadowRangeCubeBase2 + 1: BaseReset[2][2*ApbDataWidth-1:ApbDataWidth],
+      ShadowDopplerCubeBase: BaseReset[3][ApbDataWidth-1:0],
+      ShadowDopplerCubeBase + 1: BaseReset[3][2*ApbDataWidth-1:ApbDataWidth],
+      ShadowListBase0: BaseReset[4][ApbDataWidth-1:0],
+      ShadowListBase0 + 1: BaseReset[4][2*ApbDataWidth-1:ApbDataWidth],
+      ShadowListBase1: BaseReset[5][ApbDataWidth-1:0],
+      ShadowListBase1 + 1: BaseReset[5][2*ApbDataWidth-1:ApbDataWidth],
       default: 32'h0000_0000
   };
 

@@ -339,4 +339,62 @@ package mrs_pkg;
     return total;
   endfunction
 
+  // Shadow profile at reset, also taken by the frames before the first commit.
+  // A size above the largest of the build resets to that largest size.
+  function automatic frame_desc_t reset_profile(int unsigned fft_log_max_size,
+                                                int unsigned angle_log_max_azimuth);
+    size_code_t range_log;
+    size_code_t azimuth_log;
+    range_log = size_code_t'(fft_log_max_size < 8 ? fft_log_max_size : 8);
+    azimuth_log = size_code_t'(angle_log_max_azimuth < fft_log_max_size ? angle_log_max_azimuth :
+                               fft_log_max_size);
+    if (azimuth_log > 4'd6) begin
+      azimuth_log = 4'd6;
+    end
+    return '{
+        lane_mask: 16'h000F,
+        rx_count: 5'd4,
+        tx_slots: 4'd3,
+        channel_count: 8'd12,
+        log_loops: 4'd4,
+        range_size: range_log,
+        bin_start: 12'd0,
+        bin_count: BinCountWidth'(1) << range_log,
+        group_chirps: 12'd16,
+        group_count: 13'd3,
+        range_schedule: '0,
+        doppler_schedule: '0,
+        azimuth_schedule: '0,
+        elevation_schedule: '0,
+        range_out_shift: 4'd8,
+        doppler_out_shift: 4'd8,
+        azimuth_out_shift: 4'd8,
+        elevation_out_shift: 4'd8,
+        dc_enable: 1'b1,
+        range_window_enable: 1'b0,
+        doppler_window_enable: 1'b0,
+        blank_enable: 1'b0,
+        blank_threshold: 16'd0,
+        range_window_bank: 1'b0,
+        doppler_window_bank: 2'd0,
+        calibration_bank: 2'd0,
+        array_map_bank: 2'd0,
+        cfar_mode: CfarCellAverage,
+        cfar_doppler_enable: 1'b1,
+        cfar_range: '{train: 6'd8, guard: 4'd2, rank: 7'd8, offset: 16'h0300},
+        cfar_doppler: '{train: 6'd8, guard: 4'd2, rank: 7'd8, offset: 16'h0300},
+        azimuth_size: azimuth_log,
+        elevation_size: 4'd3,
+        angle_enable: 1'b0,
+        phase_step: 24'd0,
+        post_enable: 1'b1,
+        range_cube_base_0: '0,
+        range_cube_base_1: '0,
+        range_cube_base_2: '0,
+        doppler_cube_base: '0,
+        list_base_0: '0,
+        list_base_1: '0
+    };
+  endfunction
+
 endpackage

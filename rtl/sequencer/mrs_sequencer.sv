@@ -2,7 +2,10 @@
 
 module mrs_sequencer
   import mrs_pkg::*;
-(
+#(
+    parameter int unsigned FftLogMaxSize = LogMaxFftSize,
+    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize
+) (
     input  logic                                            clk,
     input  logic                                            rst_n,
     input  frame_desc_t                                     host_seq_profile,
@@ -188,9 +191,11 @@ module mrs_sequencer
   logic [NumFinish-1:0][FrameIdWidth-1:0] finish_frames_frame;
 
   mrs_sequencer_frames #(
-      .NumFinish       (NumFinish),
-      .NumIssue        (NumPipelines),
-      .OutstandingWidth(OutstandingWidth)
+      .FftLogMaxSize     (FftLogMaxSize),
+      .AngleLogMaxAzimuth(AngleLogMaxAzimuth),
+      .NumFinish         (NumFinish),
+      .NumIssue          (NumPipelines),
+      .OutstandingWidth  (OutstandingWidth)
   ) u_frames (
       .clk                      (clk),
       .rst_n                    (rst_n),

@@ -3,6 +3,8 @@
 module mrs_sequencer_frames
   import mrs_pkg::*;
 #(
+    parameter int unsigned FftLogMaxSize = LogMaxFftSize,
+    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize,
     parameter int unsigned NumFinish = 4,
     parameter int unsigned NumIssue = 2,
     parameter int unsigned OutstandingWidth = 17
@@ -68,51 +70,8 @@ module mrs_sequencer_frames
   localparam int unsigned CalibrationBusy = 8;
   localparam int unsigned ArrayMapBusy = 12;
 
-  // Reset values of the shadow registers
-  localparam frame_desc_t ResetProfile = '{
-      lane_mask: 16'h000F,
-      rx_count: 5'd4,
-      tx_slots: 4'd3,
-      channel_count: 8'd12,
-      log_loops: 4'd4,
-      range_size: 4'd8,
-      bin_start: 12'd0,
-      bin_count: 13'd256,
-      group_chirps: 12'd16,
-      group_count: 13'd3,
-      range_schedule: '0,
-      doppler_schedule: '0,
-      azimuth_schedule: '0,
-      elevation_schedule: '0,
-      range_out_shift: 4'd8,
-      doppler_out_shift: 4'd8,
-      azimuth_out_shift: 4'd8,
-      elevation_out_shift: 4'd8,
-      dc_enable: 1'b1,
-      range_window_enable: 1'b0,
-      doppler_window_enable: 1'b0,
-      blank_enable: 1'b0,
-      blank_threshold: 16'd0,
-      range_window_bank: 1'b0,
-      doppler_window_bank: 2'd0,
-      calibration_bank: 2'd0,
-      array_map_bank: 2'd0,
-      cfar_mode: CfarCellAverage,
-      cfar_doppler_enable: 1'b1,
-      cfar_range: '{train: 6'd8, guard: 4'd2, rank: 7'd8, offset: 16'h0300},
-      cfar_doppler: '{train: 6'd8, guard: 4'd2, rank: 7'd8, offset: 16'h0300},
-      azimuth_size: 4'd6,
-      elevation_size: 4'd3,
-      angle_enable: 1'b0,
-      phase_step: 24'd0,
-      post_enable: 1'b1,
-      range_cube_base_0: '0,
-      range_cube_base_1: '0,
-      range_cube_base_2: '0,
-      doppler_cube_base: '0,
-      list_base_0: '0,
-      list_base_1: '0
-  };
+  // Profile of the frames before the first commit, as the host registers reset
+  localparam frame_desc_t ResetProfile = reset_profile(FftLogMaxSize, AngleLogMaxAzimuth);
 
   // Banks of the reset profile, busy from reset on
   localparam logic [BankBusyWidth-1:0] ResetBankBusy =

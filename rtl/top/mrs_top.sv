@@ -419,7 +419,10 @@ module mrs_top
       .seq_ing_data1_ready  (seq_ing_data1_ready)
   );
 
-  mrs_sequencer u_sequencer (
+  mrs_sequencer #(
+      .FftLogMaxSize     (FftLogMaxSize),
+      .AngleLogMaxAzimuth(AngleLogMaxAzimuth)
+  ) u_sequencer (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
       .host_seq_profile        (host_seq_profile),
