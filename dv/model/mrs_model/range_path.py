@@ -1,5 +1,6 @@
 """Range path model: front-end chirps to range-cube memory"""
 
+import os
 from dataclasses import dataclass, field, replace
 
 import numpy as np
@@ -14,6 +15,15 @@ CUBE_BASES = 3
 BASE_ALIGN = 1 << 12
 CHIRP_HALF_SAMPLES = 16384
 MAX_RANGE_ELEMENTS = 65536
+
+# Sizes of the build under test, mrs_top defaults unless the testbench that
+# built a reduced block sets them in the environment
+FFT_LOG_MAX_SIZE = int(os.environ.get("FFT_LOG_MAX_SIZE", "12"))
+ANGLE_LOG_MAX_AZIMUTH = int(os.environ.get("ANGLE_LOG_MAX_AZIMUTH", "8"))
+LOG_MIN_SIZE = 3
+MIN_LOG_LOOPS = 4
+LOOP_LOG_LIMIT = 9
+MIN_BIN_COUNT = 16
 
 # Register addresses
 REG_ID = 0x000
@@ -143,19 +153,21 @@ class Profile:
             writes.append((address + 4, base >> 32))
         return writes
 
-    def violations(self) -> list[str]:
-        """Return the limits of the commit check that this profile breaks."""
+    def violations(self, fft_log_max_size: int | None = None) -> list[str]:
+        """Return the limits of the commit check that this profile breaks, on a build
+        with the given largest transform (FFT_LOG_MAX_SIZE when None)."""
+        log_max = FFT_LOG_MAX_SIZE if fft_log_max_size is None else fft_log_max_size
         problems = []
         lanes, points, loops = self.lanes, self.points, self.loops
         if self.lane_mask == 0:
             problems.append("lane mask is 0")
-        if not 3 <= self.log_size <= 12:
+        if not LOG_MIN_SIZE <= self.log_size <= log_max:
             problems.append("range size out of range")
         if not 1 <= self.tx_slots <= 12:
             problems.append("TX slots out of range")
-        if not 4 <= self.log_loops <= 9:
+        if not MIN_LOG_LOOPS <= self.log_loops <= min(LOOP_LOG_LIMIT, log_max):
             problems.append("loops out of range")
-        if not 16 <= self.bin_count <= 4096 or self.bin_count % 16:
+        if not MIN_BIN_COUNT <= self.bin_count <= 1 << log_max or self.bin_count % MIN_BIN_COUNT:
             problems.append("bin count out of range")
         if not 0 <= self.blank_threshold <= 0xFFFF:
             problems.append("blank threshold out of range")
@@ -174,6 +186,37 @@ class Profile:
         if 3 in self.range_schedule:
             problems.append("stage shift 3")
         return problems
+
+
+def reset_registers(fft_log_max_size: int | None = None, angle_log_max_azimuth: int | None = None) -> dict:
+    """Return the reset value of every shadow register by address. A size above
+    the largest of the build resets to that largest size."""
+    log_max = FFT_LOG_MAX_SIZE if fft_log_max_size is None else fft_log_max_size
+    azimuth_max = ANGLE_LOG_MAX_AZIMUTH if angle_log_max_azimuth is None else angle_log_max_azimuth
+    range_log = min(8, log_max)
+    azimuth_log = min(6, azimuth_max, log_max)
+    registers = {
+        REG_LANE_MASK: 0x0000_000F,
+        REG_CHIRP_PROFILE: 0x0000_0430 | range_log,
+        REG_RANGE_BINS: (1 << range_log) << 16,
+        REG_GROUP: 0x0003_0010,
+        REG_RANGE_SCHEDULE: 0x0008_0000,
+        0x114: 0x0008_0000,
+        0x118: 0x0008_0000,
+        0x11C: 0x0008_0000,
+        REG_INGEST_CTRL: 0x0000_0001,
+        REG_TABLE_SELECT: 0,
+        0x128: 0x0000_0002,
+        0x12C: 0x0008_0208,
+        0x130: 0x0000_0300,
+        0x134: 0x0008_0208,
+        0x138: 0x0000_0300,
+        0x13C: 0x0000_0300 | azimuth_log << 4,
+        0x140: 0,
+        REG_FRAME_CTRL: 0x0000_0001,
+    }
+    registers.update({address: 0 for address in range(0x150, 0x180, 4)})
+    return registers
 
 
 def largest_group(profile: Profile) -> int:

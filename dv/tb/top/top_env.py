@@ -48,6 +48,7 @@ PLAYER_DEPTH = 1 << 18
 
 SPACING = ingest.MIN_VALID_SPACING
 
+# Register values after reset, the shadow sizes follow the build under test
 RESET_VALUES = {
     0x000: 0x4D52_5350,
     0x004: 0x0001_0000,
@@ -59,25 +60,7 @@ RESET_VALUES = {
     0x01C: 0x0000_1111,
     0x020: 0,
     0x024: 0,
-    0x100: 0x0000_000F,
-    0x104: 0x0000_0438,
-    0x108: 0x0100_0000,
-    0x10C: 0x0003_0010,
-    0x110: 0x0008_0000,
-    0x114: 0x0008_0000,
-    0x118: 0x0008_0000,
-    0x11C: 0x0008_0000,
-    0x120: 0x0000_0001,
-    0x124: 0,
-    0x128: 0x0000_0002,
-    0x12C: 0x0008_0208,
-    0x130: 0x0000_0300,
-    0x134: 0x0008_0208,
-    0x138: 0x0000_0300,
-    0x13C: 0x0000_0360,
-    0x140: 0,
-    0x144: 0x0000_0001,
-    **{address: 0 for address in range(0x150, 0x180, 4)},
+    **rp.reset_registers(),
     **{address: 0 for address in range(0x200, 0x258, 4)},
 }
 
@@ -383,6 +366,13 @@ class TopEnv:
         self.started = time.time()
         self.tables = {}
         self.model = rp.RangePathModel(self.tables)
+
+        # Stop at once when the model sizes are not those of the build
+        built = (int(dut.FftLogMaxSize.value), int(dut.AngleLogMaxAzimuth.value))
+        expected = (rp.FFT_LOG_MAX_SIZE, rp.ANGLE_LOG_MAX_AZIMUTH)
+        if built != expected:
+            raise RuntimeError(f"mrs_top_tb is built with FftLogMaxSize, AngleLogMaxAzimuth {built}, the model "
+                               f"expects {expected}: give FFT_LOG_MAX_SIZE and ANGLE_LOG_MAX_AZIMUTH to make")
 
         dut.rst_n.value = 0
         dut.player_load.value = 0
