@@ -1,6 +1,6 @@
 # Sequencer cocotb testbenches
 
-GROUPS := input frames
+GROUPS := input frames reduced
 BUILD_PER_GROUP := 1
 
 # Input engine alone
@@ -16,5 +16,13 @@ TB_CHECKERS_frames := mrs_handshake_chk mrs_fifo_chk mrs_ram_1r1w_chk mrs_common
   mrs_sequencer_range_chk mrs_sequencer_bind
 TB_SOURCES_frames := mrs_sequencer_tb.sv
 TB_MODULE_frames := test_sequencer_frames
+
+# Whole sequencer at the smallest FFT, which also cuts the azimuth size
+TB_TOPLEVEL_reduced := $(TB_TOPLEVEL_frames)
+TB_LISTS_reduced := $(TB_LISTS_frames)
+TB_CHECKERS_reduced := $(TB_CHECKERS_frames)
+TB_SOURCES_reduced := $(TB_SOURCES_frames)
+TB_PARAMETERS_reduced := -GFftLogMaxSize=4 -GAngleLogMaxAzimuth=8
+TB_MODULE_reduced := test_sequencer_reduced
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../unit.mk

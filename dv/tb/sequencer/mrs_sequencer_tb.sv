@@ -2,7 +2,10 @@
 
 module mrs_sequencer_tb
   import mrs_pkg::*;
-(
+#(
+    parameter int unsigned FftLogMaxSize = LogMaxFftSize,
+    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize
+) (
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         profile_post_enable,
@@ -21,6 +24,7 @@ module mrs_sequencer_tb
     input  logic                         frame_start,
     output logic                         frame_valid,
     output logic [     FrameIdWidth-1:0] frame_slot,
+    output frame_desc_t                  frame_profile,
     input  logic                         frame_end,
     input  logic                         chirp_stored,
     input  logic [     FrameIdWidth-1:0] chirp_frame,
@@ -184,7 +188,14 @@ module mrs_sequencer_tb
   assign frame_done = event_bits.frame_done;
   assign frame_aborted = event_bits.frame_aborted;
 
-  mrs_sequencer u_sequencer (
+  // Show the profile of the frame in range processing
+  frame_desc_t [NumFrameSlots-1:0] frames;
+  assign frame_profile = frames[frame_slot];
+
+  mrs_sequencer #(
+      .FftLogMaxSize     (FftLogMaxSize),
+      .AngleLogMaxAzimuth(AngleLogMaxAzimuth)
+  ) u_sequencer (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .host_seq_profile        (profile),
@@ -232,7 +243,7 @@ module mrs_sequencer_tb
       .ing_seq_data1           ('0),
       .ing_seq_data1_last      (data_last[1]),
       .seq_ing_data1_ready     (data_ready[1]),
-      .seq_frames              (),
+      .seq_frames              (frames),
       .seq_frame_numbers       (),
       .seq_frame_cubes         (),
       .seq_frame_lists         (frame_lists),

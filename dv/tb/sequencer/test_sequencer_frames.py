@@ -1,10 +1,12 @@
-"""Sequencer frame flow: pass order, slot rule at frame-starts, ABORT_POST, busy banks and list header"""
+"""Sequencer frame flow: reset profile, pass order, slot rule at frame-starts, ABORT_POST, busy banks and list header"""
 
 import random
 
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
 
+from mrs_model import frame as fp
+from mrs_model import range_path as rp
 from unit_bench import start_in_reset
 
 CLOCK_NS = 10
@@ -21,9 +23,98 @@ WATCHDOG_CYCLES = 40_000
 # Cycles the stand-in angle unit waits for the frame to reach its angle phase
 ANGLE_ENTRY_CYCLES = 8
 
+# BANK_BUSY offsets of the range and Doppler window banks
+RANGE_WINDOW_BUSY = 0
+DOPPLER_WINDOW_BUSY = 4
+
+# Fields of frame_desc_t in mrs_pkg, the most significant first
+BASE_BITS = 52
+CFAR_WINDOW_FIELDS = (("train", 6), ("guard", 4), ("rank", 7), ("offset", 16))
+DESCRIPTOR_FIELDS = (
+    ("lane_mask", 16), ("rx_count", 5), ("tx_slots", 4), ("channel_count", 8), ("log_loops", 4),
+    ("range_size", 4), ("bin_start", 12), ("bin_count", 13), ("group_chirps", 12), ("group_count", 13),
+    ("range_schedule", 14), ("doppler_schedule", 14), ("azimuth_schedule", 14), ("elevation_schedule", 14),
+    ("range_out_shift", 4), ("doppler_out_shift", 4), ("azimuth_out_shift", 4), ("elevation_out_shift", 4),
+    ("dc_enable", 1), ("range_window_enable", 1), ("doppler_window_enable", 1), ("blank_enable", 1),
+    ("blank_threshold", 16), ("range_window_bank", 1), ("doppler_window_bank", 2), ("calibration_bank", 2),
+    ("array_map_bank", 2), ("cfar_mode", 1), ("cfar_doppler_enable", 1),
+    *((f"cfar_range_{name}", width) for name, width in CFAR_WINDOW_FIELDS),
+    *((f"cfar_doppler_{name}", width) for name, width in CFAR_WINDOW_FIELDS),
+    ("azimuth_size", 4), ("elevation_size", 4), ("angle_enable", 1), ("phase_step", 24), ("post_enable", 1),
+    ("range_cube_base_0", BASE_BITS), ("range_cube_base_1", BASE_BITS), ("range_cube_base_2", BASE_BITS),
+    ("doppler_cube_base", BASE_BITS), ("list_base_0", BASE_BITS), ("list_base_1", BASE_BITS),
+)
+DESCRIPTOR_WIDTH = sum(width for _, width in DESCRIPTOR_FIELDS)
+
 
 def field(word, low, width):
     return word >> low & ((1 << width) - 1)
+
+
+def decode_descriptor(word):
+    fields = {}
+    low = DESCRIPTOR_WIDTH
+    for name, width in DESCRIPTOR_FIELDS:
+        low -= width
+        fields[name] = field(word, low, width)
+    return fields
+
+
+def profile_of_registers(registers):
+    """Return the descriptor fields that a set of shadow register values gives, by the register map."""
+    lane_mask = field(registers[rp.REG_LANE_MASK], 0, 16)
+    chirp = registers[rp.REG_CHIRP_PROFILE]
+    lanes = bin(lane_mask).count("1")
+    profile = {
+        "lane_mask": lane_mask,
+        "rx_count": lanes,
+        "tx_slots": field(chirp, 4, 4),
+        "channel_count": field(chirp, 4, 4) * lanes,
+        "log_loops": field(chirp, 8, 4),
+        "range_size": field(chirp, 0, 4),
+        "bin_start": field(registers[rp.REG_RANGE_BINS], 0, 12),
+        "bin_count": field(registers[rp.REG_RANGE_BINS], 16, 13),
+        "group_chirps": field(registers[rp.REG_GROUP], 0, 12),
+        "group_count": field(registers[rp.REG_GROUP], 16, 13),
+    }
+    for name, address in (("range", rp.REG_RANGE_SCHEDULE), ("doppler", fp.REG_DOPPLER_SCHEDULE),
+                          ("azimuth", fp.REG_AZIMUTH_SCHEDULE), ("elevation", fp.REG_ELEVATION_SCHEDULE)):
+        profile[f"{name}_schedule"] = field(registers[address], 0, 14)
+        profile[f"{name}_out_shift"] = field(registers[address], 16, 4)
+    ingest_ctrl = registers[rp.REG_INGEST_CTRL]
+    table_select = registers[rp.REG_TABLE_SELECT]
+    cfar_ctrl = registers[fp.REG_CFAR_CTRL]
+    angle_ctrl = registers[fp.REG_ANGLE_CTRL]
+    profile.update({
+        "dc_enable": field(ingest_ctrl, 0, 1),
+        "range_window_enable": field(ingest_ctrl, 1, 1),
+        "doppler_window_enable": field(ingest_ctrl, 2, 1),
+        "blank_enable": field(ingest_ctrl, 3, 1),
+        "blank_threshold": field(ingest_ctrl, 16, 16),
+        "range_window_bank": field(table_select, 0, 1),
+        "doppler_window_bank": field(table_select, 4, 2),
+        "calibration_bank": field(table_select, 8, 2),
+        "array_map_bank": field(table_select, 12, 2),
+        "cfar_mode": field(cfar_ctrl, 0, 1),
+        "cfar_doppler_enable": field(cfar_ctrl, 1, 1),
+        "azimuth_size": field(angle_ctrl, 4, 4),
+        "elevation_size": field(angle_ctrl, 8, 4),
+        "angle_enable": field(angle_ctrl, 0, 1),
+        "phase_step": field(registers[fp.REG_PHASE_STEP], 0, 24),
+        "post_enable": field(registers[rp.REG_FRAME_CTRL], 0, 1),
+    })
+    for name, window, offset in (("range", fp.REG_CFAR_RANGE_WINDOW, fp.REG_CFAR_RANGE_OFFSET),
+                                 ("doppler", fp.REG_CFAR_DOPPLER_WINDOW, fp.REG_CFAR_DOPPLER_OFFSET)):
+        profile[f"cfar_{name}_train"] = field(registers[window], 0, 6)
+        profile[f"cfar_{name}_guard"] = field(registers[window], 8, 4)
+        profile[f"cfar_{name}_rank"] = field(registers[window], 16, 7)
+        profile[f"cfar_{name}_offset"] = field(registers[offset], 0, 16)
+    bases = (("range_cube_base_0", rp.REG_RANGE_CUBE_BASE[0]), ("range_cube_base_1", rp.REG_RANGE_CUBE_BASE[1]),
+             ("range_cube_base_2", rp.REG_RANGE_CUBE_BASE[2]), ("doppler_cube_base", fp.REG_DOPPLER_CUBE_BASE),
+             ("list_base_0", fp.REG_LIST_BASE[0]), ("list_base_1", fp.REG_LIST_BASE[1]))
+    for name, address in bases:
+        profile[name] = field(registers[address], 12, 20) | registers[address + 4] << 20
+    return profile
 
 
 def decode_header(word):
@@ -391,6 +482,55 @@ def finish(dut, errors, label):
     for error in errors:
         dut._log.error(error)
     assert not errors, f"{label}: {len(errors)} errors"
+
+
+async def run_reset_profile(dut, fft_log_max_size, angle_log_max_azimuth):
+    """Check that a frame-start without a commit takes the profile of the host's reset registers."""
+    partners = Partners(dut)
+    await partners.start()
+    errors = []
+    expected = profile_of_registers(rp.reset_registers(fft_log_max_size, angle_log_max_azimuth))
+    partners.log(f"reset profile of a build with FFT log size {fft_log_max_size}, azimuth log size "
+                 f"{angle_log_max_azimuth}: range size {expected['range_size']}, {expected['bin_count']} bins, "
+                 f"azimuth size {expected['azimuth_size']}")
+    built = (int(dut.FftLogMaxSize.value), int(dut.AngleLogMaxAzimuth.value))
+    if built != (fft_log_max_size, angle_log_max_azimuth):
+        errors.append(f"testbench built with FftLogMaxSize, AngleLogMaxAzimuth {built}, the test expects "
+                      f"{(fft_log_max_size, angle_log_max_azimuth)}")
+    if len(dut.frame_profile) != DESCRIPTOR_WIDTH:
+        errors.append(f"frame_profile has {len(dut.frame_profile)} bits, the field table {DESCRIPTOR_WIDTH}")
+
+    # Check the banks named by the reset profile
+    await ReadOnly()
+    busy = int(dut.bank_busy.value)
+    want_busy = (1 << RANGE_WINDOW_BUSY + expected["range_window_bank"]
+                 | 1 << DOPPLER_WINDOW_BUSY + expected["doppler_window_bank"]
+                 | 1 << CALIBRATION_BUSY + expected["calibration_bank"]
+                 | 1 << ARRAY_MAP_BUSY + expected["array_map_bank"])
+    if busy != want_busy:
+        errors.append(f"BANK_BUSY {busy:#06x} after reset, expected {want_busy:#06x}")
+
+    # Start a frame with no commit pending
+    await RisingEdge(dut.clk)
+    dut.commit_pending.value = 0
+    await partners.pulse(dut.frame_start)
+    await partners.wait_for(lambda: int(dut.frame_valid.value) == 1, 10, "frame taken")
+    await ReadOnly()
+    seen = decode_descriptor(int(dut.frame_profile.value))
+    partners.log(f"frame took slot {int(dut.frame_slot.value)}, range size {seen['range_size']}, "
+                 f"{seen['bin_count']} bins, azimuth size {seen['azimuth_size']}")
+    for name, value in expected.items():
+        if seen[name] != value:
+            errors.append(f"{name} {seen[name]:#x} in the frame, the reset registers give {value:#x}")
+    partners.log(f"compared {len(expected)} fields and BANK_BUSY")
+    finish(dut, errors, "reset profile")
+    partners.log("reset profile: passed")
+
+
+@cocotb.test()
+async def test_reset_profile(dut):
+    """The first frame without a commit runs with the reset profile of the default build."""
+    await run_reset_profile(dut, 12, 8)
 
 
 @cocotb.test()
