@@ -211,7 +211,8 @@ the range transform, so a reduced build also lowers the largest profile sizes
 in the table below, and the commit check refuses a set that exceeds them (see
 Registers). A size whose default reset value is above the largest value of
 the build resets to that largest value instead, so a reduced build comes out
-of reset with a valid set. At the ``make gate-top`` sizes, for example,
+of reset with a valid set. Frames that start before the first commit use this
+reset set of the build. At the ``make gate-top`` sizes, for example,
 ``ANGLE_CTRL`` resets to 0x0000_0340. At the default parameters the limits
 and reset values are those of the shadowed profile table, and no other field
 or limit depends on the parameters.
