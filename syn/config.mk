@@ -100,6 +100,11 @@ export SYNTH_ARGS = -noabc
 # Keep the carry-lookahead adders, the full-adder map is slower on asap7
 export ADDER_MAP_FILE :=
 
+# Repair hold to 20 ps rather than 0 after CTS and global routing, because
+# the detailed-routing parasitics took 1.6 ps from a flop-to-RAM path of the
+# FFT entry butterfly at BC after a repair to 0
+export HOLD_SLACK_MARGIN ?= 20
+
 # Report the worst corner, keep the fast one for hold
 export CORNER = WC
 export CORNERS = WC BC
