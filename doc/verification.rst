@@ -671,14 +671,20 @@ f-th frame-start after reset, and the testbench records the cycle of each
        that start a Doppler pass
      - as the range-Doppler cube
 
-The slot of a frame follows the slot rule of the interface chapter from what
-the bus shows. A frame with post-processing is done at the write response of
-its list header, found by its frame number, and a range-only frame at the
-last response of its range tiles. A frame takes the lowest slot that is free
-at its frame-start. When a release falls within 16 cycles of a frame-start,
-either outcome is allowed, and the first range write after the frame-start
-picks between them. Tests that see the slots inside the sequencer give the
-slots and the waiting frames that were aborted to the testbench directly.
+The slot of a frame comes from the frame-level model of the slot rule
+(``FrameSlots`` in the model), which every top-level test uses. Outside the
+overload tests the model runs on what the write side of the bus shows. A
+frame with post-processing is done at the write response of its list header,
+found by its frame number, and a range-only frame at the last response of its
+range tiles. Until then the model keeps the frame in range processing, so a
+frame-start takes the lowest free slot or is not taken. When a release falls
+within 16 cycles of a frame-start, the model decides the frame-start with and
+without that release, and the first range write after the frame-start picks
+between the outcomes. Tests that see the slots inside the sequencer give the
+model the slot of every frame and the waiting frames that were aborted, and
+the model reports a slot that was not free at the frame-start. The tests of
+the shortest frame period also decide every frame-start with the model, from
+the phases of the slots seen in the cycle of the decision.
 
 The overload tests give the testbench the slot of every frame and the
 waiting frames that were aborted, as the frame-level model decides them from

@@ -1,5 +1,6 @@
 """Full-frame memory model"""
 
+import copy
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -17,6 +18,8 @@ LIST_BASES = 2
 WORD_MASK = 0xFFFF_FFFF
 NUM_SLOTS = 3
 HEADER_SLOT_SHIFT = 56
+HEADER_SLOT_MASK = 0x3 << HEADER_SLOT_SHIFT
+HEADER_ABORTED = 1 << 49
 
 # Register addresses of the post-processing profile
 REG_DOPPLER_SCHEDULE = 0x114
@@ -199,12 +202,18 @@ def list_base(profile, number: int) -> int:
     return profile.list_bases[number % LIST_BASES]
 
 
-def place_range_cube(frame: rp.FrameResult, base: int):
-    """Move a modelled frame's range tiles to the cube at base, the cube of its descriptor slot."""
+def place_range_cube(frame: rp.FrameResult, base: int) -> bool:
+    """Move a modelled frame's range tiles to the cube at base, the cube of its descriptor slot.
+
+    Returns True when the frame moved.
+    """
     shift = base - frame.base
+    if shift == 0:
+        return False
     frame.words = {address + shift: word for address, word in frame.words.items()}
     frame.tiles = [address + shift for address in frame.tiles]
     frame.base = base
+    return True
 
 
 # ---------------------------------------------------------------------------
@@ -448,6 +457,32 @@ def unpack_header(word: int) -> dict:
     }
 
 
+def with_slot(header: int, slot: int) -> int:
+    """Put the descriptor slot into bits 57:56 of a list header."""
+    if not 0 <= slot < NUM_SLOTS:
+        raise ValueError(f"descriptor slot {slot} out of range")
+    return header & ~HEADER_SLOT_MASK | slot << HEADER_SLOT_SHIFT
+
+
+def aborted_header(frame: rp.FrameResult, slot: int, fft_overflow: bool = False, read_error: bool = False,
+                   write_error: bool = False) -> int:
+    """Return the header of a frame aborted in post-processing: bit 49, count 0 and the frame's own flags."""
+    flags = det.HeaderFlags(aborted=True, write_error=write_error, read_error=read_error,
+                            dropped_chirps=frame.dropped, fft_overflow=fft_overflow, blanked=frame.blanked)
+    return with_slot(det.header(frame.number, 0, 0, flags), slot)
+
+
+def place_list(result: PostResult, slot: int, base: int) -> PostResult:
+    """Give a frame's post-processing result its slot in the header and its list at base."""
+    result.header = with_slot(result.header, slot)
+    result.slot = slot
+    beats = {base: result.header}
+    for index, record in enumerate(result.records):
+        beats[base + BEAT_BYTES * (1 + index)] = record
+    result.beats = beats
+    return result
+
+
 # ---------------------------------------------------------------------------
 # Descriptor slots
 
@@ -509,6 +544,18 @@ class FrameSlots:
 
     def __init__(self):
         self.reset()
+
+    @classmethod
+    def holding(cls, frames):
+        """Return a model whose slots hold the given live frames, to decide a frame-start seen from outside."""
+        model = cls()
+        for frame in frames:
+            if model.slots[frame.slot] is not None:
+                raise SlotRuleError(f"frames {model.slots[frame.slot].number} and {frame.number} both in slot "
+                                    f"{frame.slot}")
+            model.slots[frame.slot] = frame
+            model.frames[frame.number] = frame
+        return model
 
     def reset(self):
         self.slots: list[SlotFrame | None] = [None] * NUM_SLOTS
@@ -618,3 +665,140 @@ class FrameSlots:
         self.completed.append(frame.number)
         self.frames_done += 1
         self.irq_status |= rp.IRQ_FRAME_DONE
+
+
+@dataclass
+class SlotChoice:
+    """Slot taken by one frame-start, and the slots that the observed timing leaves open."""
+
+    number: int
+    slot: int | None
+    candidates: tuple = ()
+    held: tuple = ()
+
+    @property
+    def ambiguous(self) -> bool:
+        return len(self.candidates) > 1
+
+
+class SlotReplay:
+    """FrameSlots run on the frame-starts and on the cycles at which frames were seen done.
+
+    release(number) gives the cycle at which a frame was seen done, or None
+    while it is live. Only that end is seen, so a frame stays in range
+    processing here until then and runs through its remaining phases at once.
+    The frame-start that aborts a waiting frame names it. A frame seen done
+    within margin cycles of a frame-start may have ended on either side of
+    the decision, because the bus model does not give the B handshake to the
+    cycle, so every slot that the rule gives for one of those orders is a
+    candidate.
+    """
+
+    def __init__(self, release, margin):
+        self.release = release
+        self.margin = margin
+        self.slots = FrameSlots()
+        self.errors: list[str] = []
+
+    def frame_start(self, number, start, post_enable=True, slot=None, victim=None, pick=None) -> SlotChoice:
+        """Decide and apply a frame-start at cycle start.
+
+        slot and victim give an outcome seen elsewhere, which is applied and
+        checked against the slots held. Without slot the rule decides, and
+        pick(candidates) may choose among several slots, or return None.
+        """
+        certain, steps = self._seen_done(start, victim)
+        for frame in certain:
+            self._finish(frame)
+
+        # Apply an outcome seen elsewhere
+        if slot is not None:
+            holder = self.slots.slots[slot]
+            if holder is not None and holder.number != victim:
+                for count, step in enumerate(steps):
+                    if holder.number in step:
+                        for frame in (frame for step in steps[:count + 1] for frame in step):
+                            self._finish(frame)
+                        break
+            held = self._held()
+            self._wait(victim)
+            self._apply(number, post_enable, SlotDecision(number, slot, victim))
+            return SlotChoice(number, slot, (slot,), held)
+
+        # Decide once for each order of the frames seen done near the frame-start
+        self._wait(victim)
+        held = self._held()
+        outcomes = []
+        for count in range(len(steps) + 1):
+            trial = copy.deepcopy(self.slots)
+            for frame in (frame for step in steps[:count] for frame in step):
+                self._finish(frame, trial)
+            outcomes.append(trial.decide(number))
+        candidates = tuple(sorted({outcome.slot for outcome in outcomes if outcome.taken}))
+        chosen = candidates[0] if candidates else None
+        if len(candidates) > 1 and pick is not None:
+            picked = pick(candidates)
+            chosen = picked if picked in candidates else chosen
+        count = next((count for count, outcome in enumerate(outcomes) if outcome.slot == chosen), 0)
+        for frame in (frame for step in steps[:count] for frame in step):
+            self._finish(frame)
+        self._apply(number, post_enable, outcomes[count])
+        return SlotChoice(number, chosen, candidates, held)
+
+    def drain(self):
+        """End every frame after the last frame-start, so each frame with post-processing has its list base.
+
+        Frames seen done end in the order seen, and the others in the order
+        the rule runs them.
+        """
+        certain, steps = self._seen_done(None, None)
+        for frame in certain + [frame for step in steps for frame in step]:
+            self._finish(frame)
+        model = self.slots
+        for frame in model.in_phase(RANGE):
+            self._step(model, model.range_end, frame)
+        while model.can_start() is not None:
+            frame = model.can_start()
+            self._step(model, model.doppler_start, frame)
+            self._step(model, model.post_end, frame)
+
+    def _seen_done(self, start, victim):
+        """Return the live frames seen done well before start, and those near it grouped by cycle, in order."""
+        certain, near = [], {}
+        for frame in self.slots.in_phase(RANGE):
+            done = None if frame == victim else self.release(frame)
+            if done is None or (start is not None and done > start + self.margin):
+                continue
+            if start is None or done < start - self.margin:
+                certain.append((done, frame))
+            else:
+                near.setdefault(done, []).append(frame)
+        return [frame for _, frame in sorted(certain)], [sorted(near[done]) for done in sorted(near)]
+
+    def _held(self):
+        return tuple(slot for slot, frame in enumerate(self.slots.slots) if frame is not None)
+
+    def _wait(self, victim):
+        if victim is not None and self.slots.phase(victim) == RANGE:
+            self._step(self.slots, self.slots.range_end, victim)
+
+    def _finish(self, number, model=None):
+        """Run a frame seen done through its remaining phases."""
+        model = model or self.slots
+        self._step(model, model.range_end, number)
+        if model.frames[number].post_enable:
+            self._step(model, model.doppler_start, number)
+            self._step(model, model.post_end, number)
+
+    def _apply(self, number, post_enable, decision):
+        try:
+            self.slots.frame_start(number, post_enable, decision)
+        except SlotRuleError as error:
+            self.errors.append(f"frame-start {number}: {error}")
+
+    def _step(self, model, event, number):
+        try:
+            event(number)
+        except SlotRuleError as error:
+            if model is self.slots:
+                self.errors.append(f"frame {number}: {error}")

@@ -8,6 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
+from mrs_model import detection as det  # noqa: E402
 from mrs_model import frame as fm  # noqa: E402
 from mrs_model import ingest  # noqa: E402
 from mrs_model import range_path as rp  # noqa: E402
@@ -155,6 +156,18 @@ def test_refused_only_with_two_frames_in_range():
     assert refusals > 0
 
 
+def test_decision_from_slots_seen():
+    print("slots seen from outside: frame 5 in post-processing, 6 and 7 waiting, so frame 8 aborts frame 6")
+    live = [fm.SlotFrame(5, 2, True, fm.POST), fm.SlotFrame(6, 0, True, fm.WAITING), fm.SlotFrame(7, 1, True, fm.WAITING)]
+    assert fm.FrameSlots.holding(live).decide(8) == fm.SlotDecision(8, 0, 6)
+    print("the same with frame 5 done and frame 6 granted its Doppler pass in the decision cycle")
+    assert fm.FrameSlots.holding(live[1:]).decide(8, (6,)) == fm.SlotDecision(8, 2)
+    with pytest.raises(fm.SlotRuleError):
+        fm.FrameSlots.holding(live).decide(8, (6,))
+    with pytest.raises(fm.SlotRuleError):
+        fm.FrameSlots.holding(live + [fm.SlotFrame(9, 0, True)])
+
+
 def test_done_in_the_decision_cycle_frees_the_slot():
     print("a frame done in the cycle of the frame-start leaves its slot free, nothing is aborted")
     model = slots_after(FULL + [("post", 0), ("start", 3)])
@@ -216,7 +229,8 @@ def test_place_range_cube():
     frame = model.frames[1]
     assert frame.base == CUBES[1]
     words, tiles = dict(frame.words), list(frame.tiles)
-    fm.place_range_cube(frame, CUBES[0])
+    assert fm.place_range_cube(frame, CUBES[0])
+    assert not fm.place_range_cube(frame, CUBES[0])
     assert frame.base == CUBES[0]
     assert frame.tiles == [address - CUBES[1] + CUBES[0] for address in tiles]
     assert frame.words == {address - CUBES[1] + CUBES[0]: word for address, word in words.items()}
@@ -240,3 +254,122 @@ def test_header_slot_and_list_base():
     assert fields["slot"] == 2 and fields["frame"] == 1
     assert placed.header == plain.header | 2 << 56
     assert placed.records == plain.records and placed.words == plain.words
+
+
+def test_aborted_header_and_slot_field():
+    print("an aborted header has bit 49, count 0, the frame's own flags and the slot in bits 57:56")
+    frame = rp.FrameResult(number=7, profile=rp.Profile(), base=0, missing=2)
+    header = fm.aborted_header(frame, 2, fft_overflow=True)
+    fields = fm.unpack_header(header)
+    assert header & fm.HEADER_ABORTED and fields["aborted"] == 1
+    assert fields["slot"] == 2 and fields["count"] == 0 and fields["frame"] == 7
+    assert fields["fft_overflow"] == 1 and fields["dropped"] == 1 and fields["dropped_count"] == 2
+    assert fm.with_slot(fm.with_slot(det.header(7, 3, 0), 1), 2) == fm.with_slot(det.header(7, 3, 0), 2)
+    with pytest.raises(ValueError):
+        fm.with_slot(0, 3)
+
+
+# ---------------------------------------------------------------------------
+# The slot model run on releases seen at the bus
+
+MARGIN = 16
+
+
+def replay_of(done):
+    """Return a replay whose frames are seen done at the cycles in done, and live otherwise."""
+    return fm.SlotReplay(lambda number: done.get(number), MARGIN)
+
+
+def test_replay_lowest_free_slot():
+    print("frame 0 seen done long before frame 1 starts, so frame 1 takes slot 0 again")
+    replay = replay_of({0: 1000})
+    assert replay.frame_start(0, 0).slot == 0
+    assert replay.frame_start(1, 5000).slot == 0
+    print("frames 0 and 1 live, so frame 2 takes slot 2")
+    replay = replay_of({})
+    assert [replay.frame_start(number, 1000 * number).slot for number in range(3)] == [0, 1, 2]
+    print("slot 1 released before slot 0, both well before frame 3: frame 3 takes slot 0")
+    replay = replay_of({1: 3000, 0: 4000})
+    for number in range(3):
+        replay.frame_start(number, 10 * number)
+    assert replay.frame_start(3, 9000).slot == 0
+    assert replay.slots.completed == [1, 0] and replay.errors == []
+
+
+def test_replay_release_near_start_is_ambiguous():
+    print("frame 0 seen done 4 cycles after frame 2 starts: slot 0 or slot 2, the first write decides")
+    replay = replay_of({0: 5004})
+    replay.frame_start(0, 0)
+    replay.frame_start(1, 100)
+    choice = replay.frame_start(2, 5000, pick=lambda candidates: 2)
+    assert choice.ambiguous and choice.candidates == (0, 2) and choice.slot == 2
+    assert replay.slots.decisions[2] == fm.SlotDecision(2, 2)
+    print("with no write to decide, the lowest candidate is taken")
+    replay = replay_of({0: 5004})
+    replay.frame_start(0, 0)
+    replay.frame_start(1, 100)
+    assert replay.frame_start(2, 5000).slot == 0 and replay.slots.completed == [0]
+    print("every slot held and frame 1 seen done 10 cycles before frame 3: slot 1 is the only candidate")
+    replay = replay_of({1: 4990})
+    for number in range(3):
+        replay.frame_start(number, 10 * number)
+    choice = replay.frame_start(3, 5000)
+    assert choice.candidates == (1,) and choice.slot == 1
+
+
+def test_replay_releases_keep_their_order():
+    print("frames 0 and 1 seen done near frame 3's start, frame 0 first: frame 1's slot only with frame 0's")
+    replay = replay_of({0: 4995, 1: 5005})
+    for number in range(3):
+        replay.frame_start(number, 10 * number)
+    choice = replay.frame_start(3, 5000)
+    assert choice.candidates == (0,)
+    assert replay.slots.completed == [0] and [replay.slots.frames[0].list_index] == [0]
+
+
+def test_replay_no_slot():
+    print("every slot held by a live frame: frame 3 is not taken")
+    replay = replay_of({})
+    for number in range(3):
+        replay.frame_start(number, 10 * number)
+    choice = replay.frame_start(3, 5000)
+    assert choice.slot is None and choice.held == (0, 1, 2) and choice.candidates == ()
+    assert replay.slots.refused == [3]
+
+
+def test_replay_waiting_frame_aborted():
+    print("frame 3 waiting and named as aborted by frame 4: frame 4 takes its slot, by the rule or as seen")
+    for given in (None, 2):
+        replay = replay_of({})
+        for number in range(4):
+            replay.frame_start(number, 10 * number)
+        choice = replay.frame_start(4, 5000, slot=given, victim=2)
+        assert choice.slot == 2 and replay.slots.aborted == [2] and replay.errors == []
+
+
+def test_replay_given_slot_held():
+    print("a slot seen taken while its frame is still live is a rule error")
+    replay = replay_of({})
+    replay.frame_start(0, 0)
+    replay.frame_start(1, 100, slot=0)
+    assert replay.errors and "held by frame 0" in replay.errors[0]
+
+
+def test_replay_list_bases_follow_doppler_starts():
+    print("four frames one at a time: list bases alternate")
+    replay = replay_of({number: 1000 * number + 900 for number in range(4)})
+    for number in range(4):
+        replay.frame_start(number, 1000 * number)
+    replay.drain()
+    assert [replay.slots.frames[number].list_index for number in range(4)] == [0, 1, 0, 1]
+    print("a range-only frame and a frame aborted while waiting start no Doppler pass, a live frame takes its turn")
+    replay = replay_of({1: 1500})
+    replay.frame_start(0, 0)
+    replay.frame_start(1, 100, post_enable=False)
+    replay.frame_start(3, 1000)
+    replay.frame_start(4, 2000, slot=1)
+    replay.frame_start(5, 3000, slot=2, victim=3)
+    replay.drain()
+    indices = {number: frame.list_index for number, frame in replay.slots.frames.items()}
+    assert indices == {0: 0, 1: None, 3: None, 4: 1, 5: 0}
+    assert replay.slots.aborted == [3] and replay.errors == []

@@ -7,7 +7,6 @@ from cocotb.triggers import FallingEdge
 
 from attribution import words_to_beats
 from frame_env import write_burst_errors
-from mrs_model import abort
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
 
@@ -80,12 +79,11 @@ def aborted_header_errors(env, number, open_fields=()):
     if slot is None:
         return [f"frame {number}: no slot placed"], burst
     expected_base = env.list_base_of(number)
-    expected = abort.aborted_header(frame, slot, fft_overflow=number in env.range_overflow)
+    expected = fm.aborted_header(frame, slot, fft_overflow=number in env.range_overflow)
     seen = burst.beat(0)
     seen_fields, expected_fields = fm.unpack_header(seen), fm.unpack_header(expected)
     for name in open_fields:
         expected_fields[name] = seen_fields[name]
-    seen_fields["slot"], expected_fields["slot"] = abort.header_slot(seen), slot
     changed = {name: (expected_fields[name], seen_fields[name]) for name in seen_fields
                if seen_fields[name] != expected_fields[name]}
     env.progress(f"frame {number} header {seen:#x} at {burst.address:#x}: {seen_fields}")

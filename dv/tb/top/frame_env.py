@@ -11,7 +11,6 @@ from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 from cocotbext.axi.constants import AxiBurstType, AxiResp
 
 from attribution import Burst, frame_list_base, words_to_beats
-from mrs_model import abort
 from mrs_model import angle as angle_model
 from mrs_model import detection as det
 from mrs_model import frame as fm
@@ -584,7 +583,7 @@ class FrameEnv(TopEnv):
     def place_result(self, number, found):
         frame = self.model.frames[number]
         if getattr(frame, "slot", None) is not None:
-            abort.place_result(found, frame.slot, frame_list_base(frame))
+            fm.place_list(found, frame.slot, frame_list_base(frame))
         return found
 
     def list_base_of(self, number):

@@ -37,6 +37,8 @@ ABOVE_FRAMES = 6
 DRAIN_CYCLES = 60_000
 
 PHASES = ("idle", "range", "wait", "Doppler", "detect", "angle", "list")
+MODEL_PHASES = {"range": fm.RANGE, "wait": fm.WAITING, "Doppler": fm.POST, "detect": fm.POST, "angle": fm.POST,
+                "list": fm.POST}
 PHASE_BITS = 3
 NUMBER_BITS = 32
 NUM_SLOTS = 3
@@ -133,21 +135,19 @@ class SlotMonitor:
             previous = (phases, numbers)
 
     def expected(self, start):
-        """Apply the slot rule to the slots seen at a frame-start: (taken, slot, aborted frame numbers).
+        """Apply the slot model to the slots seen at a frame-start: (taken, slot, aborted frame numbers).
 
-        A free slot takes the frame, the lowest first. With none free, the
-        oldest waiting frame whose Doppler pass does not start in the cycle of
-        the decision gives up its slot. With none waiting the frame is not taken.
+        taken is None, with the reason in place of the aborted frames, when the
+        slots seen break the rule before the decision.
         """
-        free = [slot for slot in range(NUM_SLOTS) if start["free"] >> slot & 1]
-        if free:
-            return True, free[0], []
-        waiting = [slot for slot in range(NUM_SLOTS) if start["phases"][slot] == PHASES.index("wait")
-                   and slot not in start["granted"]]
-        if not waiting:
-            return False, None, []
-        oldest = min(waiting, key=lambda slot: start["numbers"][slot])
-        return True, oldest, [start["numbers"][oldest]]
+        live = [fm.SlotFrame(start["numbers"][slot], slot, True, MODEL_PHASES[PHASES[start["phases"][slot]]])
+                for slot in range(NUM_SLOTS) if start["phases"][slot] and not start["free"] >> slot & 1]
+        granted = [start["numbers"][slot] for slot in start["granted"]]
+        try:
+            decision = fm.FrameSlots.holding(live).decide(start["number"], granted)
+        except fm.SlotRuleError as error:
+            return None, None, str(error)
+        return decision.taken, decision.slot, [] if decision.victim is None else [decision.victim]
 
     def place(self, env):
         """Give the model the slots that the frame-starts took and the waiting frames they aborted."""

@@ -19,7 +19,7 @@ from cocotbext.axi.constants import AxiBurstType, AxiResp
 from cocotbext.axi.memory import Memory
 
 from attribution import Attribution, Burst
-from mrs_model import abort
+from mrs_model import frame as fm
 from mrs_model import ingest
 from mrs_model import range_path as rp
 
@@ -638,12 +638,13 @@ class TopEnv:
         """Return the cycle at which a frame was seen done, or None while it is live.
 
         A frame with post-processing is done at the response of its list
-        header, a range-only frame at the last response of its tiles, and a
-        frame aborted while waiting at the frame-start that took its slot.
+        header, a range-only frame at the last response of its tiles. A frame
+        aborted while waiting is never seen done, because the frame-start
+        that aborts it frees its slot.
         """
         number = frame.number
         if number in self.waiting_aborts:
-            return self.frame_starts[self.waiting_aborts[number]]
+            return None
         start = self.frame_starts[number]
         if frame.profile.post_enable:
             bases = set(getattr(frame.profile, "list_bases", ()))
@@ -661,11 +662,11 @@ class TopEnv:
     def place_frames(self):
         """Move every taken frame's range cube to the slot that the rule gives, and number its list base.
 
-        The slot follows from the frame-starts and the releases seen on the bus.
-        When a release falls within SLOT_MARGIN cycles of a frame-start, the
-        first range write after it picks among the slots that the rule allows.
-        known_slots fixes the slot of a frame, and waiting_aborts names the
-        frame-start that aborted a waiting frame.
+        The slot model runs on the frame-starts and the releases seen on the
+        bus. When a release falls within SLOT_MARGIN cycles of a frame-start,
+        the first range write after it picks among the slots that the rule
+        allows. known_slots fixes the slot of a frame, and waiting_aborts names
+        the frame-start that aborted a waiting frame.
         """
         frames = self.model.frames
         writes = self.write_log()
@@ -675,40 +676,42 @@ class TopEnv:
             return False
         self._placed = key
         by_number = {frame.number: frame for frame in frames}
-        holders, moved = {}, False
+        victims = {aborter: victim for victim, aborter in self.waiting_aborts.items()}
+        replay = fm.SlotReplay(lambda number: self.frame_release(by_number[number], writes), SLOT_MARGIN)
+        moved = False
         self.slot_choices, self.slot_errors = {}, []
-
-        def release(number, slot):
-            return self.frame_release(by_number[number], writes)
 
         for frame in frames:
             if not frame.taken or frame.number >= len(self.frame_starts):
                 continue
             start = self.frame_starts[frame.number]
-            if frame.number in self.known_slots:
-                slot = self.known_slots[frame.number]
-                choice = abort.SlotChoice(frame.number, slot, (slot,))
-            else:
-                choice = abort.choose_slot(frame.number, start, holders, release, SLOT_MARGIN)
-            if choice.ambiguous:
-                regions = {slot: frame.profile.range_cube_bases[slot] for slot in choice.candidates}
+
+            # Pick by the cube that the first range write after the margin falls in
+            def first_write(candidates, frame=frame, start=start):
+                size = frame.profile.cube_bytes()
                 for burst in writes:
                     if burst.cycle > start + SLOT_MARGIN:
-                        hits = [slot for slot, base in regions.items()
-                                if base <= burst.address < base + frame.profile.cube_bytes()]
+                        hits = [slot for slot in candidates
+                                if 0 <= burst.address - frame.profile.range_cube_bases[slot] < size]
                         if len(hits) == 1:
-                            choice.slot = hits[0]
-                            break
+                            return hits[0]
+                return None
+
+            choice = replay.frame_start(frame.number, start, frame.profile.post_enable,
+                                        self.known_slots.get(frame.number), victims.get(frame.number), first_write)
             self.slot_choices[frame.number] = choice
             if choice.slot is None:
                 self.slot_errors.append(f"frame {frame.number}: no free slot at its frame-start (cycle {start}), "
                                         f"slots {choice.held} held")
                 continue
-            moved |= abort.rebase(frame, frame.profile.range_cube_bases[choice.slot])
+            moved |= fm.place_range_cube(frame, frame.profile.range_cube_bases[choice.slot])
             frame.slot = choice.slot
-            holders[choice.slot] = frame.number
-        for number, index in abort.list_order(frames, set(self.waiting_aborts)).items():
-            by_number[number].list_index = index
+        replay.drain()
+        self.slot_errors += replay.errors
+
+        # Number the list bases in the order of the Doppler passes
+        for number, placed in replay.slots.frames.items():
+            by_number[number].list_index = placed.list_index
         return moved
 
     def attribution(self) -> Attribution:

@@ -309,9 +309,11 @@ Weaknesses:
 - `ABORT_POST` during a CFAR and peak pass without the angle pass does not
   shorten that pass, whose records are still written, so it recovers a frame
   only once memory answers again.
-- The top-level testbench has two models of the slot rule, one in
-  `dv/model/mrs_model/frame.py` and one in `dv/model/mrs_model/abort.py`,
-  used by different tests. They agree in every test run.
+- The top-level testbench feeds its one model of the slot rule from the bus
+  in two ways. The overload tests follow each frame's range end, first read
+  and header, and the other tests only the end of each frame, with a margin of
+  16 cycles around a frame-start. Each way finds the header response in its
+  own code.
 - Some testbench timelines bound the start of a Doppler pass by at most 64
   cycles before its first read, a testbench assumption.
 - The detection map is 16 bits wide and sits in 32-bit macros, so half of its
