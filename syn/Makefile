@@ -135,7 +135,10 @@ gate:
 # frame on its netlist in Verilator. The full-size netlist of about 900,000
 # cells is too large to build and run in Verilator on this machine.
 GATE_TOP_WORK := $(BUILD)/gate_top
-GATE_TOP_PARAMS ?= FftLogMaxSize 8 AngleLogMaxAzimuth 4
+# The range frame needs 256-point pipelines and nothing else at size. The
+# ingest keeps 4 of its 16 lanes and the angle unit 8-point azimuth, the
+# fewest each takes, to keep the Verilator build of the netlist short.
+GATE_TOP_PARAMS ?= FftLogMaxSize 8 AngleLogMaxAzimuth 3 IngestNumLanes 4
 GATE_TOP_NETLIST := $(GATE_TOP_WORK)/syn/results/asap7/mrs_top/base/1_2_yosys.v
 GATE_TOP_GROUP ?= accept
 
@@ -145,14 +148,17 @@ gate-top-synth:
 	@echo "gate-top: mrs_top with $(GATE_TOP_PARAMS), work files in $(GATE_TOP_WORK)"
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile synth-only BLOCK=mrs_top \
-	  SYN_WORK=$(GATE_TOP_WORK)/syn VERILOG_TOP_PARAMS="$(GATE_TOP_PARAMS)" NUM_CORES=1; \
+	  SYN_WORK=$(GATE_TOP_WORK)/syn VERILOG_TOP_PARAMS="$(GATE_TOP_PARAMS)" NUM_CORES=1 ABC_AREA=1; \
 	echo "gate-top: synthesis done in $$(( $$(date +%s) - start )) s"
 
+# Size the testbench as the netlist, whose parameters it shares by name
 gate-top-test:
 	@if [ ! -f $(GATE_TOP_NETLIST) ]; then echo "gate-top: no netlist, run make gate-top-synth first"; exit 1; fi
 	@echo "gate-top: $(GATE_TOP_GROUP) on $(GATE_TOP_NETLIST)"
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -f $(ROOT)/dv/tb/top/Makefile $(GATE_TOP_GROUP) \
+	set -- $(GATE_TOP_PARAMS); sizes=""; \
+	while [ $$# -ge 2 ]; do sizes="$$sizes -G$$1=$$2"; shift 2; done; \
+	COMPILE_ARGS="$$sizes" $(MAKE) --no-print-directory -f $(ROOT)/dv/tb/top/Makefile $(GATE_TOP_GROUP) \
 	  TOP_NETLIST=$(GATE_TOP_NETLIST) BUILD_DIR=$(GATE_TOP_WORK)/tb; \
 	echo "gate-top: test done in $$(( $$(date +%s) - start )) s"
 	@results=$(GATE_TOP_WORK)/tb/results_$(GATE_TOP_GROUP).xml; \
