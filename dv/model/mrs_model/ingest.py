@@ -67,9 +67,13 @@ class ChirpFate:
     y_q: np.ndarray | None = None
 
 
-def lane_ranks(mask: int) -> list[int]:
-    """Return the stored lanes in rank order."""
-    return [lane for lane in range(NUM_LANES) if mask >> lane & 1]
+def lane_ranks(mask: int, lanes: int = NUM_LANES) -> list[int]:
+    """Return the stored lanes in rank order.
+
+    An ingest built with fewer lanes ignores the mask bits at and above its
+    lane count.
+    """
+    return [lane for lane in range(lanes) if mask >> lane & 1]
 
 
 def window_index(n_points: int) -> np.ndarray:
@@ -169,7 +173,8 @@ class IngestModel:
     chirp counts blanked samples.
     """
 
-    def __init__(self):
+    def __init__(self, lanes: int = NUM_LANES):
+        self.lanes = lanes
         self.mean_i = np.zeros(NUM_LANES, dtype=np.int64)
         self.mean_q = np.zeros(NUM_LANES, dtype=np.int64)
 
@@ -190,7 +195,7 @@ class IngestModel:
         zero = np.zeros(NUM_LANES, dtype=np.int64)
         mean_i = self.mean_i if profile.dc_enable else zero
         mean_q = self.mean_q if profile.dc_enable else zero
-        ranks = lane_ranks(profile.lane_mask)
+        ranks = lane_ranks(profile.lane_mask, self.lanes)
         taken = min(chirp.valids, n_points)
         d_i = chirp.i[:, :taken].astype(np.int64) - mean_i[:, None]
         d_q = chirp.q[:, :taken].astype(np.int64) - mean_q[:, None]

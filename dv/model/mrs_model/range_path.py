@@ -227,9 +227,9 @@ class RangePathModel:
     tables are given per bank as lists of 2,048 coefficients.
     """
 
-    def __init__(self, tables=None):
+    def __init__(self, tables=None, lanes: int = ingest.NUM_LANES):
         self.tables = tables if tables is not None else {}
-        self.ingest = ingest.IngestModel()
+        self.ingest = ingest.IngestModel(lanes)
         self.reset()
 
     def reset(self):

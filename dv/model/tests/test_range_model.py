@@ -123,6 +123,18 @@ def test_each_lane_keeps_its_own_mean():
     assert np.all(fate.y_i == 3) and np.all(fate.y_q == 0)
 
 
+def test_reduced_lane_count_ignores_high_mask_bits():
+    profile = plain_profile(lane_mask=0x0C03)
+    state = ingest.IngestModel(lanes=4)
+    levels = np.arange(ingest.NUM_LANES) * 10
+    rows = np.repeat(levels[:, None], 8, axis=1)
+    fate = state.take(make_chirp(0, rows, rows), 0, profile, None)
+    print("a 4-lane ingest stores lanes 0 and 1 of mask 0x0c03")
+    assert ingest.lane_ranks(0x0C03, 4) == [0, 1]
+    assert fate.y_i.shape[0] == 2
+    assert np.all(fate.y_i[:, 0] == [0, 10])
+
+
 def test_window_index_symmetry():
     print("window index is min(n, N - 1 - n)")
     assert list(ingest.window_index(8)) == [0, 1, 2, 3, 3, 2, 1, 0]

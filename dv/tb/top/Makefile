@@ -78,6 +78,10 @@ ifdef TOP_NETLIST
   VERILOG_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv $(TOP_NETLIST) $(CELL_MODELS) \
     $(wildcard $(REPO_ROOT)/syn/models/fakeram7_*.sv) $(TB_DIR)/mrs_top_tb.sv
   COMPILE_ARGS += +define+MRS_NETLIST -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+
+  # Make only the testbench public, so Verilator can inline and fold the cell
+  # models. cocotb makes every net public with --public-flat-rw.
+  EXTRA_ARGS += --no-public-flat-rw $(TB_DIR)/netlist.vlt
 endif
 
 # Run the groups on the model built by compile, so parallel groups never rebuild it

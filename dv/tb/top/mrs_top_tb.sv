@@ -5,11 +5,13 @@ module mrs_top_tb
 #(
     parameter int unsigned PlayerDepth = 1 << 18,
     parameter int unsigned FftLogMaxSize = LogMaxFftSize,
-    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize
+    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize,
+    parameter int unsigned IngestNumLanes = NumLanes
 ) (
     input  logic clk,
     input  logic rst_n,
     output logic irq,
+    output logic [7:0] lane_count,
 
     // Front-end player
     input logic player_load,
@@ -70,7 +72,9 @@ module mrs_top_tb
     output logic axi_rready
 );
 
-  // Player record: delay, events, TX slot, then lane samples with I low
+  // Player record: delay, events, TX slot, then lane samples with I low.
+  // A record holds every lane of the full-size block, and a reduced ingest
+  // takes the low lanes of it.
   localparam int unsigned DelayWidth = 20;
   localparam int unsigned HeaderWidth = 32;
   localparam int unsigned LaneBits = NumLanes * 2 * SampleWidth;
@@ -90,11 +94,13 @@ module mrs_top_tb
   record_t player_next;
 
   logic fe_valid;
-  sample_word_t [NumLanes-1:0] fe_i;
-  sample_word_t [NumLanes-1:0] fe_q;
+  sample_word_t [IngestNumLanes-1:0] fe_i;
+  sample_word_t [IngestNumLanes-1:0] fe_q;
   logic fe_frame_start;
   logic fe_chirp_start;
   logic [TxSlotWidth-1:0] fe_tx_slot;
+
+  assign lane_count = 8'(IngestNumLanes);
 
   initial begin
     if (!$value$plusargs("player_file=%s", player_file)) begin
@@ -149,7 +155,7 @@ module mrs_top_tb
           fe_frame_start <= player_record[FrameStartBit];
           fe_chirp_start <= player_record[ChirpStartBit];
           fe_tx_slot <= player_record[LaneBits+:TxSlotWidth];
-          for (int lane = 0; lane < NumLanes; lane++) begin
+          for (int lane = 0; lane < IngestNumLanes; lane++) begin
             fe_i[lane] <= player_record[2*SampleWidth*lane+:SampleWidth];
             fe_q[lane] <= player_record[2*SampleWidth*lane+SampleWidth+:SampleWidth];
           end
@@ -171,7 +177,8 @@ module mrs_top_tb
 `else
   mrs_top #(
       .FftLogMaxSize     (FftLogMaxSize),
-      .AngleLogMaxAzimuth(AngleLogMaxAzimuth)
+      .AngleLogMaxAzimuth(AngleLogMaxAzimuth),
+      .IngestNumLanes    (IngestNumLanes)
   ) u_top (
 `endif
       .clk(clk),

@@ -5,7 +5,7 @@ from dataclasses import replace
 import cocotb
 
 from mrs_model import range_path as rp
-from top_env import CUBE_BASES, TopEnv, frame_budget, frame_events, report, seed_for, start_range
+from top_env import CUBE_BASES, TopEnv, fit_lanes, frame_budget, frame_events, report, seed_for, start_range
 
 ERROR_TILES = 3
 PAUSE_PROBABILITY = 0.3
@@ -23,8 +23,6 @@ PROFILE = rp.Profile(
     post_enable=False,
     range_cube_bases=CUBE_BASES,
 )
-
-WINDOWED = replace(PROFILE, bin_start=40, bin_count=160)
 
 
 def error_tiles(env, profile, base, count):
@@ -48,7 +46,10 @@ async def test_range_acceptance(dut):
     """4 RX, 3 TX, 16 loops, full and windowed bins, backpressure, latency and write errors."""
     env = TopEnv(dut, seed_for("acceptance"))
     await env.reset()
-    env.start_watchdog(frame_budget(PROFILE, 2), "range acceptance")
+    profile = fit_lanes(PROFILE, env.lanes)
+    windowed = replace(profile, bin_start=40, bin_count=160)
+    env.progress(f"{env.lanes} ingest lanes, lane mask {profile.lane_mask:#06x}")
+    env.start_watchdog(frame_budget(profile, 2), "range acceptance")
 
     # Slow the memory and fail a few tiles
     memory = env.memory
@@ -56,13 +57,13 @@ async def test_range_acceptance(dut):
     memory.aw_channel.set_pause_generator(env.pause_gen(PAUSE_PROBABILITY))
     memory.w_channel.set_pause_generator(env.pause_gen(PAUSE_PROBABILITY))
     memory.b_channel.set_pause_generator(env.pause_gen(PAUSE_PROBABILITY))
-    failing = error_tiles(env, PROFILE, CUBE_BASES[0], ERROR_TILES)
+    failing = error_tiles(env, profile, CUBE_BASES[0], ERROR_TILES)
     memory.error_addresses = set(failing)
     env.progress("failing tiles " + ", ".join(f"{address:#x}" for address in failing))
 
-    await start_range(env, PROFILE)
+    await start_range(env, profile)
     env.progress("frame 0: all 256 bins")
-    await run_frame(env, PROFILE, "frame 0")
+    await run_frame(env, profile, "frame 0")
     errors = []
     if not int(dut.irq.value):
         errors.append("irq low with FRAME_DONE and AXI_WRITE_ERROR enabled and set")
@@ -90,9 +91,9 @@ async def test_range_acceptance(dut):
     # Run a windowed frame without errors
     memory.error_addresses = set()
     env.model.irq_status = 0
-    await env.set_profile(WINDOWED)
+    await env.set_profile(windowed)
     env.progress("frame 1: bins 40 to 199")
-    await run_frame(env, WINDOWED, "frame 1")
+    await run_frame(env, windowed, "frame 1")
     errors = env.check_memory({0: failing})
     errors += await env.check_counters()
     frame_number = await env.read(rp.REG_FRAME_NUMBER)

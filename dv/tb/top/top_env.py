@@ -5,7 +5,7 @@ import os
 import random
 import time
 from collections import deque
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import numpy as np
 
@@ -437,6 +437,11 @@ class TopEnv:
         return int(self.dut.cycle_count.value)
 
     @property
+    def lanes(self) -> int:
+        """Lane count of the ingest, fewer than 16 in a reduced build."""
+        return int(self.dut.lane_count.value)
+
+    @property
     def read_beats(self) -> int:
         return self.reader.beats
 
@@ -483,6 +488,7 @@ class TopEnv:
             self.clock_running = True
         await self.clock_cycles(cycles)
         self.dut.rst_n.value = 1
+        self.model.ingest.lanes = self.lanes
         self.model.reset()
         self.known_slots.clear()
         self.waiting_aborts.clear()
@@ -781,6 +787,15 @@ def report(errors, label):
             cocotb.log.error(f"{label}: {line}")
         raise AssertionError(f"{label}: {len(errors)} mismatches, first: {errors[0]}")
     log(f"{label}: passed")
+
+
+def fit_lanes(profile, lanes):
+    """Move the receivers of a profile to the lowest lanes when it uses a lane beyond the ingest."""
+    if profile.lane_mask >> lanes == 0:
+        return profile
+    if profile.lanes > lanes:
+        raise ValueError(f"{profile.lanes} receivers do not fit an ingest of {lanes} lanes")
+    return replace(profile, lane_mask=(1 << profile.lanes) - 1)
 
 
 async def start_range(env, profile, bank=1, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_AXI_WRITE_ERROR):
