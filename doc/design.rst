@@ -847,10 +847,11 @@ is built with the ASAP7 cell models and the macro models in ``syn/models``.
 The testbench is the RTL one without the checkers and the pipeline load
 monitor, whose unit ports a flat netlist does not have, and every kept bin is
 compared bit-exact with the model as in RTL simulation. The reduced sizes are
-set by ``GATE_TOP_PARAMS``, a list of top-level parameters and values that is
-handed to slang.
+set by ``GATE_TOP_PARAMS``, a list of top-level parameters and values. It is
+handed to slang, and as ``-G`` options to the testbench, whose parameters
+have the same names.
 
-Two parameters of ``mrs_top`` reduce it, and their defaults give the full
+Three parameters of ``mrs_top`` reduce it, and their defaults give the full
 size.
 
 .. list-table::
@@ -867,15 +868,65 @@ size.
        to match
    * - ``AngleLogMaxAzimuth``
      - 8
-     - 4
+     - 3
      - largest azimuth transform of the angle unit
+   * - ``IngestNumLanes``
+     - 16
+     - 4
+     - lanes of the ingest, and of ``fe_i`` and ``fe_q``
 
-The test needs 256-point transforms and lanes up to 11, so the ingest keeps
-its 16 lanes, and it runs no angle pass. The testbench hands both parameters
-to the RTL when ``MRS_NETLIST`` is not defined. At the ``make gate-top``
-sizes the RTL passes the test in 5.2 minutes, run with
-``COMPILE_ARGS='-GFftLogMaxSize=8 -GAngleLogMaxAzimuth=4'`` in the
-environment of ``make -f dv/tb/top/Makefile accept``.
+The test needs 256-point transforms and four receivers, and it runs no angle
+pass. The ingest and the angle unit are therefore built at the smallest sizes
+they take. The chirp buffer and the 32 contexts of the angle unit have no size
+parameter, so they stay at full size. The synthesis maps with the flow's area
+script (``ABC_AREA=1``), because the netlist is only simulated and an earlier
+run with the default speed script was still in ABC after 51 minutes.
+
+A player record always holds 16 lanes. A testbench built with fewer lanes
+drives the low lanes of each record and gives its lane count on the output
+``lane_count``. The accept test reads it, and at fewer than 16 lanes it moves
+its receivers from lanes 4, 5, 10 and 11 to lanes 0 to 3. The model then
+stores only the lanes below the lane count, as the reduced ingest does. At
+16 lanes nothing changes. In a netlist build only the testbench signals are
+public (``dv/tb/top/netlist.vlt``). The ``--public-flat-rw`` option that
+cocotb adds would keep every net of the netlist, so it is switched off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Wall time
+   * - ``accept`` on the RTL at the ``make gate-top`` sizes
+     - passed, 2 frames bit-exact
+     - 399 s, 187 s of it in the test
+   * - ``accept`` on the full-size RTL
+     - passed, 2 frames bit-exact
+     - 538 s, 264 s of it in the test
+   * - Synthesis (``make gate-top-synth``)
+     - 639,244 cells and 621 macros
+     - 2,056 s
+   * - Verilator build of the netlist
+     - ended on a TERM signal in translation, no C++ written
+     - 3,354 s
+   * - ``accept`` on the netlist
+     - not run
+     - none
+
+The RTL runs were made with ``COMPILE_ARGS='-GFftLogMaxSize=8
+-GAngleLogMaxAzimuth=3 -GIngestNumLanes=4'`` in the environment of ``make -f
+dv/tb/top/Makefile accept``, and without it.
+
+The netlist keeps about 70 % of the 900,620 cells of the full-size one. Its
+flip-flops show where the cells are: the angle unit
+holds 23,349 of the 95,439, each FFT 12,618, the cube writer 9,108 and the
+Doppler reader 8,544. The test needs the 256-point FFTs, and the angle unit's
+contexts, the chirp buffer and the remaining units have no size parameter.
+Verilator translated the netlist at one thread and 6.3 GB for 56 minutes
+without writing a C++ file, until the build ended on a TERM signal. Why the
+translation takes so long was not found. The ASAP7 flop models are UDPs, and slow Verilator elaboration of UDP
+cell models in large netlists is a known upstream problem, so behavioural
+flop models are the next thing to try.
 
 The full-size netlist (about 900,000 cells) cannot be simulated on this
 machine in a working day, for the following reasons:
@@ -885,15 +936,7 @@ machine in a working day, for the following reasons:
   days at full size.
 - Verilator built the host netlist with the cell models in 713 s at two
   jobs, about 90 s of it to translate and the rest to compile the C++. At
-  the same rate per cell a full-size build would take about 5 hours, and a
-  reduced build that keeps the ingest and the other units would still take
-  hours.
-
-The testbench without the load monitor was run on the RTL, with
-``MRS_NETLIST`` defined, and passed in 7.5 minutes. ``make gate-top`` has not
-run to the end. Its synthesis, started at one thread, took 11 minutes to
-reach the ABC technology mapping and was still in it 40 minutes later, when
-it was stopped. No reduced netlist, cell count or netlist test exists yet.
+  the same rate per cell a full-size build would take about 5 hours.
 
 Where the design differs from the plan of record
 ------------------------------------------------
