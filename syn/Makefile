@@ -137,7 +137,7 @@ gate:
 GATE_TOP_WORK := $(BUILD)/gate_top
 # The range frame needs 256-point pipelines and nothing else at size. The
 # ingest keeps 4 of its 16 lanes and the angle unit 8-point azimuth, the
-# fewest each takes, to keep the Verilator build of the netlist short.
+# fewest each takes, to shorten the Verilator build of the netlist.
 GATE_TOP_PARAMS ?= FftLogMaxSize 8 AngleLogMaxAzimuth 3 IngestNumLanes 4
 GATE_TOP_NETLIST := $(GATE_TOP_WORK)/syn/results/asap7/mrs_top/base/1_2_yosys.v
 GATE_TOP_GROUP ?= accept
