@@ -908,15 +908,15 @@ cocotb adds would keep every net of the netlist, so it is switched off.
      - 639,244 cells and 621 macros
      - 2,056 s
    * - Verilator build of the netlist
-     - ended on a TERM signal in translation, no C++ written
+     - stopped in translation to free memory for layout, no C++ written
      - 3,354 s
    * - ``accept`` on the netlist
      - not run
      - none
 
-The RTL runs were made with ``COMPILE_ARGS='-GFftLogMaxSize=8
--GAngleLogMaxAzimuth=3 -GIngestNumLanes=4'`` in the environment of ``make -f
-dv/tb/top/Makefile accept``, and without it.
+The RTL runs were made with ``make -f dv/tb/top/Makefile accept
+FFT_LOG_MAX_SIZE=8 ANGLE_LOG_MAX_AZIMUTH=3 INGEST_NUM_LANES=4``, which sizes
+both the build and the test's model, and without the three sizes.
 
 The netlist keeps about 70 % of the 900,620 cells of the full-size one. Its
 flip-flops show where the cells are: the angle unit

@@ -151,15 +151,20 @@ gate-top-synth:
 	  SYN_WORK=$(GATE_TOP_WORK)/syn VERILOG_TOP_PARAMS="$(GATE_TOP_PARAMS)" NUM_CORES=1 ABC_AREA=1; \
 	echo "gate-top: synthesis done in $$(( $$(date +%s) - start )) s"
 
-# Size the testbench as the netlist, whose parameters it shares by name
+# Size the testbench and its model as the netlist, from the three pairs of
+# GATE_TOP_PARAMS in their order
+ifneq ($(word 1,$(GATE_TOP_PARAMS)) $(word 3,$(GATE_TOP_PARAMS)) $(word 5,$(GATE_TOP_PARAMS)),FftLogMaxSize AngleLogMaxAzimuth IngestNumLanes)
+$(error GATE_TOP_PARAMS must set FftLogMaxSize, AngleLogMaxAzimuth and IngestNumLanes in this order)
+endif
+GATE_TOP_SIZES := FFT_LOG_MAX_SIZE=$(word 2,$(GATE_TOP_PARAMS)) \
+  ANGLE_LOG_MAX_AZIMUTH=$(word 4,$(GATE_TOP_PARAMS)) INGEST_NUM_LANES=$(word 6,$(GATE_TOP_PARAMS))
+
 gate-top-test:
 	@if [ ! -f $(GATE_TOP_NETLIST) ]; then echo "gate-top: no netlist, run make gate-top-synth first"; exit 1; fi
-	@echo "gate-top: $(GATE_TOP_GROUP) on $(GATE_TOP_NETLIST)"
+	@echo "gate-top: $(GATE_TOP_GROUP) on $(GATE_TOP_NETLIST), $(GATE_TOP_SIZES)"
 	@start=$$(date +%s); \
-	set -- $(GATE_TOP_PARAMS); sizes=""; \
-	while [ $$# -ge 2 ]; do sizes="$$sizes -G$$1=$$2"; shift 2; done; \
-	COMPILE_ARGS="$$sizes" $(MAKE) --no-print-directory -f $(ROOT)/dv/tb/top/Makefile $(GATE_TOP_GROUP) \
-	  TOP_NETLIST=$(GATE_TOP_NETLIST) BUILD_DIR=$(GATE_TOP_WORK)/tb; \
+	$(MAKE) --no-print-directory -f $(ROOT)/dv/tb/top/Makefile $(GATE_TOP_GROUP) \
+	  TOP_NETLIST=$(GATE_TOP_NETLIST) BUILD_DIR=$(GATE_TOP_WORK)/tb $(GATE_TOP_SIZES); \
 	echo "gate-top: test done in $$(( $$(date +%s) - start )) s"
 	@results=$(GATE_TOP_WORK)/tb/results_$(GATE_TOP_GROUP).xml; \
 	if grep -q '<testcase' $$results && ! grep -q -e '<failure' -e '<error' $$results; then \

@@ -8,7 +8,8 @@ SEED ?= 7
 # Sizes of the mrs_top build, which the model of the tests reads too
 FFT_LOG_MAX_SIZE ?= 12
 ANGLE_LOG_MAX_AZIMUTH ?= 8
-export FFT_LOG_MAX_SIZE ANGLE_LOG_MAX_AZIMUTH
+INGEST_NUM_LANES ?= 16
+export FFT_LOG_MAX_SIZE ANGLE_LOG_MAX_AZIMUTH INGEST_NUM_LANES
 
 # Groups run by CI, and the long ones outside it
 GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact \
@@ -96,7 +97,8 @@ ifneq ($(GROUP),compile)
   VERILOG_SOURCES :=
 endif
 EXTRA_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
-COMPILE_ARGS += -GFftLogMaxSize=$(FFT_LOG_MAX_SIZE) -GAngleLogMaxAzimuth=$(ANGLE_LOG_MAX_AZIMUTH)
+COMPILE_ARGS += -GFftLogMaxSize=$(FFT_LOG_MAX_SIZE) -GAngleLogMaxAzimuth=$(ANGLE_LOG_MAX_AZIMUTH) \
+  -GIngestNumLanes=$(INGEST_NUM_LANES)
 BUILD_ARGS += -j 2
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 COCOTB_PLUSARGS += +player_file=$(BUILD_DIR)/$(GROUP)/player.hex

@@ -147,8 +147,8 @@ cocotbext-apb, NumPy, pytest).
 | The same for `mrs_sequencer`, synthesized netlist | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
 | The same for `mrs_sequencer`, netlist after CTS written from `4_cts.odb` | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer GATE_NETLIST=<file>` |
 | The same for `mrs_angle` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
-| Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 8-point azimuth, 4 ingest lanes) | every kept bin bit-exact | exact, 2 frames, 399 s with the build | `COMPILE_ARGS='-GFftLogMaxSize=8 -GAngleLogMaxAzimuth=3 -GIngestNumLanes=4' make -f dv/tb/top/Makefile accept` |
-| Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 ingest lanes), backpressure, 1 us latency, write errors | every kept bin bit-exact | not run to the end: the netlist of 639,244 cells and 621 macros was synthesized in 2,056 s, and its Verilator build ended on a TERM signal after 56 minutes, still in translation (see known issues) | `make gate-top` |
+| Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 8-point azimuth, 4 ingest lanes) | every kept bin bit-exact | exact, 2 frames, 399 s with the build | `make -f dv/tb/top/Makefile accept FFT_LOG_MAX_SIZE=8 ANGLE_LOG_MAX_AZIMUTH=3 INGEST_NUM_LANES=4` |
+| Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 ingest lanes), backpressure, 1 us latency, write errors | every kept bin bit-exact | not run to the end: the netlist of 639,244 cells and 621 macros was synthesized in 2,056 s, and its Verilator build was stopped after 56 minutes, still in translation, to give the layout runs its memory (see known issues) | `make gate-top` |
 | CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | lint, elab, formal and coverage passed in 1,894 s on this 8-core machine beside two layout runs (formal 6 of 6 in 230 s, coverage 1,528 s); the mutants step then stopped on three table rows whose lines had moved, which were renumbered and the step run again on its own and passed (next row) | `bash .ci/run` |
 | Mutation table, 66 deliberate test bugs | every one killed, at most 2 waived | 64 killed, 2 waived (1,365 s with eight jobs) | `make mutants` |
 
@@ -211,8 +211,8 @@ Not run or partly run:
   two 256-point FFTs, and the angle unit's 32 contexts, the chirp buffer and
   the other units have no size parameter. The Verilator build of the
   netlist, with only the testbench public, stayed in translation at one
-  thread and 6.3 GB for 56 minutes without writing a file, until it ended on
-  a TERM signal. The cause was not found. The netlist holds 95,439 flops
+  thread and 6.3 GB for 56 minutes without writing a file, and was then
+  stopped to give the layout runs its memory. The cause was not found. The netlist holds 95,439 flops
   whose ASAP7 models are UDPs, and slow Verilator elaboration of UDP cell
   models in large netlists is a known upstream problem, so behavioural flop
   models are the next thing to try. The same sizes pass the test on the RTL.
