@@ -924,10 +924,11 @@ holds 23,349 of the 95,439, each FFT 12,618, the cube writer 9,108 and the
 Doppler reader 8,544. The test needs the 256-point FFTs, and the angle unit's
 contexts, the chirp buffer and the remaining units have no size parameter.
 Verilator translated the netlist at one thread and 6.3 GB for 56 minutes
-without writing a C++ file, until the build ended on a TERM signal. Why the
-translation takes so long was not found. The ASAP7 flop models are UDPs, and slow Verilator elaboration of UDP
-cell models in large netlists is a known upstream problem, so behavioural
-flop models are the next thing to try.
+without writing a C++ file, and the build was then stopped to free memory
+for the layout runs. Why the translation takes so long was not found. The
+ASAP7 flop models are UDPs, and slow Verilator elaboration of UDP cell models
+in large netlists is a known upstream problem, so behavioural flop models are
+the next thing to try.
 
 The full-size netlist (about 900,000 cells) cannot be simulated on this
 machine in a working day, for the following reasons:
