@@ -682,7 +682,8 @@ The ingest and angle units stay above the limit at their reduced sizes, so
 ``make pnr`` refuses them, and ``make synth`` remains their check. A reduced
 unit serves layout only. It buffers less than the full one, so it writes or
 reads at a lower rate. The reduced CFAR takes at most 16 training cells, the
-reduced ingest ignores the lane-mask bits at and above ``NumLanes``, and the
+reduced ingest ignores the lane-mask bits at and above ``NumLanes`` (in
+``mrs_top`` the commit check refuses such a mask), and the
 reduced angle unit takes azimuth transforms of at most 16 points. A routed
 reduced build shows that the unit's structure routes and meets timing at that
 size, not that the full-size unit does. Note that a smaller

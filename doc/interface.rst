@@ -201,6 +201,10 @@ of the addresses, as AXI requires for one ID.
    * - ``AngleLogMaxAzimuth``
      - 8
      - log2 of the largest azimuth transform
+   * - ``IngestNumLanes``
+     - 16
+     - receive lanes of the ingest, and the width of ``fe_i`` and ``fe_q``
+       in samples (at least 4)
 
 This chapter describes the block at the default parameters. Smaller values
 serve only the reduced ``mrs_top`` of the netlist test in the design chapter
@@ -213,7 +217,8 @@ Registers). A size whose default reset value is above the largest value of
 the build resets to that largest value instead, so a reduced build comes out
 of reset with a valid set. Frames that start before the first commit use this
 reset set of the build. At the ``make gate-top`` sizes, for example,
-``ANGLE_CTRL`` resets to 0x0000_0340. At the default parameters the limits
+``ANGLE_CTRL`` resets to 0x0000_0330. A build with fewer lanes refuses a lane
+mask with a bit at or above ``IngestNumLanes``. At the default parameters the limits
 and reset values are those of the shadowed profile table, and no other field
 or limit depends on the parameters.
 
@@ -642,7 +647,8 @@ the previous profile kept, when any of these holds (R is the number of lanes in
 the mask, N = 2\ :sup:`n`, L = 2\ :sup:`LOG_LOOPS`):
 
 * a field is outside its range above, or above the largest size of a
-  reduced build (see Parameters), or the lane mask is 0,
+  reduced build (see Parameters), or the lane mask is 0 or has a bit at or
+  above ``IngestNumLanes``,
 * R x N > 16,384, or G x R x N > 16,384, or G = 0,
 * G x GROUP_COUNT differs from T x L,
 * BIN_START + K > N, or K x L > 65,536,

@@ -4,7 +4,8 @@ module mrs_host
   import mrs_pkg::*;
 #(
     parameter int unsigned FftLogMaxSize = LogMaxFftSize,
-    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize
+    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize,
+    parameter int unsigned IngestNumLanes = NumLanes
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -658,6 +659,7 @@ module mrs_host
   mrs_host_check #(
       .FftLogMaxSize     (FftLogMaxSize),
       .AngleLogMaxAzimuth(AngleLogMaxAzimuth),
+      .IngestNumLanes    (IngestNumLanes),
       .RxCountWidth      (RxCountWidth),
       .NumElevationRows  (NumElevationRows)
   ) u_check (

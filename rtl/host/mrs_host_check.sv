@@ -5,6 +5,7 @@ module mrs_host_check
 #(
     parameter int unsigned FftLogMaxSize = LogMaxFftSize,
     parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize,
+    parameter int unsigned IngestNumLanes = NumLanes,
     parameter int unsigned RxCountWidth = $clog2(NumLanes + 1),
     parameter int unsigned NumElevationRows = 1 << ElevationRowWidth
 ) (
@@ -123,8 +124,11 @@ module mrs_host_check
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Lanes of the ingest build, a mask bit above them is refused
+  localparam logic [NumLanes-1:0] BuiltLanes = NumLanes'((33'(1) << IngestNumLanes) - 33'(1));
+
   always_comb begin
-    field_error = (profile.lane_mask == '0) ||
+    field_error = (profile.lane_mask == '0) || ((profile.lane_mask & ~BuiltLanes) != '0) ||
         (profile.range_size < SizeCodeWidth'(MinRangeLog)) ||
         (profile.range_size > SizeCodeWidth'(MaxRangeLog)) ||
         (profile.tx_slots < TxSlotWidth'(MinTxSlots)) ||

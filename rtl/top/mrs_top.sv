@@ -310,7 +310,8 @@ module mrs_top
 
   mrs_host #(
       .FftLogMaxSize     (FftLogMaxSize),
-      .AngleLogMaxAzimuth(AngleLogMaxAzimuth)
+      .AngleLogMaxAzimuth(AngleLogMaxAzimuth),
+      .IngestNumLanes    (IngestNumLanes)
   ) u_host (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),

@@ -11,7 +11,7 @@ TB_SOURCES := mrs_host_tb.sv
 
 # Builds of the size limits, at the make gate-top sizes of mrs_top and at the
 # smallest FFT, which also cuts the azimuth and elevation sizes
-TB_PARAMETERS_reduced := -GFftLogMaxSize=8 -GAngleLogMaxAzimuth=4
+TB_PARAMETERS_reduced := -GFftLogMaxSize=8 -GAngleLogMaxAzimuth=3 -GIngestNumLanes=4
 TB_PARAMETERS_reduced4 := -GFftLogMaxSize=4 -GAngleLogMaxAzimuth=8
 TB_MODULE_reduced := test_host_reduced
 TB_MODULE_reduced4 := test_host_reduced4

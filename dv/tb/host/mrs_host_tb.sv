@@ -4,7 +4,8 @@ module mrs_host_tb
   import mrs_pkg::*;
 #(
     parameter int unsigned FftLogMaxSize = LogMaxFftSize,
-    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize
+    parameter int unsigned AngleLogMaxAzimuth = LogMaxAzimuthSize,
+    parameter int unsigned IngestNumLanes = NumLanes
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -71,7 +72,8 @@ module mrs_host_tb
 
   mrs_host #(
       .FftLogMaxSize     (FftLogMaxSize),
-      .AngleLogMaxAzimuth(AngleLogMaxAzimuth)
+      .AngleLogMaxAzimuth(AngleLogMaxAzimuth),
+      .IngestNumLanes    (IngestNumLanes)
   ) u_host (
       .clk                    (clk),
       .rst_n                  (rst_n),

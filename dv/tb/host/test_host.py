@@ -631,9 +631,10 @@ async def test_ctrl_commands(dut):
 # Size limits of the build
 
 
-def size_limits(fft_log_max, angle_log_max):
-    """Largest range, loop, bin, azimuth and elevation sizes of a build, from Interface, Parameters."""
+def size_limits(fft_log_max, angle_log_max, lanes=16):
+    """Largest range, loop, bin, azimuth and elevation sizes and lanes of a build, from Interface, Parameters."""
     return {
+        "lanes": lanes,
         "range": fft_log_max,
         "loops": min(9, fft_log_max),
         "bins": 1 << fft_log_max,
@@ -648,10 +649,10 @@ def reset_sizes(limits):
     return {"range": range_log, "bins": 1 << range_log, "azimuth": min(6, limits["azimuth"])}
 
 
-def size_set(range_log=4, loops_log=4, bins=16, azimuth_log=3, elevation_log=3):
+def size_set(range_log=4, loops_log=4, bins=16, azimuth_log=3, elevation_log=3, lane_mask=0xF):
     """Shadow writes of 4 lanes, 3 TX slots, groups of one chirp and the angle pass on."""
     return [
-        (REG_LANE_MASK, 0xF),
+        (REG_LANE_MASK, lane_mask),
         (REG_CHIRP_PROFILE, range_log | 3 << 4 | loops_log << 8),
         (REG_RANGE_BINS, bins << 16),
         (REG_GROUP, 1 | (3 << loops_log) << 16),
@@ -662,8 +663,11 @@ def size_set(range_log=4, loops_log=4, bins=16, azimuth_log=3, elevation_log=3):
 
 def size_cases(limits):
     """(label, shadow writes, accepted) at and just above every size limit."""
-    largest_range, largest_loops = limits["range"], limits["loops"]
-    return [
+    largest_range, largest_loops, lanes = limits["range"], limits["loops"], limits["lanes"]
+    lane_cases = [("highest lane of the build", size_set(lane_mask=0x7 | 1 << (lanes - 1)), True)]
+    if lanes < 16:
+        lane_cases.append(("lane above the build", size_set(lane_mask=0x7 | 1 << lanes), False))
+    return lane_cases + [
         ("largest range size and bin count", size_set(range_log=largest_range, bins=limits["bins"]), True),
         ("range size above the limit", size_set(range_log=largest_range + 1), False),
         ("bin count above the limit", size_set(range_log=largest_range, bins=limits["bins"] + 16), False),
@@ -702,13 +706,13 @@ async def run_reset_profile(dut, fft_log_max, angle_log_max):
     report(errors, "reset profile")
 
 
-async def run_size_limits(dut, fft_log_max, angle_log_max):
+async def run_size_limits(dut, fft_log_max, angle_log_max, lanes=16):
     """Commit sets at and just above every size limit and act on the offer as the sequencer does."""
     env = HostEnv(dut, 0x517E + fft_log_max)
     env.start_watchdog(20_000, "size limits")
     await env.reset()
     errors = []
-    limits = size_limits(fft_log_max, angle_log_max)
+    limits = size_limits(fft_log_max, angle_log_max, lanes)
     env.progress(f"limits of the build: {limits}")
 
     await env.write(REG_IRQ_STATUS, IRQ_CONFIG_ERROR)
