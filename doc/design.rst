@@ -381,22 +381,22 @@ samples between them. Only the reorder's skid buffer can hold a pipeline.
 Layout
 ------
 
-The block is laid out with the stock OpenROAD flow on ASAP7, from the one
-configuration and constraint file that also serve synthesis (``syn/config.mk``
-and ``syn/constraint.sdc``). At about 900,000 cells the whole block is too
-large for one layout run on a 24 GB machine, so it is laid out unit by unit.
-You run ``make pnr BLOCK=<unit>`` to take one unit through synthesis,
-floorplan, placement, CTS, global and detailed routing at two threads, and
-then through a report step. A unit above 40,000 cells after synthesis is
-refused, and for the whole block ``make synth`` is the check.
+The block is laid out with the stock OpenROAD flow on ASAP7, from the
+configuration and constraint file that also serve synthesis
+(``syn/config.mk`` and ``syn/constraint.sdc``). At about 900,000 cells the
+whole block is too large for one layout run on a 24 GB machine, so it is
+laid out unit by unit, and ``make synth`` remains the check of the whole
+block. You run ``make pnr BLOCK=<unit>`` to take one unit through synthesis,
+floorplan, placement, CTS, global and detailed routing and a report step. A
+unit above 40,000 cells after synthesis is refused.
 
 Floorplan and routing settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every unit takes the same settings. The RAM macros of a unit are many
-copies of a few fakeram sizes whose pins sit in one column on M4 along the
-left edge (about 75 pins on the 42 um edge of a 256x32 macro), so the
-floorplan is set for pin escape rather than for packing.
+Every unit takes the same settings. The RAM macros are many copies of a few
+fakeram sizes whose pins sit in one column on M4 along the left edge (about
+75 pins on the 42 um edge of a 256x32 macro), so the floorplan is set for pin
+escape rather than for packing.
 
 .. list-table::
    :header-rows: 1
@@ -411,10 +411,9 @@ floorplan is set for pin escape rather than for packing.
    * - Macro placement
      - ``syn/macro_grid.tcl``: rows from the top edge of the core, all in
        R0, 10 um apart, x snapped to 0.432 um and y to 2.160 um
-     - Every M4 pin lands on a routing track, every pin column faces an
-       open channel, and the placement takes seconds. The flow's macro
-       placer took 17 to 19 minutes on the host port's 28 macros on a
-       loaded machine
+     - Every M4 pin lands on a routing track and every pin column faces an
+       open channel. The flow's macro placer took 17 to 19 minutes on the
+       host port's 28 macros
    * - Macro halo
      - 5 um
      - Channels between macros of 10 um, with rows for cells in the middle
@@ -426,25 +425,14 @@ floorplan is set for pin escape rather than for packing.
      - Every track of M4 and M5
      - The sequencer has 4,046 pins, more than its edge holds at every
        second track
-
-The host port's earlier layout stopped in detailed routing with 10,400
-violations after the first pass. Its floorplan was the flow's default (40 %
-utilization, 2 um halo, macro placer). A check of that floorplan with
-``syn/macro_grid.tcl``'s track rule shows every macro pin on a track, so
-off-grid pins were not the cause. It does show 19 pairs of macros side by
-side only 4 um apart, with mixed orientations and one pair whose pin
-columns face each other. The rows for cells stop 2 um from a macro, so
-those channels have no cells at all, and the 75 pins of each macro edge
-must leave on M5 through 4 um, under the M5 power stripes every 2.16 um.
-The settings above open every such channel to 10 um and turn every pin
-column the same way.
-
-This cause was found by reading the floorplan, not by a routed comparison.
-The host port was laid out again both ways in this release, with the
-earlier settings and with those above, and both runs were stopped for time
-at the start of detailed routing, before its first pass had a violation
-count. Global routing had no overflow in either (12.9 % and 9.0 % of the
-tracks used).
+   * - Hold repair margin
+     - 20 ps after CTS and after global routing (``HOLD_SLACK_MARGIN``)
+     - After a repair to 0 ps, the routed parasitics left a flop-to-RAM
+       path of the FFT entry butterfly 1.6 ps short at BC
+   * - Threads
+     - ``PNR_CORES``, 2 unless given
+     - Detailed routing took 1.4 to 2.2 hours and 7 to 12 GB at 4 threads,
+       so no more than two runs fit on a 24 GB machine
 
 Timing constraints
 ~~~~~~~~~~~~~~~~~~
@@ -510,122 +498,32 @@ report. A run fails on any of the following:
 Results
 ~~~~~~~
 
-No unit has been routed to the end, so no unit has a verdict. The runs below
-were made with ``make pnr BLOCK=<unit>`` at one or two threads on an 8-core
-machine shared with simulations, each as one attempt, and were stopped at the
-stage given. Two were killed for memory: the peak grouping's detailed router
-grew past 11 GB in its first pass, and the kernel killed the reorder's at
-9.7 GB. The slack figures come from the flow's own report of the global
-routing step (WC, global-routing parasitics), before the report step.
+The figures of every layout run of this release, each with its make target,
+are in the Layout table of the overview (Mersing-RSP, section Measured
+results), and the units not laid out are listed under its known issues. The
+sequencer passes at full size. The entry butterfly of the FFT failed its
+first attempt on BC hold only, which is why the hold margin above was set.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Size
-     - Cells, macros
-     - Furthest stage
-     - Setup slack after global routing (ps)
-     - Global routing usage, overflow
-   * - ``mrs_fft_bf``
-     - Entry butterfly of the 4,096-point pipeline
-     - 4,731, 20
-     - Detailed routing, second pass 80 % done (412 violations), stopped
-     - +1,151.6
-     - 5.8 %, none
-   * - ``mrs_fft_cmul``
-     - Entry multiplier with the 4,096-point twiddle ROM
-     - 23,355
-     - Detailed routing, first pass 80 % done (3,504 violations), stopped
-     - +687.3
-     - 15.6 %, none
-   * - ``mrs_sequencer``
-     - Full, with the slot rule
-     - 20,652
-     - Detailed routing, first pass 80 % done (2,441 violations), stopped
-     - +712.9
-     - 14.1 %, none
-   * - ``mrs_reorder``
-     - Full
-     - 23,065, 16
-     - Detailed routing, first pass 10 % with no violation, killed for memory
-     - +1,068.6
-     - 3.8 %, none
-   * - ``mrs_peak``
-     - Full
-     - 11,852, 80
-     - Detailed routing, first pass 10 % with no violation, stopped for memory
-     - +285.0
-     - 5.0 %, none
-   * - ``mrs_fft``
-     - Reduced
-     - 32,272
-     - Pin access of detailed routing, stopped
-     - +638.6
-     - 6.6 %, none
-   * - ``mrs_host``
-     - Full, with ``ABORT_POST``
-     - 34,147, 28
-     - Placement, stopped
-     - not reached
-     - not reached
-
-Hold repair after CTS inserted 149 buffers in the entry butterfly, 797 in
-the reorder, 1,410 in the peak grouping and 1 in the sequencer, mostly at
-macro pins, because the fakeram models ask for 50 ps of hold at both corners.
-It found no hold violation in the entry multiplier and the reduced FFT.
-
-The angle unit and the ingest are laid out unit by unit. Their submodules,
-synthesized alone with ``make -C syn synth-only BLOCK=<module> SIZE=reduced``
-(16-point azimuth, 4 lanes), are all below the 40,000-cell limit, so each can
-be laid out whole. None has been laid out yet.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Cells, macros
-   * - ``mrs_angle_tables``
-     - 14,731
-   * - ``mrs_angle_request``
-     - 2,726
-   * - ``mrs_angle_intake``
-     - 25,983, 1
-   * - ``mrs_angle_issue``
-     - 17,535, 24
-   * - ``mrs_angle_spectra``
-     - 13,362
-   * - ``mrs_angle_pick``
-     - 3,355
-   * - ``mrs_ingest_front``
-     - 1,582
-   * - ``mrs_ingest_blank``
-     - 5,201
-   * - ``mrs_ingest_lanes``
-     - 19,623
-   * - ``mrs_ingest_buffer``
-     - 9,442, 16
-   * - ``mrs_ingest_read``
-     - 3,897
-   * - ``mrs_ingest_jobs``
-     - 2,553, 16
-
-The glue logic of ``mrs_angle``, ``mrs_angle_lane`` and ``mrs_ingest``
-outside these modules is not laid out in this way.
+An earlier layout of the host port, on the flow's default floorplan,
+stopped in detailed routing with 10,400 violations after its first pass. That
+floorplan placed 19 pairs of macros only 4 um apart, where no cell rows fit
+and the 75 pins of each macro edge must leave on M5 under the power stripes.
+The settings above open every such channel to 10 um, and the routed host
+port of this release will confirm or refute that cause.
 
 Reduced sizes
 ~~~~~~~~~~~~~
 
 Six units are above the limit at full size. ``make pnr`` builds each of them
 at a reduced size, which is the same RTL with one top-level parameter set
-smaller. The values are named in ``syn/config.mk`` and are passed to the
-flow's SystemVerilog reader only with ``SIZE=reduced``, which ``make pnr``
-sets. Every other target, the simulations and ``make synth`` included,
-builds the full size. ``make pnr`` removes the old netlist first, because it
-may be a full-size one left by ``make synth``. You can synthesize a reduced
-build on its own with ``make -C syn synth-only BLOCK=<unit> SIZE=reduced``,
-which measured the cell counts below. The full-size counts come from ``make
-synth BLOCK=<unit>``.
+smaller. The values are named in ``syn/config.mk`` and reach the flow's
+SystemVerilog reader only with ``SIZE=reduced``, which ``make pnr`` sets.
+Every other target, the simulations and ``make synth`` included, builds the
+full size. ``make pnr`` removes the old netlist first, because it may be a
+full-size one left by ``make synth``. The counts below were measured in an
+earlier release, the reduced ones with ``make -C syn synth-only
+BLOCK=<unit> SIZE=reduced`` and the full ones with ``make synth
+BLOCK=<unit>``.
 
 .. list-table::
    :header-rows: 1
@@ -678,21 +576,57 @@ synth BLOCK=<unit>``.
      - The power lines of both pipelines shrink to 16 bins, but the
        multipliers, context stores and tables do not depend on the size
 
-The ingest and angle units stay above the limit at their reduced sizes, so
-``make pnr`` refuses them, and ``make synth`` remains their check. A reduced
-unit serves layout only. It buffers less than the full one, so it writes or
-reads at a lower rate. The reduced CFAR takes at most 16 training cells, the
+A reduced unit serves layout only. It buffers less than the full one, so it
+writes or reads at a lower rate, and a routed reduced build shows that the
+unit's structure routes and meets timing at that size, not that the
+full-size unit does. The reduced CFAR takes at most 16 training cells, the
 reduced ingest ignores the lane-mask bits at and above ``NumLanes`` (in
-``mrs_top`` the commit check refuses such a mask), and the
-reduced angle unit takes azimuth transforms of at most 16 points. A routed
-reduced build shows that the unit's structure routes and meets timing at that
-size, not that the full-size unit does. Note that a smaller
-``MaxWriteBursts`` would not shrink the cube writer, because its burst
-address RAM of 128 words of 64 bits is a macro, and at 64 words or fewer it
-falls under the 4,096-bit limit of ``mrs_ram_sp`` and is built from flops.
+``mrs_top`` the commit check refuses such a mask), and the reduced angle unit
+takes azimuth transforms of at most 16 points. A smaller ``MaxWriteBursts``
+would not shrink the cube writer, because its burst address RAM of 128 words
+of 64 bits is a macro, and at 64 words or fewer it falls under the 4,096-bit
+limit of ``mrs_ram_sp`` and is built from flops.
+
+The ingest and angle units stay above the limit at their reduced sizes, so
+``make pnr`` refuses them, and they are to be laid out by submodule. The
+submodules, synthesized alone at 16-point azimuth and 4 lanes with ``make -C
+syn synth-only BLOCK=<module> SIZE=reduced`` in an earlier release, are all
+below the limit. The
+glue logic of ``mrs_angle``, ``mrs_angle_lane`` and ``mrs_ingest`` outside
+them has no layout target of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells, macros
+   * - ``mrs_angle_tables``
+     - 14,731
+   * - ``mrs_angle_request``
+     - 2,726
+   * - ``mrs_angle_intake``
+     - 25,983, 1
+   * - ``mrs_angle_issue``
+     - 17,535, 24
+   * - ``mrs_angle_spectra``
+     - 13,362
+   * - ``mrs_angle_pick``
+     - 3,355
+   * - ``mrs_ingest_front``
+     - 1,582
+   * - ``mrs_ingest_blank``
+     - 5,201
+   * - ``mrs_ingest_lanes``
+     - 19,623
+   * - ``mrs_ingest_buffer``
+     - 9,442, 16
+   * - ``mrs_ingest_read``
+     - 3,897
+   * - ``mrs_ingest_jobs``
+     - 2,553, 16
 
 Gate-level reset
-~~~~~~~~~~~~~~~~
+----------------
 
 You run ``make gate BLOCK=<unit>`` after ``make synth`` or ``make pnr`` to
 simulate a netlist of the unit in Icarus Verilog. The routed netlist is used
@@ -773,73 +707,27 @@ output is a control output.
 The valid-strobe rule also leaves out ``host_seq_profile`` and
 ``seq_ing_frame_slot``, although both are reset.
 
-.. list-table::
-   :header-rows: 1
+The result of every unit, with the netlist it was run on, is in the results
+table of the overview (Mersing-RSP, section Measured results). The routed
+sequencer netlist passes with its clock tree of buffers. In an earlier
+release the sequencer netlist after CTS, written from its ``4_cts.odb`` with
+OpenROAD and given with ``GATE_NETLIST``, passed with the flop delay and
+without it. The reset check holds the data inputs at zero, so it does not
+show the race that the delay removes. A copy of the sequencer netlist whose
+``seq_dr_abort`` flop has lost its reset fails in the phase with the clock
+stopped, and a copy whose flop loads X fails in the first cycle after reset.
+Both copies were run once and are not kept.
 
-   * - Unit
-     - Netlist
-     - Outputs checked
-     - Outputs left out
-     - Result
-   * - ``mrs_cfar``
-     - synthesized
-     - 3
-     - 3
-     - passed
-   * - ``mrs_cube_writer``
-     - synthesized
-     - 12
-     - 13
-     - passed
-   * - ``mrs_doppler_reader``
-     - synthesized
-     - 10
-     - 21
-     - failed
-   * - ``mrs_host``
-     - synthesized
-     - 10
-     - 6
-     - passed
-   * - ``mrs_nci``
-     - synthesized
-     - 3
-     - 1
-     - passed
-   * - ``mrs_peak``
-     - synthesized
-     - 5
-     - 2
-     - passed
-   * - ``mrs_reorder``
-     - synthesized
-     - 5
-     - 2
-     - passed
-   * - ``mrs_sequencer``
-     - synthesized
-     - 32
-     - 16
-     - passed
-
-These results were measured with ``make gate BLOCK=<unit>`` on the netlists
-of the layout runs. ``mrs_doppler_reader`` fails because bits 20 to 78 of
-``dr_host_event``, its read-error address, come from a register without
-reset and are unknown in every phase. The address is read only together with
-the ``axi_read_error`` bit of the same port, but the rules name ports and not
-the fields of a struct.
-
-No routed netlist was at hand. The sequencer netlist after CTS, written from
-its ``4_cts.odb`` with OpenROAD and given with ``GATE_NETLIST``, has a clock
-tree of 290 buffers and passes, with the flop delay and without it. The reset
-check holds the data inputs at zero, so it does not show the race that the
-delay removes. A copy of the sequencer netlist whose ``seq_dr_abort``
-flop has lost its reset fails in the phase with the clock stopped, and a copy
-whose flop loads X fails in the first cycle after reset. Both copies were run
-once and are not kept.
+The check does not apply to the FFT stages laid out on their own
+(``mrs_fft_bf`` and ``mrs_fft_cmul``). Their sample and tag outputs, ``valid``
+included, come from the stage's delay line, which has no reset by design, so
+a run on the routed butterfly netlist reports ``out_re``, ``out_im`` and
+``out_tag`` unknown. The reset of the pipeline is checked on ``mrs_fft``,
+whose output stage gates ``valid`` by a fill count and resets its tag
+register.
 
 Top-level test on a netlist
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+---------------------------
 
 You run ``make gate-top`` to synthesize ``mrs_top`` at reduced sizes with the
 same ORFS configuration at one thread, and then to run the 256-point range

@@ -46,7 +46,7 @@ sequencer: frame descriptors, job queues, scheduling     host port: APB4, shadow
 - Shadowed per-frame profiles with a commit bit and a limit check, banked
   tables, counters and interrupts on an APB4 port.
 
-## Layout
+## Folders
 
 | Folder | Contents |
 | --- | --- |
@@ -75,7 +75,7 @@ cocotbext-apb, NumPy, pytest).
 | `bash .ci/run` | installs the Python packages and runs lint, elab, formal, coverage (in place of test) and mutants |
 | `make acceptance` | the long top-level groups (4,096-point range frame, 200-scene runs, full-length load, mode-change and frame-sequence runs, list overflow), outside CI |
 | `make synth BLOCK=<top>` | ORFS synthesis and slow-corner timing of one block, outside CI |
-| `make pnr BLOCK=<unit>` | stock ORFS layout of one unit of at most 40,000 cells, larger units at the reduced size set in `syn/config.mk`, with a routing and two-corner timing verdict, outside CI |
+| `make pnr BLOCK=<unit>` | stock ORFS layout of one unit of at most 40,000 cells at `PNR_CORES` threads (2 unless given), larger units at the reduced size set in `syn/config.mk`, with a routing and two-corner timing verdict, outside CI |
 | `make gate BLOCK=<unit>` | Icarus simulation of a unit's netlist from X through reset, routed if the run has one and synthesized otherwise, outside CI |
 | `make gate-top` | reduced-size synthesis of `mrs_top` and the 256-point range acceptance frame on its netlist in Verilator, outside CI |
 
@@ -123,19 +123,17 @@ cocotbext-apb, NumPy, pytest).
 | Point targets at 18 dB post-integration SNR within one bin in range and Doppler, 200 scenes | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_frame_scenes_long`, 1,921 s) |
 | The same with the angle pass, also within one azimuth bin | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_angle_scenes_long`, 1,983 s) |
 | APB table read wait while a unit reads the same bank in every cycle | at most 1 cycle | 1 cycle | `make test` (`test_host`, `test_table_read_wait`) |
-| Whole block post-synthesis setup slack, slow corner, data pins | at least 0 | 205.4 ps (900,620 cells, 717 macros, 452,643 um2, 56 minutes) | `make synth BLOCK=mrs_top` |
-| Angle unit post-synthesis setup slack, slow corner | at least 0 | 520.2 ps (242,849 cells, 113 macros) | `make synth BLOCK=mrs_angle` |
-| Host port, CFAR, cube writer, FFT post-synthesis setup slack, slow corner | at least 0 | 1,007.0, 994.5, 989.0 and 703.3 ps | `make synth BLOCK=mrs_host` (and `mrs_cfar`, `mrs_cube_writer`, `mrs_fft`) |
-| Ingest and sequencer post-synthesis setup slack, slow corner, after the range job hand-over change | at least 0 | 1,023.4 ps (85,596 cells) and 998.2 ps (19,840 cells) | `make synth BLOCK=mrs_ingest` (and `mrs_sequencer`) |
-| Reorder and peak grouping post-synthesis setup slack, slow corner | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
+| Sequencer and host port post-synthesis setup slack, slow corner, final RTL of this release | at least 0 | 1,012.4 ps (20,794 cells) and 926.4 ps (33,272 cells, 28 macros) | `make synth BLOCK=mrs_sequencer` (and `mrs_host`) |
+| Whole block post-synthesis setup slack, slow corner, data pins, earlier release | at least 0 | 205.4 ps (900,620 cells, 717 macros, 452,643 um2, 56 minutes) | `make synth BLOCK=mrs_top` |
+| Angle unit post-synthesis setup slack, slow corner, earlier release | at least 0 | 520.2 ps (242,849 cells, 113 macros) | `make synth BLOCK=mrs_angle` |
+| CFAR, cube writer and FFT post-synthesis setup slack, slow corner, earlier release | at least 0 | 994.5, 989.0 and 703.3 ps | `make synth BLOCK=mrs_cfar` (and `mrs_cube_writer`, `mrs_fft`) |
+| Ingest post-synthesis setup slack, slow corner, earlier release, before the count of missing positions of a frame cut in its first cycles | at least 0 | 1,023.4 ps (85,596 cells) | `make synth BLOCK=mrs_ingest` |
+| Reorder and peak grouping post-synthesis setup slack, slow corner, earlier release | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points with the slot rule, `reorder_flow_bmc34` bounded at 34 (first transform only); `reorder_sample` undecided at 600 s (see known issues) | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 34 of 34 required hit (76 of all 76 cover properties) | `make coverage` |
-| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met, no unit routed to the end. Entry butterfly of the 4,096-point FFT (second detailed-routing pass 80 % done, 412 violations) and sequencer (first pass 80 % done, 2,441 violations) stopped for time, entry multiplier, reorder, peak grouping, reduced FFT and host port stopped earlier (two for memory); NCI, CFAR, cube writer, Doppler reader and the angle and ingest submodules not run in this release (see known issues) | `make pnr BLOCK=<unit>` |
-| Setup slack with global-routing parasitics, WC: entry butterfly, entry multiplier, sequencer, reorder, peak grouping, reduced FFT | at least 0 | +1,151.6, +687.3, +712.9, +1,068.6, +285.0 and +638.6 ps, global routing without overflow | `make pnr BLOCK=<unit>` (flow report of the global routing step) |
-| Cells after synthesis at the layout size: entry butterfly, entry multiplier, sequencer, host port, reorder, peak grouping, reduced FFT | at most 40,000 | 4,731, 23,355, 20,652, 34,147, 23,065, 11,852, 32,272 | `make pnr BLOCK=<unit>` |
-| Cells of the angle and ingest submodules at 16-point azimuth and 4 lanes | at most 40,000 | every one met, largest `mrs_angle_intake` 25,983 and `mrs_ingest_lanes` 19,623 (design chapter, section Layout) | `make -C syn synth-only BLOCK=<module> SIZE=reduced` |
-| Cells after synthesis at the layout size: CFAR (`MaxTrain` 16), cube writer (`PackerDepth` 1), Doppler reader (`MaxReadBursts` 1), ingest (`NumLanes` 4), angle unit (`LogMaxAzimuth` 4), earlier release | at most 40,000 | 30,737, 39,210, 39,752; 46,417 and 169,399 not met | `make -C syn synth-only BLOCK=<unit> SIZE=reduced` |
+| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Met by `mrs_sequencer` at full size (Layout table below). The entry butterfly `mrs_fft_bf` failed its first attempt on BC hold, and its second attempt is ROWPENDING-BF2. The host port `mrs_host` is ROWPENDING-HOST. The other units were not laid out in this release (see known issues) | `make pnr BLOCK=<unit>` |
 | Gate-level reset of `mrs_host` with `ABORT_POST`, synthesized netlist of this release | every control output known | passed, 11 checked, 6 left out | `make gate BLOCK=mrs_host` |
+| Gate-level reset of `mrs_sequencer`, routed netlist of the layout run (RTL of commit f48223c) | every control output known | passed, 33 checked, 16 left out | `make pnr BLOCK=mrs_sequencer PNR_CORES=4`, then `make gate BLOCK=mrs_sequencer` |
 | Gate-level reset of `mrs_sequencer` with the slot rule, synthesized netlist of this release | every control output known | passed, 33 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
 | Gate-level reset of the reduced `mrs_fft` (16 points), synthesized netlist of this release | every control output known | passed, 1 checked, 2 left out (see known issues) | `make -C syn synth-only BLOCK=mrs_fft SIZE=reduced`, then `make gate BLOCK=mrs_fft` |
 | Gate-level reset of `mrs_cfar`, synthesized netlist of an earlier release: control outputs known with the clock stopped in reset, in the last reset cycle and for 256 cycles after | every one known | passed, 3 checked, 3 left out by rule | `make gate BLOCK=mrs_cfar` |
@@ -144,21 +142,53 @@ cocotbext-apb, NumPy, pytest).
 | The same for `mrs_nci`, synthesized netlist | every one known | passed, 3 checked, 1 left out | `make gate BLOCK=mrs_nci` |
 | The same for `mrs_peak`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_peak` |
 | The same for `mrs_reorder`, synthesized netlist | every one known | passed, 5 checked, 2 left out | `make gate BLOCK=mrs_reorder` |
-| The same for `mrs_sequencer`, synthesized netlist | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
-| The same for `mrs_sequencer`, netlist after CTS written from `4_cts.odb` | every one known | passed, 32 checked, 16 left out | `make gate BLOCK=mrs_sequencer GATE_NETLIST=<file>` |
 | The same for `mrs_angle` and `mrs_ingest` | every one known | not run, no netlist | `make gate BLOCK=<unit>` |
+| Gate-level reset of `mrs_fft_bf` and `mrs_fft_cmul` | every control output known | not applied, because their sample and tag outputs come from an unreset delay line by design, and the reset is checked on `mrs_fft` instead. A run on the routed butterfly netlist reported `out_re`, `out_im` and `out_tag` unknown (see known issues) | `make gate BLOCK=mrs_fft_bf` |
 | Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 8-point azimuth, 4 ingest lanes) | every kept bin bit-exact | exact, 2 frames, 399 s with the build | `make -f dv/tb/top/Makefile accept FFT_LOG_MAX_SIZE=8 ANGLE_LOG_MAX_AZIMUTH=3 INGEST_NUM_LANES=4` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 ingest lanes), backpressure, 1 us latency, write errors | every kept bin bit-exact | not run to the end: the netlist of 639,244 cells and 621 macros was synthesized in 2,056 s, and its Verilator build was stopped after 56 minutes, still in translation, to give the layout runs its memory (see known issues) | `make gate-top` |
 | CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | lint, elab, formal and coverage passed in 1,894 s on this 8-core machine beside two layout runs (formal 6 of 6 in 230 s, coverage 1,528 s); the mutants step then stopped on three table rows whose lines had moved, which were renumbered and the step run again on its own and passed (next row) | `bash .ci/run` |
 | Mutation table, 66 deliberate test bugs | every one killed, at most 2 waived | 64 killed, 2 waived (1,365 s with eight jobs) | `make mutants` |
 
+### Layout
+
+The runs below use the stock OpenROAD flow on ASAP7 at 400 MHz, and each is
+judged by the report step of `make pnr` (design chapter, section Layout). WC
+and BC slacks are read with routed parasitics, and the setup slack after
+global routing is the flow's own WC figure.
+
+| Module | Make target | Size | Cells, macros | Routed nets | DRC violations | WC setup, hold (ps) | BC setup, hold (ps) | WC setup after global routing (ps) | Cell and macro area, core use, die | Wall time | Verdict |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `mrs_sequencer` | `make pnr BLOCK=mrs_sequencer PNR_CORES=4` | full, RTL of commit f48223c | 24,118, none | 25,093, none unrouted | 0 | +698.2, +4.3 | +1,122.3, +8.0 | +639.7 | 3,487.5 um2, 27.7 % of 12,579.4 um2, 114.29 x 114.29 um | 7,689 s, 4,933 s of it in detailed routing | passed |
+| `mrs_fft_bf`, first attempt | `make pnr BLOCK=mrs_fft_bf`, detailed routing resumed at 4 threads | entry butterfly of the 4,096-point pipeline with its 2,048-sample RAM delay line | 5,392, 20 | 5,985, none unrouted | 0 | +1,205.9, +45.4 | +1,621.9, -1.6 | from an earlier release | 700.6 and 7,022.4 um2, 25.4 % of 30,460 um2, 176.72 um square | 4,993 s of detailed routing, earlier stages in an earlier release | failed, BC hold |
+| `mrs_fft_bf`, second attempt: see below | `make pnr BLOCK=mrs_fft_bf` with hold repaired to 20 ps | the same | ROWPENDING-BF2 | | | | | | | | |
+| `mrs_host` | `make pnr BLOCK=mrs_host`, 3 threads up to global routing, detailed routing at 5 | full, RTL of commit f48223c | 34,147 and 28 after synthesis | ROWPENDING-HOST | | | | +420.8 | | | |
+
+The sequencer's RTL changed after its layout run. A frame end is now held
+for one cycle when it meets its own frame-start, a commit is answered once,
+and the reset profile is computed from the build parameters in one package
+function. That RTL is synthesized (results table) but has not been laid out.
+
+The butterfly's first attempt took synthesis, floorplan, placement, CTS and
+global routing from a run of an earlier release on the same RTL (commit
+f36a24b). Its BC hold violation is on a path from a flop to the write-data
+pin `wd_in[7]` of a fakeram macro. For the second attempt the flow repairs
+hold to 20 ps instead of 0 after CTS and global routing (`HOLD_SLACK_MARGIN`
+in `syn/config.mk`), and CTS and global routing were run again with that
+margin. The sequencer and host port runs predate the margin and repaired
+hold to 0 ps.
+
+### Where the figures come from
+
 The synthesis figures come from the ORFS synthesis step with no wire load and
-no placement. The fakeram macros have a single typical-corner timing model.
-The figures of `make acceptance` (the 4,096-point range frame, the 200-scene
-runs, the full-length load, angle-load and 60 % runs), of `make synth` and of
-the gate-level rows marked as earlier come from earlier releases and were not
-run again on this one, which changed the sequencer's frame-slot rule, the
-host port and the list header. `test_overload_header` and the grant sweep of
+no placement. The fakeram macros have a single typical-corner timing model,
+which the layout report uses at both corners. The figures marked as from an
+earlier release were not measured again on this one, which changed the
+sequencer's frame-slot rule, the host port and the list header. They are the
+`make synth` figures of `mrs_top` and of every unit other than the sequencer
+and the host port, the gate-level rows so marked, the butterfly's layout
+stages up to global routing, and the figures of `make acceptance` (the
+4,096-point range frame, the 200-scene runs, the full-length load, angle-load
+and 60 % runs). `test_overload_header` and the grant sweep of
 `test_overload_long` are the only acceptance groups run on this release. The
 other figures were measured on this release.
 
@@ -166,43 +196,61 @@ other figures were measured on this release.
 
 Not run or partly run:
 
-- No unit has been laid out to the end, so the layout requirement (every
-  net routed, no router DRC violation, no negative setup or hold slack at
-  WC and BC) is not shown for any unit. In this release seven runs started
-  together on a machine shared with the simulations of this release, at
-  one or two threads each. Detailed routing took 10 to 30 minutes per tenth
-  of a pass at one thread, and memory ran out: the peak grouping's router
-  passed 11 GB in its first pass and was stopped, and the kernel killed the
-  reorder's at 9.7 GB. The entry multiplier (3,504 violations at 80 % of the
-  first pass), the reduced FFT and the host port were stopped to give the
-  others memory and time. This is the second release whose layout attempt
-  ends without a routed unit. The remaining route within the requirements is
-  one or two layout runs at a time with six or more threads each, with no
-  simulation beside them.
-- The host port's routing cause (4 um channels between macros with no rows
-  for cells, fed by 75-pin columns) was found by reading its floorplan and is
-  neither confirmed nor refuted on a routed result. Its run of this release
-  was stopped in placement.
-- The angle unit and the ingest have no layout. Their submodules are all
-  below 40,000 cells at the reduced sizes and can be laid out one by one
-  (`make pnr BLOCK=mrs_angle_intake` and so on), which has not been run.
-  The glue logic of their parents would stay without a layout.
-- The NCI, CFAR, cube writer and Doppler reader were not laid out in this
-  release. Their earlier runs reached placement or detailed routing only.
-- The gate-level reset check (`make gate`) has been run on synthesized
-  netlists only: in this release on the host port, the sequencer and the
-  reduced FFT, in earlier releases on seven more units and the sequencer
-  after CTS. No
-  routed netlist was checked, and `mrs_angle` and `mrs_ingest` had no
-  netlist at hand.
+- The layout requirement (every net routed, no router DRC violation, no
+  negative setup or hold slack at WC and BC) is met by the sequencer only
+  (Layout table). On this 8-core, 24 GB machine a detailed-routing run took
+  1.4 to 2.2 hours at 4 threads and 7 to 12 GB, so at most two units were
+  routed at a time, and the runs of this release were the sequencer, the
+  entry butterfly of the FFT and the host port. Every other unit is a miss of the
+  requirement in this release. Their best figures are the WC setup slacks
+  after global routing of runs of an earlier release, whose detailed routing
+  was stopped:
+  - `mrs_fft_cmul` (entry multiplier with the 4,096-point twiddle ROM),
+    +687.3 ps
+  - `mrs_reorder`, +1,068.6 ps
+  - `mrs_peak`, +285.0 ps
+  - `mrs_fft` at 16 points, +638.6 ps
+  - `mrs_nci`, `mrs_cfar`, `mrs_cube_writer` and `mrs_doppler_reader`, no
+    recorded figure. Their earlier runs reached placement or detailed
+    routing only.
+  - the angle submodules `mrs_angle_tables`, `mrs_angle_request`,
+    `mrs_angle_intake`, `mrs_angle_issue`, `mrs_angle_spectra` and
+    `mrs_angle_pick`, never laid out
+  - the ingest submodules `mrs_ingest_front`, `mrs_ingest_blank`,
+    `mrs_ingest_lanes`, `mrs_ingest_buffer`, `mrs_ingest_read` and
+    `mrs_ingest_jobs`, never laid out
+  - the glue logic of `mrs_angle`, `mrs_angle_lane` and `mrs_ingest` outside
+    these submodules, which has no layout target of its own
+- The entry butterfly `mrs_fft_bf` failed its first attempt on BC hold
+  (-1.6 ps) and was otherwise clean. Its second attempt, with hold repaired
+  to 20 ps, is ROWPENDING-BF2.
+- The host port reached global routing with +420.8 ps of WC setup slack
+  (global routing 511 s at 3 threads). Its first detailed-routing run was
+  stopped after 12 minutes at 12.1 GB to keep the sequencer's run alive,
+  with the first pass 20 % done and no violation so far. It was restarted
+  from the global route at 5 threads and is ROWPENDING-HOST. The routing
+  cause named for its earlier layout (design chapter, section Layout) is
+  neither confirmed nor refuted until that run ends.
+- The gate-level reset check (`make gate`) has been run on one routed
+  netlist, the sequencer's, and otherwise on synthesized netlists: in this
+  release on the host port, the sequencer and the reduced FFT, in earlier
+  releases on six more units. `mrs_angle` and `mrs_ingest` had no netlist at
+  hand.
+- `make gate` does not apply to the FFT stages laid out on their own
+  (`mrs_fft_bf`, `mrs_fft_cmul`). Their sample and tag outputs, `valid`
+  included, come from the stage's unreset delay line by design, so a run on
+  the routed butterfly netlist reported `out_re`, `out_im` and `out_tag`
+  unknown. The reset is checked on `mrs_fft`, whose output stage gates
+  `valid` by a fill count and resets its tag register, and `make gate
+  BLOCK=mrs_fft` passes on the 16-point synthesized netlist.
 - The gate-level rule picks data outputs by name, so it also leaves out
   `host_seq_profile` and `seq_ing_frame_slot`, whose `_valid` partners are a
   check result and a level rather than strobes. Both are known after reset.
 - The gate-level runs have no SDF delays. Flop outputs in the copied cell
   models are delayed by 10 ps so that a clock tree of zero-delay buffers does
   not race, so hold and clock skew are not simulated. The sequencer netlist
-  after CTS passes with and without the delay, and only a two-flop netlist
-  run once shows the race.
+  after CTS of an earlier release passes with and without the delay, and
+  only a two-flop netlist run once shows the race.
 - No top-level test has run on a netlist. `make gate-top` now synthesizes
   `mrs_top` with 256-point pipelines, 8-point azimuth and a 4-lane ingest,
   the smallest sizes the range acceptance frame allows, in 2,056 s at one
@@ -265,13 +313,14 @@ Not run or partly run:
   mode-change, frame-sequence, angle-load, 60 % and list-overflow runs were
   last run on earlier releases, before the slot rule, and their figures
   come from those runs.
-- The syntheses in the results table (`make synth`) were run on earlier
-  releases. The RTL changes of this release and the last (the slot rule,
-  `ABORT_POST`, the header slot field, the 7-bit `RANK`, drop causes and
-  blanked counts, the Doppler reader's error reset) have not been
-  synthesized at full size. The layout runs synthesized the sequencer and
-  host port of this release (20,652 and 34,147 cells) and timed them with
-  global-routing parasitics (sequencer) only.
+- Only the sequencer and the host port were synthesized at full size on the
+  final RTL of this release. The other units and `mrs_top` were last
+  synthesized on earlier releases, so in those units the changes of this
+  release and the last (the slot rule, `ABORT_POST`, the header slot field,
+  the 7-bit `RANK`, drop causes and blanked counts, the Doppler reader's
+  error reset, and the ingest's count of the missing positions of a frame cut
+  in its first cycles) have not been synthesized. The figure of `mrs_top`
+  (205.4 ps, 900,620 cells) is from an earlier release.
 - TRAIN 0 also breaks the RANK rule, so its refusal cannot be told apart
   from a RANK refusal at the ports.
 - The shortest-frame-period formula was measured at two profiles only
@@ -322,8 +371,14 @@ Weaknesses:
   sequencer does not use it, because the header counts from stored chirps.
 - The frame-start decision is a long combinational chain (the Doppler start
   feeds the choice of the waiting frame, which feeds the load enables of the
-  descriptor slots). The sequencer with this change reached detailed routing
-  with +712.9 ps of setup slack after global routing, but no routed timing.
+  descriptor slots). The sequencer routed with +698.2 ps of WC setup slack
+  on the RTL of commit f48223c, and its final RTL synthesized with
+  +1,012.4 ps, but the final RTL has no routed timing.
+- The routed sequencer holds only +4.3 ps of hold slack at WC and +8.0 ps at
+  BC, because its run repaired hold to 0 ps before the 20 ps margin was set.
+  The butterfly's first attempt, repaired to 0 ps, ended at -1.6 ps at BC
+  with the routed parasitics, and the fakeram macros are timed at both
+  corners with their one typical model.
 - `ABORT_POST` during a CFAR and peak pass without the angle pass does not
   shorten that pass, whose records are still written, so it recovers a frame
   only once memory answers again.
