@@ -131,7 +131,7 @@ cocotbext-apb, NumPy, pytest).
 | Reorder and peak grouping post-synthesis setup slack, slow corner, earlier release | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points with the slot rule, `reorder_flow_bmc34` bounded at 34 (first transform only); `reorder_sample` undecided at 600 s (see known issues) | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 34 of 34 required hit (76 of all 76 cover properties) | `make coverage` |
-| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Met by `mrs_sequencer` at full size (Layout table below). The entry butterfly `mrs_fft_bf` failed its first attempt on BC hold, and its second attempt is ROWPENDING-BF2. The host port `mrs_host` is ROWPENDING-HOST. The other units were not laid out in this release (see known issues) | `make pnr BLOCK=<unit>` |
+| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Met by `mrs_sequencer` at full size (Layout table below). The entry butterfly `mrs_fft_bf` failed its first attempt on BC hold, and its second attempt is ROWPENDING-BF2. The host port `mrs_host` was stopped in its first detailed-routing pass. The other units were not laid out in this release (see known issues) | `make pnr BLOCK=<unit>` |
 | Gate-level reset of `mrs_host` with `ABORT_POST`, synthesized netlist of this release | every control output known | passed, 11 checked, 6 left out | `make gate BLOCK=mrs_host` |
 | Gate-level reset of `mrs_sequencer`, routed netlist of the layout run (RTL of commit f48223c) | every control output known | passed, 33 checked, 16 left out | `make pnr BLOCK=mrs_sequencer PNR_CORES=4`, then `make gate BLOCK=mrs_sequencer` |
 | Gate-level reset of `mrs_sequencer` with the slot rule, synthesized netlist of this release | every control output known | passed, 33 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
@@ -161,7 +161,7 @@ global routing is the flow's own WC figure.
 | `mrs_sequencer` | `make pnr BLOCK=mrs_sequencer PNR_CORES=4` | full, RTL of commit f48223c | 24,118, none | 25,093, none unrouted | 0 | +698.2, +4.3 | +1,122.3, +8.0 | +639.7 | 3,487.5 um2, 27.7 % of 12,579.4 um2, 114.29 x 114.29 um | 7,689 s, 4,933 s of it in detailed routing | passed |
 | `mrs_fft_bf`, first attempt | `make pnr BLOCK=mrs_fft_bf`, detailed routing resumed at 4 threads | entry butterfly of the 4,096-point pipeline with its 2,048-sample RAM delay line | 5,392, 20 | 5,985, none unrouted | 0 | +1,205.9, +45.4 | +1,621.9, -1.6 | from an earlier release | 700.6 and 7,022.4 um2, 25.4 % of 30,460 um2, 176.72 um square | 4,993 s of detailed routing, earlier stages in an earlier release | failed, BC hold |
 | `mrs_fft_bf`, second attempt: see below | `make pnr BLOCK=mrs_fft_bf` with hold repaired to 20 ps | the same | ROWPENDING-BF2 | | | | | | | | |
-| `mrs_host` | `make pnr BLOCK=mrs_host`, 3 threads up to global routing, detailed routing at 5 | full, RTL of commit f48223c | 34,147 and 28 after synthesis | ROWPENDING-HOST | | | | +420.8 | | | |
+| `mrs_host` | `make pnr BLOCK=mrs_host`, 3 threads up to global routing, detailed routing at 5 | full, RTL of commit f48223c | 34,147 and 28 after synthesis | not routed, first detailed-routing pass stopped at 30 % with 1,704 violations | not reached | not reached | not reached | +420.8 | not reached | 5,818 s from synthesis to the end of global routing (7 minutes of it waiting for memory), then 18 minutes of detailed routing | not reached |
 
 The sequencer's RTL changed after its layout run. A frame end is now held
 for one cycle when it meets its own frame-start, a commit is answered once,
@@ -227,10 +227,14 @@ Not run or partly run:
 - The host port reached global routing with +420.8 ps of WC setup slack
   (global routing 511 s at 3 threads). Its first detailed-routing run was
   stopped after 12 minutes at 12.1 GB to keep the sequencer's run alive,
-  with the first pass 20 % done and no violation so far. It was restarted
-  from the global route at 5 threads and is ROWPENDING-HOST. The routing
-  cause named for its earlier layout (design chapter, section Layout) is
-  neither confirmed nor refuted until that run ends.
+  with the first pass 20 % done and no violation so far. Restarted from the
+  global route at 5 threads, its router had 0 violations at 20 % of the first
+  pass and 1,704 at 30 %, at 15.2 GB, and was stopped there, 18 minutes in,
+  to give the butterfly's second attempt the memory, because it could not
+  have finished in this release's time. The host port is not laid out, and
+  the routing cause named for its earlier layout (design chapter, section
+  Layout) is neither confirmed nor refuted. A run to the end needs the
+  machine to itself (about 16 GB) for several hours.
 - The gate-level reset check (`make gate`) has been run on one routed
   netlist, the sequencer's, and otherwise on synthesized netlists: in this
   release on the host port, the sequencer and the reduced FFT, in earlier
