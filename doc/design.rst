@@ -508,8 +508,9 @@ An earlier layout of the host port, on the flow's default floorplan,
 stopped in detailed routing with 10,400 violations after its first pass. That
 floorplan placed 19 pairs of macros only 4 um apart, where no cell rows fit
 and the 75 pins of each macro edge must leave on M5 under the power stripes.
-The settings above open every such channel to 10 um, and the routed host
-port of this release will confirm or refute that cause.
+The settings above open every such channel to 10 um. With them the host
+port's router had 1,704 violations at 30 % of its first pass, when it was
+stopped for memory, so the cause is neither confirmed nor refuted.
 
 Reduced sizes
 ~~~~~~~~~~~~~
