@@ -6,7 +6,6 @@ import numpy as np
 from abort_env import CTRL_ABORT_POST, header_bursts
 from angle_env import angle_profile, linear_array
 from frame_env import DOPPLER_CUBE_BASE, FrameEnv, check_frames, frame_profile, random_targets, scene_events
-from mrs_model import abort
 from mrs_model import frame as fm
 from mrs_model import ingest
 from mrs_model import range_path as rp
@@ -666,8 +665,8 @@ async def test_abort_post_window(dut):
             errors.append(f"frame {number}: command acted at response {acted:+d}, planned {offset:+d}")
         if expect_abort:
             slot = env.model.frames[number].slot
-            expected = fm.unpack_header(abort.aborted_header(env.model.frames[number], slot,
-                                                             fft_overflow=number in env.range_overflow))
+            expected = fm.unpack_header(fm.aborted_header(env.model.frames[number], slot,
+                                                          fft_overflow=number in env.range_overflow))
             if fields != expected:
                 errors.append(f"frame {number}: command at response {acted:+d}, header {fields}, expected {expected}")
             if acted >= 0 and len(records) != len(found.records):
@@ -802,8 +801,8 @@ async def test_abort_header_events(dut):
             continue
         env.place_frames()
         frame = env.model.frames[number]
-        expected = fm.unpack_header(abort.aborted_header(frame, frame.slot, fft_overflow=number in env.range_overflow,
-                                                         read_error=True, write_error=True))
+        expected = fm.unpack_header(fm.aborted_header(frame, frame.slot, fft_overflow=number in env.range_overflow,
+                                                      read_error=True, write_error=True))
         expected["ecc_double"] = 1
         seen = fm.unpack_header(header.beat(0))
         env.progress(f"frame {number} (errors {when} the command): header {seen}")
