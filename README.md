@@ -131,7 +131,7 @@ cocotbext-apb, NumPy, pytest).
 | Reorder and peak grouping post-synthesis setup slack, slow corner, earlier release | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points with the slot rule, `reorder_flow_bmc34` bounded at 34 (first transform only); `reorder_sample` undecided at 600 s (see known issues) | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 34 of 34 required hit (76 of all 76 cover properties) | `make coverage` |
-| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Met by `mrs_sequencer` at full size (Layout table below). The entry butterfly `mrs_fft_bf` failed its first attempt on BC hold, and its second attempt is ROWPENDING-BF2. The host port `mrs_host` was stopped in its first detailed-routing pass. The other units were not laid out in this release (see known issues) | `make pnr BLOCK=<unit>` |
+| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Met by `mrs_sequencer` at full size and by the entry butterfly `mrs_fft_bf` in its second attempt, after its first failed on BC hold (Layout table below). The host port `mrs_host` was stopped in its first detailed-routing pass. The other units were not laid out in this release (see known issues) | `make pnr BLOCK=<unit>` |
 | Gate-level reset of `mrs_host` with `ABORT_POST`, synthesized netlist of this release | every control output known | passed, 11 checked, 6 left out | `make gate BLOCK=mrs_host` |
 | Gate-level reset of `mrs_sequencer`, routed netlist of the layout run (RTL of commit f48223c) | every control output known | passed, 33 checked, 16 left out | `make pnr BLOCK=mrs_sequencer PNR_CORES=4`, then `make gate BLOCK=mrs_sequencer` |
 | Gate-level reset of `mrs_sequencer` with the slot rule, synthesized netlist of this release | every control output known | passed, 33 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
@@ -160,7 +160,7 @@ global routing is the flow's own WC figure.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `mrs_sequencer` | `make pnr BLOCK=mrs_sequencer PNR_CORES=4` | full, RTL of commit f48223c | 24,118, none | 25,093, none unrouted | 0 | +698.2, +4.3 | +1,122.3, +8.0 | +639.7 | 3,487.5 um2, 27.7 % of 12,579.4 um2, 114.29 x 114.29 um | 7,689 s, 4,933 s of it in detailed routing | passed |
 | `mrs_fft_bf`, first attempt | `make pnr BLOCK=mrs_fft_bf`, detailed routing resumed at 4 threads | entry butterfly of the 4,096-point pipeline with its 2,048-sample RAM delay line | 5,392, 20 | 5,985, none unrouted | 0 | +1,205.9, +45.4 | +1,621.9, -1.6 | from an earlier release | 700.6 and 7,022.4 um2, 25.4 % of 30,460 um2, 176.72 um square | 4,993 s of detailed routing, earlier stages in an earlier release | failed, BC hold |
-| `mrs_fft_bf`, second attempt: see below | `make pnr BLOCK=mrs_fft_bf` with hold repaired to 20 ps | the same | ROWPENDING-BF2 | | | | | | | | |
+| `mrs_fft_bf`, second attempt | `make pnr BLOCK=mrs_fft_bf` with hold repaired to 20 ps, CTS and global routing again, detailed routing at 6 threads | the same | 5,543, 20 | 6,136, none unrouted | 0 | +1,226.7, +43.1 | +1,645.6, +16.4 | from an earlier release | 712.5 and 7,022.4 um2, 25.4 % of 30,460 um2, 176.72 um square | 133 s of CTS and global routing and 1,288 s of detailed routing, earlier stages in an earlier release | passed |
 | `mrs_host` | `make pnr BLOCK=mrs_host`, 3 threads up to global routing, detailed routing at 5 | full, RTL of commit f48223c | 34,147 and 28 after synthesis | not routed, first detailed-routing pass stopped at 30 % with 1,704 violations | not reached | not reached | not reached | +420.8 | not reached | 5,818 s from synthesis to the end of global routing (7 minutes of it waiting for memory), then 18 minutes of detailed routing | not reached |
 
 The sequencer's RTL changed after its layout run. A frame end is now held
@@ -223,7 +223,9 @@ Not run or partly run:
     these submodules, which has no layout target of its own
 - The entry butterfly `mrs_fft_bf` failed its first attempt on BC hold
   (-1.6 ps) and was otherwise clean. Its second attempt, with hold repaired
-  to 20 ps, is ROWPENDING-BF2.
+  to 20 ps, passed. Both attempts took their synthesis, floorplan and
+  placement from a run of an earlier release on the same RTL, so no single
+  run of this release went from synthesis to report for this unit.
 - The host port reached global routing with +420.8 ps of WC setup slack
   (global routing 511 s at 3 threads). Its first detailed-routing run was
   stopped after 12 minutes at 12.1 GB to keep the sequencer's run alive,
