@@ -502,7 +502,8 @@ The figures of every layout run of this release, each with its make target,
 are in the Layout table of the overview (Mersing-RSP, section Measured
 results), and the units not laid out are listed under its known issues. The
 sequencer passes at full size. The entry butterfly of the FFT failed its
-first attempt on BC hold only, which is why the hold margin above was set.
+first attempt on BC hold only, which is why the hold margin above was set,
+and passed its second attempt with it (BC hold +16.4 ps).
 
 An earlier layout of the host port, on the flow's default floorplan,
 stopped in detailed routing with 10,400 violations after its first pass. That
