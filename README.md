@@ -132,9 +132,9 @@ cocotbext-apb, NumPy, pytest).
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points with the slot rule, `reorder_flow_bmc34` bounded at 34 (first transform only); `reorder_sample` undecided at 600 s (see known issues) | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 34 of 34 required hit (76 of all 76 cover properties) | `make coverage` |
 | Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Met by `mrs_sequencer` at full size and by the entry butterfly `mrs_fft_bf` in its second attempt, after its first failed on BC hold (Layout table below). The host port `mrs_host` was stopped in its first detailed-routing pass. The other units were not laid out in this release (see known issues) | `make pnr BLOCK=<unit>` |
-| Gate-level reset of `mrs_host` with `ABORT_POST`, synthesized netlist of this release | every control output known | passed, 11 checked, 6 left out | `make gate BLOCK=mrs_host` |
+| Gate-level reset of `mrs_host`, synthesized netlist of the final RTL of this release (its layout did not finish) | every control output known | passed, 11 checked, 6 left out | `make synth BLOCK=mrs_host`, then `make gate BLOCK=mrs_host` |
 | Gate-level reset of `mrs_sequencer`, routed netlist of the layout run (RTL of commit f48223c) | every control output known | passed, 33 checked, 16 left out | `make pnr BLOCK=mrs_sequencer PNR_CORES=4`, then `make gate BLOCK=mrs_sequencer` |
-| Gate-level reset of `mrs_sequencer` with the slot rule, synthesized netlist of this release | every control output known | passed, 33 checked, 16 left out | `make gate BLOCK=mrs_sequencer` |
+| Gate-level reset of `mrs_sequencer`, synthesized netlist of the final RTL of this release | every control output known | passed, 33 checked, 16 left out | `make synth BLOCK=mrs_sequencer`, then `make gate BLOCK=mrs_sequencer` |
 | Gate-level reset of the reduced `mrs_fft` (16 points), synthesized netlist of this release | every control output known | passed, 1 checked, 2 left out (see known issues) | `make -C syn synth-only BLOCK=mrs_fft SIZE=reduced`, then `make gate BLOCK=mrs_fft` |
 | Gate-level reset of `mrs_cfar`, synthesized netlist of an earlier release: control outputs known with the clock stopped in reset, in the last reset cycle and for 256 cycles after | every one known | passed, 3 checked, 3 left out by rule | `make gate BLOCK=mrs_cfar` |
 | The same for `mrs_cube_writer`, synthesized netlist | every one known | passed, 12 checked, 13 left out | `make gate BLOCK=mrs_cube_writer` |
