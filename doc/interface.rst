@@ -742,9 +742,9 @@ read returns the value before any event of the same cycle.
 
 ``FIRST_WRITE_ERROR_ADDR`` captures the burst address of the first failing
 write after ``AXI_WRITE_ERRORS`` was last cleared, and keeps it until the
-next write to ``AXI_WRITE_ERRORS``. That write re-arms the capture, and a
-failing write counted in the same cycle is captured as the first of the new
-count. A write to either word of ``FIRST_WRITE_ERROR_ADDR`` sets both words
+next write to ``AXI_WRITE_ERRORS``. That write sets the address to 0 and
+re-arms the capture, and a failing write counted in the same cycle is
+captured as the first of the new count. A write to either word of ``FIRST_WRITE_ERROR_ADDR`` sets both words
 to 0 and does not re-arm the capture, so they read 0 until
 ``AXI_WRITE_ERRORS`` is cleared and another write fails.
 ``FIRST_READ_ERROR_ADDR`` and ``AXI_READ_ERRORS`` work the same way.

@@ -425,6 +425,9 @@ Weaknesses:
   `COMPILE_ARGS` and `EXTRA_ARGS`. Further arguments must be given in the
   environment (`COMPILE_ARGS=... make -C dv/tb/host`), because on the make
   command line they replace the coverage and build-size arguments.
+- `test_interface_rules` accepts either 0 or the old address in
+  `FIRST_*_ERROR_ADDR` after the counter write that re-arms the capture,
+  although the interface chapter now says 0.
 - Two mutants of the sequencer's choice between two free pipelines survive and
   are waived, because that choice is free in the specification.
 - The case of a range job becoming ready on the cycle after an angle
