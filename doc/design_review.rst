@@ -1,14 +1,12 @@
 Design review
 =============
 
-The plan of record was reviewed twice before design work, against the
-requirements alone. The reviewers worked concrete cases through the plan and
-recomputed its budgets. Each row is a case that broke the plan, with the fix
-that the design carries and the test or run that covers it. The last row was
-found by the top-level tests of the range path and changed a rule of the
-interface. The rows after it were found by the tests and by reading the
-design after the angle pass, blanking and the host-port changes were added,
-and were not part of a separate review of those additions.
+The plan of record was reviewed before design work, against the
+requirements alone. Three reviewers, each looking for one kind of fault
+(ordinary operation, limits and mode changes, budgets), worked concrete cases
+through the plan and recomputed its budgets. Each row is a case that broke
+the plan, with the fix that the design carries and the test or run that
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -26,17 +24,20 @@ and were not part of a separate review of those additions.
      - Each pipeline's two halves form one 8,192-entry ring, allocated per
        transform, written at base plus bit-reversed index and freed as read.
        Two row-interleaved banks keep the write and read streams apart.
-     - ``make test``: back-to-back sizes in ``test_fft_rate``, the window
-       straddling the halves in ``test_fft_ring``
+     - ``make test``: ``test_back_to_back_mixed`` in ``test_fft_rate``
+       (4,096 then three 16-point and 256 then two 8-point transforms, at
+       most 8 idle cycles, busy within 5 %) and ``test_range_windows`` in
+       ``test_fft_ring`` (windows across the ring halves)
    * - The pipeline held whenever its input had nothing, so the last
        transform of a frame or pass stayed inside and the frame never
        completed.
      - high
      - The pipeline advances with invalid samples between transforms. Only
        the reorder's skid buffer holds it.
-     - ``make test``: drain with no further input in ``test_fft_ring``, and
-       ``test_range_frame_end`` (range frame with no input after its last
-       chirp)
+     - ``make test``: ``test_last_chirp_then_silence`` in
+       ``test_range_frame_end`` (no input after the last chirp, every tile
+       written and FRAME_DONE raised) and ``test_range_windows`` in
+       ``test_fft_ring`` (the last transform drains with no further input)
    * - Azimuth transforms issued ahead filled the spectra buffers and the
        reorder while range priority held back the elevation transforms that
        would free them, so the pipeline held for good.
@@ -44,10 +45,10 @@ and were not part of a separate review of those additions.
      - Every on-chip consumer that cannot stall reserves room for a
        transform's whole output before issue. Only the AXI write path holds
        a pipeline.
-     - ``make test``: ``test_angle_load`` (246 detections while the next
-       frame runs range at 80 % load, no hold, no dropped chirp, records
-       exact). ``make acceptance``: ``test_angle_load_long`` (1,257
-       detections)
+     - ``make test``: ``test_angle_load`` in ``test_angle_load`` (246
+       detections while the next frame runs range at 80 % load, no hold, no
+       dropped chirp, records exact). ``make acceptance``:
+       ``test_angle_load_long`` (1,257 detections)
    * - The Doppler pass read range tiles still in the write path, and angle
        gathers read range-Doppler cells not yet written.
      - high
@@ -68,8 +69,10 @@ and were not part of a separate review of those additions.
      - high
      - Shadow sets take effect only after a commit, and a set that breaks a
        limit is refused with a configuration error.
-     - ``make test``: ``test_range_regs`` (committed invalid set refused),
-       ``test_review_cases`` (commit and shadow writes meeting frame-start)
+     - ``make test``: ``test_registers`` in ``test_range_regs`` (committed
+       invalid set refused), ``test_commit_meets_frame_start`` and
+       ``test_shadow_write_meets_frame_start`` in ``test_review_cases``
+       (commit and shadow writes meeting a frame-start)
    * - With post-processing a frame behind, both banks of a table were named
        by live descriptors, so every host write failed for a frame.
      - high
@@ -89,27 +92,49 @@ and were not part of a separate review of those additions.
        every size, so a small descriptor FIFO cut 16-point throughput to 6 %.
      - medium
      - Descriptor FIFO of 576 entries per pipeline, in RAM.
-     - ``make test``: stream of 8-point transforms at full rate in
-       ``test_fft_rate``
+     - ``make test``: ``test_eight_point_stream`` in ``test_fft_rate``
+       (1,500 8-point transforms at full rate, no hold)
    * - Chirp groups with an odd transform count missed their half deadline
        below 85 % load when valids could come every cycle.
      - high
      - Valids at least 8 cycles apart, so every profile at or below 85 % load
        has positive slack. The ingest serves two lanes per cycle.
-     - ``make test``: ``test_range_load`` and its ``_84``, ``_83`` and
-       ``_81`` groups, with the previous frame's Doppler and angle passes
-       queued, no chirp missed. ``make acceptance``:
-       ``test_range_load_long``
+     - ``make test``: ``test_range_load_r16_84`` (R = 16, valids 9 and 10
+       cycles apart), ``test_range_load_r15_83`` (R = 15, 9 cycles) and
+       ``test_range_load_r13_81`` (R = 13, 8 cycles), at 1,024 points with
+       the previous frame's Doppler and angle passes queued, no chirp
+       missed. ``make acceptance``: ``test_range_load_long_r16_84``,
+       ``test_range_load_long_r15_83`` and ``test_range_load_long_r13_81``
    * - CFAR in both directions at one cell per cycle cannot run in one pass,
        and the first pass's result had no storage.
      - medium
      - Two passes of one engine, Doppler then range, with a flag memory.
      - ``make test``: ``test_frame_edges`` (targets on every cube edge in
-       both modes) and ``test_detect``
+       both modes) and ``test_windows_wider_than_cube`` in the detection
+       chain unit testbench (windows wider than the map in both modes)
    * - Shifts in S0 or S1 raised the mean rounding error to about 0.07 LSB.
      - medium
      - The default schedule shifts nowhere, and any shifts go late.
-     - ``make test``: SQNR and mean error in ``test_fft_numeric``
+     - ``make test``: ``test_sqnr_default_schedule`` in
+       ``test_fft_numeric`` (SQNR and mean error at 512 and 4,096 points) and
+       ``test_mean_error_late_shift`` (one shift in each of S5 and S6)
+
+Findings after the plan review
+------------------------------
+
+The rows below were found after the plan review, by the top-level tests and
+by reading the design against its rules, as the range path, the angle pass,
+blanking and the host port were built. They were not part of a separate
+review. The first of them changed a rule of the interface.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
    * - R = 12, N = 256, T = 3, L = 32 at 60 % load leaves a last group of one
        chirp. Its half and the group before it are both busy when the next
        frame's first chirps arrive, so they are dropped.
@@ -117,15 +142,19 @@ and were not part of a separate review of those additions.
      - The host writes a group size that divides T x L, checked at commit.
        Dropped chirps count as positions, so no group is short.
      - ``make test``: ``test_short_last_group_60_percent`` in
-       ``test_review_cases``
+       ``test_review_cases`` (this case at L = 16). ``make acceptance``:
+       ``test_short_last_group_60_percent_long`` in
+       ``test_review_cases_long`` (this case at L = 32)
    * - Alternating 4,096-point and 128-point frames with two range cubes
        aborted every long frame although the pair uses 64 % of capacity.
      - high
      - Three range cube bases. A frame is aborted only when a new frame needs
        its cube or its descriptor.
-     - ``make test``: ``test_frame_sequence`` (long frame then short
-       frames, none aborted) and ``test_frame_modes``. ``make acceptance``:
-       ``test_frame_sequence_long``, ``test_frame_modes_long``
+     - ``make test``: ``test_long_then_short`` in ``test_frame_sequence``
+       (512-point frame then short frames, none aborted) and
+       ``test_frame_modes``. ``make acceptance``: ``test_long_then_short_4k``
+       in ``test_frame_sequence_long`` and ``test_frame_modes_long``
+       (4,096-point and 128-point frames alternating)
    * - A dropped chirp left an older frame's tile in the cube, and the
        Doppler pass spread it into false detections, with no mark on the
        frame.
@@ -141,7 +170,8 @@ and were not part of a separate review of those additions.
        Frame-start or ``END_FRAME`` ends a frame, closes its half and counts
        missing chirps.
      - ``make test``: ``test_chirp_and_frame_ends`` in
-       ``test_review_cases``, ``test_range_drops``
+       ``test_review_cases`` and ``test_directed_drops`` in
+       ``test_range_drops``
    * - A frame-start could take a half-rewritten shadow set or a table bank
        that the host was reloading for the kept profile.
      - high
@@ -157,8 +187,9 @@ and were not part of a separate review of those additions.
      - Ring entries are taken at the FFT output and freed as they are read.
        A full ring holds the pipeline, which only the consumer's
        backpressure can cause.
-     - ``make test``: 4,096-point range transforms with queued Doppler
-       transforms in ``test_fft_rate``
+     - ``make test``: ``test_range_with_queued_doppler`` in
+       ``test_fft_rate`` (4,096-point range transforms with 256-point
+       Doppler transforms queued, no idle input cycle)
    * - An APB write to a shadow register or COMMIT up to two cycles after the
        frame-start pin reached the frame that had already started, because the
        sequencer takes the set two cycles after the pin.
@@ -192,29 +223,34 @@ and were not part of a separate review of those additions.
        a pair is served from the word it has just read, so a unit uses the
        memory at most every other cycle and an APB read waits at most one
        cycle.
-     - ``make test``: ``test_host`` and ``test_table_read_wait``
+     - ``make test``: ``test_table_read_bound`` in the host port unit
+       testbench, and ``test_table_read_wait`` and
+       ``test_table_read_wait_angle`` in ``test_table_read_wait``
    * - The hold of profile writes after a frame-start was a combinational
        path from ``fe_frame_start`` to ``apb_pready``.
      - medium
      - Every profile write takes one wait state, so the hold comes from a
        flop.
      - ``make test``: ``test_commit_meets_frame_start`` and
-       ``test_shadow_write_meets_frame_start`` in ``test_review_cases``,
-       ``test_host``
+       ``test_shadow_write_meets_frame_start`` in ``test_review_cases``, and
+       ``test_profile_write_wait`` in the host port unit testbench
    * - After a frame was aborted in its Doppler pass, the Doppler reader kept
        reading the rest of its range cube and took read bandwidth from the
        next frame.
      - medium
      - The reader issues no burst of an aborted pass and drains only the
        bursts in flight.
-     - ``make test``: ``test_abort_mid_doppler`` in ``test_frame_abort``
+     - ``make test``: ``test_abort_mid_doppler`` in ``test_frame_abort``, and
+       ``test_abort`` in the Doppler reader unit testbench
    * - The input engine left one idle cycle after every Doppler transform,
        6.25 % of a pipeline at L = 16.
      - medium
      - The next post-processing transform enters in the cycle after the last
        sample of the previous one.
-     - ``make test``: ``test_doppler_lockstep`` and ``test_doppler_rate`` in
-       ``test_frame_abort``
+     - ``make test``: ``test_doppler_rate`` in ``test_frame_abort`` (the
+       Doppler pass of ``test_doppler_lockstep`` within 5 % of the ideal),
+       and ``test_back_to_back`` in the sequencer input testbench (no idle
+       cycle between post-processing transforms)
    * - Range transforms that became ready as a pipeline finished an angle
        transform waited 10 idle cycles at 81 % load: the sequencer took a job
        a cycle after it was offered, the second engine a cycle later, and the
@@ -223,19 +259,17 @@ and were not part of a separate review of those additions.
      - A range job goes to an engine in the cycle it is offered, with its
        descriptor one cycle later. A read port starts a slot on its first
        pair, and that pair wins a bank conflict.
-     - ``make test``: ``test_range_start_gap`` and
-       ``test_two_ports_small_slots`` (ingest unit testbench). ``make
+     - ``make test``: ``test_range_start_gap``, and
+       ``test_two_ports_small_slots`` in the ingest unit testbench. ``make
        formal``: ``ingest_half_reads`` (no read port refused two cycles in a
        row) and ``sequencer_range_wait``. ``make acceptance``:
        ``test_range_load_long_r13_81_idle_gaps``
    * - After a frame that found no descriptor slot, the next frame took a
        free slot and the range cube of a live frame, and overwrote that cube
-       during the live frame's Doppler pass without aborting it. Found by
-       reading the sequencer against the abort rule.
+       during the live frame's Doppler pass without aborting it.
      - high
-     - Each descriptor slot now owns one range cube, so a taken frame never
-       shares a cube with a live frame. This replaces the earlier fix, which
-       aborted the live frame that held the cube.
+     - Each descriptor slot owns one range cube, so a taken frame never
+       shares a cube with a live frame.
      - ``make test``: ``test_period_below`` in ``test_frame_period`` and
        ``test_overload_below`` in ``test_overload`` check every frame's range
        cube at its slot's base
@@ -263,9 +297,12 @@ and were not part of a separate review of those additions.
      - low
      - The ingest holds the count of the chirp being written and adds it
        only when the chirp is stored, in one step.
-     - ``make test``: ``test_drop_causes``, ``test_blanking`` (short, spacing
-       and TX-slot drops with bursts), ``test_short_chirp_counts`` in the
-       ingest unit testbench
+     - ``make test``: ``test_causes_in_taken_frame`` in
+       ``test_drop_causes`` (no blanked sample counted for a dropped chirp),
+       ``test_blank_bursts`` (short chirp with a burst before the cut) and
+       ``test_blank_header`` (spacing and TX-slot drops with bursts) in
+       ``test_blanking``, and ``test_short_chirp_counts`` in the ingest unit
+       testbench
    * - ``END_FRAME`` acting in the cycle after a frame-start, or a second
        frame-start one cycle after the first, reached the sequencer in the
        cycle of the slot decision. The decision won, the frame end was lost
@@ -274,16 +311,17 @@ and were not part of a separate review of those additions.
        had latched the descriptor, so ``CHIRPS_DROPPED`` counted no MISSING
        chirps while the header reported T x L. Frame-starts up to two cycles
        apart answered one pending commit twice, and a refused set counted
-       two configuration errors. Found by sweeping ``END_FRAME`` around a
-       frame-start at the ports.
+       two configuration errors.
      - high
      - The sequencer holds an end that meets the slot decision for one cycle
        and gives it to the frame just decided. The ingest reads the answer to
        every frame-start three cycles after it, and a frame cut before then
        reports its T x L missing chirps in the next cycle. A commit answered
        in the two cycles before is not offered again.
-     - ``make test``: ``test_end_frame`` (``END_FRAME`` from 2 cycles before
-       to 8 after a frame-start, frame-start pairs 1 to 6 cycles apart) and
+     - ``make test``: ``test_range_only_sweep`` and ``test_post_sweep`` in
+       ``test_end_frame`` (``END_FRAME`` from 2 cycles before to 8 after a
+       frame-start), ``test_frame_start_pairs`` in ``test_end_frame``
+       (frame-starts 1 to 6 cycles apart with a refused set pending) and
        ``test_end_near_start`` in the sequencer testbench
 
 Review of the overload rule
@@ -321,9 +359,12 @@ part in it. The rows below are its findings. The design carries every fix.
      - high
      - The victim must have nothing queued or in flight, so a slot changes
        hands only when it is empty.
-     - ``make test``: ``test_end_sweep`` in ``test_overload_sweep``
-       (frame-start swept over the cycle a frame's last chirp ends, every
-       tile in its own frame's cube)
+     - ``make test``: ``test_end_same_cycle`` in ``test_overload_edge``
+       (frame-start in the cycle of a frame's last valid) and
+       ``test_end_sweep`` in ``test_overload_sweep`` (one cycle before and
+       one after), every tile in its own frame's cube. ``make acceptance``:
+       ``test_end_sweep_long`` in ``test_overload_long`` (every cycle from 7
+       before to 8 after)
    * - A range-only frame whose tiles had all landed counted as waiting, was
        aborted at every frame-start, never raised FRAME_DONE, and wrote an
        aborted header to an unprogrammed list base at address 0.
@@ -349,19 +390,22 @@ part in it. The rows below are its findings. The design carries every fix.
      - A Doppler grant in the frame-start cycle counts as started, so that
        frame is not waiting.
      - ``make test``: ``test_grant_sweep`` in ``test_overload_sweep``
-       (frame-start swept over the Doppler grant, no frame whose reads were
-       issued is aborted, and no frame refused while one frame is in range
-       processing)
+       (frame-start 40 and 2 cycles before and 12 after the first Doppler
+       read, with outcomes on both sides of the grant). ``make acceptance``:
+       ``test_grant_sweep_long`` in ``test_overload_long`` (every cycle from
+       32 before to 16 after the first read). Both check that no frame whose
+       reads were issued is aborted and no frame is refused while one frame
+       is in range processing
 
-The fix of the first row left a gap that the grant sweep found: the next
-frame's Doppler pass could start while the previous frame still wrote its
-header, so two slots were in post-processing and a frame-start with one
-frame in range processing was refused. The next Doppler pass now waits for
-the header's write response.
+The next frame's Doppler pass waits for the write response of the list
+header of the frame before. Without that wait, the fix of the first row lets
+the next Doppler pass start while the frame before still writes its header,
+so two slots are in post-processing and a frame-start with one frame in
+range processing is refused. ``test_grant_sweep`` checks that no such
+frame-start is refused.
 
-With frame-starts no longer aborting a frame in post-processing, the abort of
-a frame in post-processing is a host command (``CTRL.ABORT_POST``), so the
-recovery path is kept. ``test_abort_command`` runs it in each phase, and
-``test_frame_abort``, ``test_abort_offer`` and ``test_angle_abort`` use it to
-reach the abort paths of the Doppler reader, NCI, CFAR, peak grouping and
-angle unit.
+Because a frame-start never aborts a frame in post-processing, the host
+command ``CTRL.ABORT_POST`` is the way to abort one. ``test_abort_command``
+runs it in each phase, and ``test_frame_abort``, ``test_abort_offer`` and
+``test_angle_abort`` use it to reach the abort paths of the Doppler reader,
+NCI, CFAR, peak grouping and angle unit.
