@@ -118,10 +118,10 @@ test jobs and gave these figures, after the exclusions below.
      - 1,728 of 1,740 (99.3 %)
 
 All 34 cover properties labelled ``c_`` were hit, and so were the other 42.
-The run took 1,528 s of wall time with eight jobs, on a machine that also ran
-two layout runs. In an earlier run the coverage builds cost about 31 % more
-than the plain ones, so ``make coverage`` run in place of ``make test`` adds
-only that difference. The largest uncovered areas are these:
+The run took 1,528 s of wall time with eight jobs, beside two layout runs on
+the same machine. The coverage builds take about 31 % longer than the plain
+ones (measured on an earlier version of the RTL), so CI runs ``make
+coverage`` in place of ``make test``. The largest uncovered areas are these:
 
 * 40 entries of the CFAR reciprocal table, for training cell counts that no
   test configures,
@@ -252,6 +252,5 @@ property inside a generate loop counts once, hit when any instance hits it.
      - CFAR
      - ``c_order_rank_one``, ``c_order_rank_all``
 
-The checkers also hold unlabelled cover properties from their first
-versions. The report lists them with their counts, but a miss among them does
-not fail the check.
+The checkers also hold unlabelled cover properties. The report lists them
+with their counts, but a miss among them does not fail the check.

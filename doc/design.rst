@@ -498,20 +498,20 @@ report. A run fails on any of the following:
 Results
 ~~~~~~~
 
-The figures of every layout run of this release, each with its make target,
-are in the Layout table of the overview (Mersing-RSP, section Measured
-results), and the units not laid out are listed under its known issues. The
-sequencer passes at full size. The entry butterfly of the FFT failed its
-first attempt on BC hold only, which is why the hold margin above was set,
-and passed its second attempt with it (BC hold +16.4 ps).
+The layout figures of every unit, each with its make target, are in the
+Layout table of the overview (Mersing-RSP, section Measured results), and the
+units without a passing layout are listed under its known issues. The
+sequencer and the entry butterfly of the FFT (``mrs_fft_bf``) pass at full
+size. The butterfly needs the hold margin above, and with it ends at +16.4 ps
+of BC hold slack.
 
-An earlier layout of the host port, on the flow's default floorplan,
-stopped in detailed routing with 10,400 violations after its first pass. That
-floorplan placed 19 pairs of macros only 4 um apart, where no cell rows fit
-and the 75 pins of each macro edge must leave on M5 under the power stripes.
-The settings above open every such channel to 10 um. With them the host
-port's router had 1,704 violations at 30 % of its first pass, when it was
-stopped for memory, so the cause is neither confirmed nor refuted.
+On the flow's default floorplan the host port stopped in detailed routing
+with 10,400 violations after its first pass. That floorplan placed 19 pairs
+of macros only 4 um apart, where no cell rows fit and the 75 pins of each
+macro edge must leave on M5 under the power stripes. The settings above open
+every such channel to 10 um. With them the host port's router had 1,704
+violations at 30 % of its first pass when the run was stopped, so whether
+those channels caused the violations is not known.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -522,10 +522,10 @@ smaller. The values are named in ``syn/config.mk`` and reach the flow's
 SystemVerilog reader only with ``SIZE=reduced``, which ``make pnr`` sets.
 Every other target, the simulations and ``make synth`` included, builds the
 full size. ``make pnr`` removes the old netlist first, because it may be a
-full-size one left by ``make synth``. The counts below were measured in an
-earlier release, the reduced ones with ``make -C syn synth-only
-BLOCK=<unit> SIZE=reduced`` and the full ones with ``make synth
-BLOCK=<unit>``.
+full-size one left by ``make synth``. The reduced counts below come from
+``make -C syn synth-only BLOCK=<unit> SIZE=reduced`` and the full ones from
+``make synth BLOCK=<unit>``. They were taken on an earlier version of the
+RTL and have not been measured again on the delivered one.
 
 .. list-table::
    :header-rows: 1
@@ -590,12 +590,12 @@ of 64 bits is a macro, and at 64 words or fewer it falls under the 4,096-bit
 limit of ``mrs_ram_sp`` and is built from flops.
 
 The ingest and angle units stay above the limit at their reduced sizes, so
-``make pnr`` refuses them, and they are to be laid out by submodule. The
-submodules, synthesized alone at 16-point azimuth and 4 lanes with ``make -C
-syn synth-only BLOCK=<module> SIZE=reduced`` in an earlier release, are all
-below the limit. The
-glue logic of ``mrs_angle``, ``mrs_angle_lane`` and ``mrs_ingest`` outside
-them has no layout target of its own.
+``make pnr`` refuses them, and they are to be laid out by submodule. Every
+submodule is below the limit when synthesized alone at 16-point azimuth and
+4 lanes with ``make -C syn synth-only BLOCK=<module> SIZE=reduced``. The
+counts below were taken on an earlier version of the RTL, like those above.
+The glue logic of ``mrs_angle``, ``mrs_angle_lane`` and ``mrs_ingest``
+outside the submodules has no layout target of its own.
 
 .. list-table::
    :header-rows: 1
@@ -643,10 +643,10 @@ copied into the build folder at run time, and the macros use the models in
 ``syn/models``. Every flop output in the copies is delayed by 10 ps. In a
 routed netlist the clock reaches the flops through buffers of zero delay, and
 without the delay a flop on a short clock branch could change before a flop
-on a long branch has sampled it. A netlist of two flops in series, the second
-clocked through four buffers, shows this with the models as shipped (the
-second flop takes the new value at the same edge) and runs correctly with the
-delay. That netlist was run once and is not kept.
+on a long branch has sampled it. With the models as shipped, a netlist of two
+flops in series whose second flop is clocked through four buffers shows the
+race (the second flop takes the new value at the same edge), and with the
+delay it runs correctly. That two-flop netlist is not in the repository.
 
 Every flop starts at X, and every data input is held at zero.
 
@@ -711,14 +711,14 @@ The valid-strobe rule also leaves out ``host_seq_profile`` and
 
 The result of every unit, with the netlist it was run on, is in the results
 table of the overview (Mersing-RSP, section Measured results). The routed
-sequencer netlist passes with its clock tree of buffers. In an earlier
-release the sequencer netlist after CTS, written from its ``4_cts.odb`` with
-OpenROAD and given with ``GATE_NETLIST``, passed with the flop delay and
-without it. The reset check holds the data inputs at zero, so it does not
-show the race that the delay removes. A copy of the sequencer netlist whose
-``seq_dr_abort`` flop has lost its reset fails in the phase with the clock
-stopped, and a copy whose flop loads X fails in the first cycle after reset.
-Both copies were run once and are not kept.
+sequencer netlist passes with its clock tree of buffers. The sequencer
+netlist after CTS of an earlier version of the RTL, written from its
+``4_cts.odb`` with OpenROAD and given with ``GATE_NETLIST``, passed with the
+flop delay and without it. The reset check holds the data inputs at zero, so
+it does not show the race that the delay removes. A copy of the sequencer
+netlist whose ``seq_dr_abort`` flop has lost its reset fails in the phase
+with the clock stopped, and a copy whose flop loads X fails in the first
+cycle after reset. Neither copy is in the repository.
 
 The check does not apply to the FFT stages laid out on their own
 (``mrs_fft_bf`` and ``mrs_fft_cmul``). Their sample and tag outputs, ``valid``
@@ -771,8 +771,8 @@ The test needs 256-point transforms and four receivers, and it runs no angle
 pass. The ingest and the angle unit are therefore built at the smallest sizes
 they take. The chirp buffer and the 32 contexts of the angle unit have no size
 parameter, so they stay at full size. The synthesis maps with the flow's area
-script (``ABC_AREA=1``), because the netlist is only simulated and an earlier
-run with the default speed script was still in ABC after 51 minutes.
+script (``ABC_AREA=1``), because the netlist is only simulated and with the
+default speed script ABC had not finished after 51 minutes.
 
 A player record always holds 16 lanes. A testbench built with fewer lanes
 drives the low lanes of each record and gives its lane count on the output
@@ -795,11 +795,11 @@ cocotb adds would keep every net of the netlist, so it is switched off.
    * - ``accept`` on the full-size RTL
      - passed, 2 frames bit-exact
      - 538 s, 264 s of it in the test
-   * - Synthesis (``make gate-top-synth``)
+   * - Synthesis (``make -C syn gate-top-synth``)
      - 639,244 cells and 621 macros
      - 2,056 s
    * - Verilator build of the netlist
-     - stopped in translation to free memory for layout, no C++ written
+     - stopped in translation, no C++ written
      - 3,354 s
    * - ``accept`` on the netlist
      - not run
@@ -814,15 +814,13 @@ flip-flops show where the cells are: the angle unit
 holds 23,349 of the 95,439, each FFT 12,618, the cube writer 9,108 and the
 Doppler reader 8,544. The test needs the 256-point FFTs, and the angle unit's
 contexts, the chirp buffer and the remaining units have no size parameter.
-Verilator translated the netlist at one thread and 6.3 GB for 56 minutes
-without writing a C++ file, and the build was then stopped to free memory
-for the layout runs. Why the translation takes so long was not found. The
-ASAP7 flop models are UDPs, and slow Verilator elaboration of UDP cell models
-in large netlists is a known upstream problem, so behavioural flop models are
-the next thing to try.
+Verilator was still translating the netlist after 56 minutes at one thread
+and 6.3 GB, with no C++ file written, when the build was stopped. The cause
+is not known. The ASAP7 flop models are UDPs, and slow Verilator elaboration
+of UDP cell models in large netlists is a known upstream problem.
 
-The full-size netlist (about 900,000 cells) cannot be simulated on this
-machine in a working day, for the following reasons:
+The full-size netlist (about 900,000 cells) cannot be simulated on an
+8-core, 24 GB machine in a working day, for the following reasons:
 
 - Icarus ran the 33,260-cell host netlist at about 19 cycles per second of
   CPU time, so the two frames of the test, about 267,000 cycles, would need

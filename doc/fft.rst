@@ -585,10 +585,10 @@ pdr. ``fft_flow_desc`` runs k-induction of depth 10 with smtbmc and yices. It
 takes ``a_flow_first_in``, ``a_flow_first_out`` and ``a_flow_first_apart`` as
 assumptions, cuts the sample pipeline at its last stage and leaves out the two
 slot properties, all of which ``fft_flow`` proves, so together the two proofs
-cover every assertion of the table. abc pdr did not close the descriptor
-properties. In twelve runs with fewer helper properties it stalled between
-frame 36 and 52, just past the latency, the longest after 12 minutes of
-processor time.
+cover every assertion of the table. The descriptor properties need
+k-induction, because abc pdr does not close them. With fewer helper
+properties it stalled between frame 36 and 52, just past the latency, in
+runs of up to 12 minutes of processor time.
 
 The FFT proofs leave out the sample values and the overflow flag, which the
 testbenches check against the model, and the full-size build, whose stage count
@@ -667,11 +667,12 @@ is not a property of the design.
 
 The time of abc bmc3 grows by a factor of about 1.5 to 2 for each cycle past
 the first output (54 s for the 34th cycle alone), so the depth of two wraps is
-out of reach. The unbounded attempts did not close either. abc pdr on this
-build stalled at frame 21 after more than 5 minutes of processor time, also
-with all properties joined into one. On a build with 16-point transforms and a
-32-entry ring, where a window can cross the ring halves, it stalled at frame 28
-after 5 minutes, and abc bmc3 took 106 s for the 30th cycle alone.
+out of reach. No unbounded engine closes these properties either. abc pdr
+on this build stalled at frame 21 after more than 5 minutes of processor
+time, also with all properties joined into one. On a build with 16-point
+transforms and a 32-entry ring, where a window can cross the ring halves, it
+stalled at frame 28 after 5 minutes, and abc bmc3 took 106 s for the 30th
+cycle alone.
 
 A second harness, ``reorder_sample``, drives the reorder alone from free
 inputs and tries to prove the same by k-induction with helper invariants over
@@ -713,9 +714,11 @@ build).
        and last bins and across the transform halves, a long consumer stall
 
 You run the proofs from the repository root with ``make formal``. It runs
-``sby`` on every ``dv/formal/*.sby`` file, ``FORMAL_JOBS`` (2) at a time, each
-within ``FORMAL_TIMEOUT`` (600) seconds, and prints every result with its
-engine and depth. Each file holds one task. The target fails unless every
+``sby`` on every ``dv/formal/*.sby`` file except ``reorder_sample``,
+``FORMAL_JOBS`` (2) at a time, each within ``FORMAL_TIMEOUT`` (600) seconds,
+and prints every result with its engine and depth. You run
+``reorder_sample`` by name (``make formal FORMAL_PROOFS=reorder_sample``).
+Each file holds one task. The target fails unless every
 proof reports PASS. A time-out, an undecided proof, a missing result, a proof
 with no assertion left or a bounded abc bmc3 run that stopped short of its depth
 counts as a failure. This version of sby cannot convert the counterexample

@@ -259,10 +259,11 @@ and order the records of the job emitter.
 
 Because the proofs are unbounded, they take in a whole chirp, its full drain,
 the hand-over of its half to the read side and the release of the half. Each
-proof was also run once on a copy of the RTL with a deliberate fault, and
-failed as it should: the write proof with a drain of 40 cycles, and the read
-proof with a half freed before its slots were read. A bounded run from reset
-of the read harness with that second fault reaches the early release at cycle
-56, after a half was acquired, closed, drained for 47 cycles and read. Both
+proof failed, as it should, on a copy of the RTL with a deliberate test bug:
+the write proof with a drain of 40 cycles, and the read proof with a half
+freed before its slots were read. A bounded run from reset of the read
+harness with that second bug reaches the early release at cycle 56, after a
+half was acquired, closed, drained for 47 cycles and read. Neither copy is
+in the repository. Both
 read ports also run against the model at N of 8 to 32 in
 ``test_two_ports_small_slots`` of the ingest unit testbench.
