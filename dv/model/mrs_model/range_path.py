@@ -3,8 +3,6 @@
 import os
 from dataclasses import dataclass, field, replace
 
-import numpy as np
-
 from . import ingest
 from .reorder import JOB_RANGE, Descriptor, transform_output
 

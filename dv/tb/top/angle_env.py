@@ -52,12 +52,6 @@ def random_calibration(rng, spread_db=1.5, spread_degrees=20.0):
     return words
 
 
-def calibration_for(words, channels):
-    """Return the complex correction that each channel's calibration entry applies."""
-    parts = [angle_model.calibration_entry(word) for word in list(words)[:channels]]
-    return np.array([complex(real, imag) / UNITY for real, imag in parts])
-
-
 # ---------------------------------------------------------------------------
 # Dense scenes
 
@@ -113,14 +107,6 @@ def dense_chirps(rng, profile, targets, amplitude, array_map, noise=150.0, gap=1
         gaps[0] = 4
         chirps.append(ChirpStart(ingest.Chirp(tx_slot=slot, i=parts[0], q=parts[1], gaps=gaps), chirp_delay))
     return chirps
-
-
-def load_gaps(profile, load, chirp_delay=12):
-    """Return the valid gap that puts the range transforms of a profile at a load of the two pipelines."""
-    gap = profile.lanes / (2 * load)
-    if gap < ingest.MIN_VALID_SPACING:
-        raise ValueError(f"{profile.lanes} lanes cannot reach {load:.0%} load")
-    return int(gap), chirp_delay
 
 
 def range_load(profile, gap, chirp_delay, first_gap=4):

@@ -40,10 +40,6 @@ CASES = (
 )
 
 
-def cause_bits(causes):
-    return sum(1 << cause for cause in causes)
-
-
 def case_chirp(rng, profile, position, valids=None, bad_slot=False, close=None, burst=None):
     """Return a quiet chirp of the position's TX slot, or of slot T, with a close valid and a burst."""
     tx_slot = profile.tx_slots if bad_slot else position % profile.tx_slots

@@ -1,9 +1,5 @@
 """Directed chirp drops"""
 
-from dataclasses import replace
-
-import numpy as np
-
 import cocotb
 
 from mrs_model import ingest

@@ -4,7 +4,7 @@ import cocotb
 
 from angle_env import angle_profile, grid_cfar, linear_array, random_calibration
 from frame_env import FrameEnv, post_budget
-from load_env import JOB_NAMES, MAX_IDLE_CYCLES, NUM_PIPELINES, check_gaps, check_range_wait, snapshot
+from load_env import JOB_NAMES, MAX_IDLE_CYCLES, NUM_PIPELINES, check_gaps, check_range_wait
 from sequence_env import check_sequence, run_sequence
 from test_range_load import grid_scene
 from top_env import log, report, seed_for
