@@ -121,8 +121,8 @@ correct change there can fail the proof until they are updated.
 The proof does not close. The base case holds for 6 cycles from reset, and
 ``make formal FORMAL_PROOFS=reorder_sample`` stops the induction step at its
 600 s limit, so the target fails. It is left out of the proofs that
-``make formal`` runs by default and is run by name. At depth 8 the step is
-also undecided at 600 s. A bounded run with a smaller helper set than the
+``make formal`` runs by default and is run by name. A run of the step at
+depth 8 was also stopped undecided at 600 s. A bounded run with a smaller helper set than the
 present one reached 12 cycles in 80 s, short of the first output at cycle
 29, so ``reorder_flow_bmc34`` stays the bounded check of the first
 transform. A window across the two ring halves
@@ -131,7 +131,7 @@ needs mixed 8- and 16-point transforms on a 32-entry ring, which only the
 ``reduced`` group of the FFT testbench runs.
 
 The table below gives four deliberate test bugs, each planted by hand in a
-copy of the reorder, and the check that finds them. The copies are not in
+copy of the reorder, and what each check reports. The copies are not in
 the repository. A failed induction step names a helper that the fault breaks
 but is not a trace from reset.
 
