@@ -16,7 +16,9 @@ constraints, gives the input and output delays that the block is timed
 against. The Reset column gives the value of an output while the internal
 reset is asserted (see Reset). An output without a reset value is qualified
 by a valid or ready signal of its own interface, and you must not use it
-while that signal is 0.
+while that signal is 0. Only ``apb_pready`` and ``apb_pslverr`` depend
+combinationally on inputs (``apb_psel``, ``apb_penable`` and ``apb_pwrite``).
+Every other output is driven from a flop or is constant.
 
 .. list-table:: Clock, reset and interrupt
    :header-rows: 1
@@ -55,12 +57,12 @@ while that signal is 0.
      - one sample on every lane
    * - ``fe_i``
      - in
-     - 16 x 16
+     - ``IngestNumLanes`` x 16
      - in-phase sample per lane, two's complement, lane l in bits 16 l + 15
        to 16 l (``fe_i[l]``)
    * - ``fe_q``
      - in
-     - 16 x 16
+     - ``IngestNumLanes`` x 16
      - quadrature sample per lane, packed as ``fe_i``
    * - ``fe_frame_start``
      - in
@@ -131,8 +133,8 @@ while that signal is 0.
    * - ``apb_pslverr``
      - out
      - 1
-     - none
-     - error response, qualified by ``apb_pready``
+     - 0
+     - error response, 1 only together with ``apb_pready``
 
 .. list-table:: Memory port (AXI4 master)
    :header-rows: 1
@@ -145,40 +147,43 @@ while that signal is 0.
      - ``axi_awid`` (4), ``axi_awaddr`` (64), ``axi_awlen`` (8), ``axi_awsize``
        (3), ``axi_awburst`` (2), ``axi_awlock``, ``axi_awcache`` (4),
        ``axi_awprot`` (3), ``axi_awqos`` (4), ``axi_awvalid``, ``axi_awready``
-     - ``axi_awvalid`` 0
+     - all 0
      - every write
    * - W
      - ``axi_wdata`` (256), ``axi_wstrb`` (32), ``axi_wlast``, ``axi_wvalid``,
        ``axi_wready``
-     - ``axi_wvalid`` 0
+     - all 0
      - write data
    * - B
      - ``axi_bid`` (4), ``axi_bresp`` (2), ``axi_bvalid``, ``axi_bready``
-     - ``axi_bready`` 0
+     - all 0
      - write responses
    * - AR
      - ``axi_arid`` (4), ``axi_araddr`` (64), ``axi_arlen`` (8),
        ``axi_arsize`` (3), ``axi_arburst`` (2), ``axi_arlock``,
        ``axi_arcache`` (4), ``axi_arprot`` (3), ``axi_arqos`` (4),
        ``axi_arvalid``, ``axi_arready``
-     - ``axi_arvalid`` 0
+     - all 0
      - every read
    * - R
      - ``axi_rid`` (4), ``axi_rdata`` (256), ``axi_rresp`` (2),
        ``axi_rlast``, ``axi_rvalid``, ``axi_rready``
-     - ``axi_rready`` 0
+     - all 0
      - read data
 
 Directions are those of an AXI4 master, and the widths in parentheses are in
-bits (1 where none is given). The payload outputs of each channel have no
-reset value. Every burst is INCR with a size of 32 bytes (``axsize`` = 5),
+bits (1 where none is given). Every output of the port is 0 while the
+internal reset is asserted, and a payload output has no meaning while its
+valid is 0. Every burst is INCR with a size of 32 bytes (``axsize`` = 5),
 ID 0, lock 0, cache 4'b0011, protection 0 and QoS 0, so every response
 carries ID 0. Every write beat has all 32 strobes set. Write bursts have one
 or two beats (see Memory formats), and read bursts have at most 16 beats, as
-the chapters on detection and angle processing describe. At most 128 write
-bursts and 32 read bursts are outstanding. ``axi_bready`` is always 1 outside
-reset, and ``axi_rready`` never drops while a read burst is outstanding,
-because read space is reserved when a burst is issued.
+the chapters on detection and angle processing describe. No burst crosses a
+512-byte boundary, so none crosses a 4 KiB boundary. At most 128 write bursts
+and 32 read bursts are outstanding. ``axi_bready`` and ``axi_rready`` rise at
+the third clock edge after ``rst_n`` rises, one edge after the internal reset
+ends (see Reset), and never drop, because read space is reserved when a burst
+is issued.
 
 A write burst raises ``axi_awvalid`` and the ``axi_wvalid`` of its first beat
 in the same cycle, so write data never comes before its address. The slave
@@ -194,20 +199,24 @@ of the addresses, as AXI requires for one ID.
 
    * - Parameter
      - Default
+     - Values
      - Meaning
    * - ``FftLogMaxSize``
      - 12
+     - 4, 6, 8, 10 or 12
      - log2 of the largest transform of both pipelines
    * - ``AngleLogMaxAzimuth``
      - 8
+     - 3 to 8
      - log2 of the largest azimuth transform
    * - ``IngestNumLanes``
      - 16
+     - 4, 8 or 16
      - receive lanes of the ingest, and the width of ``fe_i`` and ``fe_q``
-       in samples (at least 4)
+       in samples
 
-This chapter describes the block at the default parameters. Smaller values
-serve only the reduced ``mrs_top`` of the netlist test in the design chapter
+A build with any other value reports an error at elaboration. This chapter
+describes the block at the default parameters. Smaller values serve only the reduced ``mrs_top`` of the netlist test in the design chapter
 (section Top-level test on a netlist).
 
 The Doppler, azimuth and elevation transforms run on the same pipelines as
@@ -275,6 +284,12 @@ among the set bits of the lane mask, counted from bit 0) in TX slot t is
 v = t x R + r, where R is the number of lanes in the mask. A frame has T x L
 chirp positions.
 
+The block does not check that the chirps of one loop carry different TX
+slots, so the front end must send each slot below T once per loop. When two
+chirps of a loop carry the same slot, both are stored and written to the same
+range tiles, and a slot that no chirp of the loop carried is used as zero by
+the Doppler pass without being counted as dropped or missing.
+
 A chirp ends at its Nth valid. Valids after the Nth and before the next
 ``fe_chirp_start`` are discarded and counted in ``EXTRA_SAMPLES``, and the
 chirp is kept. A chirp is dropped when one or more of these causes apply to
@@ -319,17 +334,45 @@ that chirp short (cause SHORT) and the valid is counted in
 Registers
 ---------
 
-Registers are 32 bits wide at word-aligned byte addresses. An access whose
-address is unmapped or not word-aligned, a write to a read-only register and a
-write to a table bank that is busy return ``apb_pslverr`` and change nothing.
-A read that returns ``apb_pslverr`` has ``apb_prdata`` at 0. Reads of unused
-bits return 0. Writes take effect at the end of the access cycle in which
-``apb_pready`` is 1. A register access completes in its first access cycle,
-except a profile write, which is a write to a shadow register or to
-``COMMIT``. A profile write always takes one wait state and completes in its
-second access cycle, or later when it meets a frame-start (see Requests that
-meet). A table read takes at most one wait state, whatever the units read at
-the time, and a table write never waits.
+Registers are 32 bits wide at word-aligned byte addresses in the 64 KiB
+space of ``apb_paddr``.
+
+.. list-table:: Address map
+   :header-rows: 1
+
+   * - Byte addresses
+     - Contents
+   * - 0x0000 to 0x0028
+     - control and status
+   * - 0x0100 to 0x0144, 0x0150 to 0x017C
+     - shadowed profile
+   * - 0x0200 to 0x0254
+     - counters
+   * - 0x4000 to 0x7FFC
+     - range window banks
+   * - 0x8000 to 0x8FFC
+     - Doppler window banks
+   * - 0x9000 to 0x9FFC
+     - calibration banks, channels 0 to 191 of each
+   * - 0xA000 to 0xAFFC
+     - virtual-array map banks, channels 0 to 191 of each
+
+Every other address is unmapped, 0x0148 and 0x014C included. An access
+whose address is unmapped or not word-aligned, a write to a read-only
+register and a write to a table bank that is busy return ``apb_pslverr`` and
+change nothing. No other access returns ``apb_pslverr``, so a read of
+``ERR_INJECT``, a read of a busy bank, a write of 0 to ``COMMIT`` and a write
+to any counter complete normally. A read that returns ``apb_pslverr`` has
+``apb_prdata`` at 0. Bits outside the fields of a register or table entry
+are reserved. A write ignores them and a read returns 0.
+
+Writes take effect at the end of the access cycle in which ``apb_pready``
+is 1. A register access completes in its first access cycle, except a
+profile write, which is a write to a shadow register or to ``COMMIT``. A
+profile write always takes one wait state and completes in its second access
+cycle, or later when it meets a frame-start (see Requests that meet). A table
+read takes at most one wait state, whatever the units read at the time, and a
+table write never waits.
 
 Access codes: RW read and write, RO read only, WO write only (reads 0), W1C
 write 1 to clear, W1S write 1 to set, WC any write clears, SH shadowed (taken
@@ -516,6 +559,13 @@ write to either register with access cycle a changes the register from
 a + 1 and ``irq`` from a + 2, and an event that sets a bit raises ``irq``
 one cycle after the bit reads 1.
 
+Every event of a frame sets its bit and updates its counter before the
+frame's FRAME_DONE is raised, so a host that handles FRAME_DONE finds the
+frame's errors already recorded. This includes an error response to the list
+header itself. It raises AXI_WRITE_ERROR at least two cycles before
+FRAME_DONE and counts in ``AXI_WRITE_ERRORS``, but the header cannot carry it
+in its own bit 50.
+
 A chirp-start outside a frame with no valids after it sets
 ``IRQ_STATUS.EXTRA_SAMPLES`` and counts one ``EXTRA_CHIRPS``, and the
 ``EXTRA_SAMPLES`` counter does not change.
@@ -657,6 +707,11 @@ the mask, N = 2\ :sup:`n`, L = 2\ :sup:`LOG_LOOPS`):
   of the named array-map bank (the distinct rows of its enabled entries)
   times the azimuth size exceed 4,096.
 
+A refused set stays in the shadow registers and ``COMMIT.PENDING`` reads 0,
+so a second commit of the same set is refused again at the next frame-start.
+Correct the fields and commit once more. Setting ``COMMIT`` while it is
+pending leaves it pending.
+
 G must divide T x L, so no chirp group is shorter than the others. The host
 chooses G as the largest divisor of T x L with G x R x N <= 16,384. Note that
 a smaller G can drop chirps at a change of profile: when a frame of short
@@ -796,7 +851,11 @@ Memory formats
 --------------
 
 Every structure lives in system memory at a base that is aligned to 4 KiB. A
-cube element is 32 bits with I in bits 15 to 0 and Q in bits 31 to 16. In the
+cube element is 32 bits with I in bits 15 to 0 and Q in bits 31 to 16, both
+two's complement. The byte at address a of a beat is carried on bits
+8 x (a mod 32) + 7 to 8 x (a mod 32) of the data bus, so the element at byte
+offset 4 x j of a beat is in bits 32 x j + 31 to 32 x j, and a header or
+record beat has its bit 0 at the lowest byte address. In the
 formulas, k is the kept range bin (0 to K - 1, the bin BIN_START + k of the
 transform), v the channel, l the loop, d the Doppler bin in natural order
 (0 to L - 1), and V = T x R.
@@ -840,6 +899,8 @@ the host finds the range cube of every listed frame.
      - frame number
    * - 44:32
      - detection count (0 to 4,096)
+   * - 47:45
+     - 0
    * - 48
      - list overflow, more peaks than 4,096
    * - 49
@@ -858,6 +919,8 @@ the host finds the range cube of every listed frame.
      - interference blanking changed a sample of a stored chirp of the frame
    * - 57:56
      - descriptor slot of the frame (0 to 2), which names its range cube
+   * - 63:58
+     - 0
    * - 95:64
      - dropped and missing chirps in the frame
    * - 127:96
@@ -876,17 +939,18 @@ the host finds the range cube of every listed frame.
    * - 15:0
      - range bin (BIN_START + k)
    * - 31:16
-     - Doppler bin d
+     - Doppler bin d (0 to L - 1)
    * - 47:32
-     - map value, Q8.8 log2 of the integrated power
+     - map value, unsigned Q8.8 log2 of the integrated power
    * - 63:48
-     - range-direction CFAR statistic, Q8.8
+     - range-direction CFAR statistic, unsigned Q8.8
    * - 79:64
-     - first peak, azimuth bin
+     - first peak, azimuth bin (0 to A - 1, A the azimuth size)
    * - 95:80
-     - first peak, elevation bin
+     - first peak, elevation bin (0 to E - 1, E the elevation size)
    * - 127:96
-     - first peak, power
+     - first peak, power of its elevation bin (re\ :sup:`2` + im\ :sup:`2`,
+       unsigned)
    * - 143:128
      - second peak, azimuth bin
    * - 159:144
@@ -905,8 +969,8 @@ the host finds the range cube of every listed frame.
 Records are written in the order of the CFAR range pass, by Doppler bin and
 then by range bin. The angle fields and bits 192 to 194 are defined in the
 chapter on angle processing, and they are 0 in a frame without the angle
-pass. The header is written
-after every record of its list has its write response, and
+pass, and so are the fields of a peak that is not reported. The header is
+written after every record of its list has its write response, and
 ``IRQ_STATUS.FRAME_DONE`` follows the header's own response. The same holds
 for the frame's cubes, because the Doppler pass and the CFAR and peak pass
 each end only when every write of the frame has its response. When
@@ -1055,6 +1119,11 @@ Requests that meet
        ``fe_frame_start`` counts as written before that frame-start
    * - Frame-start and ``END_FRAME``
      - the frame in range processing ends and the new frame starts
+   * - ``END_FRAME`` and other front-end inputs in the cycle after its
+       access cycle
+     - the command acts first. A valid that would be the Nth of a chirp cuts
+       it short (cause SHORT) and counts in ``EXTRA_SAMPLES``, and a
+       ``fe_chirp_start`` is ignored and counts in ``EXTRA_CHIRPS``
    * - Frame-start and a write to ``CTRL.ENABLE`` in its access cycle
      - the frame-start is taken when ``ENABLE`` was 1 before the write and
        ignored when it was 0
@@ -1078,6 +1147,31 @@ Requests that meet
        otherwise the port that waited last goes first
    * - Both pipelines writing the detection map
      - cannot meet, because the banks differ by range bin parity
+   * - Write to a word of ``FIRST_WRITE_ERROR_ADDR`` or
+       ``FIRST_READ_ERROR_ADDR`` and a failing response of its kind counted
+       in the same cycle
+     - the response is captured when the capture is armed, that is when no
+       address is held since the count was last cleared. Otherwise both
+       words read 0
+   * - Write to a table bank and a unit read of the same bank
+     - cannot meet, because a unit reads only banks that ``BANK_BUSY`` shows
+       busy, and a write to a busy bank is refused
+   * - Read of a table bank and a unit read of the same bank
+     - the unit read goes first and the APB read takes one wait state
+   * - Two AXI writes to one address
+     - within a frame every address is written once, unless two chirps of a
+       loop carry the same TX slot (see Front end). A later frame writes a
+       range cube, the range-Doppler cube or a list again only after every
+       write of the earlier frame to it has its response, so memory holds the
+       later frame's data
+   * - AXI read and write of one address
+     - cannot meet. The Doppler pass reads a range cube, and the angle pass
+       the range-Doppler cube, only after every write of that cube has its
+       response
+   * - Regions that overlap
+     - the block does not check the bases. Writes of different structures or
+       frames to one address can then reach memory in either order, and a
+       read can return either value
    * - Frame-start and a pending commit, or a refused set
      - the decision uses the set as described under Registers. A frame that
        is not taken leaves the commit pending for the next frame-start that
@@ -1120,9 +1214,9 @@ Reset
 
 ``rst_n`` resets the whole block. It is asserted asynchronously and released
 through a two-flop synchronizer, so the internal reset ends two clock edges
-after ``rst_n`` rises. While the internal reset is asserted, ``apb_pready`` is
-0, every AXI valid and ready output is 0, ``irq`` is 0 and the front-end
-inputs are ignored. An APB access that starts in the first cycles after reset
+after ``rst_n`` rises. While the internal reset is asserted, ``apb_pready``,
+``apb_pslverr``, ``irq`` and every AXI output are 0, and the front-end inputs
+are ignored. An APB access that starts in the first cycles after reset
 waits with ``apb_pready`` low until the internal reset has ended and is then
 completed normally. Reset returns every register to its reset value, drops
 every frame and transform in flight and every outstanding AXI transaction, so

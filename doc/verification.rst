@@ -325,7 +325,7 @@ Test plan
      - passing
    * - Registers read from the interface chapter: reset values, access
        types, ones and zeros, reserved bits, PSLVERR cases, W1C, W1S and WC,
-       agreement of the register header
+       agreement of the register header, its reset values included
      - ``test_regs_map``, ``test_range_regs``
      - passing
    * - Every interrupt source set, masked, cleared and set again, with its
@@ -353,6 +353,13 @@ Test plan
        taken changes no field
      - ``test_status_timing``
      - passing
+   * - Every AXI output, ``apb_pready``, ``apb_pslverr`` and ``irq`` at 0
+       from the fall of ``rst_n`` in the access phase of a failing write,
+       after a frame left the address, strobe, ready and irq outputs
+       non-zero, and ``axi_bready`` and ``axi_rready`` back at 1 from the
+       third edge after its rise
+     - ``test_interface_rules``
+     - passing
    * - irq from a + 2 after a write to ``IRQ_ENABLE`` or ``IRQ_STATUS``
        with access cycle a, and one cycle after an event sets its bit.
        ``apb_prdata`` is 0 in every read that returns PSLVERR. A
@@ -370,14 +377,13 @@ Test plan
        positions not reached MISSING
      - ``test_interface_rules``
      - passing
-   * - ``FIRST_WRITE_ERROR_ADDR`` and ``FIRST_READ_ERROR_ADDR`` re-armed
-       only by a write to their count, set to 0 and not re-armed by a write
-       to either word (the low word only on the read side). A clear of
-       ``AXI_WRITE_ERRORS`` swept over a failing response: the count reads 1
-       and the address is the failing burst exactly when the failure counts
-       in or after the cycle of the clear. A clear that comes after the
-       failure may leave the earlier address or 0, because the interface
-       chapter, section Registers, does not say which (the block reads 0)
+   * - ``FIRST_WRITE_ERROR_ADDR`` and ``FIRST_READ_ERROR_ADDR`` set to 0
+       at once by a write to their count and re-armed by it, set to 0 and
+       not re-armed by a write to either word (the low word only on the read
+       side). A clear of ``AXI_WRITE_ERRORS`` swept over a failing response:
+       the count reads 1 and the address is the failing burst exactly when
+       the failure counts in or after the cycle of the clear, and a clear
+       that comes after the failure leaves the count and the address at 0
      - ``test_interface_rules``
      - passing
    * - Two ``ERR_INJECT`` writes before the armed error is used give one

@@ -150,6 +150,49 @@
 #define MRS_FRAME_POST_ENABLE                    (1u << 0)
 #define MRS_BASE_LO_MASK                         0xFFFFF000u
 
+/* Reset values at the default parameters */
+#define MRS_VERSION_RESET                   0x00010000u
+#define MRS_CTRL_RESET                      0x00000000u
+#define MRS_COMMIT_RESET                    0x00000000u
+#define MRS_STATUS_RESET                    0x00000000u
+#define MRS_IRQ_STATUS_RESET                0x00000000u
+#define MRS_IRQ_ENABLE_RESET                0x00000000u
+#define MRS_BANK_BUSY_RESET                 0x00001111u
+#define MRS_ERR_INJECT_RESET                0x00000000u
+#define MRS_FRAME_NUMBER_RESET              0x00000000u
+#define MRS_ABORTED_FRAME_RESET             0x00000000u
+#define MRS_LANE_MASK_RESET                 0x0000000Fu
+#define MRS_CHIRP_PROFILE_RESET             0x00000438u
+#define MRS_RANGE_BINS_RESET                0x01000000u
+#define MRS_GROUP_RESET                     0x00030010u
+#define MRS_RANGE_SCHEDULE_RESET            0x00080000u
+#define MRS_DOPPLER_SCHEDULE_RESET          0x00080000u
+#define MRS_AZIMUTH_SCHEDULE_RESET          0x00080000u
+#define MRS_ELEVATION_SCHEDULE_RESET        0x00080000u
+#define MRS_INGEST_CTRL_RESET               0x00000001u
+#define MRS_TABLE_SELECT_RESET              0x00000000u
+#define MRS_CFAR_CTRL_RESET                 0x00000002u
+#define MRS_CFAR_RANGE_WINDOW_RESET         0x00080208u
+#define MRS_CFAR_RANGE_OFFSET_RESET         0x00000300u
+#define MRS_CFAR_DOPPLER_WINDOW_RESET       0x00080208u
+#define MRS_CFAR_DOPPLER_OFFSET_RESET       0x00000300u
+#define MRS_ANGLE_CTRL_RESET                0x00000360u
+#define MRS_PHASE_STEP_RESET                0x00000000u
+#define MRS_FRAME_CTRL_RESET                0x00000001u
+#define MRS_RANGE_CUBE_BASE_0_LO_RESET      0x00000000u
+#define MRS_RANGE_CUBE_BASE_0_HI_RESET      0x00000000u
+#define MRS_RANGE_CUBE_BASE_1_LO_RESET      0x00000000u
+#define MRS_RANGE_CUBE_BASE_1_HI_RESET      0x00000000u
+#define MRS_RANGE_CUBE_BASE_2_LO_RESET      0x00000000u
+#define MRS_RANGE_CUBE_BASE_2_HI_RESET      0x00000000u
+#define MRS_DOPPLER_CUBE_BASE_LO_RESET      0x00000000u
+#define MRS_DOPPLER_CUBE_BASE_HI_RESET      0x00000000u
+#define MRS_LIST_BASE_0_LO_RESET            0x00000000u
+#define MRS_LIST_BASE_0_HI_RESET            0x00000000u
+#define MRS_LIST_BASE_1_LO_RESET            0x00000000u
+#define MRS_LIST_BASE_1_HI_RESET            0x00000000u
+#define MRS_COUNTER_RESET                   0x00000000u
+
 /* Counters, any write clears */
 #define MRS_CHIRPS_STORED           0x200u
 #define MRS_CHIRPS_DROPPED          0x204u

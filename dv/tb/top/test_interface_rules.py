@@ -2,6 +2,7 @@
 
 import cocotb
 import numpy as np
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from abort_env import CTRL_ABORT_POST, header_bursts
 from angle_env import angle_profile, linear_array
@@ -41,6 +42,16 @@ ENABLE_OFFSETS = range(-2, 3)
 # Unmapped and unaligned words, each next to a word that reads non-zero
 ERROR_ADDRESSES = (0x009, 0x00A, 0x019, 0x02C, 0x0FC, 0x101, 0x180, 0x1FC, 0x258, 0x3FC, 0x9300, 0xA3FC, 0xB000,
                    0xFFFC)
+
+# Outputs that read 0 in reset, and the rising edge after the rst_n release that raises the AXI ready outputs
+AXI_OUTPUTS = ("axi_awid", "axi_awaddr", "axi_awlen", "axi_awsize", "axi_awburst", "axi_awlock", "axi_awcache",
+               "axi_awprot", "axi_awqos", "axi_awvalid", "axi_wdata", "axi_wstrb", "axi_wlast", "axi_wvalid",
+               "axi_bready", "axi_arid", "axi_araddr", "axi_arlen", "axi_arsize", "axi_arburst", "axi_arlock",
+               "axi_arcache", "axi_arprot", "axi_arqos", "axi_arvalid", "axi_rready")
+RESET_OUTPUTS = AXI_OUTPUTS + ("apb_pready", "apb_pslverr", "irq")
+RESET_HOLD_EDGES = 4
+READY_EDGE = 3
+UNALIGNED_ADDRESS = 0x002
 
 # Split of a chirp around a pause of the front end
 PAUSED_CHIRP = 5
@@ -122,6 +133,67 @@ async def test_pslverr_read_data(dut):
             errors.append(f"read of {address:#06x} with PSLVERR has prdata {seen.value:#010x}, expected 0")
     env.stop_watchdog()
     report(errors, "PSLVERR read data")
+
+
+def nonzero_outputs(dut, names):
+    return [name for name in names if int(getattr(dut, name).value)]
+
+
+@cocotb.test()
+async def test_reset_outputs(dut):
+    """Every AXI output, apb_pready, apb_pslverr and irq at 0 in reset, the AXI ready outputs 1 from the third edge."""
+    env = await range_env(dut, "reset_outputs", irq_enable=rp.IRQ_FRAME_DONE)
+    errors = []
+
+    # Leave an address, data and irq on the ports
+    await play_frame(env, frame_events(env.rng, RANGE_ONLY), "frame before reset")
+    env.stop_watchdog()
+    await ReadOnly()
+    held = nonzero_outputs(dut, RESET_OUTPUTS)
+    env.progress(f"before reset, non-zero: {', '.join(held)}")
+    for name in ("axi_awaddr", "axi_wstrb", "axi_bready", "axi_rready", "irq"):
+        if name not in held:
+            errors.append(f"{name} already 0 before reset, so the reset check of it proves nothing")
+
+    # Assert rst_n in the access phase of a failing write
+    await FallingEdge(dut.clk)
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 1
+    dut.apb_paddr.value = UNALIGNED_ADDRESS
+    await FallingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    seen = nonzero_outputs(dut, RESET_OUTPUTS)
+    if seen:
+        errors.append(f"at the rst_n fall, non-zero: {', '.join(seen)}")
+    for edge in range(1, RESET_HOLD_EDGES + 1):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        seen = nonzero_outputs(dut, RESET_OUTPUTS)
+        if seen:
+            errors.append(f"edge {edge} in reset, non-zero: {', '.join(seen)}")
+
+    # Release and find the edge that raises bready and rready
+    await FallingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.rst_n.value = 1
+    rises = {}
+    for edge in range(1, READY_EDGE + 2):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        for name in ("axi_bready", "axi_rready"):
+            if int(getattr(dut, name).value) and name not in rises:
+                rises[name] = edge
+    env.progress(f"after the rst_n release, first edge with the ready outputs at 1: {rises}")
+    for name in ("axi_bready", "axi_rready"):
+        if rises.get(name) != READY_EDGE:
+            errors.append(f"{name} rose at edge {rises.get(name)} after the rst_n release, expected {READY_EDGE}")
+    await FallingEdge(dut.clk)
+    await env.reset()
+    report(errors, "outputs in reset")
 
 
 @cocotb.test()
@@ -388,7 +460,7 @@ async def failing_frame(env, loops, label):
 
 @cocotb.test()
 async def test_first_write_error_rearm(dut):
-    """FIRST_WRITE_ERROR_ADDR re-armed only by a write to AXI_WRITE_ERRORS, zeroed without re-arming by its own write."""
+    """FIRST_WRITE_ERROR_ADDR zeroed by a write to AXI_WRITE_ERRORS or to itself, and re-armed only by the first."""
     env = await range_env(dut, "first_write_error_rearm")
     errors = []
     steps = (
@@ -402,10 +474,9 @@ async def test_first_write_error_rearm(dut):
     for label, loops, register, expected, count in steps:
         if register is not None:
             await env.write(register, 0x1234)
-            if register != rp.REG_AXI_WRITE_ERRORS:
-                seen = await first_write_address(env)
-                if seen:
-                    errors.append(f"{label}: FIRST_WRITE_ERROR_ADDR {seen:#x} right after the write, expected 0")
+            seen = await first_write_address(env)
+            if seen:
+                errors.append(f"{label}: FIRST_WRITE_ERROR_ADDR {seen:#x} right after the write, expected 0")
         await failing_frame(env, loops, label)
         seen = await first_write_address(env)
         total = await env.read(rp.REG_AXI_WRITE_ERRORS)
@@ -459,8 +530,8 @@ async def test_write_error_meets_clear(dut):
         actual = access - response
         outcomes[actual] = (count, seen)
         env.progress(f"clear at response {actual:+d}: AXI_WRITE_ERRORS {count}, FIRST_WRITE_ERROR_ADDR {seen:#x}")
-        # A clear after the timed failure may keep the early address or zero it
-        if count not in (0, 1) or (count == 1) != (seen == timed) or (count == 0 and seen not in (early, 0)):
+        # A clear after the timed failure zeroes the address
+        if count not in (0, 1) or (count == 1) != (seen == timed) or (count == 0 and seen != 0):
             errors.append(f"clear at response {actual:+d}: AXI_WRITE_ERRORS {count} with FIRST_WRITE_ERROR_ADDR "
                           f"{seen:#x}, the timed tile is {timed:#x} and the early one {early:#x}")
     counts = [outcomes[offset][0] for offset in sorted(outcomes)]
@@ -491,6 +562,9 @@ async def test_first_read_error_rearm(dut):
     for number, (label, loops, register, new_first, count) in enumerate(steps):
         if register is not None:
             await env.write(register, 0x1234)
+            seen = await first_read_address(env)
+            if seen:
+                errors.append(f"{label}: FIRST_READ_ERROR_ADDR {seen:#x} right after the write, expected 0")
         env.reader.error_addresses = {int(beats[0, 0, loop]) for loop in loops}
         sent = len(env.reader.errors_sent)
         await env.run(scene_events(env.rng, POST, []))

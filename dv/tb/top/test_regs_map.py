@@ -99,6 +99,23 @@ def check_header(registers) -> list:
     if defines.get("MRS_ID_VALUE") != by_name["ID"].reset:
         errors.append(f"header MRS_ID_VALUE {defines.get('MRS_ID_VALUE')}, expected {by_name['ID'].reset:#x}")
 
+    # Reset values, one macro per word and one shared by the counters
+    reset_macros = set()
+    for register in registers.values():
+        if register.name == "ID":
+            continue
+        macro = "MRS_COUNTER_RESET" if register.access == "WC" else spec.header_name(register) + "_RESET"
+        reset_macros.add(macro)
+        checked += 1
+        if macro not in defines:
+            errors.append(f"header lacks {macro} ({register.reset:#010x})")
+        elif defines[macro] != register.reset:
+            errors.append(f"header {macro} is {defines[macro]:#010x}, the specification has {register.reset:#010x} "
+                          f"for {register.name}{register.half}")
+    for name in sorted(set(defines) - reset_macros):
+        if name.endswith("_RESET"):
+            errors.append(f"header {name} names no register of the specification")
+
     # Table window macros at every bank and a few entries
     macro_of = {"range window": "MRS_RANGE_WINDOW", "Doppler window": "MRS_DOPPLER_WINDOW",
                 "channel calibration": "MRS_CALIBRATION", "virtual-array map": "MRS_ARRAY_MAP"}
