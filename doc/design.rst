@@ -681,10 +681,11 @@ output is a control output.
    * - Rule
      - Outputs left out
      - Example
-   * - Valid strobe
-     - ``<i>`` and ``<i>_*`` when ``<i>_valid`` is an output, except the
-       names that end in ``valid`` or ``ready``
-     - ``seq_ing_read0_slot``, ``pk_ang_record``
+   * - Valid or write strobe
+     - ``<i>`` and ``<i>_*`` when ``<i>_valid`` or ``<i>_write`` is an
+       output, except the names that end in ``valid``, ``ready`` or
+       ``_write``
+     - ``seq_ing_read0_slot``, ``pk_ang_record``, ``out_delta_tag``
    * - AXI channel
      - ``axi_aw*``, ``axi_w*`` and ``axi_ar*``, except the names that end in
        ``valid`` or ``ready``, because the channel's VALID qualifies them

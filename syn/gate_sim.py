@@ -23,6 +23,7 @@ SYNTHESIZED_NETLISTS = ("1_2_yosys.v", "1_synth.v")
 # Data-output classes of the rule in the Design chapter, section Gate-level reset
 AXI_STROBE = re.compile(r"^(?P<interface>axi_(?:aw|w|ar))valid$")
 PULSE_STROBES = ("_open", "_start")
+VALID_STROBES = ("_valid", "_write")
 READ_DATA_SUFFIXES = ("_prdata", "_window_coef", "_calibration", "_array_map", "_read_value")
 FRAME_SLOT_NAME = "seq_frames"
 FRAME_SLOT_PREFIX = "seq_frame_"
@@ -62,19 +63,19 @@ def data_outputs(outputs):
     names = set(outputs)
     reasons = {}
 
-    # Valid strobes qualify the rest of their interface
+    # Valid and write strobes qualify the rest of their interface
     for strobe in sorted(names):
         axi = AXI_STROBE.match(strobe)
         if axi:
             interface = axi.group("interface")
             members = [name for name in names if name.startswith(interface)]
-        elif strobe.endswith("_valid"):
-            interface = strobe[:-len("_valid")]
+        elif strobe.endswith(VALID_STROBES):
+            interface = strobe[:strobe.rindex("_")]
             members = [name for name in names if name == interface or name.startswith(interface + "_")]
         else:
             continue
         for name in members:
-            if not is_handshake(name):
+            if not is_handshake(name) and not name.endswith(VALID_STROBES):
                 reasons.setdefault(name, f"qualified by {strobe}")
 
     # Open and start pulses qualify their own fields
