@@ -734,14 +734,41 @@ Top-level test on a netlist
 You run ``make gate-top`` to synthesize ``mrs_top`` at reduced sizes with the
 same ORFS configuration at one thread, and then to run the 256-point range
 acceptance frame (``test_range_accept``, with AXI backpressure, 1 us read
-latency and injected write errors) on its netlist in Verilator. The netlist
-is built with the ASAP7 cell models and the macro models in ``syn/models``.
-The testbench is the RTL one without the checkers and the pipeline load
+latency and injected write errors) on its netlist in Verilator. The
+testbench is the RTL one without the checkers and the pipeline load
 monitor, whose unit ports a flat netlist does not have, and every kept bin is
 compared bit-exact with the model as in RTL simulation. The reduced sizes are
 set by ``GATE_TOP_PARAMS``, a list of top-level parameters and values. It is
 handed to slang, and as ``-G`` options to the testbench, whose parameters
 have the same names.
+
+The netlist is not built with the ASAP7 Verilog cell models, whose flops are
+UDPs and which Verilator builds slowly. Instead ``make gate-top-flatten``,
+which ``make gate-top-test`` runs first, replaces every cell by the function
+of its liberty file. Yosys reads the TT liberty
+files of the five RVT libraries (``read_liberty -ignore_miss_func``), which
+turns each cell into gates and each flip-flop into a Yosys flop primitive,
+then flattens the netlist and writes it as plain assignments and
+``always`` blocks into ``build/gate_top/flat/mrs_top.v``. The macros stay
+instances of the models in ``syn/models``. The script is
+``syn/flatten_cells.tcl``, and it fails when the netlist names a cell that
+no liberty file defines. A flat copy newer than its netlist is reused. The
+model is compiled without C++ optimization (``-O0``), and ``GATE_TOP_THREADS``
+(default 2) sets the jobs of the C++ build. You can give another netlist
+with ``GATE_TOP_NETLIST=<file>``, which is only read, for example to run the
+test with ``make -C syn gate-top-test`` on the netlist of an earlier
+synthesis.
+
+The flattening was checked on the synthesized ``mrs_reorder`` netlist
+(23,065 cells, 16 of them macros). Icarus Verilog ran the netlist with the ASAP7
+models and its flat copy side by side for 3,000 cycles of random inputs after
+reset, and every output bit that was known in the netlist with the ASAP7
+models (180,125 bits) was equal in the flat copy. On the ``mrs_ingest_jobs``
+netlist the same comparison reported 2,013 wrong bits in a flat copy whose
+``ing_seq_job_valid`` output had lost its inverter. These runs were made once
+and are not kept. Verilator built the ``mrs_reorder`` netlist on its own
+in 79 s flattened and in 575 s with the ASAP7 models, both at two jobs with
+the default C++ optimization.
 
 Three parameters of ``mrs_top`` reduce it, and their defaults give the full
 size.
@@ -796,11 +823,16 @@ cocotb adds would keep every net of the netlist, so it is switched off.
      - passed, 2 frames bit-exact
      - 538 s, 264 s of it in the test
    * - Synthesis (``make gate-top-synth``)
-     - 639,244 cells and 621 macros
-     - 2,056 s
-   * - Verilator build of the netlist
-     - stopped in translation to free memory for layout, no C++ written
-     - 3,354 s
+     - 639,596 cells and 621 macros
+     - 1,696 s
+   * - Flattening (``make gate-top-flatten``)
+     - 1,530,760 gates and 621 macros, 95,457 of the gates flops,
+       6,812 MB peak
+     - 248 s
+   * - Verilator build of the flat netlist
+     - stopped in translation at 6,250 MB, when the free memory of the
+       machine fell under 3 GB beside the layout runs, no C++ written
+     - 187 s
    * - ``accept`` on the netlist
      - not run
      - none
@@ -814,12 +846,13 @@ flip-flops show where the cells are: the angle unit
 holds 23,349 of the 95,439, each FFT 12,618, the cube writer 9,108 and the
 Doppler reader 8,544. The test needs the 256-point FFTs, and the angle unit's
 contexts, the chirp buffer and the remaining units have no size parameter.
-Verilator translated the netlist at one thread and 6.3 GB for 56 minutes
-without writing a C++ file, and the build was then stopped to free memory
-for the layout runs. Why the translation takes so long was not found. The
-ASAP7 flop models are UDPs, and slow Verilator elaboration of UDP cell models
-in large netlists is a known upstream problem, so behavioural flop models are
-the next thing to try.
+An earlier build of the netlist with the ASAP7 cell models stayed in
+translation at one thread and 6.3 GB for 56 minutes without writing a C++
+file, and it was stopped to free memory for the layout runs. The flat
+netlist replaced those models. Its build is expected to need about 8 GB in
+translation, from the 0.9 GB that Verilator took to translate four flattened
+copies of the ``mrs_reorder`` netlist (172,000 gates), so it must run when
+the layout runs leave that much memory free.
 
 The full-size netlist (about 900,000 cells) cannot be simulated on this
 machine in a working day, for the following reasons:

@@ -38,7 +38,7 @@ PNR_CELLS_MAX := 40000
 PNR_STAGES := floorplan place cts route
 
 .PHONY: synth synth-only timing pnr pnr-synth pnr-layout pnr-report gate gate-top gate-top-synth \
-  gate-top-test clean
+  gate-top-flatten gate-top-test clean
 
 synth: synth-only timing
 
@@ -139,8 +139,21 @@ GATE_TOP_WORK := $(BUILD)/gate_top
 # ingest keeps 4 of its 16 lanes and the angle unit 8-point azimuth, the
 # fewest each takes, to shorten the Verilator build of the netlist.
 GATE_TOP_PARAMS ?= FftLogMaxSize 8 AngleLogMaxAzimuth 3 IngestNumLanes 4
-GATE_TOP_NETLIST := $(GATE_TOP_WORK)/syn/results/asap7/mrs_top/base/1_2_yosys.v
+GATE_TOP_NETLIST ?= $(GATE_TOP_WORK)/syn/results/asap7/mrs_top/base/1_2_yosys.v
 GATE_TOP_GROUP ?= accept
+
+# Threads of the Verilator build
+GATE_TOP_THREADS ?= 2
+
+# Netlist with every cell replaced by its liberty function. The ASAP7 Verilog
+# models are not used, because a Verilator build of the netlist with their
+# UDP flops was still translating after 56 minutes.
+GATE_TOP_FLAT := $(GATE_TOP_WORK)/flat/mrs_top.v
+CELL_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+CELL_LIBS = $(addprefix $(CELL_LIB_DIR)/,asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz)
+YOSYS ?= yosys
 
 gate-top: gate-top-synth gate-top-test
 
@@ -151,6 +164,29 @@ gate-top-synth:
 	  SYN_WORK=$(GATE_TOP_WORK)/syn VERILOG_TOP_PARAMS="$(GATE_TOP_PARAMS)" NUM_CORES=1 ABC_AREA=1; \
 	echo "gate-top: synthesis done in $$(( $$(date +%s) - start )) s"
 
+# Flatten the netlist unless the flat copy is newer than it and the script.
+# The name of the netlist is kept beside the copy, because GATE_TOP_NETLIST
+# may name another netlist between runs.
+gate-top-flatten:
+	@if [ ! -f $(GATE_TOP_NETLIST) ]; then echo "gate-top: no netlist $(GATE_TOP_NETLIST), run make gate-top-synth first"; exit 1; fi
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gate-top: FLOW_HOME is not set"; exit 1; fi
+	@mkdir -p $(dir $(GATE_TOP_FLAT))
+	@if [ $(GATE_TOP_FLAT) -nt $(GATE_TOP_NETLIST) ] && [ $(GATE_TOP_FLAT) -nt $(SYN_DIR)/flatten_cells.tcl ] && \
+	  [ "$$(cat $(GATE_TOP_FLAT).source 2>/dev/null)" = "$(abspath $(GATE_TOP_NETLIST))" ]; then \
+	  echo "gate-top: $(GATE_TOP_FLAT) is up to date"; exit 0; \
+	fi; \
+	rm -f $(GATE_TOP_FLAT) $(GATE_TOP_FLAT).source; \
+	echo "gate-top: flattening the cells of $(GATE_TOP_NETLIST) into $(GATE_TOP_FLAT)"; \
+	start=$$(date +%s); \
+	GATE_CELL_LIBS="$(CELL_LIBS)" GATE_MACRO_MODELS="$(MACRO_MODELS)" GATE_NETLIST=$(GATE_TOP_NETLIST) \
+	  GATE_TOP=mrs_top GATE_FLAT_NETLIST=$(GATE_TOP_FLAT) \
+	  $(YOSYS) -q -l $(GATE_TOP_FLAT).log -c $(SYN_DIR)/flatten_cells.tcl > /dev/null || \
+	  { rm -f $(GATE_TOP_FLAT); tail -n 20 $(GATE_TOP_FLAT).log; \
+	    echo "gate-top: flattening failed, log in $(GATE_TOP_FLAT).log"; exit 1; }; \
+	echo "$(abspath $(GATE_TOP_NETLIST))" > $(GATE_TOP_FLAT).source; \
+	peak=$$(sed -n 's/.*MEM: \([0-9.]*\) MB peak.*/\1/p' $(GATE_TOP_FLAT).log | tail -n 1); \
+	echo "gate-top: flattened in $$(( $$(date +%s) - start )) s, $${peak:-unknown} MB peak, $$(awk '/ cells$$/ { print $$1; exit }' $(GATE_TOP_FLAT).stat) gates and macros"
+
 # Size the testbench and its model as the netlist, from the three pairs of
 # GATE_TOP_PARAMS in their order
 ifneq ($(word 1,$(GATE_TOP_PARAMS)) $(word 3,$(GATE_TOP_PARAMS)) $(word 5,$(GATE_TOP_PARAMS)),FftLogMaxSize AngleLogMaxAzimuth IngestNumLanes)
@@ -159,12 +195,12 @@ endif
 GATE_TOP_SIZES := FFT_LOG_MAX_SIZE=$(word 2,$(GATE_TOP_PARAMS)) \
   ANGLE_LOG_MAX_AZIMUTH=$(word 4,$(GATE_TOP_PARAMS)) INGEST_NUM_LANES=$(word 6,$(GATE_TOP_PARAMS))
 
-gate-top-test:
-	@if [ ! -f $(GATE_TOP_NETLIST) ]; then echo "gate-top: no netlist, run make gate-top-synth first"; exit 1; fi
-	@echo "gate-top: $(GATE_TOP_GROUP) on $(GATE_TOP_NETLIST), $(GATE_TOP_SIZES)"
+gate-top-test: gate-top-flatten
+	@echo "gate-top: $(GATE_TOP_GROUP) on $(GATE_TOP_FLAT), $(GATE_TOP_SIZES), $(GATE_TOP_THREADS) build threads"
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f $(ROOT)/dv/tb/top/Makefile $(GATE_TOP_GROUP) \
-	  TOP_NETLIST=$(GATE_TOP_NETLIST) BUILD_DIR=$(GATE_TOP_WORK)/tb $(GATE_TOP_SIZES); \
+	  TOP_NETLIST=$(GATE_TOP_FLAT) BUILD_DIR=$(GATE_TOP_WORK)/tb BUILD_THREADS=$(GATE_TOP_THREADS) \
+	  $(GATE_TOP_SIZES); \
 	echo "gate-top: test done in $$(( $$(date +%s) - start )) s"
 	@results=$(GATE_TOP_WORK)/tb/results_$(GATE_TOP_GROUP).xml; \
 	if grep -q '<testcase' $$results && ! grep -q -e '<failure' -e '<error' $$results; then \

@@ -5,6 +5,9 @@ TB_DIR := $(REPO_ROOT)/dv/tb/top
 BUILD_DIR ?= $(REPO_ROOT)/build/tb_top
 SEED ?= 7
 
+# Threads of the Verilator build
+BUILD_THREADS ?= 2
+
 # Sizes of the mrs_top build, which the model of the tests reads too
 FFT_LOG_MAX_SIZE ?= 12
 ANGLE_LOG_MAX_AZIMUTH ?= 8
@@ -76,20 +79,22 @@ SIM_BUILD = $(BUILD_DIR)/sim_build
 VERILOG_SOURCES = $(RTL_SOURCES) $(TB_DIR)/mrs_load_monitor.sv $(TB_DIR)/mrs_top_tb.sv
 VERILOG_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv $(filter-out %/mrs_pkg.sv,$(VERILOG_SOURCES))
 
-# Simulate a netlist of mrs_top in place of the RTL, with the ASAP7 cell models
-# and the macro models, and without the checkers and the load monitor
+# Simulate a netlist of mrs_top in place of the RTL, without the checkers and
+# the load monitor. The netlist must be one whose cells syn/Makefile has
+# flattened into logic (make -C syn gate-top-flatten), with the macros left
+# to the models in syn/models.
 ifdef TOP_NETLIST
-  CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-  CELL_MODELS = $(addprefix $(CELL_MODEL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
-    asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
-    asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
-  VERILOG_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv $(TOP_NETLIST) $(CELL_MODELS) \
+  VERILOG_SOURCES := $(REPO_ROOT)/rtl/pkg/mrs_pkg.sv $(TOP_NETLIST) \
     $(wildcard $(REPO_ROOT)/syn/models/fakeram7_*.sv) $(TB_DIR)/mrs_top_tb.sv
-  COMPILE_ARGS += +define+MRS_NETLIST -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+  COMPILE_ARGS += +define+MRS_NETLIST
 
-  # Make only the testbench public, so Verilator can inline and fold the cell
-  # models. cocotb makes every net public with --public-flat-rw.
+  # Make only the testbench public, so Verilator can fold the netlist logic.
+  # cocotb makes every net public with --public-flat-rw.
   EXTRA_ARGS += --no-public-flat-rw $(TB_DIR)/netlist.vlt
+
+  # Compile the model without optimization. On a flattened block netlist this
+  # took a third of the C++ build time and ran 2.4 times slower.
+  BUILD_ARGS += OPT_FAST=-O0 OPT_SLOW=-O0
 endif
 
 # Run the groups on the model built by compile, so parallel groups never rebuild it
@@ -99,7 +104,7 @@ endif
 EXTRA_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
 COMPILE_ARGS += -GFftLogMaxSize=$(FFT_LOG_MAX_SIZE) -GAngleLogMaxAzimuth=$(ANGLE_LOG_MAX_AZIMUTH) \
   -GIngestNumLanes=$(INGEST_NUM_LANES)
-BUILD_ARGS += -j 2
+BUILD_ARGS += -j $(BUILD_THREADS)
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 COCOTB_PLUSARGS += +player_file=$(BUILD_DIR)/$(GROUP)/player.hex
 export PYTHONPATH := $(REPO_ROOT)/dv/model:$(TB_DIR):$(PYTHONPATH)
