@@ -292,6 +292,17 @@ review. The first of them changed a rule of the interface.
        ``DROP_CAUSE``, and the chirp counts once.
      - ``make test``: ``test_causes_in_taken_frame`` and
        ``test_causes_without_buffer`` in ``test_drop_causes``
+   * - Two chirps of one loop with the same TX slot were both stored to the
+       same range tiles. At T = 2, L = 16 and one lane, with position 2
+       carrying slot 1, the frame counted 32 chirps stored and none dropped,
+       set no drop cause or header bit, and the tile of the first chirp was
+       overwritten.
+     - high
+     - A chirp whose TX slot equals that of an earlier chirp of its loop is
+       dropped with cause TX_SLOT, and the earlier chirp keeps its tile.
+     - ``make test``: ``test_repeated_slot_pair`` and
+       ``test_repeated_slot_in_loop`` in ``test_drop_causes``, and
+       ``test_repeated_tx_slot`` in the ingest unit testbench
    * - A SHORT or SPACING chirp counted its blanked samples up to the cut,
        although none of its samples reached a range transform.
      - low

@@ -135,6 +135,13 @@ one it used last. A group closes when its G positions have passed (stored,
 dropped or missing) or when the frame ends. A chirp whose ``fe_chirp_start``
 finds the next half still in use is dropped with cause NO_BUFFER.
 
+The ingest marks the TX slot of every chirp it takes in a mask of the slots
+of the current loop, which is cleared at every frame-start and whenever a
+loop begins. A chirp whose slot is already marked, or is T or above, is given
+cause TX_SLOT at its ``fe_chirp_start``. The checker ``mrs_ingest_chk``
+asserts in the ingest and top-level testbenches that no two stored chirps of
+a frame share a loop and a TX slot.
+
 When a half closes, the ingest offers one range job per stored chirp of the
 group and per stored lane, in order of chirp and then lane rank. Every range
 transform has size N, the frame's range schedule and this descriptor:

@@ -284,12 +284,6 @@ among the set bits of the lane mask, counted from bit 0) in TX slot t is
 v = t x R + r, where R is the number of lanes in the mask. A frame has T x L
 chirp positions.
 
-The block does not check that the chirps of one loop carry different TX
-slots, so the front end must send each slot below T once per loop. When two
-chirps of a loop carry the same slot, both are stored and written to the same
-range tiles, and a slot that no chirp of the loop carried is used as zero by
-the Doppler pass without being counted as dropped or missing.
-
 A chirp ends at its Nth valid. Valids after the Nth and before the next
 ``fe_chirp_start`` are discarded and counted in ``EXTRA_SAMPLES``, and the
 chirp is kept. A chirp is dropped when one or more of these causes apply to
@@ -299,7 +293,8 @@ it:
   NO_BUFFER),
 * the next ``fe_chirp_start``, ``fe_frame_start`` or an ``END_FRAME`` command
   comes before its Nth valid (cause SHORT),
-* its TX slot is T or above (cause TX_SLOT),
+* its TX slot is T or above, or equals the TX slot of an earlier chirp of
+  the same loop (cause TX_SLOT),
 * one of its valids up to its Nth valid or its cut comes less than 8 cycles
   after the valid before it (cause SPACING). The valid before it can belong
   to the same chirp, to the previous chirp, or be an extra or discarded
@@ -316,6 +311,12 @@ A dropped chirp counts once in ``CHIRPS_DROPPED`` and raises
 both SHORT and TX_SLOT, and a chirp that finds no free half also records any
 of the other causes. The causes point to different faults (buffer load,
 front-end timing, TX-slot set-up), so no cause hides another from the host.
+
+For TX_SLOT, every earlier chirp of the loop counts, whether it was stored or
+dropped, and the cause therefore depends only on the sequence of
+``fe_tx_slot`` values. The earlier chirp keeps its range tiles. A slot that no
+chirp of the loop carried stays clear in the frame's chirp map, and the
+Doppler pass uses zero for it.
 
 A frame ends after its T x L chirp positions, at the next ``fe_frame_start``,
 or on ``CTRL.END_FRAME``, whichever comes first. A dropped or missing chirp
@@ -1159,8 +1160,7 @@ Requests that meet
    * - Read of a table bank and a unit read of the same bank
      - the unit read goes first and the APB read takes one wait state
    * - Two AXI writes to one address
-     - within a frame every address is written once, unless two chirps of a
-       loop carry the same TX slot (see Front end). A later frame writes a
+     - within a frame every address is written once. A later frame writes a
        range cube, the range-Doppler cube or a list again only after every
        write of the earlier frame to it has its response, so memory holds the
        later frame's data

@@ -300,6 +300,15 @@ Test plan
        and two in range processing, and no frame is aborted
      - ``test_drop_causes``
      - passing
+   * - A TX slot repeated within a loop: at T = 2 with one lane, position 2
+       carrying slot 1, and at T = 3, repeats in the middle and at the end of
+       a loop and after a short chirp of the same slot. Each repeat dropped
+       as TX_SLOT, ``CHIRPS_DROPPED``, ``DROP_CAUSE`` and the header's drop
+       count exact, every kept tile bit-exact and the tile of the first
+       chirp of the slot not overwritten
+     - ``test_repeated_slot_pair`` and ``test_repeated_slot_in_loop`` in
+       ``test_drop_causes``
+     - passing
    * - Valid spacing across chirps: a first valid 7, 8 and 9 cycles after
        the last valid of the chirp before, with the chirp-start between them
        or in the cycle of the valid, after extra valids (one of them 5 cycles
@@ -322,6 +331,12 @@ Test plan
        positions at ``END_FRAME`` and at a frame-start that cuts a short
        chirp; blanked samples of stored chirps only
      - ``test_drop_cause_bits`` (ingest unit testbench)
+     - passing
+   * - Drop events and range jobs of TX slots repeated in the middle and at
+       the end of a loop and after a short chirp of the slot, a loop in
+       permuted slot order kept, and a frame cut after two chirps followed by
+       a frame whose first loop takes the same slots
+     - ``test_repeated_tx_slot`` (ingest unit testbench)
      - passing
    * - Registers read from the interface chapter: reset values, access
        types, ones and zeros, reserved bits, PSLVERR cases, W1C, W1S and WC,

@@ -6,7 +6,9 @@
 
 module mrs_ingest_chk #(
     parameter  int unsigned NumLanes  = mrs_pkg::NumLanes,
-    localparam int unsigned PairWidth = $clog2(NumLanes / 2)
+    localparam int unsigned PairWidth = $clog2(NumLanes / 2),
+    localparam int unsigned LoopWidth = mrs_pkg::LoopWidth,
+    localparam int unsigned SlotWidth = mrs_pkg::TxSlotWidth
 ) (
     input logic                                                              clk,
     input logic                                                              rst_n,
@@ -34,6 +36,10 @@ module mrs_ingest_chk #(
     input logic                                                              queue_space,
     input logic                                                              event_stored,
     input logic                                                              event_dropped,
+    input logic                                                              frame_start,
+    input logic                                                              record_valid,
+    input logic                 [LoopWidth-1:0]                              record_loop,
+    input logic                 [SlotWidth-1:0]                              record_tx,
     input logic                                                              pass_normal,
     input logic                                                              pass_flush,
     input logic                 [          1:0]                              pass_slot,
@@ -62,6 +68,7 @@ module mrs_ingest_chk #(
   import mrs_pkg::HalfWriting;
   import mrs_pkg::HalfReading;
   import mrs_pkg::LogMaxFftSize;
+  import mrs_pkg::MaxTxSlots;
 
   localparam int unsigned NumPorts = 2;
   localparam int unsigned CountWidth = LogMaxFftSize + 1;
@@ -69,6 +76,12 @@ module mrs_ingest_chk #(
   logic [NumPorts-1:0] progress_q;
   logic [NumPorts-1:0][CountWidth-1:0] count_q;
   logic engine_busy;
+  logic stored_seen_q;
+  logic [LoopWidth-1:0] stored_loop_q;
+  logic [MaxTxSlots-1:0] stored_slots_q;
+  logic [MaxTxSlots-1:0] record_bit;
+  logic same_loop;
+  logic slot_again;
 
   // Check that a half is written only while writing and read only while reading
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
@@ -151,6 +164,35 @@ module mrs_ingest_chk #(
   // Check that a chirp has one outcome
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(event_stored && event_dropped))
   else $error("mrs_ingest_chk: chirp both stored and dropped");
+
+  // Follow the TX slots stored in the newest loop of the frame
+  assign record_bit = MaxTxSlots'(1) << record_tx;
+  assign same_loop  = stored_seen_q && record_loop == stored_loop_q;
+  assign slot_again = same_loop && (stored_slots_q & record_bit) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_seen_q  <= 1'b0;
+      stored_loop_q  <= '0;
+      stored_slots_q <= '0;
+    end else if (frame_start) begin
+      stored_seen_q  <= 1'b0;
+      stored_slots_q <= '0;
+    end else if (record_valid) begin
+      stored_seen_q  <= 1'b1;
+      stored_loop_q  <= record_loop;
+      stored_slots_q <= (same_loop ? stored_slots_q : '0) | record_bit;
+    end
+  end
+
+  // Check that a frame stores its chirps loop by loop, each slot of a loop once
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      record_valid && !frame_start && stored_seen_q |-> record_loop >= stored_loop_q)
+  else $error("mrs_ingest_chk: loop %0d stored after loop %0d", record_loop, stored_loop_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      record_valid && !frame_start |-> record_bit != '0 && !slot_again)
+  else $error("mrs_ingest_chk: TX slot %0d of loop %0d stored twice", record_tx, record_loop);
 
   // Check that look-ahead passes never overlap
   assign engine_busy = engine_active && (engine_pair != engine_last);

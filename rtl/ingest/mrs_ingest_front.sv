@@ -61,6 +61,7 @@ module mrs_ingest_front #(
 
   import mrs_pkg::FrameIdWidth;
   import mrs_pkg::TxSlotWidth;
+  import mrs_pkg::MaxTxSlots;
   import mrs_pkg::LoopWidth;
   import mrs_pkg::ChirpSlotWidth;
   import mrs_pkg::ChirpPositionWidth;
@@ -132,6 +133,7 @@ module mrs_ingest_front #(
   logic [ChirpPositionWidth-1:0] position_q;
   logic [TxSlotWidth-1:0] tx_count_q;
   logic [LoopWidth-1:0] loop_q;
+  logic [MaxTxSlots-1:0] loop_slots_q;
   logic [GroupWidth-1:0] group_position_q;
   logic group_has_half_q;
   logic group_half_q;
@@ -154,6 +156,9 @@ module mrs_ingest_front #(
   logic frame_cut;
   logic positions_left;
   logic chirp_take;
+  logic [MaxTxSlots-1:0] slot_bit;
+  logic slot_high;
+  logic slot_repeat;
   logic chirp_short;
   logic sample_chirp;
   logic sample_valid;
@@ -196,6 +201,11 @@ module mrs_ingest_front #(
       !fe_frame_start_s1 && !host_end_frame_s1 && positions_left;
   assign chirp_short = chirp_active_q && (frame_cut || fe_chirp_start_s1);
 
+  // Check the TX slot against T and the slots taken in this loop
+  assign slot_bit = MaxTxSlots'(1) << fe_tx_slot_s1;
+  assign slot_high = fe_tx_slot_s1 >= tx_slots_q;
+  assign slot_repeat = (loop_slots_q & slot_bit) != '0;
+
   // Place the valid in its chirp
   assign sample_chirp = chirp_take || (chirp_active_q && !chirp_short);
   assign sample_valid = fe_valid_s1 && sample_chirp;
@@ -226,7 +236,7 @@ module mrs_ingest_front #(
   always_comb begin
     take_cause = '0;
     take_cause[CauseNoBuffer] = !half_ok;
-    take_cause[CauseTxSlot] = (fe_tx_slot_s1 >= tx_slots_q);
+    take_cause[CauseTxSlot] = slot_high || slot_repeat;
     base_cause = chirp_take ? take_cause : chirp_cause_q;
     cause_now = base_cause;
     if (sample_valid && spacing_bad) begin
@@ -361,23 +371,31 @@ module mrs_ingest_front #(
     end
   end
 
-  // Count positions, TX slots and loops
+  // Count positions, TX slots and loops, and mark the slots of this loop.
+  // Every chirp taken marks its slot, whatever its outcome, so a repeat is
+  // dropped even when the first chirp of that slot was dropped too.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       position_q <= '0;
       tx_count_q <= '0;
       loop_q <= '0;
+      loop_slots_q <= '0;
     end else if (fe_frame_start_s1) begin
       position_q <= '0;
       tx_count_q <= '0;
       loop_q <= '0;
+      loop_slots_q <= '0;
     end else if (chirp_take) begin
       position_q <= position_q + 1'b1;
       if (tx_count_q == tx_slots_q - 1'b1) begin
         tx_count_q <= '0;
         loop_q <= loop_q + 1'b1;
+        loop_slots_q <= '0;
       end else begin
         tx_count_q <= tx_count_q + 1'b1;
+        if (!slot_high) begin
+          loop_slots_q <= loop_slots_q | slot_bit;
+        end
       end
     end
   end

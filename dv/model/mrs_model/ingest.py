@@ -170,17 +170,21 @@ class IngestModel:
     before its chirp-start, which the chirp's lead gives. A chirp-start that the block ignores (outside a frame or
     beyond T x L) is given no position and does not touch the means. A
     dropped chirp records every cause that applies to it, and only a stored
-    chirp counts blanked samples.
+    chirp counts blanked samples. Every chirp given a position marks its TX
+    slot below T for the rest of its loop, stored or not, so the chirps of a
+    frame must be taken in position order.
     """
 
     def __init__(self, lanes: int = NUM_LANES):
         self.lanes = lanes
         self.mean_i = np.zeros(NUM_LANES, dtype=np.int64)
         self.mean_q = np.zeros(NUM_LANES, dtype=np.int64)
+        self.loop_slots: set[int] = set()
 
     def reset(self):
         self.mean_i[:] = 0
         self.mean_q[:] = 0
+        self.loop_slots.clear()
 
     def take(self, chirp: Chirp, position: int, profile, table, no_buffer: bool = False) -> ChirpFate:
         """Classify a chirp at a position and condition its stored lanes."""
@@ -204,11 +208,15 @@ class IngestModel:
         else:
             b_i, b_q, changed = d_i, d_q, np.zeros(d_i.shape, dtype=bool)
 
-        # Find the drop causes of the chirp itself
+        # Find the drop causes of the chirp itself, a loop's first position clearing its slots
+        if position % profile.tx_slots == 0:
+            self.loop_slots.clear()
         if no_buffer:
             fate.causes.add(CAUSE_NO_BUFFER)
-        if chirp.tx_slot >= profile.tx_slots:
+        if chirp.tx_slot >= profile.tx_slots or chirp.tx_slot in self.loop_slots:
             fate.causes.add(CAUSE_TX_SLOT)
+        else:
+            self.loop_slots.add(chirp.tx_slot)
         if first_close_valid(chirp, n_points) is not None:
             fate.causes.add(CAUSE_SPACING)
 

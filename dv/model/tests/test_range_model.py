@@ -247,6 +247,70 @@ def test_close_chirp_after_a_kept_chirp():
     assert len(frame.tiles) == 3 * profile.lanes
 
 
+def test_repeated_tx_slot_in_a_loop():
+    profile = plain_profile(tx_slots=3)
+    state = ingest.IngestModel()
+    tx_slot = {ingest.CAUSE_TX_SLOT}
+
+    def take(position, slot, points=8):
+        return state.take(constant_chirp(slot, points, position), position, profile, None)
+
+    print("a repeat in the middle and at the end of a loop is dropped as TX_SLOT, the first chirp kept")
+    fates = [take(position, slot) for position, slot in enumerate((0, 0, 2, 1, 2, 2))]
+    assert [fate.stored for fate in fates] == [True, False, True, True, True, False]
+    assert fates[1].causes == tx_slot and fates[5].causes == tx_slot
+
+    print("the next loop starts with no slot taken")
+    fates = [take(position, slot) for position, slot in enumerate((2, 1, 0), start=6)]
+    assert all(fate.stored for fate in fates)
+
+    print("a dropped chirp still takes its slot, and a slot of T or above takes none")
+    fates = [take(9, 1, points=5), take(10, 1), take(11, 0)]
+    assert fates[0].causes == {ingest.CAUSE_SHORT} and fates[1].causes == tx_slot and fates[2].stored
+    fates = [take(12, 4), take(13, 4), take(14, 0)]
+    assert fates[0].causes == tx_slot and fates[1].causes == tx_slot and fates[2].stored
+
+    print("a new frame starts at position 0 with no slot taken")
+    take(15, 0)
+    assert take(0, 0).stored
+
+
+def test_repeated_tx_slot_keeps_the_first_tile():
+    profile = plain_profile(lane_mask=0x0001, log_size=4, bin_count=16, tx_slots=2, log_loops=4, dc_enable=False)
+    assert profile.violations() == []
+
+    def play(slots):
+        model = RangePathModel()
+        model.commit(profile)
+        frame = model.frame_start()
+        for position, slot in enumerate(slots):
+            model.chirp(constant_chirp(slot, profile.points, 100 * (position + 1)))
+        model.end_frame()
+        return model, frame
+
+    def tile_words(frame, slot, loop):
+        first = range_path.tile_address(profile, frame.base, 0, slot, loop)
+        return [frame.words.get(first + 4 * kept) for kept in range(profile.bin_count)]
+
+    print("T = 2, L = 16, one lane, position 2 carries TX slot 1, so position 3 repeats it")
+    slots = [position % 2 for position in range(profile.positions)]
+    slots[2] = 1
+    model, frame = play(slots)
+    assert [fate.position for fate in frame.fates if not fate.stored] == [3]
+    assert model.counters["chirps_stored"] == 31
+    assert model.counters["chirps_dropped"] == 1
+    assert model.counters["drop_cause"] == 1 << ingest.CAUSE_TX_SLOT
+    assert frame.dropped == 1
+    assert len(frame.tiles) == len(set(frame.tiles)) == 31
+
+    print("loop 1 keeps the tile of position 2, and its slot 0 stays unwritten")
+    _, first_only = play(slots[:3])
+    _, repeat_stored = play(slots[:2] + [0, 1])
+    assert tile_words(frame, 1, 1) == tile_words(first_only, 1, 1)
+    assert tile_words(frame, 1, 1) != tile_words(repeat_stored, 1, 1)
+    assert tile_words(frame, 0, 1) == [None] * profile.bin_count
+
+
 def test_frame_cube_and_counters():
     profile = plain_profile(range_window_enable=False, bin_start=2, bin_count=16, log_size=5)
     model = RangePathModel()

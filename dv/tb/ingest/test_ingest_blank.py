@@ -122,14 +122,17 @@ def noise_chirp(rng, size, amplitude, offset):
     }
 
 
-def chirp_causes(profile, chirp, tx):
-    """Return the DROP_CAUSE bits of a chirp of a taken frame with a free half."""
+def chirp_causes(profile, chirp, tx, loop_slots):
+    """Return the DROP_CAUSE bits of a chirp of a taken frame with a free half.
+
+    loop_slots holds the TX slots below T of the earlier chirps of its loop.
+    """
     size = 1 << profile["log_size"]
     taken = chirp.get("cut", size)
     causes = 0
     if taken < size:
         causes |= 1 << CAUSE_SHORT
-    if tx >= profile["tx_slots"]:
+    if tx >= profile["tx_slots"] or tx in loop_slots:
         causes |= 1 << CAUSE_TX_SLOT
     if any(gap < MIN_SPACING for n, gap in chirp.get("gaps", {}).items() if 0 < n < taken):
         causes |= 1 << CAUSE_SPACING
@@ -333,11 +336,16 @@ class Bench:
         dut.fe_frame_start.value = 0
         await ClockCycles(dut.clk, 2 * MIN_SPACING)
 
+        loop_slots = set()
         for position, chirp in enumerate(chirps):
-            tx = position % profile["tx_slots"]
+            tx = chirp.get("tx", position % profile["tx_slots"])
             loop = position // profile["tx_slots"]
+            if position % profile["tx_slots"] == 0:
+                loop_slots = set()
             outputs, blanked = self.chain.chirp(profile, chirp)
-            causes = chirp_causes(profile, chirp, chirp.get("tx", tx))
+            causes = chirp_causes(profile, chirp, tx, loop_slots)
+            if tx < profile["tx_slots"]:
+                loop_slots.add(tx)
             if causes:
                 self.expected_drops += 1
                 self.expected_events.append((1, causes, 0))
@@ -583,3 +591,34 @@ async def test_drop_cause_bits(dut):
     assert bench.checked == (2 + 2 + 8) * 4
     assert bench.dropped == 6
     assert all(count > 0 for count in bench.seen_blanked)
+
+
+@cocotb.test()
+async def test_repeated_tx_slot(dut):
+    """A TX slot repeated within a loop drops the repeat as TX_SLOT, the first chirp of the slot kept or dropped."""
+    bench = Bench(dut)
+    await bench.start()
+    cocotb.start_soon(bench.watchdog(80000))
+    rng = random.Random(31)
+    profile = profile_of(lane_mask=0x0003, log_size=4, tx_slots=3, log_loops=2, group=2, threshold=3000)
+
+    def chirp(tx, **shape):
+        made = noise_chirp(rng, 16, 800, 100)
+        put(made, 0, 7, burst_value(rng), 0)
+        made.update(shape, tx=tx)
+        return made
+
+    # Repeats in the middle and at the end of a loop, a permuted loop, a repeat of a short chirp's slot
+    slots = (0, 0, 2, 1, 2, 2, 2, 1, 0)
+    first = [chirp(tx) for tx in slots] + [chirp(1, cut=9), chirp(1), chirp(0)]
+    await bench.frame(profile, first, MIN_SPACING)
+    assert bench.checked == 8 * 2
+    assert bench.events == [(1, 1 << CAUSE_TX_SLOT, 0), (1, 1 << CAUSE_TX_SLOT, 0), (1, 1 << CAUSE_SHORT, 0),
+                            (1, 1 << CAUSE_TX_SLOT, 0)]
+
+    # A frame cut after two chirps, then a frame whose first loop reuses their slots
+    await bench.frame(profile, [chirp(0), chirp(1)], MIN_SPACING, wait=False)
+    third = [chirp(tx) for tx in (1, 0, 2) * 4]
+    await bench.frame(profile, third, MIN_SPACING)
+    assert bench.checked == (8 + 2 + 12) * 2
+    assert bench.dropped == 4

@@ -1,13 +1,17 @@
-"""Drop causes that meet in one chirp"""
+"""Drop causes that meet in one chirp, and TX slots repeated within a loop"""
+
+from dataclasses import replace
 
 import cocotb
 
-from frame_env import FrameEnv, post_budget
+from frame_env import FrameEnv, Target, check_frames, frame_profile, post_budget, scene_events
+from mrs_model import detection as det
+from mrs_model import frame as fm
 from mrs_model import ingest
 from mrs_model import range_path as rp
 from test_frame_abort import TINY, refusal_setup
-from top_env import (CUBE_BASES, ChirpStart, EndFrame, FrameStart, TopEnv, frame_budget, radar_chirp, report,
-                     seed_for, start_range)
+from top_env import (CUBE_BASES, ChirpStart, EndFrame, FrameStart, TopEnv, apply_events, frame_budget, radar_chirp,
+                     report, seed_for, start_range)
 
 BURST_LEVEL = 24000
 THRESHOLD = 8000
@@ -22,6 +26,13 @@ RANGE = rp.Profile(lane_mask=0x0C03, log_size=6, tx_slots=2, log_loops=4, bin_st
                    group_chirps=8, group_count=4, range_out_shift=2, range_window_enable=False,
                    blank_enable=True, blank_threshold=THRESHOLD, post_enable=False, range_cube_bases=CUBE_BASES)
 
+
+# Full frames with a TX slot repeated in a loop, range-only CFAR so the zeros of the missing slots hide no target
+PAIR = frame_profile(lane_mask=0x0001, cfar=det.CfarSettings(doppler_enable=False))
+TRIPLE = frame_profile(lane_mask=0x0003, tx_slots=3, group_chirps=16, group_count=3,
+                       cfar=det.CfarSettings(doppler_enable=False))
+TARGETS = [Target(6, 3, 24.0), Target(21, 11, 22.0)]
+SHORT_VALIDS = 40
 
 NO_BUFFER = ingest.CAUSE_NO_BUFFER
 SHORT_CUT = ingest.CAUSE_SHORT
@@ -146,5 +157,122 @@ async def test_causes_without_buffer(dut):
     if aborts != 0:
         errors.append(f"FRAMES_ABORTED {aborts}, expected 0, because no frame waits at the start of frame 3")
     state["hold"] = False
+    env.stop_watchdog()
+    report(errors, label)
+
+
+def tile_words(profile, words, base, slot, loop):
+    """Return the words of every kept bin of a chirp's tiles, lane by lane."""
+    return [[words(rp.tile_address(profile, base, kept, slot * profile.lanes + rank, loop))
+             for kept in range(profile.bin_count)] for rank in range(profile.lanes)]
+
+
+def repeat_tile_errors(env, profile, events, position, free_slot):
+    """Check that the repeat at a position left the tile of the chirp before it.
+
+    The repeat's own output comes from a model run in which it carries the
+    slot that its loop left free, so it lands in a tile of its own.
+    """
+    loop, slot = position // profile.tx_slots, events[1 + position].chirp.tx_slot
+    frame = env.model.frames[-1]
+    image = env.memory.words()
+    seen = tile_words(profile, lambda address: int(image[address // 4]), frame.base, slot, loop)
+    kept = tile_words(profile, lambda address: frame.words.get(address), frame.base, slot, loop)
+
+    moved = list(events)
+    moved[1 + position] = replace(events[1 + position], chirp=replace(events[1 + position].chirp, tx_slot=free_slot))
+    side = rp.RangePathModel(env.tables)
+    side.commit(profile)
+    apply_events(side, moved)
+    other = side.frames[0]
+    repeat = tile_words(profile, lambda address: other.words.get(address), other.base, free_slot, loop)
+
+    env.progress(f"position {position}: loop {loop} slot {slot} tile bin 0 {seen[0][0]:#010x}, first chirp "
+                 f"{kept[0][0]:#010x}, repeat {repeat[0][0]:#010x}")
+    errors = []
+    if None in kept[0] or seen != kept:
+        errors.append(f"position {position}: tile of loop {loop} slot {slot} does not hold the first chirp of the slot")
+    if repeat == kept:
+        errors.append(f"position {position}: stimulus, the repeat would write the same words as the first chirp")
+    if seen == repeat:
+        errors.append(f"position {position}: the repeat overwrote the tile of loop {loop} slot {slot}")
+    return errors
+
+
+async def check_repeats(env, label, profile, events, repeats, dropped, causes):
+    """Play one frame with repeated TX slots, then check the frame, its header, the counters and the kept tiles."""
+    await env.start_frames(profile)
+    env.progress(f"{label}: TX slots " + " ".join(str(event.chirp.tx_slot) for event in events[1:]))
+    await env.run(events)
+    await env.wait_frames_done(1, 60_000, label)
+    errors = await check_frames(env, [0], 0)
+
+    # Check the model against the rule and the header against both
+    frame = env.model.frames[0]
+    stored = [fate.stored for fate in frame.fates]
+    if frame.dropped != dropped or sum(not flag for flag in stored) != dropped:
+        errors.append(f"model: {frame.dropped} dropped, expected {dropped}")
+    for position, _ in repeats:
+        if frame.fates[position].causes != {TX_SLOT}:
+            errors.append(f"model: repeat at position {position} has causes {sorted(frame.fates[position].causes)}")
+    for base, header, _, _ in env.lists:
+        seen = fm.unpack_header(header)
+        env.progress(f"list header at {base:#x}: {seen}")
+        if seen["dropped"] != 1 or seen["dropped_count"] != dropped:
+            errors.append(f"header drop bit {seen['dropped']} and count {seen['dropped_count']}, expected 1 and "
+                          f"{dropped}")
+
+    # Check the counters of the rule
+    cause = await env.read(rp.REG_DROP_CAUSE)
+    count = await env.read(rp.REG_CHIRPS_DROPPED)
+    kept = await env.read(rp.REG_CHIRPS_STORED)
+    env.progress(f"{label}: DROP_CAUSE {cause:#x}, CHIRPS_DROPPED {count}, CHIRPS_STORED {kept}")
+    if cause != causes:
+        errors.append(f"DROP_CAUSE {cause:#x}, expected {causes:#x}")
+    if count != dropped or kept != profile.positions - dropped:
+        errors.append(f"CHIRPS_DROPPED {count} and CHIRPS_STORED {kept}, expected {dropped} and "
+                      f"{profile.positions - dropped}")
+    for position, free_slot in repeats:
+        errors += repeat_tile_errors(env, profile, events, position, free_slot)
+    return errors
+
+
+@cocotb.test()
+async def test_repeated_slot_pair(dut):
+    """T = 2, L = 16, one lane: position 2 carries TX slot 1, position 3 repeats it, dropped as TX_SLOT."""
+    label = "repeated slot at T = 2"
+    env = FrameEnv(dut, seed_for("drop_causes_repeat_pair"))
+    await env.reset()
+    env.start_watchdog(post_budget(PAIR), label)
+    events = scene_events(env.rng, PAIR, TARGETS)
+    events[1 + 2].chirp.tx_slot = 1
+    errors = await check_repeats(env, label, PAIR, events, [(3, 0)], 1, 1 << TX_SLOT)
+    env.stop_watchdog()
+    report(errors, label)
+
+
+@cocotb.test()
+async def test_repeated_slot_in_loop(dut):
+    """T = 3: repeats in the middle and at the end of a loop, and of the slot of a short chirp, each TX_SLOT."""
+    label = "repeated slots at T = 3"
+    env = FrameEnv(dut, seed_for("drop_causes_repeat_loop"))
+    await env.reset()
+    env.start_watchdog(post_budget(TRIPLE), label)
+    events = scene_events(env.rng, TRIPLE, TARGETS)
+
+    # Position 4 repeats slot 0 of position 3, position 23 slot 1 of position 22
+    events[1 + 4].chirp.tx_slot = 0
+    events[1 + 23].chirp.tx_slot = 1
+
+    # Position 30 is short in slot 0, position 31 carries slot 0 again
+    short = events[1 + 30].chirp
+    events[1 + 30].chirp = ingest.Chirp(tx_slot=0, i=short.i[:, :SHORT_VALIDS], q=short.q[:, :SHORT_VALIDS],
+                                        gaps=short.gaps[:SHORT_VALIDS])
+    events[1 + 31].chirp.tx_slot = 0
+    errors = await check_repeats(env, label, TRIPLE, events, [(4, 1), (23, 2)], 4,
+                                 1 << TX_SLOT | 1 << SHORT_CUT)
+    fate = env.model.frames[0].fates[31]
+    if fate.causes != {TX_SLOT}:
+        errors.append(f"model: position 31 after a short chirp of its slot has causes {sorted(fate.causes)}")
     env.stop_watchdog()
     report(errors, label)
