@@ -96,8 +96,8 @@ and were not part of a separate review of those additions.
      - high
      - Valids at least 8 cycles apart, so every profile at or below 85 % load
        has positive slack. The ingest serves two lanes per cycle.
-     - ``make test``: ``test_range_load`` and its ``_84``, ``_83`` and
-       ``_81`` groups, with the previous frame's Doppler and angle passes
+     - ``make test``: ``test_range_load`` and its ``_85``, ``_84``, ``_83``
+       and ``_81`` groups, with the previous frame's Doppler and angle passes
        queued, no chirp missed. ``make acceptance``:
        ``test_range_load_long``
    * - CFAR in both directions at one cell per cycle cannot run in one pass,

@@ -204,8 +204,8 @@ lengths are not run in CI.
      - ``test_range_accept`` (256 points)
      - ``test_range_accept4k`` (4,096 points)
    * - Range load at 80 %, every frame at 1,024 points
-     - ``test_range_load`` and the 84, 83 and 81 % groups (one loaded frame
-       each)
+     - ``test_range_load`` and the 85, 84, 83 and 81 % groups (one loaded
+       frame each)
      - ``test_range_load_long`` (three full frames)
    * - Short last group at 60 % load, back-to-back frames
      - ``test_review_cases`` (L = 16)
@@ -228,11 +228,11 @@ lengths are not run in CI.
    * - Frames faster than post-processing, frame-start swept over an event
      - ``test_overload`` (5 frames a period), ``test_overload_sweep`` (2
        offsets around the last valid, 3 around the Doppler read),
-       ``test_overload_edge`` (the cycle of the last valid)
-     - ``test_overload_long`` (16 frames a period, offsets -7 to +8 around
-       the last valid and -32 to +16 around the Doppler read),
+       ``test_overload_edge`` (the cycle of the last valid),
        ``test_overload_header`` (the cycle of a phase-ending response and
-       the cycle after, about 3 minutes, so not in CI)
+       the cycle after)
+     - ``test_overload_long`` (16 frames a period, offsets -7 to +8 around
+       the last valid and -32 to +16 around the Doppler read)
 
 Test plan
 ---------
@@ -286,6 +286,16 @@ Test plan
    * - The same at 4,096 points
      - ``test_range_accept4k``, ``make acceptance``
      - passing, outside CI
+   * - Range-only frames at every size from 16 to 4,096 points, 4 RX and one
+       TX slot, the range window on with coefficients up to index 2,047,
+       random bin windows, AW, W and B backpressure with up to 400 cycles of
+       latency and three failing tiles at 4,096 points: every kept tile
+       exact, counters and interrupts as the model, the write errors counted
+       and the first failing address captured. Frames of 128 points and more
+       take two chirps and ``END_FRAME``, so at 4,096 points each chirp fills
+       a half
+     - ``test_range_sizes``
+     - passing
    * - Last chirp followed by no input, the frame completes
      - ``test_range_frame_end``
      - passing
@@ -328,6 +338,12 @@ Test plan
        agreement of the register header
      - ``test_regs_map``, ``test_range_regs``
      - passing
+   * - ``apb_pstrb`` and ``apb_pprot`` ignored: every RW register word and a
+       word of every table written with partial or no strobes and any
+       protection code reads back whole, and W1S and W1C writes act with
+       partial strobes
+     - ``test_regs_map`` (``test_strobes_ignored``)
+     - passing
    * - Every interrupt source set, masked, cleared and set again, with its
        counter. FRAME_OVERRUN comes from a frame-start that aborts the older
        of two waiting frames, named in ``ABORTED_FRAME``. Counter saturation
@@ -336,6 +352,11 @@ Test plan
      - passing
    * - W1C write and counter clear meeting an event
      - ``test_requests_meet``
+     - passing
+   * - Counter read in the cycle of an event returns the count before it:
+       reads swept over a stray valid see 0 up to the event's cycle, which
+       the counter clear sweep places, and 1 after it
+     - ``test_requests_meet`` (``test_read_meets_event``)
      - passing
    * - LIST_OVERFLOW as an interrupt source: one frame of 6,144 peaks sets
        it with its enable off, the list header has bit 48 and a count of
@@ -384,6 +405,12 @@ Test plan
        error, DOUBLE when either write set it
      - ``test_interface_rules``
      - passing
+   * - SINGLE and DOUBLE in one ``ERR_INJECT`` write arm one double-bit
+       error in the chirp buffer alone and in the chirp buffer and both
+       reorder rings: ``ECC_DOUBLE`` 1 and 3, ``ECC_SINGLE`` 0, only
+       ECC_DOUBLE of the ECC interrupts
+     - ``test_interface_rules`` (``test_err_inject_both_bits``)
+     - passing
    * - FRAME_DONE only after every range tile, range-Doppler and list write
        of the frame has its response, with B responses 200 to 2,500 cycles
        late, for a frame with post-processing and a range-only frame
@@ -410,9 +437,26 @@ Test plan
        started; array-map rows counted for the limit check
      - ``test_host``, ``test_review_cases``, ``test_range_regs``
      - passing
+   * - Every rule of the commit check with a set just inside and just outside
+       each limit: lane mask, range size, TX slots, ``LOG_LOOPS``, bin count,
+       R x N, G x R x N, G, G x ``GROUP_COUNT``, ``BIN_START`` + K, K x L,
+       a stage shift of 3 (active or not) and ``OUT_SHIFT`` in each of the
+       four schedules, azimuth and elevation sizes (also with the angle pass
+       off) and both CFAR windows; the refusals counted and interrupted
+     - ``test_commit_rules`` (host port testbench)
+     - passing
    * - Reset of the block in mid-traffic, APB access in the first cycle
        after reset
      - ``test_range_reset``
+     - passing
+   * - Reset while a Doppler pass aborted by ``ABORT_POST`` drains with read
+       bursts in flight and a commit pending: every AXI valid and ready,
+       ``apb_pready`` and ``irq`` low in reset, a read in the first cycle
+       after it completed, every register at its reset value, calibration
+       and range window entries kept, array-map
+       entries reading 0 until written, then the next frame exact in slot 0
+       with its list at ``LIST_BASE_0`` and ``FRAME_NUMBER`` 0
+     - ``test_range_reset`` (``test_reset_in_post``)
      - passing
    * - Short last group at 60 % load, back-to-back frames
      - ``test_review_cases``, ``test_review_cases_long`` (``make
@@ -479,6 +523,17 @@ Test plan
        count, windows shrinking at both edges
      - ``test_detect``
      - passing
+   * - CFAR at TRAIN 32 and GUARD 8 in both modes, maps of 32 x 32 and
+       64 x 128 cells: the range scan offers a cell in every cycle, and the
+       first cell of the larger map comes later by exactly its extra
+       Doppler-scan reads, so both scans read one cell per cycle
+     - ``test_one_cell_per_cycle`` (detection chain testbench)
+     - passing
+   * - Full frame at 512 loops, so the Doppler window uses all 256
+       coefficients, with 1 us reads: range cube, range-Doppler cube, list
+       and header exact, 32 read bursts in flight
+     - ``test_frame_loops``
+     - passing
    * - Next frame's first CFAR cell refused by the peak grouping while it
        still sends the list of the frame before (no record taken for 24
        cycles of the wait), then taken; three frames in other slots and
@@ -499,17 +554,17 @@ Test plan
    * - Full frame to the detection list, 200 random scenes
      - ``test_frame_scenes_long``, ``make acceptance``
      - passing, outside CI
-   * - Range load at 80 to 84 % for R = 16, 15 and 13 at 1,024 points with
+   * - Range load at 80 to 85 % for R = 16, 15 and 13 at 1,024 points with
        the previous frame's Doppler and angle passes queued (A = 64, E = 8,
        185 to 564 detections): no chirp missed, no abort, every kept bin,
        list, header and angle record exact, range-job wait, busy cycles
        within 5 %
-     - ``test_range_load``, ``_84``, ``_83``, ``_81``,
+     - ``test_range_load``, ``_85``, ``_84``, ``_83``, ``_81``,
        ``test_range_load_long`` (``make acceptance``)
      - passing
    * - Post-processing with the angle pass fits in the next frame at 80 %
-       (R = 16) and 81 % (R = 13), and runs past it without an abort at 83
-       and 84 %
+       (R = 16) and 81 % (R = 13), and runs past it without an abort at 83,
+       84 and 85 %
      - the same tests
      - passing
    * - At most 8 idle cycles between transforms with work queued, in the
@@ -632,8 +687,8 @@ Test plan
        frame while another frame is in post-processing, the new frame is
        not taken, and one cycle later the frame now waiting is aborted.
        Tiles, counters and ``FRAMES_DONE`` as the model
-     - ``test_overload_header`` (``make acceptance``)
-     - passing, not run in CI
+     - ``test_overload_header``
+     - passing
    * - Reset in an overloaded run, an APB read in the first cycle after
        ``rst_n`` rises, then a clean frame in slot 0 with its list at
        ``LIST_BASE_0``
@@ -642,6 +697,15 @@ Test plan
    * - Cube writer at its limit of 128 write bursts outstanding under 1,400
        to 1,600 cycles of B latency, never more, range cube exact
      - ``test_write_limit``
+     - passing
+   * - Burst rules of the memory port in a frame with the angle pass (A =
+       16, E = 32) under random AW, W, B, AR and R backpressure and up to
+       1 us of read latency: every valid held with a steady payload until its
+       handshake, AWVALID raised with the WVALID of the first beat, the next
+       write burst offered only after the address and the last beat of the
+       one before, ``axi_bready`` 1 outside reset, write bursts of one or two
+       beats and read bursts of at most 16, and the frame exact
+     - ``test_axi_rules``
      - passing
    * - Peak grouping holding the CFAR cells of a small frame while it still
        sends the long list of the frame before, both frames exact

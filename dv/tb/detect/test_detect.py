@@ -219,6 +219,7 @@ class FrameRun:
     done_cycle: int = None
     peak_result: tuple = None
     held: int = 0
+    cell_cycles: list = field(default_factory=list)
     taken_after_hold: bool = False
 
     @property
@@ -413,6 +414,7 @@ class DetectEnv:
             elif int(dut.cell_valid.value) and int(dut.cell_ready.value):
                 taker = runs[cell_frame]
                 taker.taken_after_hold |= refused
+                taker.cell_cycles.append(cycle)
                 taker.cells.append(
                     (
                         int(dut.cell_k.value),
@@ -704,3 +706,42 @@ async def test_peak_holds_cfar(dut):
             f"{run.scene.label}: {run.held} cycles of a cell held, taken after the hold {run.taken_after_hold}"
         )
         dut._log.info("%s: first cell held %d cycles by the peak grouping, then taken", run.scene.label, run.held)
+
+
+@cocotb.test()
+async def test_one_cell_per_cycle(dut):
+    """Both modes at TRAIN 32 and GUARD 8 read one map cell per cycle in the Doppler and the range scan."""
+    rng = np.random.default_rng(210)
+    env = DetectEnv(dut, rng)
+    await env.reset()
+    window = (32, 8, 40, 0x100)
+    errors = []
+    for mode in (OS, CA):
+        name = "OS" if mode == OS else "CA"
+        scans = []
+        for number, (bins, loops) in enumerate(((32, 32), (64, 128))):
+            profile = Profile(bins, loops, 1, 1, 0, settings_of(mode, True, window, window))
+            targets = [(bins // 3, loops // 4, 9000), (2 * bins // 3, 3 * loops // 4, 9000)]
+            scene = noise_scene(rng, f"{name} rate K {bins} L {loops}", profile, number, targets=targets)
+            run = await env.run(scene)
+
+            # Count the cycles of the range scan in which the CFAR offered no cell
+            span = run.cell_cycles[-1] - run.cell_cycles[0] + 1
+            gaps = span - len(run.cell_cycles) - run.held
+            doppler_reads = bins * (loops + 2 * (window[0] + window[1]))
+            to_first = run.cell_cycles[0] - run.start_cycle
+            dut._log.info("%s: Doppler scan of %d reads and latency %d cycles to the first cell, range scan of %d "
+                          "cells in %d cycles (%d held by the peak grouping, %d without a cell), CFAR pass %d cycles "
+                          "against 2 x K x (L + TRAIN + GUARD) = %d", scene.label, doppler_reads, to_first,
+                          len(run.cell_cycles), span, run.held, gaps, run.cfar_done_cycle - run.start_cycle,
+                          2 * bins * (loops + window[0] + window[1]))
+            if gaps:
+                errors.append(f"{scene.label}: {gaps} cycles of the range scan without a cell")
+            scans.append((doppler_reads, to_first))
+
+        # Compare the two Doppler scans, whose fixed latency cancels
+        (small_reads, small_first), (large_reads, large_first) = scans
+        if large_first - small_first != large_reads - small_reads:
+            errors.append(f"{name}: first cell {large_first - small_first} cycles later for "
+                          f"{large_reads - small_reads} more Doppler-scan reads")
+    assert not errors, f"{len(errors)} rate errors, first: {errors[0]}"

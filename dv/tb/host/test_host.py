@@ -764,3 +764,164 @@ async def test_reset_profile(dut):
 async def test_size_limits(dut):
     """The default build accepts sets at its size limits and refuses sets just above them."""
     await run_size_limits(dut, 12, 8)
+
+
+# ---------------------------------------------------------------------------
+# Commit check rules
+
+
+REG_RANGE_SCHEDULE = 0x110
+REG_DOPPLER_SCHEDULE = 0x114
+REG_AZIMUTH_SCHEDULE = 0x118
+REG_ELEVATION_SCHEDULE = 0x11C
+REG_INGEST_CTRL = 0x120
+REG_CFAR_CTRL = 0x128
+REG_CFAR_RANGE_WINDOW = 0x12C
+REG_CFAR_DOPPLER_WINDOW = 0x134
+SCHEDULES = {
+    "range": REG_RANGE_SCHEDULE,
+    "Doppler": REG_DOPPLER_SCHEDULE,
+    "azimuth": REG_AZIMUTH_SCHEDULE,
+    "elevation": REG_ELEVATION_SCHEDULE,
+}
+
+
+def rule_set(lanes=0x000F, range_log=6, tx_slots=3, loops_log=4, bin_start=0, bins=32, group=1, group_count=None,
+             schedules=None, angle=True, azimuth_log=3, elevation_log=3, range_window=(8, 2, 8),
+             doppler_window=(8, 2, 8)):
+    """Every shadow register of a set that keeps every limit unless a field is given outside it.
+
+    GROUP_COUNT follows T x L / G unless given. Schedules default to no stage shift and an output shift of 8,
+    and a schedule is given as (stage shifts S0 to S6, OUT_SHIFT). CFAR windows are (TRAIN, GUARD, RANK).
+    """
+    if group_count is None:
+        group_count = tx_slots * (1 << loops_log) // group if group else 0
+    schedule_words = {}
+    for name, address in SCHEDULES.items():
+        shifts, out_shift = (schedules or {}).get(name, ((0,) * 7, 8))
+        word = out_shift << 16
+        for position, shift in enumerate(shifts):
+            word |= shift << 2 * position
+        schedule_words[address] = word
+
+    def window(train, guard, rank):
+        return train | guard << 8 | rank << 16
+
+    return [
+        (REG_LANE_MASK, lanes),
+        (REG_CHIRP_PROFILE, range_log | tx_slots << 4 | loops_log << 8),
+        (REG_RANGE_BINS, bin_start | bins << 16),
+        (REG_GROUP, group | group_count << 16),
+        *schedule_words.items(),
+        (REG_INGEST_CTRL, 1),
+        (REG_TABLE_SELECT, 0),
+        (REG_CFAR_CTRL, 2),
+        (REG_CFAR_RANGE_WINDOW, window(*range_window)),
+        (REG_CFAR_DOPPLER_WINDOW, window(*doppler_window)),
+        (REG_ANGLE_CTRL, int(angle) | azimuth_log << 4 | elevation_log << 8),
+        (REG_FRAME_CTRL, 1),
+    ]
+
+
+def rule_cases():
+    """(label, shadow writes, accepted) at and just past each rule of the commit check, Interface, Registers."""
+    shift3 = (0, 0, 0, 3, 0, 0, 0)
+    cases = [
+        ("base set", rule_set(), True),
+        ("lane mask 0", rule_set(lanes=0), False),
+        ("16 lanes", rule_set(lanes=0xFFFF), True),
+        ("smallest range size that holds 16 bins (16 points)", rule_set(range_log=4, bins=16), True),
+        ("range size 8 points, which cannot hold the smallest bin count", rule_set(range_log=3, bins=16), False),
+        ("TX slots 0", rule_set(tx_slots=0), False),
+        ("TX slots 12", rule_set(tx_slots=12), True),
+        ("TX slots 13", rule_set(tx_slots=13), False),
+        ("LOG_LOOPS 3", rule_set(loops_log=3), False),
+        ("bin count 0", rule_set(bins=0), False),
+        ("bin count 8", rule_set(bins=8), False),
+        ("bin count 24, not a multiple of 16", rule_set(bins=24), False),
+        ("bin count 16", rule_set(bins=16), True),
+        ("BIN_START + K = N", rule_set(bin_start=48, bins=16), True),
+        ("BIN_START + K = N + 1", rule_set(bin_start=49, bins=16), False),
+        ("R x N = 16,384 (16 lanes, 1,024 points)", rule_set(lanes=0xFFFF, range_log=10, bins=16), True),
+        ("R x N = 32,768 (8 lanes, 4,096 points)", rule_set(lanes=0x00FF, range_log=12, bins=16), False),
+        ("G x R x N = 16,384 (G 4, 4 lanes, 1,024 points)", rule_set(range_log=10, group=4), True),
+        ("G x R x N = 32,768 (G 2, 4 lanes, 4,096 points)", rule_set(range_log=12, group=2), False),
+        ("G 0", rule_set(group=0, group_count=48), False),
+        ("G x GROUP_COUNT = T x L with G 3", rule_set(group=3, group_count=16), True),
+        ("G x GROUP_COUNT below T x L", rule_set(group=3, group_count=15), False),
+        ("G x GROUP_COUNT above T x L", rule_set(group=3, group_count=17), False),
+        ("K x L = 65,536 (4,096 bins, 16 loops)",
+         rule_set(range_log=12, tx_slots=1, bins=4096), True),
+        ("K x L = 131,072 (4,096 bins, 32 loops)",
+         rule_set(range_log=12, tx_slots=1, loops_log=5, bins=4096), False),
+        ("K x L = 65,536 (128 bins, 512 loops)",
+         rule_set(range_log=12, tx_slots=1, loops_log=9, bins=128), True),
+        ("K x L = 131,072 (256 bins, 512 loops)",
+         rule_set(range_log=12, tx_slots=1, loops_log=9, bins=256), False),
+        ("stage shifts of 2 in every position of every schedule",
+         rule_set(schedules={name: ((2,) * 7, 0) for name in SCHEDULES}), True),
+        ("azimuth and elevation sizes 3 to 5", rule_set(azimuth_log=5, elevation_log=5), True),
+        ("AZIMUTH_LOG_SIZE 2", rule_set(azimuth_log=2), False),
+        ("ELEVATION_LOG_SIZE 2", rule_set(elevation_log=2), False),
+        ("AZIMUTH_LOG_SIZE 2 with the angle pass off", rule_set(angle=False, azimuth_log=2), False),
+        ("CFAR TRAIN 32, GUARD 8, RANK 64 in both directions",
+         rule_set(range_window=(32, 8, 64), doppler_window=(32, 8, 64)), True),
+    ]
+    for name in SCHEDULES:
+        cases.append((f"{name} stage shift 3 in S3", rule_set(schedules={name: (shift3, 8)}), False))
+        cases.append((f"{name} stage shift 3 in S0, inactive at 64 points",
+                      rule_set(schedules={name: ((3, 0, 0, 0, 0, 0, 0), 8)}), False))
+        cases.append((f"{name} stage shift 3 in S6", rule_set(schedules={name: ((0,) * 6 + (3,), 8)}), False))
+        cases.append((f"{name} OUT_SHIFT 9", rule_set(schedules={name: ((0,) * 7, 9)}), False))
+    for name, field in (("range", "range_window"), ("Doppler", "doppler_window")):
+        for label, window in (("TRAIN 0", (0, 2, 1)), ("TRAIN 33", (33, 2, 8)), ("GUARD 9", (8, 9, 8)),
+                              ("RANK 0", (8, 2, 0)), ("RANK 2 x TRAIN + 1", (8, 2, 17))):
+            cases.append((f"CFAR {name} window {label}", rule_set(**{field: window}), False))
+    return cases
+
+
+@cocotb.test()
+async def test_commit_rules(dut):
+    """Every rule of the commit check, with a set just inside and just outside each limit."""
+    env = HostEnv(dut, 0xC0417)
+    env.start_watchdog(60_000, "commit rules")
+    await env.reset()
+    errors = []
+    cases = rule_cases()
+    await env.write(REG_IRQ_STATUS, IRQ_CONFIG_ERROR)
+    refused = 0
+    for label, writes, accepted in cases:
+        for address, value in writes:
+            await env.write(address, value)
+        await env.write(REG_COMMIT, 1)
+        await env.idle(6)
+        pending = int(dut.commit_pending.value)
+        valid = int(dut.profile_valid.value)
+        env.progress(f"{label}: valid {valid}, expected {int(accepted)}")
+        if pending != 1:
+            errors.append(f"{label}: commit not offered")
+        if valid != int(accepted):
+            errors.append(f"{label}: {'accepted' if valid else 'refused'}, the interface chapter "
+                          f"{'accepts' if accepted else 'refuses'} it")
+
+        # Take or refuse the offer at a frame-start, by the valid flag, as the sequencer does
+        await FallingEdge(dut.clk)
+        signal = dut.commit_taken if valid else dut.commit_refused
+        signal.value = 1
+        await FallingEdge(dut.clk)
+        signal.value = 0
+        refused += 1 - valid
+        await env.idle(2)
+        if await env.read(REG_COMMIT) != 0:
+            errors.append(f"{label}: COMMIT still pending after the frame-start")
+        count = await env.read(REG_CONFIG_ERRORS)
+        status = await env.read(REG_IRQ_STATUS)
+        if count != refused:
+            errors.append(f"{label}: CONFIG_ERRORS {count}, expected {refused}")
+        if bool(status & IRQ_CONFIG_ERROR) != (not valid):
+            errors.append(f"{label}: IRQ_STATUS {status:#x} after a {'refused' if not valid else 'taken'} commit")
+        await env.write(REG_IRQ_STATUS, IRQ_CONFIG_ERROR)
+    env.progress(f"{len(cases)} sets committed, {sum(not accepted for _, _, accepted in cases)} to be refused, "
+                 f"{refused} refused")
+    env.stop_watchdog()
+    report(errors, "commit rules")

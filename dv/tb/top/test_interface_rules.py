@@ -23,6 +23,8 @@ REG_ECC_DOUBLE = 0x230
 INJECT_SINGLE = 1 << 0
 INJECT_DOUBLE = 1 << 1
 INJECT_CHIRP_BUFFER = 1 << 4
+INJECT_REORDER_0 = 1 << 5
+INJECT_REORDER_1 = 1 << 6
 
 RANGE_ONLY = rp.Profile(lane_mask=0x0001, log_size=4, tx_slots=1, log_loops=4, bin_start=0, bin_count=16,
                         group_chirps=16, group_count=1, range_window_enable=False, doppler_window_enable=False,
@@ -541,6 +543,30 @@ async def test_err_inject_twice(dut):
             errors += fail_text(env.check_memory(), label)
     env.stop_watchdog()
     report(errors, "ERR_INJECT twice")
+
+
+@cocotb.test()
+async def test_err_inject_both_bits(dut):
+    """SINGLE and DOUBLE in one ERR_INJECT write arm one double-bit error in each selected buffer."""
+    env = await range_env(dut, "err_inject_both")
+    errors = []
+    cases = (("chirp buffer", INJECT_CHIRP_BUFFER, 1),
+             ("chirp buffer and both reorder rings", INJECT_CHIRP_BUFFER | INJECT_REORDER_0 | INJECT_REORDER_1, 3))
+    for label, buffers, doubles in cases:
+        await env.write(REG_ECC_SINGLE, 0)
+        await env.write(REG_ECC_DOUBLE, 0)
+        await env.write(rp.REG_IRQ_STATUS, 0x7FF)
+        await env.write(rp.REG_ERR_INJECT, INJECT_SINGLE | INJECT_DOUBLE | buffers)
+        await play_frame(env, frame_events(env.rng, RANGE_ONLY), label)
+        seen = (await env.read(REG_ECC_SINGLE), await env.read(REG_ECC_DOUBLE))
+        status = await env.read(rp.REG_IRQ_STATUS)
+        env.progress(f"{label}: ECC_SINGLE {seen[0]}, ECC_DOUBLE {seen[1]}, IRQ_STATUS {status:#x}")
+        if seen != (0, doubles):
+            errors.append(f"{label}: ECC_SINGLE and ECC_DOUBLE {seen}, expected {(0, doubles)}")
+        if status & (rp.IRQ_ECC_SINGLE | rp.IRQ_ECC_DOUBLE) != rp.IRQ_ECC_DOUBLE:
+            errors.append(f"{label}: IRQ_STATUS {status:#x}, only ECC_DOUBLE of the ECC bits expected")
+    env.stop_watchdog()
+    report(errors, "ERR_INJECT with both bits")
 
 
 # ---------------------------------------------------------------------------

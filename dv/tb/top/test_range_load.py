@@ -91,6 +91,8 @@ class LoadCase:
 CASES = {
     "r16_80": LoadCase("R = 16, valids 10 cycles apart", 0xFFFF, (10,), 64, 64, 64, True),
     "r16_84": LoadCase("R = 16, valids 9 and 10 cycles apart", 0xFFFF, (9, 10), 0, 256, 96, False),
+    "r16_85": LoadCase("R = 16, valids 9, 9, 10, 9 and 10 cycles apart", 0xFFFF, (9, 9, 10, 9, 10), 0, 256, 96,
+                       False),
     "r15_83": LoadCase("R = 15, valids 9 cycles apart", 0xF7FF, (9,), 32, 256, 96, False),
     "r13_81": LoadCase("R = 13, valids 8 cycles apart", 0x7DF7, (8,), 16, 48, 48, True),
 }

@@ -4,6 +4,7 @@ import re
 
 import cocotb
 import numpy as np
+from cocotb.triggers import FallingEdge
 
 import spec_tables as spec
 from mrs_model import ingest
@@ -380,3 +381,91 @@ async def test_regs_map(dut):
     env.stop_watchdog()
     env.progress(f"{check.accesses} register accesses")
     report(header_errors + check.errors, "register map")
+
+
+# Write strobes other than all four, none included, and every protection code
+PARTIAL_STROBES = (0x0, 0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0x5, 0xA, 0x7, 0xE)
+TABLE_WORDS = {"range window": (0x4000 + 0x2000, 0x3_FFFF), "Doppler window": (0x8000 + 0x400, 0x3_FFFF),
+               "calibration": (0x9000 + 0x400, 0xFFFF_FFFF), "array map": (0xA000 + 0x400, 0x8000_1FFF)}
+
+
+@cocotb.test()
+async def test_strobes_ignored(dut):
+    """PSTRB and PPROT are ignored: every write with partial or no strobes writes the whole word."""
+    registers = spec.register_map()
+    env = TopEnv(dut, seed_for("regs_strobes"))
+    rng = np.random.default_rng(seed_for("regs_strobes"))
+    await env.reset()
+    env.start_watchdog(WATCHDOG_CYCLES, "strobes ignored")
+    errors = []
+    checked = 0
+    seen_strobes = set()
+    partial = [False]
+
+    # Keep the strobes at the pins in the access phases of the writes below
+    async def watch_strobes():
+        while True:
+            await FallingEdge(dut.clk)
+            if partial[0] and int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pwrite.value):
+                seen_strobes.add(int(dut.apb_pstrb.value))
+
+    watcher = cocotb.start_soon(watch_strobes())
+
+    async def write(address, value):
+        strobes = int(rng.choice(PARTIAL_STROBES))
+        partial[0] = True
+        await env.apb.write(address, value, strb=strobes, prot=int(rng.integers(0, 8)))
+        partial[0] = False
+        if int(dut.apb_pslverr.value):
+            errors.append(f"write of {value:#010x} to {address:#06x} with PSTRB {strobes:#x} returned PSLVERR")
+        return strobes
+
+    async def expect(address, expected, label, strobes):
+        nonlocal checked
+        seen = int.from_bytes(await env.apb.read(address, prot=int(rng.integers(0, 8))), "little")
+        checked += 1
+        if seen != expected:
+            errors.append(f"{label} written with PSTRB {strobes:#x} reads {seen:#010x}, expected {expected:#010x}")
+
+    # Write every RW register word twice with random data and partial strobes
+    env.progress("RW registers with partial write strobes")
+    for address, register in registers.items():
+        if register.access != "RW":
+            continue
+        for _ in range(2):
+            value = int(rng.integers(0, 1 << 32))
+            strobes = await write(address, value)
+            await expect(address, value & register.mask, f"{register.name}{register.half}", strobes)
+        strobes = await write(address, register.reset)
+        await expect(address, register.reset, f"reset value of {register.name}{register.half}", strobes)
+
+    # Write a word of a free bank of every table
+    env.progress("table words with partial write strobes")
+    for name, (base, mask) in TABLE_WORDS.items():
+        for index in (0, 1, 2, 3, 37):
+            value = int(rng.integers(0, 1 << 32))
+            strobes = await write(base + 4 * index, value)
+            await expect(base + 4 * index, value & mask, f"{name} bank 1 entry {index}", strobes)
+
+    # Set COMMIT and clear IRQ_STATUS with partial strobes
+    commit = next(address for address, register in registers.items() if register.name == "COMMIT")
+    strobes = await write(commit, 1)
+    await expect(commit, 1, "COMMIT", strobes)
+    await env.enable()
+    await env.play_segment([ChirpStart(ingest.Chirp(tx_slot=0, i=np.zeros((ingest.NUM_LANES, 1), dtype=np.int64),
+                                                    q=np.zeros((ingest.NUM_LANES, 1), dtype=np.int64),
+                                                    gaps=np.array([4], dtype=np.int64)), 40)])
+    await env.clock_cycles(40)
+    irq_status = next(address for address, register in registers.items() if register.name == "IRQ_STATUS")
+    status = await env.read(irq_status)
+    if not status:
+        errors.append("stimulus: a chirp-start outside a frame set no IRQ_STATUS bit")
+    strobes = await write(irq_status, status)
+    await expect(irq_status, 0, f"IRQ_STATUS after a W1C of {status:#x}", strobes)
+    watcher.cancel()
+    if not seen_strobes or seen_strobes & {0xF}:
+        errors.append(f"stimulus: write strobes {sorted(seen_strobes)} at the pins, only partial ones wanted")
+    env.progress(f"{checked} words read back after writes with partial strobes, "
+                 f"{len(seen_strobes)} strobe patterns seen at the pins")
+    env.stop_watchdog()
+    report(errors, "strobes ignored")

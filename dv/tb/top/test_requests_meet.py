@@ -1,4 +1,4 @@
-"""W1C writes and counter clears meeting an event in the same cycle"""
+"""W1C writes, counter clears and counter reads meeting an event in the same cycle"""
 
 import os
 
@@ -58,6 +58,26 @@ class Host:
         dut.apb_penable.value = 0
         dut.apb_pwrite.value = 0
         return done
+
+    async def read_at(self, address, access_cycle):
+        """Read with the access phase in access_cycle; return the data of the cycle in which pready was 1."""
+        dut = self.dut
+        await self.wait_cycle(access_cycle - 1)
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+        dut.apb_paddr.value = address
+        await RisingEdge(dut.clk)
+        dut.apb_penable.value = 1
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.apb_pready.value):
+                data = int(dut.apb_prdata.value)
+                break
+        await RisingEdge(dut.clk)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        return data
 
     async def load_player(self, events):
         """Start the player and return the cycle of its load pulse."""
@@ -134,3 +154,41 @@ async def test_w1c_meets_event(dut):
         errors.append(f"the event survives the W1C up to offset {irq_step} but the counter clear up to {count_step}")
     env.stop_watchdog()
     report(errors, "requests meet")
+
+
+@cocotb.test()
+async def test_read_meets_event(dut):
+    """A counter read in the cycle of an event returns the count before it, as the clear sweep places that cycle."""
+    env = TopEnv(dut, seed_for("requests_meet_read"))
+    await env.reset()
+    env.start_watchdog(WATCHDOG_CYCLES, "read meets event")
+    host = Host(env)
+    await env.write(rp.REG_CTRL, rp.CTRL_ENABLE)
+    latency = await valid_latency(env, host)
+
+    # Find the event's cycle by the clear sweep, in which a clear still leaves the count of the event
+    count = await sweep(env, host, latency, rp.REG_EXTRA_SAMPLES, 0, rp.REG_EXTRA_SAMPLES, "counter clear")
+    event_offset = last_survivor(count, lambda value: value == 1)
+
+    # Read across the event, each time from a cleared counter
+    reads, after = {}, {}
+    for offset in OFFSETS:
+        await env.write(rp.REG_EXTRA_SAMPLES, 0)
+        await env.clock_cycles(SETTLE_CYCLES)
+        load = await host.load_player(stray_chirp())
+        reads[offset] = await host.read_at(rp.REG_EXTRA_SAMPLES, load + latency + offset)
+        await env.clock_cycles(STRAY_DELAY + SETTLE_CYCLES)
+        after[offset] = await env.read(rp.REG_EXTRA_SAMPLES)
+        env.progress(f"read at offset {offset:+d} from the valid returns {reads[offset]}, then {after[offset]}")
+    errors = [f"offset {offset:+d}: EXTRA_SAMPLES {value} after the stray valid, expected 1"
+              for offset, value in after.items() if value != 1]
+    before_event = [offset for offset in OFFSETS if reads[offset] == 0]
+    if event_offset is None:
+        errors.append(f"no single step in the clear sweep: {count}")
+    elif before_event != list(range(OFFSETS[0], event_offset + 1)):
+        errors.append(f"reads return the count before the event at offsets {before_event}, expected "
+                      f"{OFFSETS[0]:+d} to {event_offset:+d}, the last being the event's cycle from the clear sweep")
+    env.progress(f"the event's cycle is offset {event_offset}, reads see the count before it up to offset "
+                 f"{before_event[-1] if before_event else None}")
+    env.stop_watchdog()
+    report(errors, "read meets event")

@@ -93,12 +93,15 @@ cocotbext-apb, NumPy, pytest).
 | 4,096-point range transforms with queued 256-point transforms | no idle input cycle | 0 idle, advance never low | `make test` (`test_fft_rate`) |
 | Range frame, 4 RX x 3 TX x 16 loops at 256 points, backpressure, 1 us latency, write errors | every kept bin bit-exact | 49,152 and 79,872 words exact | `make test` (`test_range_accept`) |
 | The same at 4,096 points | every kept bin bit-exact | exact, 636 s | `make acceptance` (`test_range_accept4k`) |
-| Chirps dropped at 80 to 84 % range load (R = 16, 15 and 13 at 1,024 points) with the previous frame's Doppler and angle passes queued | none | none, every kept bin, list, header and angle record exact (185 to 564 detections per frame) | `make test` (`test_range_load`, `_84`, `_83`, `_81`), `make acceptance` (`test_range_load_long`) |
+| Range-only frames at every size from 16 to 4,096 points, 4 RX, range window on, AW, W and B backpressure, 3 failing tiles at 4,096 points | every kept bin bit-exact | exact at all 9 sizes, 3 write errors counted, first address captured | `make test` (`test_range_sizes`) |
+| Chirps dropped at 80 to 85 % range load (R = 16, 15 and 13 at 1,024 points, 84.7 to 85.0 % with R = 16 and valids 9, 9, 10, 9 and 10 cycles apart) with the previous frame's Doppler and angle passes queued | none | none, every kept bin, list, header and angle record exact (185 to 564 detections per frame) | `make test` (`test_range_load`, `_85`, `_84`, `_83`, `_81`), `make acceptance` (`test_range_load_long`) |
 | Idle cycles between transforms with work queued, at the top, in those cases | at most 8 | 1 to 6 in CI, 1 to 7 in the full-length runs | `make test` (`*_idle_gaps`), `make acceptance` (`test_range_load_long_idle_gaps`, `_r13_81_idle_gaps`) |
 | Idle cycles when a range transform becomes ready just after an azimuth or elevation transform, or while a pipeline idles | at most 8 | 8 and 7 (10 before the range job hand-over change) | `make test` (`test_range_start_gap`) |
 | Busy cycles against the ideal sample count over a frame, at the top | within 5 % | +0.24 to +0.45 % per frame in the load cases, +0.11 % in the Doppler lockstep frame | `make test` (`test_range_load*`, `test_doppler_lockstep`) |
 | Doppler pass with both pipelines ending each block together | within 5 % of the ideal | 4,100 cycles for an ideal 4,096, +0.10 % | `make test` (`test_doppler_rate`) |
-| Longest wait of a ready range job, advancing cycles | at most 4,112 (one 4,096-point transform plus the input path) | 1,023 at 1,024 points, 4,095 at 4,096 points | `make test` (sequencer checker), `make acceptance` (`test_range_accept4k`) |
+| Frame of 512 loops with 1 us reads | every word bit-exact, 32 read bursts in flight | 0 words differ, 32 in flight | `make test` (`test_frame_loops`) |
+| CFAR scans at TRAIN 32, GUARD 8, both modes | one cell per cycle | no cycle without a cell in the range scan, Doppler scan one read per cycle after a fixed 127 cycles | `make test` (detection chain testbench, `test_one_cell_per_cycle`) |
+| Longest wait of a ready range job, advancing cycles | at most 4,112 (one 4,096-point transform plus the input path) | 1,023 at 1,024 points, 4,095 at 4,096 points | `make test` (sequencer checker, 4,096 points in `test_range_sizes`), `make acceptance` (`test_range_accept4k`) |
 | Chirps dropped at 60 % load with a short last group and no frame gap | none | none, 18,432 tiles exact at L = 16, 36,864 at L = 32 | `make test` (`test_review_cases`), `make acceptance` (`test_review_cases_long`) |
 | Full frames to the detection list, range cube, range-Doppler cube, list and header | bit-exact | 0 words differ, 2 frames with 1 us read latency and long write backpressure | `make test` (`test_frame_exact`) |
 | Full frames with the angle pass, every record field | bit-exact | 0 words differ, 2 frames and an empty list | `make test` (`test_angle_exact`) |
@@ -110,7 +113,7 @@ cocotbext-apb, NumPy, pytest).
 | Range-only frames at the same periods | every frame done | all 5 done, no header, no abort | `make test` (`test_overload_range_only`) |
 | Frames 2,400 cycles apart, below the minimum range period of 4,712 cycles | each frame-start as the rule says | 4 completed, 4 aborted while waiting, 2 refused with every chirp a NO_BUFFER drop, each refusal with two frames in range processing | `make test` (`test_overload_below`) |
 | Frame-start swept over a frame's last valid and over a Doppler grant | every tile in its own frame's cube, no frame aborted once its reads are issued, no refusal with one frame in range processing | as required at every offset run | `make test` (`test_end_sweep`, `test_grant_sweep`, `test_end_same_cycle`) |
-| Frame-start in the cycle of, and one cycle after, the B handshake that ends a frame's list header or its range processing | the slot rule of the interface chapter, a response seen from the next cycle | as required at both offsets in all three cases; D = 1 measured at -4 to +4 | `make acceptance` (`test_overload_header`) |
+| Frame-start in the cycle of, and one cycle after, the B handshake that ends a frame's list header or its range processing | the slot rule of the interface chapter, a response seen from the next cycle | as required at both offsets in all three cases; D = 1 measured at -4 to +4 | `make test` (`test_overload_header`) |
 | Reset in the middle of an overload run, APB read in the first cycle after it | read completed, next frame exact | completed after 3 wait cycles, next frame exact in slot 0 and list base 0 | `make test` (`test_overload_reset`) |
 | `ABORT_POST` in the Doppler, CFAR and peak and angle passes, during the header, with no frame in post-processing and in range processing | aborted header, counted, `ABORTED_FRAME`, FRAME_OVERRUN before FRAME_DONE, next frame exact; no effect in the last three | as required | `make test` (`test_abort_command`) |
 | Valid gaps of 7, 8 and 9 cycles across a chirp boundary, after an extra valid and after a valid of no chirp | SPACING exactly when the gap is below 8 | as the model, every kept tile exact | `make test` (`test_valid_spacing`) |
@@ -188,9 +191,10 @@ sequencer's frame-slot rule, the host port and the list header. They are the
 and the host port, the gate-level rows so marked, the butterfly's layout
 stages up to global routing, and the figures of `make acceptance` (the
 4,096-point range frame, the 200-scene runs, the full-length load, angle-load
-and 60 % runs). `test_overload_header` and the grant sweep of
-`test_overload_long` are the only acceptance groups run on this release. The
-other figures were measured on this release.
+and 60 % runs). The grant sweep of `test_overload_long` is the only acceptance
+group run on this release, and `test_overload_header` has moved from
+`make acceptance` to `make test`. The other figures were measured on this
+release.
 
 ## Known issues
 
@@ -314,7 +318,8 @@ Not run or partly run:
 - Counter saturation at 2^32 - 1 is tested at a reduced width (8 bits) in a
   unit test of the counter only.
 - `make acceptance` was not run in full on this release. Of its groups only
-  `overload_header` and the grant sweep of `overload_long` ran. The
+  the grant sweep of `overload_long` ran (`overload_header` is now a group of
+  `make test`). The
   4,096-point range frame, both 200-scene runs, the full-length load,
   mode-change, frame-sequence, angle-load, 60 % and list-overflow runs were
   last run on earlier releases, before the slot rule, and their figures
@@ -437,7 +442,7 @@ Weaknesses:
 - A 24-bit clamp in an azimuth transform is reached only with A = 256 and
   V = 192, and only 0.03 % over the limit. Elevation transforms of at most 32
   points cannot clamp at 24 bits, so only their 16-bit output clamp is tested.
-- Under 80 to 84 % range load the angle pass moves only 1.06 to 1.65
+- Under 80 to 85 % range load the angle pass moves only 1.06 to 1.65
   detections per microsecond, so the load cases in which post-processing
   fits keep 48 and 64 range bins. Their spare margin is printed, not checked.
   In the full-length 83 and 84 % runs the loaded frame after the first sees
@@ -454,6 +459,25 @@ Weaknesses:
   owner. They measure timing and compare no data.
 - The host's shadow-write and commit covers at frame-start are hit only in the
   host unit testbench.
+- An 8-point range profile (`RANGE_LOG_SIZE` 3, inside that field's range)
+  can never be committed, because the smallest `BIN_COUNT` is 16 and
+  `BIN_START` + K may not exceed N. Range frames therefore run at 16 to 4,096
+  points, and only azimuth and elevation transforms use 8 points.
+  `test_commit_rules` checks the refusal and `test_range_sizes` runs every
+  range size from 16 points up.
+- The row of the interface chapter, section Requests that meet, for a table
+  write meeting the frame-start that makes its bank busy cannot be reached:
+  a set is committed before its frame-start, and a pending commit already
+  makes its banks busy. No test covers it.
+- Events of two sources on one counter in the same cycle (single-bit errors
+  of the chirp buffer and both reorder rings in `ECC_SINGLE`) are added
+  together only in the counter unit test. No top-level test makes them meet
+  in one cycle.
+- The 85 % load case and `test_range_sizes` reach the requirement's figures
+  (85 % and 4,096 points) only in shortened frames: one loaded frame at 85 %,
+  and two chirps per frame from 128 points on. The full-length runs at those
+  figures are `test_range_load_long` (up to 84 %) and `test_range_accept4k`,
+  both outside CI.
 - The FFT model test `test_pipeline_model_order_and_speed` asserts a
   wall-clock limit of 10 s and failed once at 13 s on a machine loaded with
   layout runs.
