@@ -99,7 +99,8 @@ covers it.
      - high
      - Valids at least 8 cycles apart, so every profile at or below 85 % load
        has positive slack. The ingest serves two lanes per cycle.
-     - ``make test``: ``test_range_load_r16_84`` (R = 16, valids 9 and 10
+     - ``make test``: ``test_range_load_r16_85`` (R = 16, 84.7 to 85.0 %
+       load, one loaded frame), ``test_range_load_r16_84`` (R = 16, valids 9 and 10
        cycles apart), ``test_range_load_r15_83`` (R = 15, 9 cycles) and
        ``test_range_load_r13_81`` (R = 13, 8 cycles), at 1,024 points with
        the previous frame's Doppler and angle passes queued, no chirp
