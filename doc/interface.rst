@@ -585,7 +585,8 @@ A chirp-start outside a frame with no valids after it sets
    * - 0x104
      - ``CHIRP_PROFILE``
      - 0x0000_0438
-     - RANGE_LOG_SIZE n [3:0] (3 to 12), TX_SLOTS T [7:4] (1 to 12),
+     - RANGE_LOG_SIZE n [3:0] (3 to 12, but a set with n = 3 is always
+       refused, because K is at least 16), TX_SLOTS T [7:4] (1 to 12),
        LOG_LOOPS [11:8] (4 to 9)
    * - 0x108
      - ``RANGE_BINS``
