@@ -706,6 +706,10 @@ output is a control output.
      - ``seq_frames`` and ``seq_frame_*``, which are read only for a slot in
        use
      - ``seq_frame_numbers``
+   * - Chirp-buffer half descriptors
+     - ``jobs_read_*``, the frame and size of the group in each half, which
+       are read only for a half in use and are not reset
+     - ``jobs_read_frame``
 
 The valid-strobe rule also leaves out ``host_seq_profile`` and
 ``seq_ing_frame_slot``, although both are reset.

@@ -27,6 +27,7 @@ VALID_STROBES = ("_valid", "_write")
 READ_DATA_SUFFIXES = ("_prdata", "_window_coef", "_calibration", "_array_map", "_read_value")
 FRAME_SLOT_NAME = "seq_frames"
 FRAME_SLOT_PREFIX = "seq_frame_"
+HALF_DESCRIPTOR_PREFIX = "jobs_read_"
 
 # Flop models whose output gets a clock-to-output delay
 FLOP_MODULE = re.compile(r"^module\s+(DFF|SDF)\w*_ASAP7_75t_R\b")
@@ -93,12 +94,14 @@ def data_outputs(outputs):
                 if name in names:
                     reasons.setdefault(name, f"qualified by the valid bit of {tag}")
 
-    # Read data follows a read request, frame slots are read only when in use
+    # Read data follows a read request, frame slots and halves are read only when in use
     for name in names:
         if name.endswith(READ_DATA_SUFFIXES):
             reasons.setdefault(name, "read data, defined only after a read request")
         if name == FRAME_SLOT_NAME or name.startswith(FRAME_SLOT_PREFIX):
             reasons.setdefault(name, "frame descriptor slot, read only for a slot in use")
+        if name.startswith(HALF_DESCRIPTOR_PREFIX):
+            reasons.setdefault(name, "chirp-buffer half descriptor, read only for a half in use")
     return reasons
 
 
