@@ -126,6 +126,21 @@ written after its Nth valid without any further valid, so a chirp still ends
 at its Nth valid and its half closes as before. The extra delay does not
 depend on ``BLANK_ENABLE``.
 
+Frame-start answer
+------------------
+
+The sequencer decides a frame-start in the cycle after
+``ing_seq_frame_start`` and shows its answer (``seq_ing_frame_valid``,
+``seq_ing_frame_slot`` and the slot's descriptor) in the cycle after that.
+The ingest reads the answer in exactly that cycle, to count the T x L
+missing positions of a frame cut before its descriptor is latched, and
+latches the descriptor two cycles later. The checker ``mrs_ingest_chk``
+asserts in the ingest and top-level testbenches that a new answer (a rising
+``seq_ing_frame_valid`` or a new slot) comes only in the cycle the ingest
+reads it, that a valid answer in that cycle is a new one, and that the latch
+sees the same slot and descriptor. A late answer that repeats the one before
+it cannot be seen by the checker, and it changes nothing in the ingest.
+
 Chirp buffer and groups
 -----------------------
 

@@ -37,6 +37,11 @@ module mrs_ingest_chk #(
     input logic                                                              event_stored,
     input logic                                                              event_dropped,
     input logic                                                              frame_start,
+    input logic                                                              answer_valid,
+    input logic                 [mrs_pkg::FrameIdWidth-1:0]                  answer_slot,
+    input mrs_pkg::frame_desc_t [mrs_pkg::NumFrameSlots-1:0]                 answer_frames,
+    input logic                                                              answer_sample,
+    input logic                                                              answer_latch,
     input logic                                                              record_valid,
     input logic                 [LoopWidth-1:0]                              record_loop,
     input logic                 [SlotWidth-1:0]                              record_tx,
@@ -82,6 +87,12 @@ module mrs_ingest_chk #(
   logic [MaxTxSlots-1:0] record_bit;
   logic same_loop;
   logic slot_again;
+  logic answer_valid_q;
+  logic [mrs_pkg::FrameIdWidth-1:0] answer_slot_q;
+  logic answer_new;
+  logic sampled_valid_q;
+  logic [mrs_pkg::FrameIdWidth-1:0] sampled_slot_q;
+  mrs_pkg::frame_desc_t sampled_desc_q;
 
   // Check that a half is written only while writing and read only while reading
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
@@ -193,6 +204,42 @@ module mrs_ingest_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       record_valid && !frame_start |-> record_bit != '0 && !slot_again)
   else $error("mrs_ingest_chk: TX slot %0d of loop %0d stored twice", record_tx, record_loop);
+
+  // Follow the sequencer's answer to each frame-start
+  always_ff @(posedge clk) begin
+    answer_valid_q <= answer_valid;
+    answer_slot_q  <= answer_slot;
+  end
+
+  assign answer_new = answer_valid && (!answer_valid_q || answer_slot != answer_slot_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sampled_valid_q <= 1'b0;
+      sampled_slot_q  <= '0;
+      sampled_desc_q  <= '0;
+    end else if (answer_sample) begin
+      sampled_valid_q <= answer_valid;
+      sampled_slot_q  <= answer_slot;
+      sampled_desc_q  <= answer_frames[answer_slot];
+    end
+  end
+
+  // Check that a taken frame is answered in the cycle the ingest samples the
+  // answer. A slot in range processing is never taken again, so a valid
+  // answer in that cycle names a new slot or follows a cycle without one.
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) answer_new |-> answer_sample)
+  else $error("mrs_ingest_chk: frame slot %0d answered outside the sample cycle", answer_slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      answer_sample && answer_valid |-> answer_new)
+  else $error("mrs_ingest_chk: stale answer, slot %0d, in the sample cycle", answer_slot);
+
+  // Check that the descriptor latch sees the answer sampled for its frame-start
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      answer_latch && answer_valid |-> sampled_valid_q && answer_slot == sampled_slot_q &&
+      answer_frames[answer_slot] == sampled_desc_q)
+  else $error("mrs_ingest_chk: latch of slot %0d differs from the answer sampled before", answer_slot);
 
   // Check that look-ahead passes never overlap
   assign engine_busy = engine_active && (engine_pair != engine_last);

@@ -74,6 +74,7 @@ module mrs_ingest_tb (
   sample_word_t [NumLanes-1:0] fe_q_lanes;
   frame_desc_t desc;
   frame_desc_t [NumFrameSlots-1:0] frames;
+  logic frame_decide_q;
   logic [FrameIdWidth-1:0] frame_slot_q;
   logic frame_start;
   logic window_valid;
@@ -107,12 +108,17 @@ module mrs_ingest_tb (
     assign frames[slot] = desc;
   end
 
-  // Give each frame the next slot
+  // Give each frame the next slot, decided in the cycle after the frame-start
+  // pulse and shown in the cycle after that, as the sequencer answers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      frame_decide_q <= 1'b0;
       frame_slot_q <= '0;
-    end else if (frame_start) begin
-      frame_slot_q <= (frame_slot_q == FrameIdWidth'(NumFrameSlots - 1)) ? '0 : frame_slot_q + 1'b1;
+    end else begin
+      frame_decide_q <= frame_start;
+      if (frame_decide_q) begin
+        frame_slot_q <= (frame_slot_q == FrameIdWidth'(NumFrameSlots - 1)) ? '0 : frame_slot_q + 1'b1;
+      end
     end
   end
 
