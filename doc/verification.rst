@@ -954,7 +954,15 @@ and an absolute ``--work`` folder, or ``make mutants MUTANT_UNITS=UNIT``.
 A row that survives gets a new or a stronger test, and its test column then
 names the test that kills it.
 
-The table holds 66 rows, two of them waived. Most rows run against a unit
+Two ingest rows are written by hand, because no operator of the list gives
+their fault. ``ingest-015`` keeps the TX-slot mask of a loop at the loop's
+end, so the next loop finds its slots taken, and runs against the
+``drop_causes`` group of the top-level testbench. ``ingest-016`` leaves the
+mask out of the TX_SLOT cause, so only a slot of T or above is dropped, and
+runs against the ingest testbench, whose ``test_repeated_tx_slot`` repeats
+slots within a loop.
+
+The table holds 68 rows, two of them waived. Most rows run against a unit
 testbench, the others against a top-level group.
 
 .. list-table::
@@ -970,8 +978,9 @@ testbench, the others against a top-level group.
      - 4
      - FFT testbench ``ring`` (3) and ``exact`` (1)
    * - Ingest
-     - 14
-     - ingest testbench (8), top-level ``drops`` (3) and ``start_gap`` (3)
+     - 16
+     - ingest testbench (9), top-level ``drops`` (3), ``start_gap`` (3) and
+       ``drop_causes`` (1)
    * - Host port
      - 7
      - host testbench (4), top-level ``regs`` (2) and ``accept`` (1)
