@@ -52,8 +52,8 @@ Ingest
      - an accepted frame-start
    * - ``seq_ing_frame_slot``, ``seq_ing_frame_valid``
      - level
-     - slot of the frame in range processing, valid within 4 cycles of
-       ``ing_seq_frame_start``
+     - slot of the frame in range processing, shown exactly two cycles
+       after ``ing_seq_frame_start`` (Ingest, section Frame-start answer)
    * - ``ing_seq_frame_end``
      - pulse
      - the frame in range processing ended (positions done, frame-start or
