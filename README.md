@@ -126,12 +126,8 @@ cocotbext-apb, NumPy, pytest).
 | Point targets at 18 dB post-integration SNR within one bin in range and Doppler, 200 scenes | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_frame_scenes_long`, 1,921 s) |
 | The same with the angle pass, also within one azimuth bin | at least 95 % | 406 of 406 (100 %), no false record | `make acceptance` (`test_angle_scenes_long`, 1,983 s) |
 | APB table read wait while a unit reads the same bank in every cycle | at most 1 cycle | 1 cycle | `make test` (`test_host`, `test_table_read_wait`) |
-| Sequencer and host port post-synthesis setup slack, slow corner, final RTL of this release | at least 0 | 1,012.4 ps (20,794 cells) and 926.4 ps (33,272 cells, 28 macros) | `make synth BLOCK=mrs_sequencer` (and `mrs_host`) |
-| Whole block post-synthesis setup slack, slow corner, data pins, earlier release | at least 0 | 205.4 ps (900,620 cells, 717 macros, 452,643 um2, 56 minutes) | `make synth BLOCK=mrs_top` |
-| Angle unit post-synthesis setup slack, slow corner, earlier release | at least 0 | 520.2 ps (242,849 cells, 113 macros) | `make synth BLOCK=mrs_angle` |
-| CFAR, cube writer and FFT post-synthesis setup slack, slow corner, earlier release | at least 0 | 994.5, 989.0 and 703.3 ps | `make synth BLOCK=mrs_cfar` (and `mrs_cube_writer`, `mrs_fft`) |
-| Ingest post-synthesis setup slack, slow corner, earlier release, before the count of missing positions of a frame cut in its first cycles | at least 0 | 1,023.4 ps (85,596 cells) | `make synth BLOCK=mrs_ingest` |
-| Reorder and peak grouping post-synthesis setup slack, slow corner, earlier release | at least 0 | 1,399.5 and 446.6 ps | `make synth BLOCK=mrs_reorder` (and `mrs_peak`) |
+| Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI (Synthesis table below) | `make synth BLOCK=<unit>` |
+| Post-synthesis setup slack of the whole block, slow corner, data pins | at least 0 | +205.4 ps (900,620 cells, 717 macros, 452,643 um2, 56 minutes) on an earlier RTL, not run on this one | `make synth BLOCK=mrs_top` |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points with the slot rule, `reorder_flow_bmc34` bounded at 34 (first transform only); `reorder_sample` undecided at 600 s (see known issues) | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 34 of 34 required hit (76 of all 76 cover properties) | `make coverage` |
 | Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Met by `mrs_sequencer` at full size and by the entry butterfly `mrs_fft_bf` in its second attempt, after its first failed on BC hold (Layout table below). The host port `mrs_host` was stopped in its first detailed-routing pass. The other units were not laid out in this release (see known issues) | `make pnr BLOCK=<unit>` |
@@ -151,6 +147,26 @@ cocotbext-apb, NumPy, pytest).
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 ingest lanes), backpressure, 1 us latency, write errors | every kept bin bit-exact | not run to the end: the netlist of 639,244 cells and 621 macros was synthesized in 2,056 s, and its Verilator build was stopped after 56 minutes, still in translation, to give the layout runs its memory (see known issues) | `make gate-top` |
 | CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | lint, elab, formal and coverage passed in 1,894 s on this 8-core machine beside two layout runs (formal 6 of 6 in 230 s, coverage 1,528 s); the mutants step then stopped on three table rows whose lines had moved, which were renumbered and the step run again on its own and passed (next row) | `bash .ci/run` |
 | Mutation table, 66 deliberate test bugs | every one killed, at most 2 waived | 64 killed, 2 waived (1,365 s with eight jobs) | `make mutants` |
+
+### Synthesis
+
+Each unit was synthesized at full size on the RTL of this release with
+`make synth BLOCK=<unit>` at one thread. The slack is the worst setup slack at
+the slow corner after synthesis, with no wire load.
+
+| Unit | Cells | Macros | Area (um2) | Worst setup slack (ps) | Wall time (s) |
+| --- | --- | --- | --- | --- | --- |
+| `mrs_fft` | 157,467 | 47 | 37,047.1 | +744.8 | 989 |
+| `mrs_reorder` | 23,065 | 16 | 20,854.4 | +1,399.5 | 99 |
+| `mrs_ingest` | 86,527 | 32 | 70,053.7 | +1,052.6 | 389 |
+| `mrs_host` | 33,272 | 28 | 14,039.8 | +926.4 | 365 |
+| `mrs_sequencer` | 20,794 | 0 | 3,150.2 | +1,012.4 | 137 |
+| `mrs_doppler_reader` | 52,464 | 69 | 30,910.9 | +710.9 | 225 |
+| `mrs_cube_writer` | 48,857 | 1 | 7,429.2 | +1,016.7 | 241 |
+| `mrs_nci` | 24,665 | 260 | 104,190.3 | +205.4 | 122 |
+| `mrs_cfar` | 49,328 | 8 | 9,091.8 | +1,010.7 | 349 |
+| `mrs_peak` | 11,852 | 80 | 29,277.0 | +478.1 | 83 |
+| `mrs_angle` | 243,031 | 113 | 73,020.7 | +406.4 | 988 |
 
 ### Layout
 
