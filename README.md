@@ -181,6 +181,9 @@ global routing is the flow's own WC figure.
 | `mrs_fft_bf`, first attempt | `make pnr BLOCK=mrs_fft_bf`, detailed routing resumed at 4 threads | entry butterfly of the 4,096-point pipeline with its 2,048-sample RAM delay line | 5,392, 20 | 5,985, none unrouted | 0 | +1,205.9, +45.4 | +1,621.9, -1.6 | from an earlier release | 700.6 and 7,022.4 um2, 25.4 % of 30,460 um2, 176.72 um square | 4,993 s of detailed routing, earlier stages in an earlier release | failed, BC hold |
 | `mrs_fft_bf`, second attempt | `make pnr BLOCK=mrs_fft_bf` with hold repaired to 20 ps, CTS and global routing again, detailed routing at 6 threads | the same | 5,543, 20 | 6,136, none unrouted | 0 | +1,226.7, +43.1 | +1,645.6, +16.4 | from an earlier release | 712.5 and 7,022.4 um2, 25.4 % of 30,460 um2, 176.72 um square | 133 s of CTS and global routing and 1,288 s of detailed routing, earlier stages in an earlier release | passed |
 | `mrs_host` | `make pnr BLOCK=mrs_host`, 3 threads up to global routing, detailed routing at 5 | full, RTL of commit f48223c | 34,147 and 28 after synthesis | not routed, first detailed-routing pass stopped at 30 % with 1,704 violations | not reached | not reached | not reached | +420.8 | not reached | 5,818 s from synthesis to the end of global routing (7 minutes of it waiting for memory), then 18 minutes of detailed routing | not reached |
+| `mrs_angle_request` | `make pnr BLOCK=mrs_angle_request PNR_CORES=1` | full (no size parameter) | 2,867, none | 2,990, none unrouted | 0 | +955.8, +25.6 | +1,342.8, +19.9 | +901.4 | 373.9 um2, 26.1 % of 1,435.0 um2, 40.03 x 40.03 um | 1,559 s | passed |
+| `mrs_angle_pick` | `make pnr BLOCK=mrs_angle_pick PNR_CORES=1` | full (no size parameter) | 3,245, none | 3,276, none unrouted | 0 | +995.9, +21.3 | +1,527.9, +16.6 | +934.9 | 442.9 um2, 25.3 % of 1,753.7 um2, 43.97 x 43.97 um | 2,106 s | passed |
+| `mrs_ingest_jobs` | `make pnr BLOCK=mrs_ingest_jobs PNR_CORES=1` | full (no size parameter) | 3,088, 16 | 3,526, none unrouted | 0 | +1,412.4, +49.8 | +1,702.5, +17.2 | +1,341.9 | 375.7 um2 and 5,617.9 um2, 25.3 % of 23,710.1 um2, 156.12 x 156.12 um | 4,323 s | passed |
 
 The sequencer's RTL changed after its layout run. A frame end is now held
 for one cycle when it meets its own frame-start, a commit is answered once,
