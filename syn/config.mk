@@ -145,3 +145,11 @@ export PLACE_DENSITY ?= 0.60
 # Let constant tables and fixed-index registers through the flow memory check,
 # which counts them as RAMs. mem_check.py holds real RAMs to 4,096 bits.
 export SYNTH_MEMORY_MAX_BITS = 65536
+
+# Give the ingest front end a die wide enough for its 2,009 pins at every
+# second track. At 25 % its 2,668 pin slots were three quarters full, and the
+# clock pin's wire on M5 came too close to the neighbouring data pins.
+ifeq ($(BLOCK),mrs_ingest_front)
+export CORE_UTILIZATION = 8
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
