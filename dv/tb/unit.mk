@@ -6,26 +6,33 @@ TB_NAME := $(notdir $(TB_DIR))
 BUILD_DIR ?= $(REPO_ROOT)/build/tb/$(TB_NAME)
 SEED ?= 7
 TB_WARNINGS ?= -Wno-fatal
+TB_MODULE_PREFIX ?= test_
 
 .PHONY: all compile clean $(GROUPS) $(NAMED_GROUPS)
+
+# Give every group a simulator of its own when the unit asks for it
+ifdef BUILD_PER_GROUP
+  OWN_BUILD_GROUPS := $(GROUPS) $(NAMED_GROUPS)
+endif
 
 ifndef GROUP
 
 all: $(GROUPS)
 
-# Build once for all groups, unless each group has a simulator of its own
-ifndef BUILD_PER_GROUP
+# Build once for the groups that share a simulator
+SHARED_GROUPS := $(filter-out $(OWN_BUILD_GROUPS),$(GROUPS) $(NAMED_GROUPS))
+ifneq ($(SHARED_GROUPS),)
 compile:
 	$(MAKE) -f $(TB_DIR)/Makefile GROUP=compile BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) compile_inner
 
-$(GROUPS) $(NAMED_GROUPS): compile
+$(SHARED_GROUPS): compile
 endif
 
 $(GROUPS) $(NAMED_GROUPS):
 	@echo "=== $(TB_NAME) group $@"
 	rm -f $(BUILD_DIR)/results_$@.xml
 	$(MAKE) -j1 -f $(TB_DIR)/Makefile GROUP=$@ BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) \
-	  COCOTB_TEST_MODULES=$(or $(TB_MODULE_$@),test_$@) COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
+	  COCOTB_TEST_MODULES=$(or $(TB_MODULE_$@),$(TB_MODULE_PREFIX)$@) COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_$@.xml sim
 
 clean:
 	rm -rf $(BUILD_DIR)
@@ -46,7 +53,7 @@ TOPLEVEL_LANG = verilog
 COCOTB_TOPLEVEL = $(call pick,TB_TOPLEVEL)
 VERILOG_SOURCES = $(RTL_SOURCES) $(CHECKER_SOURCES) $(addprefix $(TB_DIR)/,$(call pick,TB_SOURCES))
 
-ifdef BUILD_PER_GROUP
+ifneq ($(filter $(GROUP),$(OWN_BUILD_GROUPS)),)
   SIM_BUILD = $(BUILD_DIR)/$(GROUP)
 else
   SIM_BUILD = $(BUILD_DIR)/sim_build
@@ -61,6 +68,7 @@ EXTRA_ARGS += --assert --x-assign unique --x-initial unique $(TB_WARNINGS)
 COMPILE_ARGS += $(call pick,TB_PARAMETERS)
 BUILD_ARGS += -j 2
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+COCOTB_PLUSARGS += $(call pick,TB_PLUSARGS)
 export PYTHONPATH := $(REPO_ROOT)/dv/model:$(REPO_ROOT)/dv/tb:$(TB_DIR):$(PYTHONPATH)
 export TB_SEED := $(SEED)
 $(foreach setting,$(call pick,TB_ENV),$(eval export $(setting)))
