@@ -1,7 +1,5 @@
 """FFT and reorder testbench environment"""
 
-import os
-import re
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -12,23 +10,11 @@ from cocotb.triggers import Event, RisingEdge, Timer
 
 from mrs_model import fft as model_fft
 from mrs_model import reorder as model_reorder
+from unit_bench import load_package
 
 CLOCK_PERIOD_PS = 2500
 RESET_CYCLES = 4
 TAIL_CYCLES = 64
-
-
-def load_package():
-    """Return the integer localparams of mrs_pkg."""
-    path = os.path.join(os.path.dirname(__file__), "..", "..", "..", "rtl", "pkg", "mrs_pkg.sv")
-    with open(path, encoding="utf-8") as handle:
-        text = handle.read()
-    values = {}
-    pattern = re.compile(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);")
-    for name, expression in pattern.findall(text):
-        values[name] = eval(expression.replace("/", "//"), {}, dict(values))
-    return values
-
 
 PKG = load_package()
 FFT_WIDTH = PKG["FftWidth"]
@@ -175,6 +161,18 @@ def random_xform(rng, n, schedule=None, desc=None, amplitude_bits=None, gap=0):
     if desc is None:
         desc = random_desc(rng, n)
     return Xform(n=n, re=re_in, im=im_in, schedule=schedule, desc=desc, gap=gap)
+
+
+def windowed(rng, n, bin_start, bin_count):
+    """Draw a range transform that keeps bin_count bins from bin_start."""
+    desc = random_desc(rng, n, job=model_reorder.JOB_RANGE)
+    desc.bin_start, desc.bin_count = bin_start, bin_count
+    return random_xform(rng, n, desc=desc)
+
+
+def gapped_xforms(rng, sizes):
+    """Draw transforms of the given log sizes, some after a gap of up to 3 cycles."""
+    return [random_xform(rng, int(n), gap=int(rng.integers(0, 4)) * int(rng.random() < 0.2)) for n in sizes]
 
 
 def noise_xform(rng, n, level_db, schedule=None, desc=None):
@@ -663,6 +661,44 @@ async def run_stream(env, xforms, ready=None, watch_fft=False, label="run", **ch
 
 def random_ready(rng, cycles, probability):
     return (rng.random(cycles) < probability).astype(np.int64)
+
+
+def stalled_ready(cycles, stall_start, stall_cycles):
+    """Return a consumer that is ready in every cycle but for one long stall."""
+    ready = np.ones(cycles, dtype=np.int64)
+    ready[stall_start : stall_start + stall_cycles] = 0
+    return ready
+
+
+async def run_held(env, xforms, ready, label, holder, watch_fft=False):
+    """Run and check a stream, and fail unless the consumer held the FFT after the first sample."""
+    run = await run_stream(env, xforms, ready=ready, watch_fft=watch_fft, label=label)
+    if watch_fft:
+        run.check_fft()
+    env.log.info("%s: ro_fft_advance low for %d cycles while input was pending", label,
+                 run.advance_low_while_driving_after_start)
+    assert run.advance_low_while_driving_after_start > 0, f"the {holder} never held the FFT"
+    return run
+
+
+async def start_build(dut, log_max_size, ring_log_max_size, ring_entries):
+    """Reset, and check that the simulator holds the build of the test."""
+    env = FftEnv(dut)
+    await env.reset()
+    assert env.log_max_size == log_max_size, f"build of {1 << env.log_max_size} points"
+    assert env.ring_log_max_size == ring_log_max_size, f"reorder of {1 << env.ring_log_max_size} points"
+    assert env.ring_entries == ring_entries, f"build with {env.ring_entries} ring entries"
+    return env
+
+
+async def run_windows(env, rng, draw, label, watch_fft=False):
+    """Run a window stream with the consumer always ready, then after a reset one with it ready half the cycles."""
+    run = await run_stream(env, draw(rng), watch_fft=watch_fft, label=f"{label}, ready")
+    if watch_fft:
+        run.check_fft()
+    await env.reset()
+    ready = random_ready(rng, 100_000, 0.5)
+    await run_stream(env, draw(rng), ready=ready, label=f"{label}, backpressure")
 
 
 def natural_order(values, n):

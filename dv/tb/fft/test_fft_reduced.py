@@ -4,7 +4,8 @@ import numpy as np
 
 import cocotb
 
-from fft_env import FftEnv, random_desc, random_ready, random_xform, run_stream
+from fft_env import (gapped_xforms, random_desc, random_ready, random_xform, run_held, run_stream, run_windows,
+                     stalled_ready, start_build, windowed)
 from mrs_model import reorder as model_reorder
 
 LOG_MAX_SIZE = 4
@@ -15,25 +16,12 @@ STALL_CYCLES = 900
 
 
 async def start(dut):
-    """Reset and check that the simulator holds the build of the proofs."""
-    env = FftEnv(dut)
-    await env.reset()
-    assert env.log_max_size == LOG_MAX_SIZE, f"build of {1 << env.log_max_size} points"
-    assert env.ring_log_max_size == LOG_MAX_SIZE, f"reorder of {1 << env.ring_log_max_size} points"
-    assert env.ring_entries == RING_ENTRIES, f"build with {env.ring_entries} ring entries"
-    return env
+    return await start_build(dut, LOG_MAX_SIZE, LOG_MAX_SIZE, RING_ENTRIES)
 
 
 def mixed(rng, count):
     """Draw 8- and 16-point transforms with random jobs, windows and gaps."""
-    sizes = rng.integers(3, LOG_MAX_SIZE + 1, count)
-    return [random_xform(rng, int(n), gap=int(rng.integers(0, 4)) * int(rng.random() < 0.2)) for n in sizes]
-
-
-def windowed(rng, n, bin_start, bin_count):
-    desc = random_desc(rng, n, job=model_reorder.JOB_RANGE)
-    desc.bin_start, desc.bin_count = bin_start, bin_count
-    return random_xform(rng, n, desc=desc)
+    return gapped_xforms(rng, rng.integers(3, LOG_MAX_SIZE + 1, count))
 
 
 def window_stream(rng):
@@ -76,11 +64,7 @@ async def test_reduced_backpressure(dut):
     rng = np.random.default_rng(502)
     env = await start(dut)
     ready = random_ready(rng, 100_000, 0.4)
-    run = await run_stream(env, mixed(rng, MIXED_TRANSFORMS), ready=ready, watch_fft=True,
-                           label="reduced, backpressure")
-    run.check_fft()
-    dut._log.info("input stalled for %d cycles", run.advance_low_while_driving)
-    assert run.advance_low_while_driving_after_start > 0, "the consumer never held the FFT"
+    await run_held(env, mixed(rng, MIXED_TRANSFORMS), ready, "reduced, backpressure", "consumer", watch_fft=True)
 
 
 @cocotb.test()
@@ -88,13 +72,7 @@ async def test_reduced_windows(dut):
     """Windows across the ring halves and the ring end, over several passes of the ring."""
     rng = np.random.default_rng(503)
     env = await start(dut)
-    run = await run_stream(env, window_stream(rng), watch_fft=True, label="reduced windows, ready")
-    run.check_fft()
-
-    # repeat with the consumer stalling at random
-    await env.reset()
-    ready = random_ready(rng, 100_000, 0.5)
-    await run_stream(env, window_stream(rng), ready=ready, label="reduced windows, backpressure")
+    await run_windows(env, rng, window_stream, "reduced windows", watch_fft=True)
 
 
 @cocotb.test()
@@ -102,10 +80,5 @@ async def test_reduced_stall(dut):
     """A long consumer stall fills the ring and holds the FFT, then everything drains."""
     rng = np.random.default_rng(504)
     env = await start(dut)
-    ready = np.ones(100_000, dtype=np.int64)
-    ready[STALL_START : STALL_START + STALL_CYCLES] = 0
-    run = await run_stream(env, mixed(rng, 60), ready=ready, label="reduced, stall")
-    dut._log.info(
-        "ro_fft_advance low for %d cycles while input was pending", run.advance_low_while_driving_after_start
-    )
-    assert run.advance_low_while_driving_after_start > 0, "the stall never held the FFT"
+    ready = stalled_ready(100_000, STALL_START, STALL_CYCLES)
+    await run_held(env, mixed(rng, 60), ready, "reduced, stall", "stall")

@@ -4,8 +4,7 @@ import numpy as np
 
 import cocotb
 
-from fft_env import FftEnv, random_desc, random_ready, random_xform, run_stream
-from mrs_model import reorder as model_reorder
+from fft_env import gapped_xforms, random_ready, run_held, run_stream, run_windows, stalled_ready, start_build, windowed
 
 LOG_MAX_SIZE = 4
 RING_LOG_MAX_SIZE = 3
@@ -17,30 +16,18 @@ WRAP_REPORT = 5
 
 
 async def start(dut):
-    """Reset and check that the simulator holds the build of the reorder proof."""
-    env = FftEnv(dut)
-    await env.reset()
-    assert env.log_max_size == LOG_MAX_SIZE, f"build of {1 << env.log_max_size} points"
-    assert env.ring_log_max_size == RING_LOG_MAX_SIZE, f"reorder of {1 << env.ring_log_max_size} points"
-    assert env.ring_entries == RING_ENTRIES, f"build with {env.ring_entries} ring entries"
-    return env
+    return await start_build(dut, LOG_MAX_SIZE, RING_LOG_MAX_SIZE, RING_ENTRIES)
 
 
 def eight_point(rng, count):
     """Draw 8-point transforms with random jobs, windows and gaps."""
-    return [random_xform(rng, 3, gap=int(rng.integers(0, 4)) * int(rng.random() < 0.2)) for _ in range(count)]
-
-
-def windowed(rng, bin_start, bin_count):
-    desc = random_desc(rng, 3, job=model_reorder.JOB_RANGE)
-    desc.bin_start, desc.bin_count = bin_start, bin_count
-    return random_xform(rng, 3, desc=desc)
+    return gapped_xforms(rng, [3] * count)
 
 
 def window_stream(rng):
     """Range windows at the first, middle and last bins, over several passes of the ring."""
     windows = [(3, 2), (0, 1), (7, 1), (0, 8), (2, 5), (4, 4), (1, 3), (6, 2)]
-    return [windowed(rng, start, count) for start, count in windows * 3]
+    return [windowed(rng, 3, start, count) for start, count in windows * 3]
 
 
 @cocotb.test()
@@ -65,8 +52,7 @@ async def test_reduced8_backpressure(dut):
     rng = np.random.default_rng(602)
     env = await start(dut)
     ready = random_ready(rng, 100_000, 0.4)
-    run = await run_stream(env, eight_point(rng, TRANSFORMS), ready=ready, label="8-point, backpressure")
-    assert run.advance_low_while_driving_after_start > 0, "the consumer never held the FFT"
+    await run_held(env, eight_point(rng, TRANSFORMS), ready, "8-point, backpressure", "consumer")
 
 
 @cocotb.test()
@@ -74,10 +60,7 @@ async def test_reduced8_windows(dut):
     """Windows across the transform halves and at both ends, ready and stalling."""
     rng = np.random.default_rng(603)
     env = await start(dut)
-    await run_stream(env, window_stream(rng), label="8-point windows, ready")
-    await env.reset()
-    ready = random_ready(rng, 100_000, 0.5)
-    await run_stream(env, window_stream(rng), ready=ready, label="8-point windows, backpressure")
+    await run_windows(env, rng, window_stream, "8-point windows")
 
 
 @cocotb.test()
@@ -85,7 +68,5 @@ async def test_reduced8_stall(dut):
     """A long consumer stall fills the ring and holds the FFT, then everything drains."""
     rng = np.random.default_rng(604)
     env = await start(dut)
-    ready = np.ones(100_000, dtype=np.int64)
-    ready[STALL_START : STALL_START + STALL_CYCLES] = 0
-    run = await run_stream(env, eight_point(rng, 60), ready=ready, label="8-point, stall")
-    assert run.advance_low_while_driving_after_start > 0, "the stall never held the FFT"
+    ready = stalled_ready(100_000, STALL_START, STALL_CYCLES)
+    await run_held(env, eight_point(rng, 60), ready, "8-point, stall", "stall")

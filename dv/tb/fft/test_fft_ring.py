@@ -4,7 +4,7 @@ import numpy as np
 
 import cocotb
 
-from fft_env import FftEnv, Run, random_desc, random_ready, random_xform, run_stream
+from fft_env import FftEnv, Run, random_desc, random_ready, random_xform, run_held, run_stream, stalled_ready, windowed
 from mrs_model import reorder as model_reorder
 
 STALL_START = 6000
@@ -12,12 +12,6 @@ STALL_CYCLES = 12000
 RESET_AFTER = 10000
 INJECT_SINGLE = 1
 INJECT_DOUBLE = 2
-
-
-def windowed(rng, n, bin_start, bin_count):
-    desc = random_desc(rng, n, job=model_reorder.JOB_RANGE)
-    desc.bin_start, desc.bin_count = bin_start, bin_count
-    return random_xform(rng, n, desc=desc)
 
 
 def window_stream(rng):
@@ -63,13 +57,7 @@ async def test_backpressure_hold(dut):
     await env.reset()
     sizes = [11, 12, 10, 12, 8, 8, 9, 12, 3, 4, 12, 6]
     xforms = [random_xform(rng, n) for n in sizes]
-    ready = np.ones(200_000, dtype=np.int64)
-    ready[STALL_START : STALL_START + STALL_CYCLES] = 0
-    run = await run_stream(env, xforms, ready=ready, label="stall")
-    dut._log.info(
-        "ro_fft_advance low for %d cycles while input was pending", run.advance_low_while_driving_after_start
-    )
-    assert run.advance_low_while_driving_after_start > 0, "the stall never held the FFT"
+    await run_held(env, xforms, stalled_ready(200_000, STALL_START, STALL_CYCLES), "stall", "stall")
 
 
 @cocotb.test()
