@@ -10,9 +10,9 @@ from frame_env import write_burst_errors
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
 
-REG_ABORTED_FRAME = 0x028
-REG_FRAMES_ABORTED = 0x240
 CTRL_ABORT_POST = 1 << 9
+
+EXACT_COUNTERS = ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps", "config_errors")
 
 PASS_EVENTS = ("seq_dr_start", "dr_seq_done", "seq_cfar_start", "cfar_seq_done", "pk_seq_done")
 
@@ -54,6 +54,14 @@ class PassWatch:
         last = before[-1] if before else None
         return {"seq_dr_start": "Doppler", "dr_seq_done": "Doppler", "seq_cfar_start": "CFAR and peak",
                 "cfar_seq_done": "CFAR and peak", "pk_seq_done": "after CFAR and peak", None: "none"}[last]
+
+
+def listed_header(env, base, number):
+    """Return the header and records of a frame's list at one base, or None and None."""
+    for list_base, header, _, records in env.lists:
+        if list_base == base and fm.unpack_header(header)["frame"] == number:
+            return header, records
+    return None, None
 
 
 def header_bursts(env, number):
@@ -128,8 +136,8 @@ def irq_order_errors(env, command_cycle, header, rises):
 async def abort_registers(env, aborts, number):
     """Check FRAMES_ABORTED and ABORTED_FRAME."""
     errors = []
-    count = await env.read(REG_FRAMES_ABORTED)
-    last = await env.read(REG_ABORTED_FRAME)
+    count = await env.read(fm.REG_FRAMES_ABORTED)
+    last = await env.read(fm.REG_ABORTED_FRAME)
     env.progress(f"FRAMES_ABORTED {count}, ABORTED_FRAME {last}")
     if count != aborts:
         errors.append(f"FRAMES_ABORTED {count}, expected {aborts}")
@@ -191,12 +199,13 @@ class IrqOrder:
         self.done = rise_after(switched - 2)
 
 
-def aborted_write_errors(env, number, numbers, header):
+def aborted_write_errors(env, number, numbers, header, doppler_done=False):
     """Compare every write of the aborted frame with the model, and the whole memory and burst list.
 
     The aborted frame may leave any part of its range-Doppler cube and a prefix
     of its list, each beat as the model has it and written once, then its
-    header. The frames in numbers leave everything.
+    header. With doppler_done its whole cube must be written. The frames in
+    numbers leave everything.
     """
     errors = []
     owners = env.attribution()
@@ -209,6 +218,9 @@ def aborted_write_errors(env, number, numbers, header):
                       f"seen {partial[address]:#066x}")
     if repeated:
         errors.append(f"frame {number} wrote {len(repeated)} range-Doppler beats more than once")
+    if doppler_done and set(partial) != set(model_beats):
+        errors.append(f"frame {number} wrote {len(set(partial) & set(model_beats))} of its {len(model_beats)} "
+                      "range-Doppler beats, but its Doppler pass ended before the abort")
     _, records = owners.list_of(number)
     if sorted(records) != list(range(len(records))):
         errors.append(f"frame {number} wrote records {sorted(records)[:8]}, not a prefix of its list")
@@ -253,8 +265,12 @@ def aborted_write_errors(env, number, numbers, header):
     return errors + write_burst_errors(env, expected, numbers)
 
 
-def aborted_read_errors(env, number, numbers):
-    """Every read of the frames in numbers once, and no read of the aborted frame beyond its own passes."""
+def aborted_read_errors(env, number, numbers, doppler_done=False):
+    """Every read of the frames in numbers once, and no read of the aborted frame beyond its own passes.
+
+    With doppler_done every Doppler read of the aborted frame must come once
+    too, and only its gathers may be missing.
+    """
     env.place_frames()
     expected, allowed = Counter(), Counter()
     for later in numbers:
@@ -262,7 +278,8 @@ def aborted_read_errors(env, number, numbers):
         expected.update((address, fm.READ_BURST_BEATS) for address in fm.read_bursts(frame.profile, frame.base))
         expected.update(env.result(later).gather_bursts)
     frame = env.model.frames[number]
-    allowed.update((address, fm.READ_BURST_BEATS) for address in fm.read_bursts(frame.profile, frame.base))
+    doppler_reads = [(address, fm.READ_BURST_BEATS) for address in fm.read_bursts(frame.profile, frame.base)]
+    (expected if doppler_done else allowed).update(doppler_reads)
     allowed.update(env.result(number).gather_bursts)
     seen = Counter(env.read_log())
     extra = seen - expected
@@ -275,37 +292,53 @@ def aborted_read_errors(env, number, numbers):
     return errors, sum(extra.values())
 
 
-async def aborted_counter_errors(env, number, numbers):
-    """Counters exact from the model, with the aborted frame's post-processing work between none and all of it."""
+def exact_counter_errors(env, seen, number, numbers):
+    """Compare the counters that post-processing leaves alone with the model, and count the aborted frame as done."""
     errors = []
-    seen = await env.read_counters()
     model = env.model.counters
-    for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps", "config_errors"):
+    for name in EXACT_COUNTERS:
         if seen[name] != model[name]:
             errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
     done = sum(1 for frame in env.model.frames if frame.taken and frame.number <= max(numbers + [number]))
     if seen["frames_done"] != done:
         errors.append(f"frames_done: expected {done}, seen {seen['frames_done']}")
+    return errors
+
+
+async def aborted_counter_errors(env, number, numbers, doppler_done=False):
+    """Counters exact from the model, with the aborted frame's post-processing work between none and all of it.
+
+    With doppler_done the aborted frame's whole Doppler pass counts, and only
+    its angle work is open.
+    """
+    seen = await env.read_counters()
+    errors = exact_counter_errors(env, seen, number, numbers)
+    model = env.model.counters
     aborted = env.result(number)
     results = [env.result(later) for later in numbers]
 
-    def samples(found):
+    def doppler_samples(found):
         profile = found.profile
-        return profile.bin_count * profile.channels * profile.loops + sum(found.angle_busy)
+        return profile.bin_count * profile.channels * profile.loops
 
+    # Bound each counter by its least value and the span that the aborted frame may add
     bounds = {
-        "busy_cycles": (model["busy_cycles"] + sum(samples(found) for found in results), samples(aborted)),
+        "busy_cycles": (model["busy_cycles"] + sum(doppler_samples(found) + sum(found.angle_busy) for found in results),
+                        doppler_samples(aborted), sum(aborted.angle_busy)),
         "fft_overflows": (model["fft_overflows"] + sum(int(found.overflow.sum()) + found.angle_overflows
                                                        for found in results),
-                          int(aborted.overflow.sum()) + aborted.angle_overflows),
+                          int(aborted.overflow.sum()), aborted.angle_overflows),
         "output_saturations": (model["output_saturations"] + sum(found.saturations + found.angle_saturations
                                                                  for found in results),
-                               aborted.saturations + aborted.angle_saturations),
+                               aborted.saturations, aborted.angle_saturations),
     }
-    for name, (low, span) in bounds.items():
+    limits = {}
+    for name, (low, doppler, angle) in bounds.items():
+        low, span = (low + doppler, angle) if doppler_done else (low, doppler + angle)
+        limits[name] = (low, span)
         if not low <= seen[name] <= low + span:
             errors.append(f"{name}: expected {low} to {low + span}, seen {seen[name]}")
+    low, span = limits["busy_cycles"]
     env.progress("counters " + ", ".join(f"{name} {value}" for name, value in seen.items())
-                 + f", frame {number} post-processing samples {seen['busy_cycles'] - bounds['busy_cycles'][0]} of "
-                 f"{samples(aborted)}")
-    return errors, seen["busy_cycles"] - bounds["busy_cycles"][0]
+                 + f", frame {number} post-processing samples {seen['busy_cycles'] - low} of {span}")
+    return errors, seen["busy_cycles"] - low

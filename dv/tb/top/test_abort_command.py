@@ -3,9 +3,8 @@
 import cocotb
 from cocotb.triggers import First, Timer
 
-from abort_env import (REG_ABORTED_FRAME, REG_FRAMES_ABORTED, IrqOrder, PassWatch, abort_post, abort_registers,
-                       aborted_counter_errors, aborted_header_errors, aborted_read_errors, aborted_write_errors,
-                       irq_order_errors, wait_for)
+from abort_env import (IrqOrder, PassWatch, abort_post, abort_registers, aborted_counter_errors, aborted_header_errors,
+                       aborted_read_errors, aborted_write_errors, irq_order_errors, wait_for)
 from angle_env import READ_LATENCY_CYCLES, AngleBusMonitor, angle_profile, linear_array, log_angle
 from attribution import LIST_BYTES
 from frame_env import (LIST_BASES, FrameEnv, check_frames, frame_profile, hold_reads, post_budget, random_targets,
@@ -241,8 +240,8 @@ async def test_abort_angle(dut):
 async def no_effect_errors(env, label, numbers):
     """Every frame in numbers complete and exact, nothing aborted and no FRAME_OVERRUN."""
     errors = await check_frames(env, numbers, 0, irq_numbers=numbers[:1])
-    count = await env.read(REG_FRAMES_ABORTED)
-    last = await env.read(REG_ABORTED_FRAME)
+    count = await env.read(fm.REG_FRAMES_ABORTED)
+    last = await env.read(fm.REG_ABORTED_FRAME)
     status = await env.read(rp.REG_IRQ_STATUS)
     env.progress(f"{label}: FRAMES_ABORTED {count}, ABORTED_FRAME {last}, IRQ_STATUS {status:#x}")
     if count or last:

@@ -3,17 +3,12 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from abort_env import abort_post
-from frame_env import FrameEnv, expected_irq, post_budget, random_targets, scene_events
+from abort_env import abort_post, abort_registers, exact_counter_errors
+from frame_env import FrameEnv, post_budget
 from mrs_model import frame as fm
-from mrs_model import range_path as rp
-from test_frame_abort import (HELD_READS, LONG, REG_FRAMES_ABORTED, SHORT, check_abort_memory,
-                              check_abort_reads, check_aborted_header, check_doppler_writes, check_reads_after_abort,
-                              hold_reads)
+from test_frame_abort import LONG, check_doppler_abort, doppler_abort_irq_errors, play_held_frames
 from top_env import report, seed_for
 
-SNR_DB = (20.0, 28.0)
-TARGETS = 3
 PIPELINES = 2
 
 # ABORT_POST comes while the range transforms of frame 2's only group (about 2,000 cycles of work) still go
@@ -67,15 +62,9 @@ class OfferWatch:
 
 async def check_counters(env, numbers, kept_transforms):
     """Counters exact from the model, frame 0 adding only the Doppler transforms it started before the abort."""
-    errors = []
     seen = await env.read_counters()
+    errors = exact_counter_errors(env, seen, 0, numbers)
     model = env.model.counters
-    for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps",
-                 "config_errors"):
-        if seen[name] != model[name]:
-            errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
-    if seen["frames_done"] != 1 + len(numbers):
-        errors.append(f"frames_done: expected {1 + len(numbers)}, seen {seen['frames_done']}")
 
     # A dropped transform never enters its pipeline, so it adds no busy cycle
     results = [env.result(number) for number in numbers]
@@ -84,12 +73,8 @@ async def check_counters(env, numbers, kept_transforms):
     if seen["busy_cycles"] != busy:
         errors.append(f"busy_cycles: expected {busy} with {kept_transforms} transforms of frame 0 kept, "
                       f"seen {seen['busy_cycles']}")
-    aborts = await env.read(REG_FRAMES_ABORTED)
-    if aborts != 1:
-        errors.append(f"FRAMES_ABORTED {aborts}, expected 1")
-    env.progress("counters " + ", ".join(f"{name} {value}" for name, value in seen.items())
-                 + f", frames_aborted {aborts}")
-    return errors
+    env.progress("counters " + ", ".join(f"{name} {value}" for name, value in seen.items()))
+    return errors + await abort_registers(env, 1, 0)
 
 
 @cocotb.test()
@@ -100,24 +85,9 @@ async def test_abort_at_offer(dut):
     await env.reset()
     env.start_watchdog(post_budget(LONG, 4) + SETTLE_CYCLES, label)
     watch = OfferWatch(dut)
-    await env.start_frames(LONG, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
 
-    # Hold AR once frame 0 has issued a few Doppler reads
-    state = {"hold": True}
-    env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, HELD_READS, state))
-    targets = random_targets(env.rng, LONG, TARGETS, SNR_DB)
-    env.progress(f"frame 0: V {LONG.channels}, reads held after {HELD_READS} bursts, targets "
-                 + ", ".join(f"k {t.k} d {t.d}" for t in targets))
-    await env.run(scene_events(env.rng, LONG, targets))
-
-    # Play frames 1 and 2, each one group that closes with its last chirp
-    await env.set_profile(SHORT)
-    events = []
-    for number in (1, 2):
-        targets = random_targets(env.rng, SHORT, TARGETS, SNR_DB)
-        events += scene_events(env.rng, SHORT, targets)
-        env.progress(f"frame {number}: V {SHORT.channels}, targets " + ", ".join(f"k {t.k} d {t.d}" for t in targets))
-    await env.run(events)
+    # Hold AR once frame 0 has issued a few Doppler reads, and play frames 1 and 2 behind it
+    state = await play_held_frames(env)
 
     # Release the reads as frame 2's range transforms start, then abort frame 0
     state["hold"] = False
@@ -131,12 +101,10 @@ async def test_abort_at_offer(dut):
     await env.clock_cycles(SETTLE_CYCLES)
     watch.task.cancel()
     done = await env.read(fm.REG_FRAMES_DONE)
-    aborts = await env.read(REG_FRAMES_ABORTED)
+    aborts = await env.read(fm.REG_FRAMES_ABORTED)
     env.progress(f"after {SETTLE_CYCLES} more cycles: FRAMES_DONE {done}, FRAMES_ABORTED {aborts}, "
                  f"{len(env.lists)} list headers written")
     errors = []
-    if len(env.lists) != 3:
-        errors.append(f"{len(env.lists)} list headers written, expected 3 (frames 0 to 2)")
 
     # Check that a Doppler transform waited at the abort and started after it
     env.progress(f"abort seen by the Doppler reader at cycle {watch.abort_cycle}, Doppler transforms started "
@@ -156,25 +124,9 @@ async def test_abort_at_offer(dut):
 
     # Check frame 0's header and everything written after the abort
     abort_cycle = env.bus.irq_rises[0] if env.bus.irq_rises else env.cycles()
-    overflow_possible = bool(env.result(0).overflow.any())
-    errors += check_aborted_header(env, overflow_possible)
-    doppler_errors, partial = check_doppler_writes(env, numbers)
-    errors += doppler_errors
-    errors += check_abort_memory(env, partial, numbers)
-    errors += check_abort_reads(env, numbers)
-    errors += check_reads_after_abort(env, abort_cycle)
-    for number in numbers:
-        errors += env.check_captured(number)
-        if not env.result(number).records:
-            errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
+    abort_errors, overflow_possible = check_doppler_abort(env, numbers, abort_cycle)
+    errors += abort_errors
     errors += await check_counters(env, numbers, sum(watch.started_before))
-
-    # Check the interrupts, FFT_OVERFLOW left open when frame 0's partial pass may have clamped
-    status = await env.read(rp.REG_IRQ_STATUS)
-    expected = expected_irq(env, numbers) | rp.IRQ_FRAME_OVERRUN
-    mask = ~rp.IRQ_FFT_OVERFLOW if overflow_possible else ~0
-    if status & mask != expected & mask:
-        errors.append(f"IRQ_STATUS {status:#x}, expected {expected:#x}")
-    env.progress(f"IRQ_STATUS {status:#x}")
+    errors += await doppler_abort_irq_errors(env, numbers, overflow_possible)
     env.stop_watchdog()
     report(errors, label)

@@ -1,20 +1,17 @@
 """Frame aborted in its angle pass"""
 
-from collections import Counter
-
 import cocotb
 from cocotb.triggers import First, Timer
 
-from abort_env import REG_ABORTED_FRAME, abort_post, aborted_header_errors
+from abort_env import (abort_post, abort_registers, aborted_counter_errors, aborted_header_errors, aborted_read_errors,
+                       aborted_write_errors, listed_header)
 from angle_env import READ_LATENCY_CYCLES, AngleBusMonitor, angle_profile, linear_array, log_angle
-from frame_env import (LIST_BASES, FrameEnv, expected_irq, post_budget, random_targets, scene_events,
-                       write_burst_errors)
+from frame_env import LIST_BASES, FrameEnv, expected_irq, hold_reads, post_budget, random_targets, scene_events
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
 from top_env import CLOCK_PERIOD_PS, CUBE_BASES, report, seed_for
 
-REG_FRAMES_ABORTED = 0x240
 SNR_DB = (22.0, 28.0)
 TARGETS = 4
 LONG_TARGETS = 8
@@ -29,38 +26,21 @@ SHORT = angle_profile(lane_mask=0x0003, log_size=5, tx_slots=1, bin_start=4, bin
                       group_count=1)
 
 
-def hold_gathers(bursts, count, state):
-    """Let the Doppler reads and count gather bursts through, then hold arready low until released."""
-    while len(bursts) < count:
-        yield False
-    while state["hold"]:
-        yield True
-    while True:
-        yield False
-
-
-def find_header(env, base, number):
-    for list_base, header, _, records in env.lists:
-        if list_base == base and fm.unpack_header(header)["frame"] == number:
-            return header, records
-    return None, None
-
-
 def check_aborted_header(env):
     """Frame 0's header: aborted, count 0, its Doppler pass complete."""
-    header, records = find_header(env, LIST_BASES[0], 0)
+    header, records = listed_header(env, LIST_BASES[0], 0)
     if header is None:
-        return ["frame 0: no list header written"], False, {}
+        return ["frame 0: no list header written"], False, {}, None
     found = env.result(0)
     overflow = 0 in env.range_overflow or bool(found.overflow.any())
 
     # Angle transforms that ran before the abort may have clamped, and the Doppler pass is complete
     partial_overflow = not overflow and found.angle_overflows > 0
-    errors, _ = aborted_header_errors(env, 0, ("fft_overflow",) if partial_overflow or overflow else ())
+    errors, burst = aborted_header_errors(env, 0, ("fft_overflow",) if partial_overflow or overflow else ())
     seen = fm.unpack_header(header)
     if overflow and not seen["fft_overflow"]:
         errors.append("frame 0 header lacks the FFT overflow of its range or Doppler transforms")
-    return errors, partial_overflow, records
+    return errors, partial_overflow, records, burst
 
 
 def check_aborted_records(env, records, abort_cycle):
@@ -87,109 +67,6 @@ def check_aborted_records(env, records, abort_cycle):
     return errors
 
 
-def check_memory(env, numbers, records):
-    """Whole memory and write bursts.
-
-    Frame 0 leaves its range-Doppler cube, the records it wrote before the
-    abort and its header, and frames 1 and 2 everything.
-    """
-    errors = []
-    image = env.fill.copy()
-    for frame in env.model.frames:
-        fm.overlay_range(image, frame)
-    aborted = env.result(0)
-    for address, word in aborted.words.items():
-        image[address // rp.WORD_BYTES] = word
-    written = {LIST_BASES[0] + fm.BEAT_BYTES * (1 + index): beat for index, beat in records.items()}
-    for address, beat in written.items():
-        for part in range(fm.BEAT_ELEMENTS):
-            image[address // rp.WORD_BYTES + part] = beat >> (32 * part) & fm.WORD_MASK
-    for number in numbers:
-        fm.overlay_post(image, env.result(number))
-    actual = env.memory.words()
-    wrong = [int(index) for index in (image != actual).nonzero()[0]]
-    env.progress(f"comparing {actual.size} memory words, {len(wrong)} differ")
-    for index in wrong[:8]:
-        address = index * rp.WORD_BYTES
-        errors.append(f"word {address:#x} ({env.locate(address)}): expected {int(image[index]):#010x}, "
-                      f"seen {int(actual[index]):#010x}, fill {int(env.fill[index]):#010x}")
-    if len(wrong) > 8:
-        errors.append(f"{len(wrong)} memory words differ in all")
-
-    expected = Counter()
-    for frame in env.model.frames:
-        expected.update((address, 2) for address in frame.tiles)
-    expected.update((address, 1) for address in aborted.words if address % fm.BEAT_BYTES == 0)
-    expected.update((address, 1) for address in written)
-    expected[(LIST_BASES[0], 1)] += 1
-    return errors + write_burst_errors(env, expected, numbers)
-
-
-def check_reads(env, numbers):
-    """Every read of frames 1 and 2 once, frame 0's Doppler reads once and only some of its gathers."""
-    expected = Counter()
-    for number in [0] + numbers:
-        frame = env.model.frames[number]
-        expected.update((address, fm.READ_BURST_BEATS) for address in fm.read_bursts(frame.profile, frame.base))
-    for number in numbers:
-        expected.update(env.result(number).gather_bursts)
-    gathers = Counter(env.result(0).gather_bursts)
-    seen = Counter(env.reader.bursts)
-    extra = seen - expected
-    errors = [f"unexpected read burst of {beats} beats at {address:#x}, {count} times"
-              for (address, beats), count in sorted(extra.items()) if count > gathers[(address, beats)]]
-    errors += [f"missing read burst of {beats} beats at {address:#x}, {count} times"
-               for (address, beats), count in sorted((expected - seen).items())[:6]]
-    env.progress(f"{sum(seen.values())} read bursts seen: {sum(extra.values())} gathers of frame 0 (of "
-                 f"{sum(gathers.values())}), {sum(expected.values())} expected for the Doppler passes and frames "
-                 f"{numbers}")
-    if not extra:
-        errors.append("frame 0 issued no gather, so its angle pass never started")
-    return errors[:12], sum(extra.values())
-
-
-async def check_counters(env, numbers):
-    """Exact counters, with frame 0's angle work between none and all of it."""
-    errors = []
-    seen = await env.read_counters()
-    model = env.model.counters
-    for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps", "config_errors"):
-        if seen[name] != model[name]:
-            errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
-    if seen["frames_done"] != 1 + len(numbers):
-        errors.append(f"frames_done: expected {1 + len(numbers)}, seen {seen['frames_done']}")
-    aborted = env.result(0)
-    results = [env.result(number) for number in numbers]
-
-    def doppler_samples(found):
-        return found.profile.bin_count * found.profile.channels * found.profile.loops
-
-    bounds = {
-        "busy_cycles": (model["busy_cycles"] + doppler_samples(aborted)
-                        + sum(doppler_samples(found) + sum(found.angle_busy) for found in results),
-                        sum(aborted.angle_busy)),
-        "fft_overflows": (model["fft_overflows"] + int(aborted.overflow.sum())
-                          + sum(int(found.overflow.sum()) + found.angle_overflows for found in results),
-                          aborted.angle_overflows),
-        "output_saturations": (model["output_saturations"] + aborted.saturations
-                               + sum(found.saturations + found.angle_saturations for found in results),
-                               aborted.angle_saturations),
-    }
-    for name, (low, span) in bounds.items():
-        if not low <= seen[name] <= low + span:
-            errors.append(f"{name}: expected {low} to {low + span}, seen {seen[name]}")
-    aborts = await env.read(REG_FRAMES_ABORTED)
-    if aborts != 1:
-        errors.append(f"FRAMES_ABORTED {aborts}, expected 1")
-    last = await env.read(REG_ABORTED_FRAME)
-    if last != 0:
-        errors.append(f"ABORTED_FRAME {last}, expected 0")
-    env.progress("counters " + ", ".join(f"{name} {value}" for name, value in seen.items())
-                 + f", frames_aborted {aborts}, frame 0 angle samples "
-                 f"{seen['busy_cycles'] - bounds['busy_cycles'][0]} of {sum(aborted.angle_busy)}")
-    return errors
-
-
 @cocotb.test()
 async def test_angle_abort(dut):
     """Frame 0 held in its angle pass while frames 1 and 2 wait, then ABORT_POST: frame 0 aborted, frames 1 and 2 exact."""
@@ -203,7 +80,7 @@ async def test_angle_abort(dut):
     # Hold AR once frame 0's Doppler reads and its first gathers are through
     doppler_reads = len(fm.read_bursts(LONG, CUBE_BASES[0]))
     state = {"hold": True}
-    env.reader.ar_channel.set_pause_generator(hold_gathers(env.reader.bursts, doppler_reads + HELD_GATHERS, state))
+    env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, doppler_reads + HELD_GATHERS, state))
     targets = random_targets(env.rng, LONG, LONG_TARGETS, SNR_DB)
     env.progress(f"frame 0: AR held after {doppler_reads} Doppler reads and {HELD_GATHERS} gathers")
     angle_bus = AngleBusMonitor(dut, LONG.cube_bytes())
@@ -226,7 +103,7 @@ async def test_angle_abort(dut):
     found = env.result(0)
     log_angle(env, 0)
     taken = len(env.reader.bursts)
-    aborts = await env.read(REG_FRAMES_ABORTED)
+    aborts = await env.read(fm.REG_FRAMES_ABORTED)
     env.progress(f"frames 1 and 2 played: {taken} read bursts taken, FRAMES_ABORTED {aborts}, releasing AR")
     if taken >= doppler_reads + len(found.gather_bursts):
         errors.append(f"stimulus: {taken} read bursts before the release, so every gather of frame 0 was through")
@@ -240,18 +117,24 @@ async def test_angle_abort(dut):
         errors.append(f"{len(env.lists)} list headers written, expected 3 (frames 0 to 2): "
                       + ", ".join(f"{base:#x} frame {fm.unpack_header(header)['frame']}"
                                   for base, header, _, _ in env.lists))
-    header_errors, partial_overflow, records = check_aborted_header(env)
+    header_errors, partial_overflow, records, header = check_aborted_header(env)
     errors += header_errors
     errors += check_aborted_records(env, records, abort_cycle)
-    errors += check_memory(env, numbers, records)
-    read_errors, _ = check_reads(env, numbers)
+
+    # Frame 0 keeps its whole Doppler pass, and only its gathers may be cut
+    errors += aborted_write_errors(env, 0, numbers, header, doppler_done=True)
+    read_errors, gathers = aborted_read_errors(env, 0, numbers, doppler_done=True)
     errors += read_errors
+    if not gathers:
+        errors.append("frame 0 issued no gather, so its angle pass never started")
     for number in numbers:
         errors += env.check_captured(number)
         log_angle(env, number)
         if not env.result(number).records:
             errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
-    errors += await check_counters(env, numbers)
+    counter_errors, _ = await aborted_counter_errors(env, 0, numbers, doppler_done=True)
+    errors += counter_errors
+    errors += await abort_registers(env, 1, 0)
 
     status = await env.read(rp.REG_IRQ_STATUS)
     expected = expected_irq(env, numbers) | rp.IRQ_FRAME_OVERRUN

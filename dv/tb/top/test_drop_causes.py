@@ -3,6 +3,7 @@
 import cocotb
 
 from frame_env import FrameEnv, post_budget
+from mrs_model import frame as fm
 from mrs_model import ingest
 from mrs_model import range_path as rp
 from test_frame_abort import TINY, refusal_setup
@@ -15,7 +16,6 @@ QUIET_SCALE = 0.3
 CLOSE_GAP = 3
 CHIRP_GAP = 40
 SETTLE_CYCLES = 200
-REG_FRAMES_ABORTED = 0x240
 
 # Range-only frames with blanking, groups of 8 so a taken frame always finds a half
 RANGE = rp.Profile(lane_mask=0x0C03, log_size=6, tx_slots=2, log_loops=4, bin_start=0, bin_count=64,
@@ -146,7 +146,7 @@ async def test_causes_without_buffer(dut):
         position += 2
 
     # No frame waits, so nothing is aborted
-    aborts = await env.read(REG_FRAMES_ABORTED)
+    aborts = await env.read(fm.REG_FRAMES_ABORTED)
     if aborts != 0:
         errors.append(f"FRAMES_ABORTED {aborts}, expected 0, because no frame waits at the start of frame 3")
     state["hold"] = False

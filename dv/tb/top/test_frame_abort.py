@@ -1,18 +1,16 @@
 """Frame abort and Doppler pipeline lockstep"""
 
-from collections import Counter, defaultdict
-
 import cocotb
 
-from abort_env import REG_ABORTED_FRAME, abort_post, aborted_header_errors
-from frame_env import (LIST_BASES, MAX_READ_BURSTS, FrameEnv, check_frames, expected_irq,
-                       frame_profile, hold_reads, post_budget, random_targets, scene_events, write_burst_errors)
+from abort_env import (abort_post, abort_registers, aborted_counter_errors, aborted_header_errors, aborted_read_errors,
+                       aborted_write_errors, listed_header)
+from frame_env import (LIST_BASES, MAX_READ_BURSTS, FrameEnv, check_frames, expected_irq, frame_profile, hold_reads,
+                       post_budget, random_targets, scene_events)
 from load_env import BUSY_MARGIN, LoadSnapshot, check_gaps, check_window, snapshot, window
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
 from top_env import EndFrame, log, report, seed_for
 
-REG_FRAMES_ABORTED = 0x240
 SNR_DB = (20.0, 28.0)
 TARGETS = 3
 
@@ -44,109 +42,36 @@ POLLS_PER_DONE_READ = 16
 kept_figures = {}
 
 
-def doppler_beats(found):
-    """Return the 256-bit range-Doppler beats of a model result by address."""
-    beats = defaultdict(int)
-    for address, word in found.words.items():
-        beats[address - address % fm.BEAT_BYTES] |= word << (address % fm.BEAT_BYTES * 8)
-    return dict(beats)
+async def play_held_frames(env):
+    """Play frame 0 with its reads held after a few bursts, then frames 1 and 2 behind it, and return the hold."""
+    await env.start_frames(LONG, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
+    state = {"hold": True}
+    env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, HELD_READS, state))
+    targets = random_targets(env.rng, LONG, TARGETS, SNR_DB)
+    env.progress(f"frame 0: V {LONG.channels}, reads held after {HELD_READS} bursts, targets "
+                 + ", ".join(f"k {t.k} d {t.d}" for t in targets))
+    await env.run(scene_events(env.rng, LONG, targets))
 
-
-def find_header(env, base, number):
-    for list_base, header, _, records in env.lists:
-        if list_base == base and fm.unpack_header(header)["frame"] == number:
-            return header, records
-    return None, None
+    # Play frames 1 and 2 back to back, each one group that closes with its last chirp
+    await env.set_profile(SHORT)
+    events = []
+    for number in (1, 2):
+        targets = random_targets(env.rng, SHORT, TARGETS, SNR_DB)
+        events += scene_events(env.rng, SHORT, targets)
+        env.progress(f"frame {number}: V {SHORT.channels}, targets " + ", ".join(f"k {t.k} d {t.d}" for t in targets))
+    await env.run(events)
+    return state
 
 
 def check_aborted_header(env, overflow_possible):
     """Check frame 0's header: aborted, no records, its slot and every other field as the model has it."""
-    header, records = find_header(env, LIST_BASES[0], 0)
+    header, records = listed_header(env, LIST_BASES[0], 0)
     if header is None:
-        return ["frame 0: no list header written"]
-    errors, _ = aborted_header_errors(env, 0, ("fft_overflow",) if overflow_possible else ())
+        return ["frame 0: no list header written"], None
+    errors, burst = aborted_header_errors(env, 0, ("fft_overflow",) if overflow_possible else ())
     if records:
         errors.append(f"frame 0: {len(records)} records written before its header, first at index {min(records)}")
-    return errors
-
-
-def check_doppler_writes(env, numbers):
-    """Compare frame 0's partial pass and the full passes of the given frames with the model, each by owner.
-
-    Every frame-0 write must carry the model's value for its beat, and each beat is written at most once.
-    """
-    owners = env.attribution()
-    aborted = doppler_beats(env.result(0))
-    partial, repeated = owners.doppler_beats(0)
-    errors = []
-    for address, value in sorted(partial.items()):
-        if address not in aborted:
-            errors.append(f"frame 0 wrote range-Doppler beat {address:#x} outside its cube")
-        elif value != aborted[address]:
-            errors.append(f"frame 0 range-Doppler beat {address:#x}: expected {aborted[address]:#066x}, "
-                          f"seen {value:#066x}")
-        if len(errors) > 8:
-            errors.append("further frame 0 range-Doppler mismatches not listed")
-            break
-    if repeated:
-        errors.append(f"frame 0 wrote {len(repeated)} range-Doppler beats more than once, first {repeated[0]:#x}")
-    for number in numbers:
-        errors += env.check_cube(number, owners)
-    env.progress(f"range-Doppler writes: {len(partial)} beats of frame 0 (of {len(aborted)}), "
-                 f"{sum(len(owners.doppler_beats(number)[0]) for number in numbers)} beats of frames {numbers}")
-    return errors, partial
-
-
-def check_abort_memory(env, partial, numbers):
-    """Compare the whole memory and the write bursts, with frame 0's partial pass taken as seen."""
-    errors = []
-    image = env.fill.copy()
-    for frame in env.model.frames:
-        fm.overlay_range(image, frame)
-    for address, beat in partial.items():
-        for index in range(fm.BEAT_ELEMENTS):
-            image[address // rp.WORD_BYTES + index] = beat >> (32 * index) & fm.WORD_MASK
-    for number in numbers:
-        fm.overlay_post(image, env.result(number))
-    actual = env.memory.words()
-    wrong = [int(index) for index in (image != actual).nonzero()[0]]
-    env.progress(f"comparing {actual.size} memory words, {len(wrong)} differ")
-    for index in wrong[:8]:
-        address = index * rp.WORD_BYTES
-        errors.append(f"word {address:#x} ({env.locate(address)}): expected {int(image[index]):#010x}, "
-                      f"seen {int(actual[index]):#010x}, fill {int(env.fill[index]):#010x}")
-    if len(wrong) > 8:
-        errors.append(f"{len(wrong)} memory words differ in all")
-
-    # Check the burst list, frame 0's partial beats and its header included
-    expected = Counter()
-    for frame in env.model.frames:
-        expected.update((address, 2) for address in frame.tiles)
-    for address in partial:
-        expected[(address, 1)] += 1
-    expected[(LIST_BASES[0], 1)] += 1
-    return errors + write_burst_errors(env, expected, numbers)
-
-
-def check_abort_reads(env, numbers):
-    """Every read of the later frames once, and at most one read of each of frame 0's bursts."""
-    expected = Counter()
-    for number in numbers:
-        frame = env.model.frames[number]
-        expected.update((address, fm.READ_BURST_BEATS) for address in fm.read_bursts(frame.profile, frame.base))
-    frame = env.model.frames[0]
-    aborted = {(address, fm.READ_BURST_BEATS) for address in fm.read_bursts(frame.profile, frame.base)}
-    seen = Counter(env.reader.bursts)
-    extra = seen - expected
-    errors = [f"unexpected read burst of {beats} beats at {address:#x}, {count} times"
-              for (address, beats), count in sorted(extra.items()) if (address, beats) not in aborted or count > 1]
-    errors += [f"missing read burst of {beats} beats at {address:#x}, {count} times"
-               for (address, beats), count in sorted((expected - seen).items())[:6]]
-    env.progress(f"{sum(seen.values())} read bursts seen: {sum(extra.values())} of frame 0 (of {len(aborted)}), "
-                 f"{sum(expected.values())} expected for frames {numbers}")
-    if not extra:
-        errors.append("frame 0 read nothing, so its Doppler pass never started")
-    return errors[:12]
+    return errors, burst
 
 
 def check_reads_after_abort(env, abort_cycle):
@@ -169,44 +94,54 @@ def check_reads_after_abort(env, abort_cycle):
     return errors
 
 
+def check_doppler_abort(env, numbers, abort_cycle):
+    """Check frame 0, aborted in its Doppler pass, and frames 1 and 2, all three done.
+
+    Return the errors, and whether frame 0's partial pass may have set FFT_OVERFLOW.
+    """
+    errors = []
+    if len(env.lists) != 3:
+        errors.append(f"{len(env.lists)} list headers written, expected 3 (frames 0 to 2): "
+                      + ", ".join(f"{base:#x} frame {fm.unpack_header(header)['frame']}"
+                                  for base, header, _, _ in env.lists))
+
+    # Check frame 0's header, its partial pass and everything written and read after the abort
+    overflow_possible = bool(env.result(0).overflow.any())
+    header_errors, header = check_aborted_header(env, overflow_possible)
+    errors += header_errors
+    errors += aborted_write_errors(env, 0, numbers, header)
+    read_errors, extra_reads = aborted_read_errors(env, 0, numbers)
+    errors += read_errors
+    if not extra_reads:
+        errors.append("frame 0 read nothing, so its Doppler pass never started")
+    errors += check_reads_after_abort(env, abort_cycle)
+    for number in numbers:
+        errors += env.check_cube(number)
+        errors += env.check_captured(number)
+        found = env.result(number)
+        env.progress(f"frame {number}: {len(found.records)} records expected, header {found.header:#x}")
+        if not found.records:
+            errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
+    return errors, overflow_possible
+
+
+async def doppler_abort_irq_errors(env, numbers, overflow_possible):
+    """Compare IRQ_STATUS with FRAME_OVERRUN added, and FFT_OVERFLOW left open when frame 0's partial pass may clamp."""
+    status = await env.read(rp.REG_IRQ_STATUS)
+    expected = expected_irq(env, numbers) | rp.IRQ_FRAME_OVERRUN
+    mask = ~rp.IRQ_FFT_OVERFLOW if overflow_possible else ~0
+    env.progress(f"IRQ_STATUS {status:#x}")
+    if status & mask != expected & mask:
+        return [f"IRQ_STATUS {status:#x}, expected {expected:#x}"]
+    return []
+
+
 async def check_abort_counters(env, numbers):
     """Exact counters from the model, with frame 0's partial Doppler work between none and all of it."""
-    errors = []
-    seen = await env.read_counters()
-    model = env.model.counters
-    for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps",
-                 "config_errors"):
-        if seen[name] != model[name]:
-            errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
-    if seen["frames_done"] != 1 + len(numbers):
-        errors.append(f"frames_done: expected {1 + len(numbers)}, seen {seen['frames_done']}")
-
-    # Bound the counters that frame 0's partial pass adds to
-    aborted = env.result(0)
-    results = [env.result(number) for number in numbers]
-    bounds = {
-        "busy_cycles": (model["busy_cycles"] + sum(found.profile.bin_count * found.profile.channels
-                                                   * found.profile.loops for found in results),
-                        aborted.profile.bin_count * aborted.profile.channels * aborted.profile.loops),
-        "fft_overflows": (model["fft_overflows"] + sum(int(found.overflow.sum()) for found in results),
-                          int(aborted.overflow.sum())),
-        "output_saturations": (model["output_saturations"] + sum(found.saturations for found in results),
-                               aborted.saturations),
-    }
-    for name, (low, span) in bounds.items():
-        if not low <= seen[name] <= low + span:
-            errors.append(f"{name}: expected {low} to {low + span}, seen {seen[name]}")
-    partial = seen["busy_cycles"] - bounds["busy_cycles"][0]
+    errors, partial = await aborted_counter_errors(env, 0, numbers)
     if partial <= 0 or partial % LONG.loops:
         errors.append(f"frame 0 gave {partial} Doppler samples, expected a positive multiple of {LONG.loops}")
-    aborts = await env.read(REG_FRAMES_ABORTED)
-    if aborts != 1:
-        errors.append(f"FRAMES_ABORTED {aborts}, expected 1")
-    last = await env.read(REG_ABORTED_FRAME)
-    if last != 0:
-        errors.append(f"ABORTED_FRAME {last}, expected 0")
-    env.progress("counters " + ", ".join(f"{name} {value}" for name, value in seen.items())
-                 + f", frames_aborted {aborts}, aborted_frame {last}, frame 0 Doppler samples {partial}")
+    errors += await abort_registers(env, 1, 0)
     return errors
 
 
@@ -216,30 +151,15 @@ async def test_abort_mid_doppler(dut):
     env = FrameEnv(dut, seed_for("frame_abort"))
     await env.reset()
     env.start_watchdog(post_budget(LONG, 4) + SETTLE_CYCLES, "abort mid Doppler")
-    await env.start_frames(LONG, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
 
-    # Hold AR once frame 0 has issued part of its first range block
-    state = {"hold": True}
-    env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, HELD_READS, state))
-    targets = random_targets(env.rng, LONG, TARGETS, SNR_DB)
-    env.progress(f"frame 0: V {LONG.channels}, reads held after {HELD_READS} bursts, targets "
-                 + ", ".join(f"k {t.k} d {t.d}" for t in targets))
-    await env.run(scene_events(env.rng, LONG, targets))
-
-    # Play frames 1 and 2 back to back, then abort frame 0
-    await env.set_profile(SHORT)
-    events = []
-    for number in (1, 2):
-        targets = random_targets(env.rng, SHORT, TARGETS, SNR_DB)
-        events += scene_events(env.rng, SHORT, targets)
-        env.progress(f"frame {number}: V {SHORT.channels}, targets " + ", ".join(f"k {t.k} d {t.d}" for t in targets))
-    await env.run(events)
+    # Hold AR once frame 0 has issued part of its first range block, then abort it
+    state = await play_held_frames(env)
     await abort_post(env)
     await env.clock_cycles(64)
 
     # Release the reads and let frames 1 and 2 finish
     done = await env.read(fm.REG_FRAMES_DONE)
-    aborts = await env.read(REG_FRAMES_ABORTED)
+    aborts = await env.read(fm.REG_FRAMES_ABORTED)
     env.progress(f"frames 1 and 2 played with {len(env.reader.bursts)} read bursts taken, FRAMES_DONE {done}, "
                  f"FRAMES_ABORTED {aborts}, releasing AR")
     errors = []
@@ -256,38 +176,10 @@ async def test_abort_mid_doppler(dut):
     await env.clock_cycles(SETTLE_CYCLES)
     done = await env.read(fm.REG_FRAMES_DONE)
     env.progress(f"after {SETTLE_CYCLES} more cycles: FRAMES_DONE {done}, {len(env.lists)} list headers written")
-    if len(env.lists) != 3:
-        errors.append(f"{len(env.lists)} list headers written, expected 3 (frames 0 to 2): "
-                      + ", ".join(f"{base:#x} frame {fm.unpack_header(header)['frame']}"
-                                  for base, header, _, _ in env.lists))
-
-    # Check frame 0's header and everything written after the abort
-    overflow_possible = bool(env.result(0).overflow.any())
-    errors += check_aborted_header(env, overflow_possible)
-    doppler_errors, partial = check_doppler_writes(env, numbers)
-    errors += doppler_errors
-    errors += check_abort_memory(env, partial, numbers)
-    errors += check_abort_reads(env, numbers)
-    errors += check_reads_after_abort(env, abort_cycle)
-    for number in numbers:
-        errors += env.check_captured(number)
-        found = env.result(number)
-        env.progress(f"frame {number}: {len(found.records)} records expected, header {found.header:#x}")
-        if not found.records:
-            errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
+    abort_errors, overflow_possible = check_doppler_abort(env, numbers, abort_cycle)
+    errors += abort_errors
     errors += await check_abort_counters(env, numbers)
-
-    # Check the interrupts
-    status = await env.read(rp.REG_IRQ_STATUS)
-    expected = expected_irq(env, numbers) | rp.IRQ_FRAME_OVERRUN
-    if overflow_possible:
-        status_seen = status & ~rp.IRQ_FFT_OVERFLOW
-        expected &= ~rp.IRQ_FFT_OVERFLOW
-    else:
-        status_seen = status
-    if status_seen != expected:
-        errors.append(f"IRQ_STATUS {status:#x}, expected {expected:#x}")
-    env.progress(f"IRQ_STATUS {status:#x}")
+    errors += await doppler_abort_irq_errors(env, numbers, overflow_possible)
     env.stop_watchdog()
     report(errors, "abort mid Doppler")
 
@@ -312,7 +204,7 @@ async def refusal_counters(env, label):
     """Compare the chirp counters with the model, and expect no abort."""
     errors = []
     seen = await env.read_counters()
-    aborts = await env.read(REG_FRAMES_ABORTED)
+    aborts = await env.read(fm.REG_FRAMES_ABORTED)
     model = env.model.counters
     for name in ("chirps_stored", "chirps_dropped", "drop_cause", "extra_samples", "extra_chirps"):
         if seen[name] != model[name]:

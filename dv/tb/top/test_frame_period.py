@@ -4,7 +4,6 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from frame_env import FrameEnv, frame_profile, random_targets, scene_chirps
-from abort_env import REG_ABORTED_FRAME, REG_FRAMES_ABORTED
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
 from sequence_env import check_sequence, range_regions
@@ -328,8 +327,8 @@ async def test_period_below(dut):
             errors.append(f"{name}: expected {model[name]}, seen {seen[name]}")
     if seen["frames_done"] != len(completed):
         errors.append(f"FRAMES_DONE {seen['frames_done']}, expected {len(completed)}, one per completed frame")
-    frames_aborted = await env.read(REG_FRAMES_ABORTED)
-    last_aborted = await env.read(REG_ABORTED_FRAME)
+    frames_aborted = await env.read(fm.REG_FRAMES_ABORTED)
+    last_aborted = await env.read(fm.REG_ABORTED_FRAME)
     if frames_aborted != len(aborted):
         errors.append(f"FRAMES_ABORTED {frames_aborted}, expected {len(aborted)}")
     if aborted and last_aborted != aborted[-1]:
