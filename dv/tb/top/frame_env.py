@@ -894,6 +894,62 @@ async def check_frames(env, numbers, since_cycle, irq_numbers=None, empty_lists=
     return errors
 
 
+async def run_refusals(env, profile, refused, play, check=None, first_label="accepted profile"):
+    """Play a frame with profile, then one frame after each refused set, and return the mismatches.
+
+    refused holds (label, profile) pairs, and each set must be refused at its
+    frame-start: COMMIT.PENDING set by the commit and clear after the
+    frame-start, the set counted by CONFIG_ERRORS and CONFIG_ERROR, and the
+    frame exact with profile. play(number) returns the events of a frame, and
+    check(number) any further errors of it.
+    """
+    since = 0
+    failures = []
+    for number in range(1 + len(refused)):
+        errors = []
+        label = first_label
+        if number:
+            label, wrong = refused[number - 1]
+            if not wrong.violations():
+                errors.append("the model takes the set")
+            await env.set_profile(wrong)
+            env.progress(f"frame {number}: committed {label}, window words "
+                         f"{fm.window_register(wrong.cfar.range_window):#010x} (range) and "
+                         f"{fm.window_register(wrong.cfar.doppler_window):#010x} (Doppler)")
+            if not await env.read(rp.REG_COMMIT) & 1:
+                errors.append("COMMIT.PENDING reads 0 after the commit")
+
+        # Play the frame and wait for its list
+        await env.run(play(number))
+        await env.wait_frames_done(number + 1, 60_000, f"frame {number}")
+        if env.model.frames[number].profile != profile:
+            errors.append("the model took the refused set")
+
+        # Check the list, both cubes, the counters and the refusal
+        if check is not None:
+            errors += check(number)
+        errors += await check_frames(env, [number], since)
+        pending = await env.read(rp.REG_COMMIT) & 1
+        config_errors = await env.read(rp.REG_CONFIG_ERRORS)
+        status = await env.read(rp.REG_IRQ_STATUS)
+        env.progress(f"frame {number}: {label}, COMMIT.PENDING {pending}, CONFIG_ERRORS {config_errors}, "
+                     f"IRQ_STATUS {status:#x}")
+        if pending:
+            errors.append("COMMIT.PENDING still set after the frame-start")
+        if config_errors != number:
+            errors.append(f"CONFIG_ERRORS {config_errors}, expected {number}")
+        if bool(status & rp.IRQ_CONFIG_ERROR) != bool(number):
+            errors.append(f"IRQ_STATUS {status:#x}, CONFIG_ERROR expected {int(bool(number))}")
+        if status != expected_irq(env, [number]):
+            errors.append(f"IRQ_STATUS {status:#x}, expected {expected_irq(env, [number]):#x}")
+        await env.write(rp.REG_IRQ_STATUS, status)
+        env.model.irq_status = 0
+        since = env.cycles()
+        failures += [f"frame {number}, {label}: {line}" for line in errors]
+        env.progress(f"frame {number}: {len(errors)} mismatches")
+    return failures
+
+
 # ---------------------------------------------------------------------------
 # Scene runs
 

@@ -4,9 +4,8 @@ from dataclasses import replace
 
 import cocotb
 
-from frame_env import FrameEnv, Target, check_frames, expected_irq, frame_profile, post_budget, scene_events
+from frame_env import FrameEnv, Target, frame_profile, post_budget, run_refusals, scene_events
 from mrs_model import detection as det
-from mrs_model import range_path as rp
 from top_env import report, seed_for
 
 TRAIN = det.MAX_TRAIN
@@ -87,34 +86,14 @@ async def test_frame_rank(dut):
     """RANK 64 at TRAIN 32 in both directions, mid-cube and at the range edges, then two sets refused."""
     env = FrameEnv(dut, seed_for("frame_rank"))
     await env.reset()
-    frames = 1 + len(REFUSED)
-    env.start_watchdog(post_budget(WIDEST, frames), "frame rank")
+    env.start_watchdog(post_budget(WIDEST, 1 + len(REFUSED)), "frame rank")
     await env.start_frames(WIDEST)
 
-    since = 0
-    failures = []
-    for number in range(frames):
-        label = "RANK 2 x TRAIN"
-        if number:
-            label, refused = REFUSED[number - 1]
-            if not refused.violations():
-                failures.append(f"frame {number}: the model takes the set {label}")
-            await env.set_profile(refused)
-        env.progress(f"frame {number}: {label}, targets mid-cube, at the range edges and at the Doppler wrap")
-        await env.run(scene_events(env.rng, WIDEST, rank_targets(WIDEST)))
-        await env.wait_frames_done(number + 1, 60_000, f"frame {number}")
-        errors = check_statistics(env, number, WIDEST)
-        errors += await check_frames(env, [number], since)
-        config_errors = await env.read(rp.REG_CONFIG_ERRORS)
-        if config_errors != number:
-            errors.append(f"CONFIG_ERRORS {config_errors}, expected {number}")
-        status = await env.read(rp.REG_IRQ_STATUS)
-        if status != expected_irq(env, [number]):
-            errors.append(f"IRQ_STATUS {status:#x}, expected {expected_irq(env, [number]):#x}")
-        await env.write(rp.REG_IRQ_STATUS, status)
-        env.model.irq_status = 0
-        since = env.cycles()
-        failures += [f"frame {number}, {label}: {line}" for line in errors]
-        env.progress(f"frame {number}: {len(errors)} mismatches")
+    def play(number):
+        env.progress(f"frame {number}: targets mid-cube, at the range edges and at the Doppler wrap")
+        return scene_events(env.rng, WIDEST, rank_targets(WIDEST))
+
+    failures = await run_refusals(env, WIDEST, REFUSED, play, lambda number: check_statistics(env, number, WIDEST),
+                                  first_label="RANK 2 x TRAIN")
     env.stop_watchdog()
     report(failures, "frame rank")
