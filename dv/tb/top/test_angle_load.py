@@ -64,46 +64,63 @@ def cycle_budget(case):
     return (dense.positions + following.positions) * chirp + 2 * doppler + 400 * records + 200_000
 
 
-async def run_load(dut, case, label):
-    env = FrameEnv(dut, seed_for(label))
+async def start_dense(dut, case, name, label, budget):
+    """Reset with 1 us reads and up to 400 cycles of write latency, start the dense profile and return the set-up."""
+    env = FrameEnv(dut, seed_for(name))
     await env.reset()
-    env.start_watchdog(cycle_budget(case), label)
-    holds = HoldMonitor(dut)
-    holds.start()
+    env.start_watchdog(budget, label)
     angle_bus = AngleBusMonitor(dut, case.dense.cube_bytes())
     env.memory.latency = (0, 400)
     env.reader.latency = (READ_LATENCY_CYCLES, READ_LATENCY_CYCLES)
     array_map = linear_array(case.dense.channels, 1 << case.dense.azimuth_log_size)
     await env.start_frames(case.dense, calibration=random_calibration(env.rng), array_map=array_map)
-    load = range_load(case.following, VALID_GAP, CHIRP_DELAY, FIRST_GAP)
-    errors = []
+    return env, angle_bus, array_map
 
-    # Frame 0: a target every other bin in range and Doppler
+
+async def play_dense(env, case, angle_bus, array_map, gap, errors):
+    """Play the dense frame 0, commit the next profile and wait for frame 0's first gather.
+
+    Return the cycle of the gather and frame 0's record count.
+    """
     targets = grid_targets(env.rng, case.dense)
     env.progress(f"frame 0: {len(targets)} targets, K {case.dense.bin_count}, L {case.dense.loops}, "
                  f"V {case.dense.channels}, A {1 << case.dense.azimuth_log_size}")
-    events = [FrameStart(64)] + dense_chirps(env.rng, case.dense, targets, AMPLITUDE, array_map, gap=VALID_GAP,
-                                             chirp_delay=CHIRP_DELAY)
-    await env.run(events)
+    await env.run([FrameStart(64)] + dense_chirps(env.rng, case.dense, targets, AMPLITUDE, array_map, gap=gap,
+                                                  chirp_delay=CHIRP_DELAY))
     records = len(env.result(0).records)
     env.progress(f"frame 0: the model lists {records} records")
     if records < case.minimum_records:
         errors.append(f"stimulus: frame 0 lists {records} records, at least {case.minimum_records} wanted")
 
-    # Frame 1 starts with the angle pass, its range transforms at 80 % of the pipelines
+    # Commit frame 1, which starts during the angle pass
     await env.set_profile(case.following)
     limit = case.dense.bin_count * case.dense.channels * case.dense.loops + 40_000
     await First(angle_bus.first_gather.wait(), Timer(limit * CLOCK_PERIOD_PS, unit="ps"))
     if not angle_bus.first_gather.is_set():
         raise AssertionError(f"no angle gather within {limit} cycles of frame 0's last chirp")
-    angle_start = env.cycles()
+    return env.cycles(), records
+
+
+async def play_following(env, case, array_map, gap):
+    """Play frame 1 of the case, and return the cycle at which its last chirp was played."""
+    targets = random_targets(env.rng, case.following, NEXT_TARGETS, NEXT_SNR_DB, offset=0.0)
+    await env.run([FrameStart(32)] + dense_chirps(env.rng, case.following, targets, NEXT_AMPLITUDE, array_map,
+                                                  gap=gap, chirp_delay=CHIRP_DELAY))
+    return env.cycles()
+
+
+async def run_load(dut, case, label):
+    env, angle_bus, array_map = await start_dense(dut, case, label, label, cycle_budget(case))
+    holds = HoldMonitor(dut)
+    holds.start()
+    load = range_load(case.following, VALID_GAP, CHIRP_DELAY, FIRST_GAP)
+    errors = []
+
+    # Frame 0: a target every other bin in range and Doppler, then frame 1 at 80 % of the pipelines
+    angle_start, records = await play_dense(env, case, angle_bus, array_map, VALID_GAP, errors)
     env.progress(f"angle pass of frame 0 started at cycle {angle_start}; frame 1 now runs range at "
                  f"{100 * load:.1f} % load (16 lanes, a valid every {VALID_GAP} cycles)")
-    targets = random_targets(env.rng, case.following, NEXT_TARGETS, NEXT_SNR_DB, offset=0.0)
-    events = [FrameStart(32)] + dense_chirps(env.rng, case.following, targets, NEXT_AMPLITUDE, array_map, gap=VALID_GAP,
-                                             chirp_delay=CHIRP_DELAY)
-    await env.run(events)
-    range_end = env.cycles()
+    range_end = await play_following(env, case, array_map, VALID_GAP)
     await env.wait_frames_done(2, cycle_budget(case), label)
 
     # Check both frames bit-exact, then the drops, holds and overlap

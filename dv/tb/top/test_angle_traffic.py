@@ -3,10 +3,9 @@
 from dataclasses import replace
 
 import cocotb
-from cocotb.triggers import FallingEdge, First, Timer
+from cocotb.triggers import FallingEdge
 
-from angle_env import (READ_LATENCY_CYCLES, AngleBusMonitor, angle_profile, dense_chirps, linear_array, log_angle,
-                       random_calibration, range_load)
+from angle_env import READ_LATENCY_CYCLES, angle_profile, log_angle, random_calibration, range_load
 from frame_env import (DOPPLER_CUBE_BASE, LIST_BASES, FrameEnv, check_frames, expected_irq, long_stalls, post_budget,
                        random_targets, scene_chirps)
 from mrs_model import angle as angle_model
@@ -14,8 +13,8 @@ from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
 from sequence_env import model_sequence, wait_done_or_idle, wait_record
-from test_angle_load import AMPLITUDE, CHIRP_DELAY, FIRST_GAP, grid_targets, load_case
-from top_env import CLOCK_PERIOD_PS, ChirpStart, FrameStart, player_records, report, seed_for
+from test_angle_load import CHIRP_DELAY, FIRST_GAP, load_case, play_dense, play_following, start_dense
+from top_env import ChirpStart, FrameStart, player_records, report, seed_for
 
 # A dense frame of eight lanes and about 120 detections, then a frame of 16 lanes at 80 % range load
 # during its angle pass. Both range-Doppler cubes hold 4,096 elements, so the nth write of a beat is
@@ -24,9 +23,6 @@ SIXTEEN_LANES = load_case(log_size=6, log_loops=4, bin_count=32, next_log_loops=
 STALL_CASE = replace(SIXTEEN_LANES, dense=replace(SIXTEEN_LANES.dense, lane_mask=0x00FF))
 DENSE_GAP = 10
 NEXT_GAP = 10
-NEXT_TARGETS = 3
-NEXT_SNR_DB = (25.0, 30.0)
-NEXT_AMPLITUDE = 200.0
 STALL_CYCLES = (100, 250)
 OPENING_CYCLES = (20, 60)
 
@@ -86,45 +82,21 @@ async def test_angle_write_stalls(dut):
     """AW and W stalling for 100 to 250 cycles at a time through the angle pass with 1 us reads, no chirp dropped."""
     case = STALL_CASE
     label = "angle write stalls"
-    env = FrameEnv(dut, seed_for("angle_write_stalls"))
-    await env.reset()
     budget = post_budget(case.dense) + post_budget(case.following) + 200_000
-    env.start_watchdog(budget, label)
-    angle_bus = AngleBusMonitor(dut, case.dense.cube_bytes())
-    env.memory.latency = (0, 400)
-    env.reader.latency = (READ_LATENCY_CYCLES, READ_LATENCY_CYCLES)
-    array_map = linear_array(case.dense.channels, 1 << case.dense.azimuth_log_size)
-    await env.start_frames(case.dense, calibration=random_calibration(env.rng), array_map=array_map)
+    env, angle_bus, array_map = await start_dense(dut, case, "angle_write_stalls", label, budget)
 
     # Frame 0: a target every other bin in range and Doppler
     errors = []
-    targets = grid_targets(env.rng, case.dense)
-    env.progress(f"frame 0: {len(targets)} targets, K {case.dense.bin_count}, L {case.dense.loops}, "
-                 f"V {case.dense.channels}, A {1 << case.dense.azimuth_log_size}")
-    await env.run([FrameStart(64)] + dense_chirps(env.rng, case.dense, targets, AMPLITUDE, array_map, gap=DENSE_GAP,
-                                                  chirp_delay=CHIRP_DELAY))
-    records = len(env.result(0).records)
-    env.progress(f"frame 0: the model lists {records} records")
-    if records < case.minimum_records:
-        errors.append(f"stimulus: frame 0 lists {records} records, at least {case.minimum_records} wanted")
+    angle_start, records = await play_dense(env, case, angle_bus, array_map, DENSE_GAP, errors)
 
     # Stall AW and W from the first gather on, and play frame 1 during the angle pass
-    await env.set_profile(case.following)
-    limit = case.dense.bin_count * case.dense.channels * case.dense.loops + 40_000
-    await First(angle_bus.first_gather.wait(), Timer(limit * CLOCK_PERIOD_PS, unit="ps"))
-    if not angle_bus.first_gather.is_set():
-        raise AssertionError(f"no angle gather within {limit} cycles of frame 0's last chirp")
-    angle_start = env.cycles()
     env.memory.aw_channel.set_pause_generator(long_stalls(env.pause_rng, STALL_CYCLES, OPENING_CYCLES))
     env.memory.w_channel.set_pause_generator(long_stalls(env.pause_rng, STALL_CYCLES, OPENING_CYCLES))
     stalls = StallMonitor(dut, env.result(0).list_base)
     env.progress(f"angle pass of frame 0 started at cycle {angle_start}; AW and W now stall for {STALL_CYCLES[0]} "
                  f"to {STALL_CYCLES[1]} cycles with openings of {OPENING_CYCLES[0]} to {OPENING_CYCLES[1]}, and frame "
                  f"1 runs range at {100 * range_load(case.following, NEXT_GAP, CHIRP_DELAY, FIRST_GAP):.1f} % load")
-    targets = random_targets(env.rng, case.following, NEXT_TARGETS, NEXT_SNR_DB, offset=0.0)
-    await env.run([FrameStart(32)] + dense_chirps(env.rng, case.following, targets, NEXT_AMPLITUDE, array_map,
-                                                  gap=NEXT_GAP, chirp_delay=CHIRP_DELAY))
-    range_end = env.cycles()
+    range_end = await play_following(env, case, array_map, NEXT_GAP)
 
     # Stop the stalls once frame 0's list is out, then let frame 1 finish
     await env.wait_frames_done(1, budget, "frame 0")

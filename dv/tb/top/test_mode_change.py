@@ -3,6 +3,7 @@
 import cocotb
 
 from mrs_model import range_path as rp
+from sequence_env import wait_record, write_all
 from top_env import (CUBE_BASES, ChirpStart, FrameStart, TopEnv, apply_events, frame_budget, player_records,
                      radar_chirp, report, seed_for, window_table)
 
@@ -71,21 +72,6 @@ async def wait_counter(env, address, count, cycles, label):
         await env.clock_cycles(POLL_CYCLES)
 
 
-async def wait_record(env, record):
-    while int(env.dut.player_index.value) < record and int(env.dut.player_busy.value):
-        await env.clock_cycles(POLL_CYCLES)
-
-
-async def access_all(env, writes, label, errors):
-    """Write a list of registers, counting PSLVERR responses."""
-    refused = 0
-    for address, value in writes:
-        _, slave_error = await env.access(address, value)
-        refused += slave_error
-    if refused:
-        errors.append(f"{label}: {refused} of {len(writes)} writes returned PSLVERR")
-
-
 async def host(env, tables, start_records, errors):
     """During each frame, load the next frame's window bank, write its shadows and commit."""
     while not int(env.dut.player_busy.value):
@@ -93,7 +79,7 @@ async def host(env, tables, start_records, errors):
     for number in range(FRAMES - 1):
         current, upcoming = PROFILES[number], PROFILES[number + 1]
         frame_start, next_start = start_records[number], start_records[number + 1]
-        await wait_record(env, frame_start + int(HOST_START_FRACTION * (next_start - frame_start)))
+        await wait_record(env, frame_start + int(HOST_START_FRACTION * (next_start - frame_start)), POLL_CYCLES)
         label = f"during frame {number}"
 
         # Wait for the previous frame, whose bank is loaded next
@@ -107,9 +93,9 @@ async def host(env, tables, start_records, errors):
         bank = upcoming.range_window_bank
         points = upcoming.points
         writes = [(window_address(bank, index), tables[number + 1][index]) for index in range(points // 2)]
-        await access_all(env, writes, f"{label}, window bank {bank}", errors)
-        await access_all(env, upcoming.registers(), f"{label}, shadow registers", errors)
-        await access_all(env, [(rp.REG_COMMIT, 1)], f"{label}, COMMIT", errors)
+        await write_all(env, writes, f"{label}, window bank {bank}", errors)
+        await write_all(env, upcoming.registers(), f"{label}, shadow registers", errors)
+        await write_all(env, [(rp.REG_COMMIT, 1)], f"{label}, COMMIT", errors)
         pending = await env.read(rp.REG_COMMIT)
         busy = await env.read(rp.REG_BANK_BUSY)
         index = int(env.dut.player_index.value)
@@ -150,8 +136,8 @@ async def test_mode_change(dut):
     # Load and commit the first profile
     first = PROFILES[0]
     writes = [(window_address(first.range_window_bank, index), tables[0][index]) for index in range(first.points // 2)]
-    await access_all(env, writes, "first window bank", errors)
-    await access_all(env, first.registers() + [(rp.REG_COMMIT, 1)], "first profile", errors)
+    await write_all(env, writes, "first window bank", errors)
+    await write_all(env, first.registers() + [(rp.REG_COMMIT, 1)], "first profile", errors)
     await env.write(rp.REG_IRQ_ENABLE, rp.IRQ_FRAME_DONE)
     await env.enable()
 
