@@ -20,6 +20,9 @@ CALIBRATION_BUSY = 8
 ARRAY_MAP_BUSY = 12
 WATCHDOG_CYCLES = 40_000
 
+# Frame-start arguments of a frame with post-processing and no angle pass
+PLAIN = {"post": 1, "angle": 0, "calibration_bank": 1, "array_map_bank": 1}
+
 # Cycles the stand-in angle unit waits for the frame to reach its angle phase
 ANGLE_ENTRY_CYCLES = 8
 
@@ -115,6 +118,12 @@ def profile_of_registers(registers):
     for name, address in bases:
         profile[name] = field(registers[address], 12, 20) | registers[address + 4] << 20
     return profile
+
+
+def header_of(number, slot, aborted=False, blanked_count=0):
+    """Return the decoded list header that the stand-ins expect of a frame."""
+    return {"number": number, "count": 0 if aborted else DETECTIONS, "aborted": int(aborted),
+            "blanked": int(blanked_count > 0), "blanked_count": blanked_count, "slot": slot}
 
 
 def decode_header(word):
@@ -391,6 +400,34 @@ class Partners:
                     self.mark("pending released", slot=slot)
             dut.cw_pending.value = level
 
+    async def hold_in_cfar(self, first=PLAIN, waiting=(PLAIN,), settle=60):
+        """Start a frame held in its CFAR pass and frames that wait behind it, and return their slots."""
+        self.hold_cfar = True
+        slots = [await self.frame(**first)]
+        await self.wait_for(lambda: self.first("CFAR start", slot=slots[0]) is not None, 5000, "CFAR start")
+        for arguments in waiting:
+            slots.append(await self.frame(**arguments))
+        await ClockCycles(self.dut.clk, settle)
+        return slots
+
+    async def wait_ends(self, headers, done):
+        """Wait for the headers and then the frame_done events of the frames so far."""
+        await self.wait_for(lambda: len(self.headers) == headers, 20000, f"{headers} headers")
+        await self.wait_for(lambda: self.done_count == done, 2000, f"{done} frame_done events")
+
+    def end_errors(self, want, aborted, done=None, list_bits=(0, 1, 0)):
+        """Compare the headers, the frames of the abort events, the frame_done events and the list bases."""
+        errors = []
+        if self.headers != want:
+            errors.append(f"headers {self.headers}, expected {want}")
+        if self.aborted_numbers != aborted:
+            errors.append(f"abort events with ABORTED_FRAME {self.aborted_numbers}, expected {aborted}")
+        if done is not None and self.done_count != done:
+            errors.append(f"{self.done_count} frame_done events, expected {done}")
+        if self.list_bits != list(list_bits):
+            errors.append(f"list bases {self.list_bits} at the Doppler starts, expected {list(list_bits)}")
+        return errors
+
     async def command_abort(self):
         self.mark("ABORT_POST")
         await self.pulse(self.dut.abort_post)
@@ -420,12 +457,11 @@ async def test_angle_pass_order(dut):
                                      blanked=(1, 2, 2, 1, 2))
         partners.hold_angle_done = 300
         # Frame 1 without it, waiting behind frame 0
-        slot1 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        slot1 = await partners.frame(**PLAIN)
         # Hold a range-Doppler write of frame 0 open across the end of its CFAR pass
         await partners.wait_for(lambda: partners.first("CFAR start", slot=slot0) is not None, 5000, "CFAR start")
         partners.hold_pending[slot0] = partners.cycle + 120
-        await partners.wait_for(lambda: len(partners.headers) == 2, 20000, "both headers")
-        await partners.wait_for(lambda: partners.done_count == 2, 2000, "two frame_done events")
+        await partners.wait_ends(2, 2)
         return slot0, slot1
 
     slot0, slot1 = await with_timeout(body(), WATCHDOG_CYCLES * CLOCK_NS, "ns")
@@ -464,18 +500,12 @@ async def test_angle_pass_order(dut):
 
     # List headers
     headers = dict(partners.headers)
-    expected = {
-        slot0: {"number": 0, "count": DETECTIONS, "aborted": 0, "blanked": 1, "blanked_count": 8, "slot": slot0},
-        slot1: {"number": 1, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot1},
-    }
+    expected = {slot0: header_of(0, slot0, blanked_count=8), slot1: header_of(1, slot1)}
     for slot, want in expected.items():
         if headers.get(slot) != want:
             errors.append(f"header of slot {slot} is {headers.get(slot)}, expected {want}")
-    for error in errors:
-        dut._log.error(error)
-    assert not errors, f"angle pass order: {len(errors)} errors"
+    finish(dut, errors, "angle pass order")
     partners.log("angle pass order: passed")
-
 
 
 def finish(dut, errors, label):
@@ -548,11 +578,8 @@ async def test_abort_post(dut):
 
     async def body():
         # Frame 0 with the angle pass held in its CFAR pass, frame 1 waiting behind it
-        partners.hold_cfar = True
-        slot0 = await partners.frame(post=1, angle=1, calibration_bank=2, array_map_bank=3)
-        await partners.wait_for(lambda: partners.first("CFAR start", slot=slot0) is not None, 5000, "CFAR start")
-        slot1 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
-        await ClockCycles(dut.clk, 60)
+        slot0, slot1 = await partners.hold_in_cfar(first={**PLAIN, "angle": 1, "calibration_bank": 2,
+                                                          "array_map_bank": 3})
 
         partners.log("ABORT_POST in the CFAR pass of frame 0, frame 1 waiting")
         await partners.command_abort()
@@ -564,8 +591,7 @@ async def test_abort_post(dut):
         await partners.command_abort()
         await quiet(30, "on an aborted frame")
         partners.hold_cfar = False
-        await partners.wait_for(lambda: len(partners.headers) == 2, 20000, "two headers")
-        await partners.wait_for(lambda: partners.done_count == 2, 2000, "two frame_done events")
+        await partners.wait_ends(2, 2)
 
         partners.log("ABORT_POST with no frame in post-processing")
         await partners.command_abort()
@@ -582,14 +608,13 @@ async def test_abort_post(dut):
             await partners.command_abort()
 
         watcher = cocotb.start_soon(abort_at_doppler())
-        slot2 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        slot2 = await partners.frame(**PLAIN)
         await watcher
         doppler2 = max(cycle for cycle, name, fields in partners.events
                        if name == "Doppler start" and fields.get("slot") == slot2)
         await partners.wait_for(lambda: int(dut.dr_abort.value) == 1, 10, "seq_dr_abort")
         partners.log("seq_dr_abort raised for frame 2")
-        await partners.wait_for(lambda: len(partners.headers) == 3, 20000, "third header")
-        await partners.wait_for(lambda: partners.done_count == 3, 2000, "third frame_done event")
+        await partners.wait_ends(3, 3)
         return slot0, slot1, slot2, doppler2
 
     slot0, slot1, slot2, doppler2 = await with_timeout(body(), WATCHDOG_CYCLES * CLOCK_NS, "ns")
@@ -611,17 +636,8 @@ async def test_abort_post(dut):
     if cfar_after:
         errors.append(f"frame aborted in its Doppler pass started its CFAR pass at {cfar_after[0]}")
 
-    want = [
-        (slot0, {"number": 0, "count": 0, "aborted": 1, "blanked": 0, "blanked_count": 0, "slot": slot0}),
-        (slot1, {"number": 1, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot1}),
-        (slot2, {"number": 2, "count": 0, "aborted": 1, "blanked": 0, "blanked_count": 0, "slot": slot2}),
-    ]
-    if partners.headers != want:
-        errors.append(f"headers {partners.headers}, expected {want}")
-    if partners.aborted_numbers != [0, 2]:
-        errors.append(f"abort events with ABORTED_FRAME {partners.aborted_numbers}, expected [0, 2]")
-    if partners.list_bits != [0, 1, 0]:
-        errors.append(f"list bases {partners.list_bits} at the Doppler starts, expected [0, 1, 0]")
+    errors += partners.end_errors([(slot0, header_of(0, slot0, aborted=True)), (slot1, header_of(1, slot1)),
+                                   (slot2, header_of(2, slot2, aborted=True))], [0, 2])
     partners.log(f"headers {len(partners.headers)}, abort events {partners.aborted_numbers}")
     finish(dut, errors, "abort post")
     partners.log("abort post: passed")
@@ -644,12 +660,8 @@ async def test_slot_rule(dut):
 
     async def body():
         # Frame 0 held in post-processing, frames 1 and 2 waiting, frame 1 with the angle pass on calibration bank 3
-        partners.hold_cfar = True
-        slot0 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
-        await partners.wait_for(lambda: partners.first("CFAR start", slot=slot0) is not None, 5000, "CFAR start")
-        slot1 = await partners.frame(post=1, angle=1, calibration_bank=3, array_map_bank=3)
-        slot2 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
-        await ClockCycles(dut.clk, 60)
+        slot0, slot1, slot2 = await partners.hold_in_cfar(
+            waiting=({**PLAIN, "angle": 1, "calibration_bank": 3, "array_map_bank": 3}, PLAIN))
         busy = hex(int(dut.bank_busy.value))
         if not busy_bit(busy, CALIBRATION_BUSY, 3):
             errors.append(f"BANK_BUSY {busy} while frame 1 waits, its calibration bank 3 not busy")
@@ -657,7 +669,7 @@ async def test_slot_rule(dut):
             errors.append(f"first three frames took slots {slot0}, {slot1}, {slot2}")
 
         partners.log("frame 3 finds no free slot, frames 1 and 2 wait")
-        slot3 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        slot3 = await partners.frame(**PLAIN)
         await expect_abort(1, 1, slot3, slot1, "frame 3")
         await ClockCycles(dut.clk, 3)
         busy = hex(int(dut.bank_busy.value))
@@ -666,16 +678,16 @@ async def test_slot_rule(dut):
 
         await ClockCycles(dut.clk, 60)
         partners.log("frame 4 finds frames 2 and 3 waiting and stays in range processing")
-        slot4 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1, hold_range=hold)
+        slot4 = await partners.frame(**PLAIN, hold_range=hold)
         await expect_abort(2, 2, slot4, slot2, "frame 4")
 
         await ClockCycles(dut.clk, 60)
         partners.log("frame 5 finds frame 3 waiting and stays in range processing")
-        slot5 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1, hold_range=hold)
+        slot5 = await partners.frame(**PLAIN, hold_range=hold)
         await expect_abort(3, 3, slot5, slot3, "frame 5")
 
         partners.log("frame 6 finds two frames in range processing and none waiting")
-        slot6 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        slot6 = await partners.frame(**PLAIN)
         await ClockCycles(dut.clk, 20)
         if slot6 is not None:
             errors.append(f"frame 6 took slot {slot6} with no slot free and no frame waiting")
@@ -686,26 +698,14 @@ async def test_slot_rule(dut):
         partners.hold_pending[slot4] = 0
         partners.hold_pending[slot5] = 0
         partners.hold_cfar = False
-        await partners.wait_for(lambda: len(partners.headers) == 3, 20000, "three headers")
-        await partners.wait_for(lambda: partners.done_count == 3, 2000, "three frame_done events")
+        await partners.wait_ends(3, 3)
         await ClockCycles(dut.clk, 50)
         return slot0, slot4, slot5
 
     slot0, slot4, slot5 = await with_timeout(body(), WATCHDOG_CYCLES * CLOCK_NS, "ns")
 
-    want = [
-        (slot0, {"number": 0, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot0}),
-        (slot4, {"number": 4, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot4}),
-        (slot5, {"number": 5, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot5}),
-    ]
-    if partners.headers != want:
-        errors.append(f"headers {partners.headers}, expected {want}")
-    if partners.aborted_numbers != [1, 2, 3]:
-        errors.append(f"abort events with ABORTED_FRAME {partners.aborted_numbers}, expected [1, 2, 3]")
-    if partners.done_count != 3:
-        errors.append(f"{partners.done_count} frame_done events, expected 3")
-    if partners.list_bits != [0, 1, 0]:
-        errors.append(f"list bases {partners.list_bits} at the Doppler starts, expected [0, 1, 0]")
+    errors += partners.end_errors([(slot0, header_of(0, slot0)), (slot4, header_of(4, slot4)),
+                                   (slot5, header_of(5, slot5))], [1, 2, 3], done=3)
     partners.log(f"abort events {partners.aborted_numbers}, headers of frames "
                  f"{[header['number'] for _, header in partners.headers]}, list bases {partners.list_bits}")
     finish(dut, errors, "slot rule")
@@ -721,27 +721,21 @@ async def test_abort_both(dut):
 
     async def body():
         # Range-only frame 0, so the frame aborted by the command has a number other than 0
-        await partners.frame(post=0, angle=0, calibration_bank=1, array_map_bank=1)
+        await partners.frame(**{**PLAIN, "post": 0})
         await partners.wait_for(lambda: partners.done_count == 1, 2000, "frame_done of frame 0")
 
         # Frame 1 held in its CFAR pass, frames 2 and 3 waiting
-        partners.hold_cfar = True
-        slot1 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
-        await partners.wait_for(lambda: partners.first("CFAR start", slot=slot1) is not None, 5000, "CFAR start")
-        slot2 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
-        slot3 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
-        await ClockCycles(dut.clk, 100)
+        slot1, slot2, slot3 = await partners.hold_in_cfar(waiting=(PLAIN, PLAIN), settle=100)
 
         partners.log("frame 4 aborts frame 2 while ABORT_POST hits frame 1")
-        slot4 = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1, abort_at_decision=True)
+        slot4 = await partners.frame(**PLAIN, abort_at_decision=True)
         await partners.wait_for(lambda: partners.aborted_count == 2, 20, "two abort events")
         await ClockCycles(dut.clk, 20)
         if partners.aborted_count != 2:
             errors.append(f"{partners.aborted_count} abort events, expected 2")
 
         partners.hold_cfar = False
-        await partners.wait_for(lambda: len(partners.headers) == 3, 20000, "three headers")
-        await partners.wait_for(lambda: partners.done_count == 4, 2000, "four frame_done events")
+        await partners.wait_ends(3, 4)
         await ClockCycles(dut.clk, 50)
         return slot1, slot2, slot3, slot4
 
@@ -749,22 +743,11 @@ async def test_abort_both(dut):
 
     if slot4 != slot2:
         errors.append(f"frame 4 took slot {slot4}, expected slot {slot2} of the waiting frame 2")
-    if partners.aborted_numbers != [2, 1]:
-        errors.append(f"abort events with ABORTED_FRAME {partners.aborted_numbers}, expected [2, 1]")
     cycles = [cycle for cycle, name, _ in partners.events if name == "frame aborted"]
     if len(cycles) == 2 and cycles[1] != cycles[0] + 1:
         errors.append(f"abort events in cycles {cycles}, expected in two cycles back to back")
-    want = [
-        (slot1, {"number": 1, "count": 0, "aborted": 1, "blanked": 0, "blanked_count": 0, "slot": slot1}),
-        (slot3, {"number": 3, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot3}),
-        (slot4, {"number": 4, "count": DETECTIONS, "aborted": 0, "blanked": 0, "blanked_count": 0, "slot": slot4}),
-    ]
-    if partners.headers != want:
-        errors.append(f"headers {partners.headers}, expected {want}")
-    if partners.done_count != 4:
-        errors.append(f"{partners.done_count} frame_done events, expected 4")
-    if partners.list_bits != [0, 1, 0]:
-        errors.append(f"list bases {partners.list_bits} at the Doppler starts, expected [0, 1, 0]")
+    errors += partners.end_errors([(slot1, header_of(1, slot1, aborted=True)), (slot3, header_of(3, slot3)),
+                                   (slot4, header_of(4, slot4))], [2, 1], done=4)
     partners.log(f"abort events {partners.aborted_numbers} in cycles {cycles}, headers of frames "
                  f"{[header['number'] for _, header in partners.headers]}")
     finish(dut, errors, "abort both")
@@ -925,7 +908,7 @@ async def test_end_near_start(dut):
         dut.commit_pending.value = 0
 
         # Check that an ordinary frame with post-processing follows
-        slot = await partners.frame(post=1, angle=0, calibration_bank=1, array_map_bank=1)
+        slot = await partners.frame(**PLAIN)
         await partners.wait_for(lambda: len(partners.headers) == 1, 5000, "header of the last frame")
         return slot
 
