@@ -6,6 +6,8 @@ import math
 import sys
 from pathlib import Path
 
+from rom_table import rom_end, write_or_check
+
 ENTRIES = 256
 MANTISSA_WIDTH = 8
 FRACTION_WIDTH = 8
@@ -49,21 +51,7 @@ def rom_source(table):
             raise ValueError(f"table value {value} does not fit {FRACTION_WIDTH} bits")
         label = f"{MANTISSA_WIDTH}'h{mantissa:02x}:"
         lines.append(f"      {label:<{label_width}} table_fraction = {FRACTION_WIDTH}'d{value};")
-    lines += [
-        f"      {'default:':<{label_width}} table_fraction = '0;",
-        "    endcase",
-        "  end",
-        "",
-        "  // Register the fraction",
-        "  always_ff @(posedge clk) begin",
-        "    if (enable) begin",
-        "      out_fraction <= table_fraction;",
-        "    end",
-        "  end",
-        "",
-        "endmodule",
-        "",
-    ]
+    lines += rom_end("fraction", "enable", label_width)
     return "\n".join(lines)
 
 
@@ -81,18 +69,7 @@ def main():
         print("log2 table end points are wrong", file=sys.stderr)
         return 1
 
-    text = rom_source(table)
-    relative = OUTPUT_PATH.relative_to(REPO_ROOT)
-    if args.check:
-        current = OUTPUT_PATH.read_text() if OUTPUT_PATH.exists() else None
-        if current != text:
-            print(f"{relative}: out of date")
-            return 1
-        print(f"{relative}: up to date")
-        return 0
-    OUTPUT_PATH.write_text(text)
-    print(f"wrote {relative} ({ENTRIES} entries)")
-    return 0
+    return int(write_or_check(OUTPUT_PATH, rom_source(table), args.check, REPO_ROOT, ENTRIES))
 
 
 if __name__ == "__main__":

@@ -5,6 +5,8 @@ import argparse
 import sys
 from pathlib import Path
 
+from rom_table import rom_end, write_or_check
+
 MAX_COUNT = 64
 COUNT_WIDTH = 7
 RECIPROCAL_WIDTH = 17
@@ -44,21 +46,7 @@ def rom_source(table):
             raise ValueError(f"reciprocal {value} does not fit {RECIPROCAL_WIDTH} bits")
         label = f"7'd{n}:"
         lines.append(f"      {label:<{label_width}} table_reciprocal = {RECIPROCAL_WIDTH}'d{value};")
-    lines += [
-        f"      {'default:':<{label_width}} table_reciprocal = '0;",
-        "    endcase",
-        "  end",
-        "",
-        "  // Register the reciprocal",
-        "  always_ff @(posedge clk) begin",
-        "    if (advance) begin",
-        "      out_reciprocal <= table_reciprocal;",
-        "    end",
-        "  end",
-        "",
-        "endmodule",
-        "",
-    ]
+    lines += rom_end("reciprocal", "advance", label_width)
     return "\n".join(lines)
 
 
@@ -67,16 +55,8 @@ def main():
     parser.add_argument("--check", action="store_true",
                         help="compare with the committed ROM instead of writing it")
     args = parser.parse_args()
-    text = rom_source(reciprocal_table())
-    if args.check:
-        if OUTPUT.read_text() != text:
-            print(f"gen_reciprocal_table: {OUTPUT.relative_to(REPO_ROOT)} is out of date")
-            return 1
-        print(f"gen_reciprocal_table: {OUTPUT.relative_to(REPO_ROOT)} is up to date")
-        return 0
-    OUTPUT.write_text(text)
-    print(f"gen_reciprocal_table: wrote {OUTPUT.relative_to(REPO_ROOT)}")
-    return 0
+    table = reciprocal_table()
+    return int(write_or_check(OUTPUT, rom_source(table), args.check, REPO_ROOT, len(table)))
 
 
 if __name__ == "__main__":

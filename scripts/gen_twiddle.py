@@ -6,6 +6,8 @@ import math
 import sys
 from pathlib import Path
 
+from rom_table import rom_end, write_or_check
+
 TABLE_RESOLUTION = 4096
 QUARTER = TABLE_RESOLUTION // 4
 FRAC_BITS = 17
@@ -56,21 +58,7 @@ def rom_source(resolution, table):
             raise ValueError(f"table value {value} does not fit {MAGNITUDE_WIDTH} bits")
         label = f"{index_width}'h{k:0{index_digits}x}:"
         lines.append(f"      {label:<{label_width}} table_magnitude = {MAGNITUDE_WIDTH}'d{value};")
-    lines += [
-        f"      {'default:':<{label_width}} table_magnitude = '0;",
-        "    endcase",
-        "  end",
-        "",
-        "  // Register the magnitude",
-        "  always_ff @(posedge clk) begin",
-        "    if (advance) begin",
-        "      out_magnitude <= table_magnitude;",
-        "    end",
-        "  end",
-        "",
-        "endmodule",
-        "",
-    ]
+    lines += rom_end("magnitude", "advance", label_width)
     return "\n".join(lines)
 
 
@@ -91,17 +79,7 @@ def main():
     stale = 0
     for resolution in RESOLUTIONS:
         path = OUTPUT_DIR / f"mrs_fft_twiddle_rom_{resolution}.sv"
-        text = rom_source(resolution, table)
-        if args.check:
-            current = path.read_text() if path.exists() else None
-            if current != text:
-                print(f"{path.relative_to(REPO_ROOT)}: out of date")
-                stale += 1
-            else:
-                print(f"{path.relative_to(REPO_ROOT)}: up to date")
-        else:
-            path.write_text(text)
-            print(f"wrote {path.relative_to(REPO_ROOT)} ({resolution // 4 + 1} entries)")
+        stale += write_or_check(path, rom_source(resolution, table), args.check, REPO_ROOT, resolution // 4 + 1)
     return 1 if stale else 0
 
 
