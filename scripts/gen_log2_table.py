@@ -1,12 +1,11 @@
 #!/usr/bin/env python3
 """Generate the LOG2_FRACTION ROM of the NCI map conversion."""
 
-import argparse
 import math
 import sys
 from pathlib import Path
 
-from rom_table import rom_end, write_or_check
+from rom_table import check_requested, rom_end, write_or_check
 
 ENTRIES = 256
 MANTISSA_WIDTH = 8
@@ -56,20 +55,14 @@ def rom_source(table):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument(
-        "--check",
-        action="store_true",
-        help="compare with the file on disk instead of writing",
-    )
-    args = parser.parse_args()
+    check = check_requested(__doc__)
 
     table = log2_fraction_table()
     if table[0] != 0 or table[ENTRIES - 1] != FRACTION_MAX:
         print("log2 table end points are wrong", file=sys.stderr)
         return 1
 
-    return int(write_or_check(OUTPUT_PATH, rom_source(table), args.check, REPO_ROOT, ENTRIES))
+    return int(write_or_check(OUTPUT_PATH, rom_source(table), check, REPO_ROOT, ENTRIES))
 
 
 if __name__ == "__main__":

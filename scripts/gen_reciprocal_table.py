@@ -1,11 +1,10 @@
 #!/usr/bin/env python3
 """Generate the CFAR reciprocal ROM, RECIPROCAL[n] = floor(65536 / n + 0.5)."""
 
-import argparse
 import sys
 from pathlib import Path
 
-from rom_table import rom_end, write_or_check
+from rom_table import check_requested, rom_end, write_or_check
 
 MAX_COUNT = 64
 COUNT_WIDTH = 7
@@ -51,12 +50,9 @@ def rom_source(table):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--check", action="store_true",
-                        help="compare with the committed ROM instead of writing it")
-    args = parser.parse_args()
+    check = check_requested(__doc__)
     table = reciprocal_table()
-    return int(write_or_check(OUTPUT, rom_source(table), args.check, REPO_ROOT, len(table)))
+    return int(write_or_check(OUTPUT, rom_source(table), check, REPO_ROOT, len(table)))
 
 
 if __name__ == "__main__":

@@ -1,12 +1,11 @@
 #!/usr/bin/env python3
 """Generate the quarter-wave twiddle ROMs of the FFT complex multipliers."""
 
-import argparse
 import math
 import sys
 from pathlib import Path
 
-from rom_table import rom_end, write_or_check
+from rom_table import check_requested, rom_end, write_or_check
 
 TABLE_RESOLUTION = 4096
 QUARTER = TABLE_RESOLUTION // 4
@@ -63,13 +62,7 @@ def rom_source(resolution, table):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument(
-        "--check",
-        action="store_true",
-        help="compare with the files on disk instead of writing",
-    )
-    args = parser.parse_args()
+    check = check_requested(__doc__)
 
     table = twiddle_table()
     if table[0] != 1 << FRAC_BITS or table[QUARTER] != 0:
@@ -79,7 +72,7 @@ def main():
     stale = 0
     for resolution in RESOLUTIONS:
         path = OUTPUT_DIR / f"mrs_fft_twiddle_rom_{resolution}.sv"
-        stale += write_or_check(path, rom_source(resolution, table), args.check, REPO_ROOT, resolution // 4 + 1)
+        stale += write_or_check(path, rom_source(resolution, table), check, REPO_ROOT, resolution // 4 + 1)
     return 1 if stale else 0
 
 

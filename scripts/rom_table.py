@@ -1,5 +1,14 @@
 """Shared text and file handling of the generated table ROMs"""
 
+import argparse
+
+
+def check_requested(description):
+    """Parse a generator's command line, and return True when it asks for --check."""
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("--check", action="store_true", help="compare with the files on disk instead of writing")
+    return parser.parse_args().check
+
 
 def rom_end(signal, enable, label_width):
     """Return the lines from the default case to endmodule of a ROM that registers table_<signal>."""
