@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Generate the LOG2_FRACTION ROM of the NCI map conversion."""
 
-import argparse
 import math
 import sys
 from pathlib import Path
+
+from rom_table import check_requested, rom_end, write_or_check
 
 ENTRIES = 256
 MANTISSA_WIDTH = 8
@@ -49,50 +50,19 @@ def rom_source(table):
             raise ValueError(f"table value {value} does not fit {FRACTION_WIDTH} bits")
         label = f"{MANTISSA_WIDTH}'h{mantissa:02x}:"
         lines.append(f"      {label:<{label_width}} table_fraction = {FRACTION_WIDTH}'d{value};")
-    lines += [
-        f"      {'default:':<{label_width}} table_fraction = '0;",
-        "    endcase",
-        "  end",
-        "",
-        "  // Register the fraction",
-        "  always_ff @(posedge clk) begin",
-        "    if (enable) begin",
-        "      out_fraction <= table_fraction;",
-        "    end",
-        "  end",
-        "",
-        "endmodule",
-        "",
-    ]
+    lines += rom_end("fraction", "enable", label_width)
     return "\n".join(lines)
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument(
-        "--check",
-        action="store_true",
-        help="compare with the file on disk instead of writing",
-    )
-    args = parser.parse_args()
+    check = check_requested(__doc__)
 
     table = log2_fraction_table()
     if table[0] != 0 or table[ENTRIES - 1] != FRACTION_MAX:
         print("log2 table end points are wrong", file=sys.stderr)
         return 1
 
-    text = rom_source(table)
-    relative = OUTPUT_PATH.relative_to(REPO_ROOT)
-    if args.check:
-        current = OUTPUT_PATH.read_text() if OUTPUT_PATH.exists() else None
-        if current != text:
-            print(f"{relative}: out of date")
-            return 1
-        print(f"{relative}: up to date")
-        return 0
-    OUTPUT_PATH.write_text(text)
-    print(f"wrote {relative} ({ENTRIES} entries)")
-    return 0
+    return int(write_or_check(OUTPUT_PATH, rom_source(table), check, REPO_ROOT, ENTRIES))
 
 
 if __name__ == "__main__":

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Generate the CFAR reciprocal ROM, RECIPROCAL[n] = floor(65536 / n + 0.5)."""
 
-import argparse
 import sys
 from pathlib import Path
+
+from rom_table import check_requested, rom_end, write_or_check
 
 MAX_COUNT = 64
 COUNT_WIDTH = 7
@@ -44,39 +45,14 @@ def rom_source(table):
             raise ValueError(f"reciprocal {value} does not fit {RECIPROCAL_WIDTH} bits")
         label = f"7'd{n}:"
         lines.append(f"      {label:<{label_width}} table_reciprocal = {RECIPROCAL_WIDTH}'d{value};")
-    lines += [
-        f"      {'default:':<{label_width}} table_reciprocal = '0;",
-        "    endcase",
-        "  end",
-        "",
-        "  // Register the reciprocal",
-        "  always_ff @(posedge clk) begin",
-        "    if (advance) begin",
-        "      out_reciprocal <= table_reciprocal;",
-        "    end",
-        "  end",
-        "",
-        "endmodule",
-        "",
-    ]
+    lines += rom_end("reciprocal", "advance", label_width)
     return "\n".join(lines)
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--check", action="store_true",
-                        help="compare with the committed ROM instead of writing it")
-    args = parser.parse_args()
-    text = rom_source(reciprocal_table())
-    if args.check:
-        if OUTPUT.read_text() != text:
-            print(f"gen_reciprocal_table: {OUTPUT.relative_to(REPO_ROOT)} is out of date")
-            return 1
-        print(f"gen_reciprocal_table: {OUTPUT.relative_to(REPO_ROOT)} is up to date")
-        return 0
-    OUTPUT.write_text(text)
-    print(f"gen_reciprocal_table: wrote {OUTPUT.relative_to(REPO_ROOT)}")
-    return 0
+    check = check_requested(__doc__)
+    table = reciprocal_table()
+    return int(write_or_check(OUTPUT, rom_source(table), check, REPO_ROOT, len(table)))
 
 
 if __name__ == "__main__":

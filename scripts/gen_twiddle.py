@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Generate the quarter-wave twiddle ROMs of the FFT complex multipliers."""
 
-import argparse
 import math
 import sys
 from pathlib import Path
+
+from rom_table import check_requested, rom_end, write_or_check
 
 TABLE_RESOLUTION = 4096
 QUARTER = TABLE_RESOLUTION // 4
@@ -56,32 +57,12 @@ def rom_source(resolution, table):
             raise ValueError(f"table value {value} does not fit {MAGNITUDE_WIDTH} bits")
         label = f"{index_width}'h{k:0{index_digits}x}:"
         lines.append(f"      {label:<{label_width}} table_magnitude = {MAGNITUDE_WIDTH}'d{value};")
-    lines += [
-        f"      {'default:':<{label_width}} table_magnitude = '0;",
-        "    endcase",
-        "  end",
-        "",
-        "  // Register the magnitude",
-        "  always_ff @(posedge clk) begin",
-        "    if (advance) begin",
-        "      out_magnitude <= table_magnitude;",
-        "    end",
-        "  end",
-        "",
-        "endmodule",
-        "",
-    ]
+    lines += rom_end("magnitude", "advance", label_width)
     return "\n".join(lines)
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument(
-        "--check",
-        action="store_true",
-        help="compare with the files on disk instead of writing",
-    )
-    args = parser.parse_args()
+    check = check_requested(__doc__)
 
     table = twiddle_table()
     if table[0] != 1 << FRAC_BITS or table[QUARTER] != 0:
@@ -91,17 +72,7 @@ def main():
     stale = 0
     for resolution in RESOLUTIONS:
         path = OUTPUT_DIR / f"mrs_fft_twiddle_rom_{resolution}.sv"
-        text = rom_source(resolution, table)
-        if args.check:
-            current = path.read_text() if path.exists() else None
-            if current != text:
-                print(f"{path.relative_to(REPO_ROOT)}: out of date")
-                stale += 1
-            else:
-                print(f"{path.relative_to(REPO_ROOT)}: up to date")
-        else:
-            path.write_text(text)
-            print(f"wrote {path.relative_to(REPO_ROOT)} ({resolution // 4 + 1} entries)")
+        stale += write_or_check(path, rom_source(resolution, table), check, REPO_ROOT, resolution // 4 + 1)
     return 1 if stale else 0
 
 
