@@ -681,11 +681,15 @@ output is a control output.
    * - Rule
      - Outputs left out
      - Example
-   * - Valid or write strobe
-     - ``<i>`` and ``<i>_*`` when ``<i>_valid`` or ``<i>_write`` is an
-       output, except the names that end in ``valid``, ``ready`` or
-       ``_write``
-     - ``seq_ing_read0_slot``, ``pk_ang_record``, ``out_delta_tag``
+   * - Valid, write, request or done strobe
+     - ``<i>`` and ``<i>_*`` when ``<i>_valid``, ``<i>_write``,
+       ``<i>_request`` or ``<i>_done`` is an output, except the names that
+       end in ``valid`` or ``ready`` and the strobes themselves
+     - ``seq_ing_read0_slot``, ``pk_ang_record``, ``cw_seq_header_done_frame``
+   * - Error events
+     - ``<i>_*`` when ``<i>_single`` and ``<i>_double`` are outputs, except
+       those two
+     - ``read_events_half``
    * - AXI channel
      - ``axi_aw*``, ``axi_w*`` and ``axi_ar*``, except the names that end in
        ``valid`` or ``ready``, because the channel's VALID qualifies them

@@ -23,7 +23,8 @@ SYNTHESIZED_NETLISTS = ("1_2_yosys.v", "1_synth.v")
 # Data-output classes of the rule in the Design chapter, section Gate-level reset
 AXI_STROBE = re.compile(r"^(?P<interface>axi_(?:aw|w|ar))valid$")
 PULSE_STROBES = ("_open", "_start")
-VALID_STROBES = ("_valid", "_write")
+VALID_STROBES = ("_valid", "_write", "_request", "_done")
+ECC_EVENTS = ("_single", "_double")
 READ_DATA_SUFFIXES = ("_prdata", "_window_coef", "_calibration", "_array_map", "_read_value")
 FRAME_SLOT_NAME = "seq_frames"
 FRAME_SLOT_PREFIX = "seq_frame_"
@@ -64,7 +65,7 @@ def data_outputs(outputs):
     names = set(outputs)
     reasons = {}
 
-    # Valid and write strobes qualify the rest of their interface
+    # Valid, write, request and done strobes qualify the rest of their interface
     for strobe in sorted(names):
         axi = AXI_STROBE.match(strobe)
         if axi:
@@ -78,6 +79,15 @@ def data_outputs(outputs):
         for name in members:
             if not is_handshake(name) and not name.endswith(VALID_STROBES):
                 reasons.setdefault(name, f"qualified by {strobe}")
+
+    # A pair of single-bit and double-bit error events qualifies its fields
+    for strobe in sorted(names):
+        if strobe.endswith(ECC_EVENTS[0]):
+            interface = strobe[:-len(ECC_EVENTS[0])]
+            if interface + ECC_EVENTS[1] in names:
+                for name in names:
+                    if name.startswith(interface + "_") and not name.endswith(ECC_EVENTS):
+                        reasons.setdefault(name, f"qualified by {strobe} and {interface}{ECC_EVENTS[1]}")
 
     # Open and start pulses qualify their own fields
     for strobe in sorted(names):
