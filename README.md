@@ -184,6 +184,9 @@ global routing is the flow's own WC figure.
 | `mrs_angle_request` | `make pnr BLOCK=mrs_angle_request PNR_CORES=1` | full (no size parameter) | 2,867, none | 2,990, none unrouted | 0 | +955.8, +25.6 | +1,342.8, +19.9 | +901.4 | 373.9 um2, 26.1 % of 1,435.0 um2, 40.03 x 40.03 um | 1,559 s | passed |
 | `mrs_angle_pick` | `make pnr BLOCK=mrs_angle_pick PNR_CORES=1` | full (no size parameter) | 3,245, none | 3,276, none unrouted | 0 | +995.9, +21.3 | +1,527.9, +16.6 | +934.9 | 442.9 um2, 25.3 % of 1,753.7 um2, 43.97 x 43.97 um | 2,106 s | passed |
 | `mrs_ingest_jobs` | `make pnr BLOCK=mrs_ingest_jobs PNR_CORES=1` | full (no size parameter) | 3,088, 16 | 3,526, none unrouted | 0 | +1,412.4, +49.8 | +1,702.5, +17.2 | +1,341.9 | 375.7 um2 and 5,617.9 um2, 25.3 % of 23,710.1 um2, 156.12 x 156.12 um | 4,323 s | passed |
+| `mrs_ingest_read` | `make pnr BLOCK=mrs_ingest_read PNR_CORES=1` | full (no size parameter) | 3,938, none | 4,009, none unrouted | 0 | +1,081.2, +30.6 | +1,449.4, +23.8 | +1,051.9 | 560.3 um2, 26.2 % of 2,141.6 um2, 48.43 x 48.43 um | 2,044 s | passed |
+| `mrs_fft_cmul` | `make pnr BLOCK=mrs_fft_cmul PNR_CORES=2` | entry multiplier of the 4,096-point pipeline with its twiddle ROM, full | 22,343, none | 22,386, none unrouted | 0 | +663.3, +40.3 | +1,325.7, +28.8 | +687.3 | 2,585.8 um2, 24.7 % of 10,488.0 um2, 104.54 x 104.54 um | 7,074 s | passed |
+| `mrs_ingest_front` | `make pnr BLOCK=mrs_ingest_front PNR_CORES=1`, second attempt | 4 lanes | 2,329, none | 2,477, none unrouted | 0 | +480.5, +30.0 | +1,051.6, +29.7 | +424.3 | 285.5 um2, 9.3 % of 3,075.6 um2, 57.61 x 57.61 um | 1,464 s | passed |
 
 The sequencer's RTL changed after its layout run. A frame end is now held
 for one cycle when it meets its own frame-start, a commit is answered once,
