@@ -397,11 +397,13 @@ Weaknesses:
   processing and the third slot in post-processing, and the new frame is
   refused with all its chirps. At 2,400 cycles 2 of 10 frames were refused.
 - The ingest counts the missing positions of a frame cut in its first cycles
-  from the sequencer's answer, which it reads a fixed three cycles after the
-  frame-start, the same kind of fixed alignment as its descriptor latch. No
-  assertion checks that alignment; `test_end_frame` would catch a change.
-  The ingest's `ing_seq_missing` output still reads 0 for such a frame. The
-  sequencer does not use it, because the header counts from stored chirps.
+  from the sequencer's answer, which it reads at a fixed cycle after the
+  frame-start, the same kind of fixed alignment as its descriptor latch. The
+  ingest checker asserts that a new answer comes only in that cycle, but it
+  cannot see a late answer that repeats the one before, which changes
+  nothing in the ingest. The ingest's `ing_seq_missing` output still reads 0
+  for such a frame. The sequencer does not use it, because the header counts
+  from stored chirps.
 - The frame-start decision is a long combinational chain (the Doppler start
   feeds the choice of the waiting frame, which feeds the load enables of the
   descriptor slots). The sequencer routed with +698.2 ps of WC setup slack
@@ -429,32 +431,19 @@ Weaknesses:
 - Profile writes take one wait state each.
 - Some logic is still repeated where a shared module could serve: the element
   counters of the cube writer's tiles and beats, and the first-found loops over
-  frame slots in the sequencer. The unit testbenches take their build rules
-  from `dv/tb/unit.mk` and their package reader and reset sequences from
-  `dv/tb/unit_bench.py`, but the FFT and top-level testbench Makefiles still
-  hold their own copies of those build rules, and the FFT testbench its own
-  package reader. The Doppler reader and host port testbenches keep their own
-  reset sequences, because they start the clock and release the reset at
-  other edges. The reorder proofs share their set-up in
-  `dv/formal/reorder_harness.svh`, and the ingest read and range-wait proofs
-  share their read ports, chirp-buffer banks and read-port helper invariants
-  in `dv/formal/ingest_read_ports.sv`, but every ingest and sequencer harness
-  still holds its own one-cycle reset, and the two that run the pipeline
-  input engine each connect their own instance of it. In the top-level
-  testbench the read-burst checks of the two abort tests are still written
-  twice, the abort-at-offer case repeats part of the mid-Doppler abort case
-  and `test_cfar_refusals` repeats the refusal loop of `test_frame_rank`. The
-  FFT and reorder flow checkers each hold their own sample-picking LFSR, the
-  two reduced FFT groups repeat their driver code, the sequencer testbench's
-  abort cases repeat their frame set-up, and the slot rule is modelled twice
+  frame slots in the sequencer. In the verification code the FFT and reorder
+  flow checkers each hold their own sample-picking LFSR, every ingest and
+  sequencer proof harness holds its own one-cycle reset and the two that run
+  the pipeline input engine each connect their own instance of it, the
+  Doppler reader and host port testbenches keep their own reset sequences
+  (they start the clock and release the reset at other edges), the slow AXI
+  read model is written once for the Doppler reader testbench and once, with
+  burst checks, for the top level, and the slot rule is modelled twice
   (above).
 - The unit testbench Makefiles add their Verilator arguments to
   `COMPILE_ARGS` and `EXTRA_ARGS`. Further arguments must be given in the
   environment (`COMPILE_ARGS=... make -C dv/tb/host`), because on the make
   command line they replace the coverage and build-size arguments.
-- `test_interface_rules` accepts either 0 or the old address in
-  `FIRST_*_ERROR_ADDR` after the counter write that re-arms the capture,
-  although the interface chapter now says 0.
 - Two mutants of the sequencer's choice between two free pipelines survive and
   are waived, because that choice is free in the specification.
 - The case of a range job becoming ready on the cycle after an angle
