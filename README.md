@@ -489,6 +489,26 @@ Weaknesses:
   and two chirps per frame from 128 points on. The full-length runs at those
   figures are `test_range_load_long` (up to 84 %) and `test_range_accept4k`,
   both outside CI.
+- Some statements of the interface chapter were read from the RTL and no
+  test checks them: that `apb_pready` and `apb_pslverr` are the only outputs
+  with a combinational path from inputs, that every event of a frame,
+  an error response to its list header included, is recorded before its
+  FRAME_DONE, the rows of section Requests that meet for `END_FRAME` meeting
+  other front-end inputs, for a write to a `FIRST_*_ERROR_ADDR` word meeting
+  a failing response, for a table access meeting a unit read of the same
+  bank and for two AXI accesses to one address, that no burst crosses a
+  512-byte boundary, and the legal ranges of the parameters (no build at a
+  value outside them was tried).
+- `test_angle_abort` shows an abort cutting the record writes of a frame,
+  not its gathers: the frame still issues all 8 of its gathers, and unlike
+  `test_abort_command` the test does not check that gathers were cut.
+- In `make test` the grant sweep (`test_grant_sweep`) tries only three
+  offsets from the first Doppler read (-40, -2 and +12 cycles). Only
+  `test_grant_sweep_long` in `make acceptance` sweeps every cycle.
+- The findings after the plan review (design review chapter) were found by
+  tests and by reading the design against its rules. They had no separate
+  review, although one of them, the range cube owned by each descriptor
+  slot, changed the architecture.
 - The FFT model test `test_pipeline_model_order_and_speed` asserts a
   wall-clock limit of 10 s and failed once at 13 s on a machine loaded with
   layout runs.
