@@ -23,7 +23,9 @@ SYNTHESIZED_NETLISTS = ("1_2_yosys.v", "1_synth.v")
 # Data-output classes of the rule in the Design chapter, section Gate-level reset
 AXI_STROBE = re.compile(r"^(?P<interface>axi_(?:aw|w|ar))valid$")
 PULSE_STROBES = ("_open", "_start")
-VALID_STROBES = ("_valid", "_write", "_request", "_done")
+VALID_STROBES = ("_valid", "_write", "_request", "_done", "_start")
+# Pulses that stay control outputs inside a strobe's interface
+CONTROL_PULSES = VALID_STROBES + ("_end", "_flush", "_open")
 ECC_EVENTS = ("_single", "_double")
 READ_DATA_SUFFIXES = ("_prdata", "_window_coef", "_calibration", "_array_map", "_read_value")
 FRAME_SLOT_NAME = "seq_frames"
@@ -65,7 +67,7 @@ def data_outputs(outputs):
     names = set(outputs)
     reasons = {}
 
-    # Valid, write, request and done strobes qualify the rest of their interface
+    # Valid, write, request, done and start strobes qualify the rest of their interface
     for strobe in sorted(names):
         axi = AXI_STROBE.match(strobe)
         if axi:
@@ -77,7 +79,7 @@ def data_outputs(outputs):
         else:
             continue
         for name in members:
-            if not is_handshake(name) and not name.endswith(VALID_STROBES):
+            if not is_handshake(name) and not name.endswith(CONTROL_PULSES):
                 reasons.setdefault(name, f"qualified by {strobe}")
 
     # A pair of single-bit and double-bit error events qualifies its fields
