@@ -297,14 +297,15 @@ module mrs_doppler_reader_lane #(
     end
   end
 
-  // Round half to even by 17 bits
+  // Round half to even by 17 bits, the quotient's lsb through $unsigned so
+  // that slang does not sign-extend it
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       first_s4 <= first_s3;
       last_s4  <= last_s3;
       for (int unsigned part = 0; part < NumParts; part++) begin
         biased_s4[part] <= product_s3[part] + product_t'((1 << (WindowFracBits - 1)) - 1) +
-            product_t'(product_s3[part][WindowFracBits]);
+            product_t'($unsigned(product_s3[part][WindowFracBits]));
       end
     end
   end

@@ -206,12 +206,14 @@ module mrs_ingest_lanes #(
     for (genvar part = 0; part < NumParts; part++) begin : g_part
       sum_t bias_s1;
 
-      // Add the round-half-even bias, the quotient's lsb breaks ties
+      // Add the round-half-even bias, the quotient's lsb breaks ties. The lsb is
+      // taken through $unsigned, because slang types a bit-select of a signed
+      // typedef as signed and the netlist then adds -1 for a set bit.
       always_comb begin
         bias_s1 = '0;
         for (int unsigned shift = 1; shift <= LogMaxFftSize; shift++) begin
           if (mean_shift_s1 == size_code_t'(shift)) begin
-            bias_s1 = sum_t'((1 << (shift - 1)) - 1) + sum_t'(sum_q[lane][part][shift]);
+            bias_s1 = sum_t'((1 << (shift - 1)) - 1) + sum_t'($unsigned(sum_q[lane][part][shift]));
           end
         end
       end
@@ -407,7 +409,7 @@ module mrs_ingest_lanes #(
     end
   end
 
-  // Add the round-half-even bias of the ramp shift
+  // Add the round-half-even bias of the ramp shift, the lsb through $unsigned
   always_ff @(posedge clk) begin
     if (valid_p1) begin
       for (int unsigned lane = 0; lane < PairLanes; lane++) begin
@@ -416,7 +418,8 @@ module mrs_ingest_lanes #(
           bias = '0;
           for (int unsigned shift = 1; shift < LevelBurst; shift++) begin
             if (level_p1[lane] == LevelWidth'(shift)) begin
-              bias = biased_t'((1 << (shift - 1)) - 1) + biased_t'(diff_p1[lane][part][shift]);
+              bias = biased_t'((1 << (shift - 1)) - 1) +
+                  biased_t'($unsigned(diff_p1[lane][part][shift]));
             end
           end
           biased_p2[lane][part] <= biased_t'(diff_p1[lane][part]) + bias;
@@ -480,7 +483,8 @@ module mrs_ingest_lanes #(
     end
   end
 
-  // Round half to even by 17 bits
+  // Round half to even by 17 bits, the quotient's lsb through $unsigned so
+  // that slang does not sign-extend it
   always_ff @(posedge clk) begin
     if (valid_p4) begin
       place_p5 <= place_p4;
@@ -488,7 +492,7 @@ module mrs_ingest_lanes #(
         for (int unsigned part = 0; part < NumParts; part++) begin
           biased_p5[lane][part] <= product_p4[lane][part] +
               product_t'((1 << (WindowFracBits - 1)) - 1) +
-              product_t'(product_p4[lane][part][WindowFracBits]);
+              product_t'($unsigned(product_p4[lane][part][WindowFracBits]));
         end
       end
     end

@@ -296,6 +296,18 @@ Not run or partly run:
   whose ASAP7 models are UDPs, and slow Verilator elaboration of UDP cell
   models in large netlists is a known upstream problem, so behavioural flop
   models are the next thing to try. The same sizes pass the test on the RTL.
+- The synthesis front end (slang 11.0.0 behind Yosys `read_slang`) types a
+  bit- or part-select of a variable of a signed named type as signed, where
+  the standard makes every select unsigned, so a widened select is
+  sign-extended in the netlist. On the reduced `mrs_top` netlist this rounded
+  three chirp means of the range acceptance frame down instead of up, and 34
+  range words came out 1 LSB off. The round-half-even bits of the ingest and
+  the Doppler reader now pass through `$unsigned`, and `mrs_ingest_lanes`
+  matches its `read_slang` netlist over 200,000 random cycles. The remaining
+  selects of this kind (output clamp of the reorder, saturation of the ingest
+  and the Doppler reader) are as wide as their targets or only compared, so
+  both tools read them alike. The range acceptance frame has not been run
+  again on a netlist of the corrected RTL.
 - The reduced layout builds (CFAR at 16 training cells, cube writer at one
   packer entry, Doppler reader at one read burst, FFT at 16 points) are
   linted and synthesized. Only the 16-point FFT is simulated in a make target.
