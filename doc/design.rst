@@ -681,11 +681,14 @@ output is a control output.
    * - Rule
      - Outputs left out
      - Example
-   * - Valid, write, request or done strobe
+   * - Valid, write, request, done or start strobe
      - ``<i>`` and ``<i>_*`` when ``<i>_valid``, ``<i>_write``,
-       ``<i>_request`` or ``<i>_done`` is an output, except the names that
-       end in ``valid`` or ``ready`` and the strobes themselves
-     - ``seq_ing_read0_slot``, ``pk_ang_record``, ``cw_seq_header_done_frame``
+       ``<i>_request``, ``<i>_done`` or ``<i>_start`` is an output, except
+       the names that end in ``valid`` or ``ready`` and the pulses (names
+       that end in ``_valid``, ``_write``, ``_request``, ``_done``,
+       ``_start``, ``_end``, ``_flush`` or ``_open``)
+     - ``seq_ing_read0_slot``, ``pk_ang_record``, ``cw_seq_header_done_frame``,
+       ``blank_lanes_slot``
    * - Error events
      - ``<i>_*`` when ``<i>_single`` and ``<i>_double`` are outputs, except
        those two
