@@ -173,34 +173,47 @@ the slow corner after synthesis, with no wire load.
 The runs below use the stock OpenROAD flow on ASAP7 at 400 MHz, and each is
 judged by the report step of `make pnr` (design chapter, section Layout). WC
 and BC slacks are read with routed parasitics, and the setup slack after
-global routing is the flow's own WC figure.
+global routing is the flow's own WC figure. Every run took the RTL of this
+release except the sequencer's and the host port's, which took the RTL of
+commit f48223c, and the butterfly's, whose stages up to global routing come
+from a run on the same butterfly RTL (commit f36a24b).
 
 | Module | Make target | Size | Cells, macros | Routed nets | DRC violations | WC setup, hold (ps) | BC setup, hold (ps) | WC setup after global routing (ps) | Cell and macro area, core use, die | Wall time | Verdict |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `mrs_sequencer` | `make pnr BLOCK=mrs_sequencer PNR_CORES=4` | full, RTL of commit f48223c | 24,118, none | 25,093, none unrouted | 0 | +698.2, +4.3 | +1,122.3, +8.0 | +639.7 | 3,487.5 um2, 27.7 % of 12,579.4 um2, 114.29 x 114.29 um | 7,689 s, 4,933 s of it in detailed routing | passed |
 | `mrs_fft_bf`, first attempt | `make pnr BLOCK=mrs_fft_bf`, detailed routing resumed at 4 threads | entry butterfly of the 4,096-point pipeline with its 2,048-sample RAM delay line | 5,392, 20 | 5,985, none unrouted | 0 | +1,205.9, +45.4 | +1,621.9, -1.6 | from an earlier release | 700.6 and 7,022.4 um2, 25.4 % of 30,460 um2, 176.72 um square | 4,993 s of detailed routing, earlier stages in an earlier release | failed, BC hold |
 | `mrs_fft_bf`, second attempt | `make pnr BLOCK=mrs_fft_bf` with hold repaired to 20 ps, CTS and global routing again, detailed routing at 6 threads | the same | 5,543, 20 | 6,136, none unrouted | 0 | +1,226.7, +43.1 | +1,645.6, +16.4 | from an earlier release | 712.5 and 7,022.4 um2, 25.4 % of 30,460 um2, 176.72 um square | 133 s of CTS and global routing and 1,288 s of detailed routing, earlier stages in an earlier release | passed |
+| `mrs_fft_cmul` | `make pnr BLOCK=mrs_fft_cmul PNR_CORES=2` | entry multiplier of the 4,096-point pipeline with its twiddle ROM, full | 22,343, none | 22,386, none unrouted | 0 | +663.3, +40.3 | +1,325.7, +28.8 | +687.3 | 2,585.8 um2, 24.7 % of 10,488.0 um2, 104.54 x 104.54 um | 7,074 s | passed |
 | `mrs_host` | `make pnr BLOCK=mrs_host`, 3 threads up to global routing, detailed routing at 5 | full, RTL of commit f48223c | 34,147 and 28 after synthesis | not routed, first detailed-routing pass stopped at 30 % with 1,704 violations | not reached | not reached | not reached | +420.8 | not reached | 5,818 s from synthesis to the end of global routing (7 minutes of it waiting for memory), then 18 minutes of detailed routing | not reached |
+| `mrs_reorder` | `make pnr BLOCK=mrs_reorder PNR_CORES=2`, first attempt | full | 23,065, 16 after synthesis | stopped by the kernel for memory at 9.7 GB, first detailed-routing pass 10 % done with 0 violations | not reached | not reached | not reached | +1,066.2 | not reached | 979 s to the end of CTS, then global routing and 22 minutes of detailed routing | not routed |
+| `mrs_reorder` | detailed routing of the first attempt run again from its global route at 2 threads | full | the same | stopped by the kernel for memory at 13.3 GB, first pass 50 % done with 1,363 violations | not reached | not reached | not reached | +1,066.2 | not reached | 35 minutes of detailed routing | not routed |
+| `mrs_peak` | `make pnr BLOCK=mrs_peak PNR_CORES=2` | full | 11,852, 80 after synthesis | stopped at 7.3 GB in the first pass, when the machine had 0.6 GB left | not reached | not reached | not reached | +299.3 | not reached | 1,064 s to the end of CTS, then global routing and 9 minutes of detailed routing | not routed |
+| `mrs_ingest_front` | `make pnr BLOCK=mrs_ingest_front PNR_CORES=1`, first attempt | 4 lanes | 1,795 after synthesis | stopped with 2 violations (M5 spacing between the clock net and two data pins on the die edge), unchanged through 11 repair iterations | not reached | not reached | not reached | +532.3 | not reached | 24 minutes of detailed routing | failed, DRC |
+| `mrs_ingest_front` | `make pnr BLOCK=mrs_ingest_front PNR_CORES=1`, second attempt, 8 % core use and pins two tracks apart | 4 lanes | 2,329, none | 2,477, none unrouted | 0 | +480.5, +30.0 | +1,051.6, +29.7 | +424.3 | 285.5 um2, 9.3 % of 3,075.6 um2, 57.61 x 57.61 um | 1,464 s | passed |
+| `mrs_ingest_blank` | `make pnr BLOCK=mrs_ingest_blank PNR_CORES=1` | 4 lanes | 5,253, none | 5,410, none unrouted | 0 | +1,262.6, +33.4 | +1,625.6, +22.6 | +1,226.8 | 714.0 um2, 26.2 % of 2,729.5 um2, 54.46 x 54.46 um | 2,702 s | passed |
+| `mrs_ingest_read` | `make pnr BLOCK=mrs_ingest_read PNR_CORES=1` | full (no size parameter) | 3,938, none | 4,009, none unrouted | 0 | +1,081.2, +30.6 | +1,449.4, +23.8 | +1,051.9 | 560.3 um2, 26.2 % of 2,141.6 um2, 48.43 x 48.43 um | 2,044 s | passed |
+| `mrs_ingest_jobs` | `make pnr BLOCK=mrs_ingest_jobs PNR_CORES=1` | full (no size parameter) | 3,088, 16 | 3,526, none unrouted | 0 | +1,412.4, +49.8 | +1,702.5, +17.2 | +1,341.9 | 375.7 um2 and 5,617.9 um2, 25.3 % of 23,710.1 um2, 156.12 x 156.12 um | 4,323 s | passed |
 | `mrs_angle_request` | `make pnr BLOCK=mrs_angle_request PNR_CORES=1` | full (no size parameter) | 2,867, none | 2,990, none unrouted | 0 | +955.8, +25.6 | +1,342.8, +19.9 | +901.4 | 373.9 um2, 26.1 % of 1,435.0 um2, 40.03 x 40.03 um | 1,559 s | passed |
 | `mrs_angle_pick` | `make pnr BLOCK=mrs_angle_pick PNR_CORES=1` | full (no size parameter) | 3,245, none | 3,276, none unrouted | 0 | +995.9, +21.3 | +1,527.9, +16.6 | +934.9 | 442.9 um2, 25.3 % of 1,753.7 um2, 43.97 x 43.97 um | 2,106 s | passed |
-| `mrs_ingest_jobs` | `make pnr BLOCK=mrs_ingest_jobs PNR_CORES=1` | full (no size parameter) | 3,088, 16 | 3,526, none unrouted | 0 | +1,412.4, +49.8 | +1,702.5, +17.2 | +1,341.9 | 375.7 um2 and 5,617.9 um2, 25.3 % of 23,710.1 um2, 156.12 x 156.12 um | 4,323 s | passed |
-| `mrs_ingest_read` | `make pnr BLOCK=mrs_ingest_read PNR_CORES=1` | full (no size parameter) | 3,938, none | 4,009, none unrouted | 0 | +1,081.2, +30.6 | +1,449.4, +23.8 | +1,051.9 | 560.3 um2, 26.2 % of 2,141.6 um2, 48.43 x 48.43 um | 2,044 s | passed |
-| `mrs_fft_cmul` | `make pnr BLOCK=mrs_fft_cmul PNR_CORES=2` | entry multiplier of the 4,096-point pipeline with its twiddle ROM, full | 22,343, none | 22,386, none unrouted | 0 | +663.3, +40.3 | +1,325.7, +28.8 | +687.3 | 2,585.8 um2, 24.7 % of 10,488.0 um2, 104.54 x 104.54 um | 7,074 s | passed |
-| `mrs_ingest_front` | `make pnr BLOCK=mrs_ingest_front PNR_CORES=1`, second attempt | 4 lanes | 2,329, none | 2,477, none unrouted | 0 | +480.5, +30.0 | +1,051.6, +29.7 | +424.3 | 285.5 um2, 9.3 % of 3,075.6 um2, 57.61 x 57.61 um | 1,464 s | passed |
+| `mrs_angle_spectra` | `make pnr BLOCK=mrs_angle_spectra PNR_CORES=2` | 16-point azimuth | 13,551, none | 14,130, none unrouted | 0 | +937.1, +35.6 | +1,542.8, +25.7 | +888.5 | 1,804.3 um2, 25.9 % of 6,978.6 um2, 85.68 x 85.68 um | 3,298 s | passed |
 
-The sequencer's RTL changed after its layout run. A frame end is now held
-for one cycle when it meets its own frame-start, a commit is answered once,
-and the reset profile is computed from the build parameters in one package
-function. That RTL is synthesized (results table) but has not been laid out.
+Laid out and passing are the sequencer, the FFT's entry butterfly with its
+RAM delay line and entry multiplier with its 4,096-point twiddle ROM, the
+ingest submodules `mrs_ingest_front`, `mrs_ingest_blank`, `mrs_ingest_read`
+and `mrs_ingest_jobs`, and the angle submodules `mrs_angle_request`,
+`mrs_angle_pick` and `mrs_angle_spectra`. The units and submodules not
+routed are listed under known issues, and the glue logic of `mrs_ingest`,
+`mrs_angle` and `mrs_angle_lane` outside the laid-out submodules has no
+layout target of its own.
 
-The butterfly's first attempt took synthesis, floorplan, placement, CTS and
-global routing from a run of an earlier release on the same RTL (commit
-f36a24b). Its BC hold violation is on a path from a flop to the write-data
-pin `wd_in[7]` of a fakeram macro. For the second attempt the flow repairs
-hold to 20 ps instead of 0 after CTS and global routing (`HOLD_SLACK_MARGIN`
-in `syn/config.mk`), and CTS and global routing were run again with that
-margin. The sequencer and host port runs predate the margin and repaired
-hold to 0 ps.
+The ingest front end failed its first attempt on two M5 spacing violations
+where the clock net met data pins on the die edge. Its 2,009 pins filled
+three quarters of the 2,668 pin slots of a 33.5 um die. `syn/config.mk` now
+gives it 8 % core use and pins two tracks apart, and its second attempt
+passed. The butterfly failed its first attempt on BC hold (-1.6 ps, a flop to
+a fakeram write-data pin), and its second, with hold repaired to 20 ps
+(`HOLD_SLACK_MARGIN`), passed. The sequencer and host port runs predate that
+margin and repaired hold to 0 ps.
 
 ### Where the figures come from
 
