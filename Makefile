@@ -75,12 +75,13 @@ uniq = $(if $1,$(firstword $1) $(call uniq,$(filter-out $(firstword $1),$1)))
 DESIGN_LISTS := $(call uniq,$(foreach top,$(TOPS),$(LISTS_$(top))))
 COMMON_MODULES := $(basename $(notdir $(shell grep -v -e '^[-+]' -e '^$$' $(ROOT)/rtl/mrs_common.f | grep -v '/pkg/')))
 
-.PHONY: help lint lint-lists lint-generated lint-common elab test test-jobs test-summary formal formal-jobs \
+.PHONY: help lint lint-lists lint-generated lint-selects lint-common elab test test-jobs test-summary formal formal-jobs \
   formal-summary coverage coverage-report mutants mutants-check acceptance synth pnr gate gate-top clean
 
 help:
 	@echo "Targets:"
-	@echo "  lint           Verilator -Wall and slang on every shipped build, its checkers and the common modules"
+	@echo "  lint           Verilator -Wall and slang on every shipped build, its checkers and the common modules,"
+	@echo "                 and the signed selects of the mrs_top build that synthesis reads"
 	@echo "  elab           Yosys read_slang elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "  test           model tests, common and ingest unit tests, FFT and top testbench groups, JOBS=$(JOBS) in parallel"
 	@echo "  formal         SymbiYosys proofs of dv/formal/*.sby at reduced sizes, FORMAL_JOBS=$(FORMAL_JOBS) in parallel"
@@ -103,7 +104,7 @@ LINT_CHECKER_TARGETS := $(addprefix lint-checkers-,$(TOPS))
 LINT_COMMON_TARGETS := $(addprefix lint-common-,$(COMMON_MODULES))
 .PHONY: $(LINT_TARGETS) $(LINT_CHECKER_TARGETS) $(LINT_COMMON_TARGETS)
 
-lint: lint-lists lint-generated $(LINT_TARGETS) $(LINT_CHECKER_TARGETS) lint-common
+lint: lint-lists lint-generated lint-selects $(LINT_TARGETS) $(LINT_CHECKER_TARGETS) lint-common
 	@echo "lint: passed for $(TOPS), their checkers and $(words $(COMMON_MODULES)) common modules"
 
 # Check that the generated tables match their generators
@@ -111,6 +112,10 @@ lint-generated:
 	@cd $(ROOT) && $(PYTHON) scripts/gen_twiddle.py --check
 	@cd $(ROOT) && $(PYTHON) scripts/gen_log2_table.py --check
 	@cd $(ROOT) && $(PYTHON) scripts/gen_reciprocal_table.py --check
+
+# Check the selects of signed named types in the build synthesis reads
+lint-selects:
+	@cd $(ROOT) && $(PYTHON) scripts/lint_selects.py mrs_top $(LISTS_mrs_top) --models $(MACRO_MODELS)
 
 # Check that every RTL file is in exactly one list and every listed file exists
 lint-lists:

@@ -390,6 +390,14 @@ block. You run ``make pnr BLOCK=<unit>`` to take one unit through synthesis,
 floorplan, placement, CTS, global and detailed routing and a report step. A
 unit above 40,000 cells after synthesis is refused.
 
+Synthesis reads the RTL with slang behind Yosys ``read_slang``, which types a
+bit- or part-select of a signed named type, or of a field of one, as signed,
+where IEEE 1800-2017 (sections 7.4.1 and 11.8.1) makes every select unsigned.
+Such a select is passed through ``$unsigned`` wherever it is widened or used
+in arithmetic, because the netlist would otherwise sign-extend it where
+Verilator zero-extends it. ``make lint`` fails on every select of this kind
+that is left unprotected (verification chapter, section Make targets).
+
 Floorplan and routing settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

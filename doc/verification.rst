@@ -163,7 +163,9 @@ Make targets
    * - Target
      - Runs
    * - ``make lint``
-     - Verilator ``-Wall`` and slang on each shipped build, with the checkers
+     - Verilator ``-Wall`` and slang on each shipped build, with the checkers,
+       and the signed-select check of the ``mrs_top`` build that synthesis
+       reads
    * - ``make elab``
      - Yosys ``read_slang`` of each shipped build, failing on a latch, a
        combinational loop, an undriven or a multiply driven net
@@ -186,6 +188,15 @@ Make targets
        it passed there on the same sources, otherwise run again)
    * - ``make acceptance``
      - the long top-level groups, outside CI
+
+The signed-select check (``scripts/lint_selects.py``) reads the AST that
+slang dumps for ``mrs_top`` with ``SYNTHESIS`` defined. It fails on every
+bit- or part-select typed signed that is sign-extended, is an operand of
+arithmetic, of an ordering compare or of an arithmetic right shift, or is an
+index, because synthesis and Verilator read such a select differently (design
+chapter, section Layout). A select that is only tested for equality, or is
+assigned or cast to a type of its own width, passes, and a context that the
+check does not recognise fails.
 
 Long runs
 ---------
