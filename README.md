@@ -319,8 +319,11 @@ Not run or partly run:
   matches its `read_slang` netlist over 200,000 random cycles. The remaining
   selects of this kind (output clamp of the reorder, saturation of the ingest
   and the Doppler reader) are as wide as their targets or only compared, so
-  both tools read them alike. The range acceptance frame has not been run
-  again on a netlist of the corrected RTL.
+  both tools read them alike. `make lint` now fails on every bit- or
+  part-select that slang types signed where the netlist could read it
+  differently from Verilator (widened, in arithmetic, in an ordering compare
+  or an arithmetic right shift, or as an index), but it reads only the
+  full-size `mrs_top` build, so the reduced synthesis sizes are not checked.
 - The reduced layout builds (CFAR at 16 training cells, cube writer at one
   packer entry, Doppler reader at one read burst, FFT at 16 points) are
   linted and synthesized. Only the 16-point FFT is simulated in a make target.
