@@ -237,16 +237,14 @@ margin and repaired hold to 0 ps.
 The synthesis figures come from the ORFS synthesis step with no wire load and
 no placement. The fakeram macros have a single typical-corner timing model,
 which the layout report uses at both corners. The figures marked as from an
-earlier release were not measured again on this one, which changed the
-sequencer's frame-slot rule, the host port and the list header. They are the
-`make synth` figures of `mrs_top` and of every unit other than the sequencer
-and the host port, the gate-level rows so marked, the butterfly's layout
-stages up to global routing, and the figures of `make acceptance` (the
-4,096-point range frame, the 200-scene runs, the full-length load, angle-load
-and 60 % runs). The grant sweep of `test_overload_long` is the only acceptance
-group run on this release, and `test_overload_header` has moved from
-`make acceptance` to `make test`. The other figures were measured on this
-release.
+earlier RTL were not measured again on this one: the synthesis of `mrs_top`,
+the layout of the sequencer and the host port (commit f48223c), the
+butterfly's layout stages up to global routing, and the figures of
+`make acceptance` (the 4,096-point range frame, the 200-scene runs, the
+full-length load, angle-load, mode-change, frame-sequence, 60 % and
+list-overflow runs). The grant sweep of `test_overload_long` was run on an
+earlier commit of this release. Every other figure was measured on the RTL of
+this release.
 
 ## Known issues
 
@@ -391,14 +389,9 @@ Not run or partly run:
   mode-change, frame-sequence, angle-load, 60 % and list-overflow runs were
   last run on earlier releases, before the slot rule, and their figures
   come from those runs.
-- Only the sequencer and the host port were synthesized at full size on the
-  final RTL of this release. The other units and `mrs_top` were last
-  synthesized on earlier releases, so in those units the changes of this
-  release and the last (the slot rule, `ABORT_POST`, the header slot field,
-  the 7-bit `RANK`, drop causes and blanked counts, the Doppler reader's
-  error reset, and the ingest's count of the missing positions of a frame cut
-  in its first cycles) have not been synthesized. The figure of `mrs_top`
-  (205.4 ps, 900,620 cells) is from an earlier release.
+- `mrs_top` was not synthesized on the RTL of this release, only every unit
+  on its own (Synthesis table). The whole-block figure (+205.4 ps, 900,620
+  cells) is from an earlier RTL.
 - TRAIN 0 also breaks the RANK rule, so its refusal cannot be told apart
   from a RANK refusal at the ports.
 - The shortest-frame-period formula was measured at two profiles only
