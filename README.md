@@ -242,9 +242,8 @@ the layout of the sequencer and the host port (commit f48223c), the
 butterfly's layout stages up to global routing, and the figures of
 `make acceptance` (the 4,096-point range frame, the 200-scene runs, the
 full-length load, angle-load, mode-change, frame-sequence, 60 % and
-list-overflow runs). The grant sweep of `test_overload_long` was run on an
-earlier commit of this release. Every other figure was measured on the RTL of
-this release.
+list-overflow runs and the grant sweep of `test_overload_long`). Every other
+figure was measured on the RTL of this release.
 
 ## Known issues
 
