@@ -381,13 +381,12 @@ Not run or partly run:
   (`make -C dv/tb/top cfar_hold`).
 - Counter saturation at 2^32 - 1 is tested at a reduced width (8 bits) in a
   unit test of the counter only.
-- `make acceptance` was not run in full on this release. Of its groups only
-  the grant sweep of `overload_long` ran (`overload_header` is now a group of
-  `make test`). The
+- `make acceptance` was not run on the RTL of this release, whose last
+  changes are the drop of a TX slot repeated within a loop and the unsigned
+  tie bits of the ingest and Doppler reader rounding. Its figures (the
   4,096-point range frame, both 200-scene runs, the full-length load,
-  mode-change, frame-sequence, angle-load, 60 % and list-overflow runs were
-  last run on earlier releases, before the slot rule, and their figures
-  come from those runs.
+  mode-change, frame-sequence, angle-load, 60 %, list-overflow and grant
+  sweep runs) come from earlier RTL, most of them from before the slot rule.
 - `mrs_top` was not synthesized on the RTL of this release, only every unit
   on its own (Synthesis table). The whole-block figure (+205.4 ps, 900,620
   cells) is from an earlier RTL.
