@@ -509,10 +509,14 @@ Results
 The layout figures of every unit, each with its make target, are in the
 Layout table of the overview (Mersing-RSP, section Measured results), and the
 units without a passing layout are listed under its known issues. The
-sequencer and the entry butterfly of the FFT (``mrs_fft_bf``) pass at full
-size. The butterfly needs the hold margin above, and with it ends at +16.4 ps
-of BC hold slack.
+sequencer, the entry butterfly and entry multiplier of the FFT, and the
+ingest and angle submodules named there pass. The butterfly needs the hold
+margin above, and with it ends at +16.4 ps of BC hold slack. The ingest
+front end needs a wider die for its pins (``syn/config.mk``).
 
+The units with many fakeram macros (the reorder, the host port and the peak
+grouping) did not finish detailed routing. Their router's memory grew with
+its progress to 10 to 15 GB and more, and the runs were stopped for memory.
 On the flow's default floorplan the host port stopped in detailed routing
 with 10,400 violations after its first pass. That floorplan placed 19 pairs
 of macros only 4 um apart, where no cell rows fit and the 75 pins of each
