@@ -729,6 +729,11 @@ output is a control output.
      - ``jobs_read_*``, the frame and size of the group in each half, which
        are read only for a half in use and are not reset
      - ``jobs_read_frame``
+   * - Array-map row tables
+     - ``rows_rank`` and ``rows_number``, filled when an array map is
+       loaded, which are read only for a row set in ``rows_populated`` and
+       are not reset
+     - ``rows_rank``
 
 The valid-strobe rule also leaves out ``host_seq_profile`` and
 ``seq_ing_frame_slot``, although both are reset.

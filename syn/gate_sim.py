@@ -31,6 +31,7 @@ READ_DATA_SUFFIXES = ("_prdata", "_window_coef", "_calibration", "_array_map", "
 FRAME_SLOT_NAME = "seq_frames"
 FRAME_SLOT_PREFIX = "seq_frame_"
 HALF_DESCRIPTOR_PREFIX = "jobs_read_"
+ROW_TABLE_NAMES = ("rows_rank", "rows_number")
 
 # Flop models whose output gets a clock-to-output delay
 FLOP_MODULE = re.compile(r"^module\s+(DFF|SDF)\w*_ASAP7_75t_R\b")
@@ -106,7 +107,7 @@ def data_outputs(outputs):
                 if name in names:
                     reasons.setdefault(name, f"qualified by the valid bit of {tag}")
 
-    # Read data follows a read request, frame slots and halves are read only when in use
+    # Read data follows a read request, frame slots, halves and rows are read only when in use
     for name in names:
         if name.endswith(READ_DATA_SUFFIXES):
             reasons.setdefault(name, "read data, defined only after a read request")
@@ -114,6 +115,8 @@ def data_outputs(outputs):
             reasons.setdefault(name, "frame descriptor slot, read only for a slot in use")
         if name.startswith(HALF_DESCRIPTOR_PREFIX):
             reasons.setdefault(name, "chirp-buffer half descriptor, read only for a half in use")
+        if name in ROW_TABLE_NAMES:
+            reasons.setdefault(name, "array-map row table, read only for a row set in rows_populated")
     return reasons
 
 
