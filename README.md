@@ -131,7 +131,7 @@ cocotbext-apb, NumPy, pytest).
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points with the slot rule, `reorder_flow_bmc34` bounded at 34 (first transform only); `reorder_sample` undecided at 600 s (see known issues) | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 34 of 34 required hit (76 of all 76 cover properties) | `make coverage` |
 | Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Met by `mrs_sequencer` at full size and by the entry butterfly `mrs_fft_bf` in its second attempt, after its first failed on BC hold (Layout table below). The host port `mrs_host` was stopped in its first detailed-routing pass. The other units were not laid out in this release (see known issues) | `make pnr BLOCK=<unit>` |
-| Gate-level reset of every unit, synthesized netlist of this RTL, and of every module laid out here, routed netlist | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and all 7 routed modules (Gate-level reset table below) | `make gate BLOCK=<unit>` after `make synth` or `make pnr` |
+| Gate-level reset of every unit, synthesized netlist of this RTL, and of every module laid out here, routed netlist | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and all 8 routed modules (Gate-level reset table below) | `make gate BLOCK=<unit>` after `make synth` or `make pnr` |
 | Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 8-point azimuth, 4 ingest lanes) | every kept bin bit-exact | exact, 2 frames, 399 s with the build | `make -f dv/tb/top/Makefile accept FFT_LOG_MAX_SIZE=8 ANGLE_LOG_MAX_AZIMUTH=3 INGEST_NUM_LANES=4` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 ingest lanes), backpressure, 1 us latency, write errors | every kept bin bit-exact | not run to the end: the netlist of 639,244 cells and 621 macros was synthesized in 2,056 s, and its Verilator build was stopped after 56 minutes, still in translation, to give the layout runs its memory (see known issues) | `make gate-top` |
 | CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | lint, elab, formal and coverage passed in 1,894 s on this 8-core machine beside two layout runs (formal 6 of 6 in 230 s, coverage 1,528 s); the mutants step then stopped on three table rows whose lines had moved, which were renumbered and the step run again on its own and passed (next row) | `bash .ci/run` |
@@ -184,6 +184,7 @@ table, and the laid-out modules on their routed netlists.
 | `mrs_angle_request` | routed | 4 | 3 | passed |
 | `mrs_angle_pick` | routed | 3 | 3 | passed |
 | `mrs_angle_spectra` | routed at 16-point azimuth | 5 | 9 | passed |
+| `mrs_angle_tables` | routed | 8 | 8 | passed |
 
 ### Layout
 
@@ -213,12 +214,13 @@ from a run on the same butterfly RTL (commit f36a24b).
 | `mrs_angle_request` | `make pnr BLOCK=mrs_angle_request PNR_CORES=1` | full (no size parameter) | 2,867, none | 2,990, none unrouted | 0 | +955.8, +25.6 | +1,342.8, +19.9 | +901.4 | 373.9 um2, 26.1 % of 1,435.0 um2, 40.03 x 40.03 um | 1,559 s | passed |
 | `mrs_angle_pick` | `make pnr BLOCK=mrs_angle_pick PNR_CORES=1` | full (no size parameter) | 3,245, none | 3,276, none unrouted | 0 | +995.9, +21.3 | +1,527.9, +16.6 | +934.9 | 442.9 um2, 25.3 % of 1,753.7 um2, 43.97 x 43.97 um | 2,106 s | passed |
 | `mrs_angle_spectra` | `make pnr BLOCK=mrs_angle_spectra PNR_CORES=2` | 16-point azimuth | 13,551, none | 14,130, none unrouted | 0 | +937.1, +35.6 | +1,542.8, +25.7 | +888.5 | 1,804.3 um2, 25.9 % of 6,978.6 um2, 85.68 x 85.68 um | 3,298 s | passed |
+| `mrs_angle_tables` | `make pnr BLOCK=mrs_angle_tables PNR_CORES=1`, detailed routing run again from its global route at 3 threads | full (no size parameter) | 14,186, none | 14,108, none unrouted | 0 | +1,149.3, +32.5 | +1,439.9, +20.2 | +1,119.7 | 2,273.7 um2, 25.6 % of 8,889.5 um2, 96.40 x 96.40 um | 5,669 s, including a first detailed routing at one thread stopped for memory at 50 % of its first pass | passed |
 
 Laid out and passing are the sequencer, the FFT's entry butterfly with its
 RAM delay line and entry multiplier with its 4,096-point twiddle ROM, the
 ingest submodules `mrs_ingest_front`, `mrs_ingest_blank`, `mrs_ingest_read`
 and `mrs_ingest_jobs`, and the angle submodules `mrs_angle_request`,
-`mrs_angle_pick` and `mrs_angle_spectra`. The units and submodules not
+`mrs_angle_pick`, `mrs_angle_spectra` and `mrs_angle_tables`. The units and submodules not
 routed are listed under known issues, and the glue logic of `mrs_ingest`,
 `mrs_angle` and `mrs_angle_lane` outside the laid-out submodules has no
 layout target of its own.
