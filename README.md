@@ -130,9 +130,9 @@ cocotbext-apb, NumPy, pytest).
 | Post-synthesis setup slack of the whole block, slow corner, data pins | at least 0 | +205.4 ps (900,620 cells, 717 macros, 452,643 um2, 56 minutes) on an earlier RTL, not run on this one | `make synth BLOCK=mrs_top` |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points with the slot rule, `reorder_flow_bmc34` bounded at 34 (first transform only); `reorder_sample` undecided at 600 s (see known issues) | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 34 of 34 required hit (76 of all 76 cover properties) | `make coverage` |
-| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Met by `mrs_sequencer` at full size and by the entry butterfly `mrs_fft_bf` in its second attempt, after its first failed on BC hold (Layout table below). The host port `mrs_host` was stopped in its first detailed-routing pass. The other units were not laid out in this release (see known issues) | `make pnr BLOCK=<unit>` |
+| Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Met by `mrs_sequencer`, the FFT stages `mrs_fft_bf` and `mrs_fft_cmul`, four ingest submodules and four angle submodules (Layout table below). The reorder, peak grouping and host port did not finish detailed routing, and the other units were not laid out (see known issues) | `make pnr BLOCK=<unit>` |
 | Gate-level reset of every unit, synthesized netlist of this RTL, and of every module laid out here, routed netlist | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and all 8 routed modules (Gate-level reset table below) | `make gate BLOCK=<unit>` after `make synth` or `make pnr` |
-| Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 8-point azimuth, 4 ingest lanes) | every kept bin bit-exact | exact, 2 frames, 399 s with the build | `make -f dv/tb/top/Makefile accept FFT_LOG_MAX_SIZE=8 ANGLE_LOG_MAX_AZIMUTH=3 INGEST_NUM_LANES=4` |
+| Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 8-point azimuth, 4 ingest lanes) | every kept bin bit-exact | exact, 2 frames, 399 s with the build, on an earlier RTL | `make -f dv/tb/top/Makefile accept FFT_LOG_MAX_SIZE=8 ANGLE_LOG_MAX_AZIMUTH=3 INGEST_NUM_LANES=4` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 ingest lanes), backpressure, 1 us latency, write errors | every kept bin bit-exact | not run to the end: the netlist of 639,244 cells and 621 macros was synthesized in 2,056 s, and its Verilator build was stopped after 56 minutes, still in translation, to give the layout runs its memory (see known issues) | `make gate-top` |
 | CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | lint, elab, formal and coverage passed in 1,894 s on this 8-core machine beside two layout runs (formal 6 of 6 in 230 s, coverage 1,528 s); the mutants step then stopped on three table rows whose lines had moved, which were renumbered and the step run again on its own and passed (next row) | `bash .ci/run` |
 | Mutation table, 66 deliberate test bugs | every one killed, at most 2 waived | 64 killed, 2 waived (1,365 s with eight jobs) | `make mutants` |
@@ -252,79 +252,66 @@ figure was measured on the RTL of this release.
 Not run or partly run:
 
 - The layout requirement (every net routed, no router DRC violation, no
-  negative setup or hold slack at WC and BC) is met by the sequencer only
-  (Layout table). On this 8-core, 24 GB machine a detailed-routing run took
-  1.4 to 2.2 hours at 4 threads and 7 to 12 GB, so at most two units were
-  routed at a time, and the runs of this release were the sequencer, the
-  entry butterfly of the FFT and the host port. Every other unit is a miss of the
-  requirement in this release. Their best figures are the WC setup slacks
-  after global routing of runs of an earlier release, whose detailed routing
-  was stopped:
-  - `mrs_fft_cmul` (entry multiplier with the 4,096-point twiddle ROM),
-    +687.3 ps
-  - `mrs_reorder`, +1,068.6 ps
-  - `mrs_peak`, +285.0 ps
-  - `mrs_fft` at 16 points, +638.6 ps
-  - `mrs_nci`, `mrs_cfar`, `mrs_cube_writer` and `mrs_doppler_reader`, no
-    recorded figure. Their earlier runs reached placement or detailed
-    routing only.
-  - the angle submodules `mrs_angle_tables`, `mrs_angle_request`,
-    `mrs_angle_intake`, `mrs_angle_issue`, `mrs_angle_spectra` and
-    `mrs_angle_pick`, never laid out
-  - the ingest submodules `mrs_ingest_front`, `mrs_ingest_blank`,
-    `mrs_ingest_lanes`, `mrs_ingest_buffer`, `mrs_ingest_read` and
-    `mrs_ingest_jobs`, never laid out
-  - the glue logic of `mrs_angle`, `mrs_angle_lane` and `mrs_ingest` outside
-    these submodules, which has no layout target of its own
-- The entry butterfly `mrs_fft_bf` failed its first attempt on BC hold
-  (-1.6 ps) and was otherwise clean. Its second attempt, with hold repaired
-  to 20 ps, passed. Both attempts took their synthesis, floorplan and
-  placement from a run of an earlier release on the same RTL, so no single
-  run of this release went from synthesis to report for this unit.
-- The host port reached global routing with +420.8 ps of WC setup slack
-  (global routing 511 s at 3 threads). Its first detailed-routing run was
-  stopped after 12 minutes at 12.1 GB to keep the sequencer's run alive,
-  with the first pass 20 % done and no violation so far. Restarted from the
-  global route at 5 threads, its router had 0 violations at 20 % of the first
-  pass and 1,704 at 30 %, at 15.2 GB, and was stopped there, 18 minutes in,
-  to give the butterfly's second attempt the memory, because it could not
-  have finished in this release's time. The host port is not laid out, and
-  the routing cause named for its earlier layout (design chapter, section
-  Layout) is neither confirmed nor refuted. A run to the end needs the
-  machine to itself (about 16 GB) for several hours.
-- The gate-level reset check (`make gate`) has been run on one routed
-  netlist, the sequencer's, and otherwise on synthesized netlists: in this
-  release on the host port, the sequencer and the reduced FFT, in earlier
-  releases on six more units. `mrs_angle` and `mrs_ingest` had no netlist at
-  hand.
+  negative setup or hold slack at WC and BC) is met by the modules that the
+  Layout table shows as passed. Each of the following is a miss of the
+  requirement in this release, with its best figure:
+  - `mrs_reorder`: two attempts, both stopped by the kernel for memory in
+    the first detailed-routing pass (at 9.7 GB with 10 % done and at 13.3 GB
+    with 50 % done and 1,363 violations). WC setup +1,066.2 ps after global
+    routing.
+  - `mrs_peak`: stopped at 7.3 GB in its first detailed-routing pass, when
+    the machine had 0.6 GB left. WC setup +299.3 ps after global routing.
+  - `mrs_host`: not routed, on the RTL of commit f48223c. WC setup +420.8 ps
+    after global routing. Its router held 15.2 GB at 30 % of the first pass
+    with 1,704 violations, so the routing cause named for its earlier layout
+    (design chapter, section Layout) is neither confirmed nor refuted.
+  - `mrs_nci` (260 macros), `mrs_cfar`, `mrs_cube_writer`,
+    `mrs_doppler_reader` and `mrs_fft` at 16 points: not laid out in this
+    release. Of these only the 16-point FFT has a figure, +638.6 ps after
+    global routing on an earlier RTL.
+  - `mrs_ingest_buffer`: stopped in the first repair iteration of detailed
+    routing, at 30 % with 840 violations and 9.3 GB at one thread, to free
+    memory for the netlist top-level test. WC setup +954.4 ps after global
+    routing.
+  - `mrs_ingest_lanes`, `mrs_angle_intake` and `mrs_angle_issue`: not laid
+    out.
+  - the glue logic of `mrs_ingest`, `mrs_angle` and `mrs_angle_lane` outside
+    the laid-out submodules, which has no layout target of its own
+  In the units with many fakeram macros the detailed router's memory grew
+  with its progress to 10 to 15 GB and more (reorder, host port, peak), so on
+  this 8-core, 24 GB machine such a unit needs the machine to itself for
+  several hours. The cause of that growth was not found.
+- `make gate` was run on the routed netlist of every module laid out here
+  except the FFT stages, and on the synthesized full-size netlist of every
+  unit on the RTL of this release (Gate-level reset table). The sequencer's
+  routed netlist (RTL of commit f48223c) passed in an earlier release with
+  an older rule.
 - `make gate` does not apply to the FFT stages laid out on their own
   (`mrs_fft_bf`, `mrs_fft_cmul`). Their sample and tag outputs, `valid`
   included, come from the stage's unreset delay line by design, so a run on
   the routed butterfly netlist reported `out_re`, `out_im` and `out_tag`
   unknown. The reset is checked on `mrs_fft`, whose output stage gates
-  `valid` by a fill count and resets its tag register, and `make gate
-  BLOCK=mrs_fft` passes on the 16-point synthesized netlist.
+  `valid` by a fill count and resets its tag register.
 - The gate-level rule picks data outputs by name, so it also leaves out
   `host_seq_profile` and `seq_ing_frame_slot`, whose `_valid` partners are a
   check result and a level rather than strobes. Both are known after reset.
+  Its rules for request, done and start strobes, error event pairs and
+  chirp-buffer half descriptors were added for the interfaces between the
+  ingest and angle submodules, and they also leave out more outputs of the
+  units (the sequencer now has 28 outputs checked, against 33 under the
+  older rule).
 - The gate-level runs have no SDF delays. Flop outputs in the copied cell
   models are delayed by 10 ps so that a clock tree of zero-delay buffers does
-  not race, so hold and clock skew are not simulated. The sequencer netlist
-  after CTS of an earlier release passes with and without the delay, and
-  only a two-flop netlist run once shows the race.
-- No top-level test has run on a netlist. `make gate-top` now synthesizes
-  `mrs_top` with 256-point pipelines, 8-point azimuth and a 4-lane ingest,
-  the smallest sizes the range acceptance frame allows, in 2,056 s at one
-  thread with the flow's area script. The netlist still has 639,244 cells
-  and 621 macros, about 70 % of the full size, because the test needs the
-  two 256-point FFTs, and the angle unit's 32 contexts, the chirp buffer and
-  the other units have no size parameter. The Verilator build of the
-  netlist, with only the testbench public, stayed in translation at one
-  thread and 6.3 GB for 56 minutes without writing a file, and was then
-  stopped to give the layout runs its memory. The cause was not found. The netlist holds 95,439 flops
-  whose ASAP7 models are UDPs, and slow Verilator elaboration of UDP cell
-  models in large netlists is a known upstream problem, so behavioural flop
-  models are the next thing to try. The same sizes pass the test on the RTL.
+  not race, so hold and clock skew are not simulated.
+- `make gate-top` synthesizes `mrs_top` with 256-point pipelines, 8-point
+  azimuth and a 4-lane ingest, the smallest sizes the range acceptance frame
+  allows (628,324 cells and 621 macros, about 70 % of the full size, because
+  the test needs the two 256-point FFTs and the angle unit's contexts, the
+  chirp buffer and the other units have no size parameter), flattens the
+  netlist into its liberty functions and runs the frame on it in Verilator.
+  Its first run, on the RTL before the unsigned tie bits, found 34 range
+  words 1 LSB off (next item). The run on the RTL of this release had not
+  finished when this list was written.
 - The synthesis front end (slang 11.0.0 behind Yosys `read_slang`) types a
   bit- or part-select of a variable of a signed named type as signed, where
   the standard makes every select unsigned, so a widened select is
