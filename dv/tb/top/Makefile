@@ -22,7 +22,7 @@ LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long head
 NAMED_GROUPS := cfar_hold $(LONG_GROUPS)
 
 # Take the tests of the range groups from test_range_<group>.py
-RANGE_GROUPS := accept accept4k frame_end drops no_buffer regs reset start_gap
+RANGE_GROUPS := accept accept4k frame_end drops no_buffer regs reset start_gap sizes
 $(foreach group,$(RANGE_GROUPS),$(eval TB_MODULE_$(group) := test_range_$(group)))
 
 TB_TOPLEVEL := mrs_top_tb
