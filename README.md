@@ -129,7 +129,7 @@ cocotbext-apb, NumPy, pytest).
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI (Synthesis table below) | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of the whole block, slow corner, data pins | at least 0 | +205.4 ps (900,620 cells, 717 macros, 452,643 um2, 56 minutes) on an earlier RTL, not run on this one | `make synth BLOCK=mrs_top` |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`: `fft_flow` (abc pdr) and `fft_flow_desc` (k-induction, depth 10) unbounded, `ingest_half_writes` and `ingest_half_reads` unbounded at every legal profile, `sequencer_range_wait` unbounded at range slots of 8 to 32 points with the slot rule, `reorder_flow_bmc34` bounded at 34 (first transform only); `reorder_sample` undecided at 600 s (see known issues) | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
-| Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines, 99.3 % of branches, 34 of 34 required hit (76 of all 76 cover properties) | `make coverage` |
+| Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.0 % of lines, 99.2 % of branches, 36 of 36 required hit (78 of all 78 cover properties), in a run in which the new `sizes` group did not start (fixed after it) | `make coverage` |
 | Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Met by `mrs_sequencer`, the FFT stages `mrs_fft_bf` and `mrs_fft_cmul`, four ingest submodules and four angle submodules (Layout table below). The reorder, peak grouping and host port did not finish detailed routing, and the other units were not laid out (see known issues) | `make pnr BLOCK=<unit>` |
 | Gate-level reset of every unit, synthesized netlist of this RTL, and of every module laid out here, routed netlist | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and all 8 routed modules (Gate-level reset table below) | `make gate BLOCK=<unit>` after `make synth` or `make pnr` |
 | Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 8-point azimuth, 4 ingest lanes) | every kept bin bit-exact | exact, 2 frames, 399 s with the build, on an earlier RTL | `make -f dv/tb/top/Makefile accept FFT_LOG_MAX_SIZE=8 ANGLE_LOG_MAX_AZIMUTH=3 INGEST_NUM_LANES=4` |
