@@ -133,7 +133,7 @@ cocotbext-apb, NumPy, pytest).
 | Layout of every unit, routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Met by `mrs_sequencer`, the FFT stages `mrs_fft_bf` and `mrs_fft_cmul`, four ingest submodules and four angle submodules (Layout table below). The reorder, peak grouping and host port did not finish detailed routing, and the other units were not laid out (see known issues) | `make pnr BLOCK=<unit>` |
 | Gate-level reset of every unit, synthesized netlist of this RTL, and of every module laid out here, routed netlist | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and all 8 routed modules (Gate-level reset table below) | `make gate BLOCK=<unit>` after `make synth` or `make pnr` |
 | Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 8-point azimuth, 4 ingest lanes) | every kept bin bit-exact | exact, 2 frames, 399 s with the build, on an earlier RTL | `make -f dv/tb/top/Makefile accept FFT_LOG_MAX_SIZE=8 ANGLE_LOG_MAX_AZIMUTH=3 INGEST_NUM_LANES=4` |
-| Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 ingest lanes), backpressure, 1 us latency, write errors | every kept bin bit-exact | not run to the end: the netlist of 639,244 cells and 621 macros was synthesized in 2,056 s, and its Verilator build was stopped after 56 minutes, still in translation, to give the layout runs its memory (see known issues) | `make gate-top` |
+| Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 ingest lanes), backpressure, 1 us latency, write errors | every kept bin bit-exact | exact, 2 frames (49,152 and 79,872 words), on the netlist of this RTL (628,324 cells, 621 macros, synthesized in 1,391 s, flattened in 308 s at 6.7 GB, built and run in 2,883 s at 8.0 GB) | `make gate-top` |
 | CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | lint, elab, formal and coverage passed in 1,894 s on this 8-core machine beside two layout runs (formal 6 of 6 in 230 s, coverage 1,528 s); the mutants step then stopped on three table rows whose lines had moved, which were renumbered and the step run again on its own and passed (next row) | `bash .ci/run` |
 | Mutation table, 66 deliberate test bugs | every one killed, at most 2 waived | 64 killed, 2 waived (1,365 s with eight jobs) | `make mutants` |
 
@@ -303,15 +303,14 @@ Not run or partly run:
 - The gate-level runs have no SDF delays. Flop outputs in the copied cell
   models are delayed by 10 ps so that a clock tree of zero-delay buffers does
   not race, so hold and clock skew are not simulated.
-- `make gate-top` synthesizes `mrs_top` with 256-point pipelines, 8-point
-  azimuth and a 4-lane ingest, the smallest sizes the range acceptance frame
-  allows (628,324 cells and 621 macros, about 70 % of the full size, because
-  the test needs the two 256-point FFTs and the angle unit's contexts, the
-  chirp buffer and the other units have no size parameter), flattens the
-  netlist into its liberty functions and runs the frame on it in Verilator.
-  Its first run, on the RTL before the unsigned tie bits, found 34 range
-  words 1 LSB off (next item). The run on the RTL of this release had not
-  finished when this list was written.
+- `make gate-top` runs the 256-point range frame on `mrs_top` at reduced
+  sizes (256-point pipelines, 8-point azimuth, 4 ingest lanes), the smallest
+  the frame allows. The netlist still has 628,324 cells and 621 macros, about
+  70 % of the full size, because the test needs the two 256-point FFTs and the
+  angle unit's contexts, the chirp buffer and the other units have no size
+  parameter. The full-size netlist is not simulated. The netlist run checks
+  the range path only, with no Doppler, detection or angle pass, and it has
+  no timing (no SDF).
 - The synthesis front end (slang 11.0.0 behind Yosys `read_slang`) types a
   bit- or part-select of a variable of a signed named type as signed, where
   the standard makes every select unsigned, so a widened select is
@@ -319,7 +318,8 @@ Not run or partly run:
   three chirp means of the range acceptance frame down instead of up, and 34
   range words came out 1 LSB off. The round-half-even bits of the ingest and
   the Doppler reader now pass through `$unsigned`, and `mrs_ingest_lanes`
-  matches its `read_slang` netlist over 200,000 random cycles. The remaining
+  matches its `read_slang` netlist over 200,000 random cycles. The range
+  frame is then exact on the netlist of the corrected RTL. The remaining
   selects of this kind (output clamp of the reorder, saturation of the ingest
   and the Doppler reader) are as wide as their targets or only compared, so
   both tools read them alike. `make lint` now fails on every bit- or
