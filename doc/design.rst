@@ -852,19 +852,15 @@ cocotb adds would keep every net of the netlist, so it is switched off.
      - passed, 2 frames bit-exact
      - 538 s, 264 s of it in the test
    * - Synthesis (``make -C syn gate-top-synth``)
-     - 639,596 cells and 621 macros
-     - 1,696 s
+     - 628,324 cells and 621 macros
+     - 1,391 s
    * - Flattening (``make -C syn gate-top-flatten``)
-     - 1,530,760 gates and 621 macros, 95,457 of the gates flops,
-       6,812 MB peak
-     - 248 s
-   * - Verilator build of the flat netlist
-     - stopped in translation at 6,250 MB, when the free memory of the
-       machine fell under 3 GB beside the layout runs, no C++ written
-     - 187 s
-   * - ``accept`` on the netlist
-     - not run
-     - none
+     - 1,496,501 gates and macros, 6,708 MB peak
+     - 308 s
+   * - Verilator build of the flat netlist and ``accept`` on it, 3 build
+       threads
+     - passed, 2 frames bit-exact (49,152 and 79,872 words), 8.0 GB peak
+     - 2,883 s, 2,077 s of it in the test
 
 The RTL runs were made with ``make -f dv/tb/top/Makefile accept
 FFT_LOG_MAX_SIZE=8 ANGLE_LOG_MAX_AZIMUTH=3 INGEST_NUM_LANES=4``, which sizes
@@ -877,10 +873,11 @@ Doppler reader 8,544. The test needs the 256-point FFTs, and the angle unit's
 contexts, the chirp buffer and the remaining units have no size parameter.
 A build of the netlist with the ASAP7 cell models, whose flops are UDPs,
 stayed in translation at one thread and 6.3 GB for 56 minutes without
-writing a C++ file, so the test now takes the flat netlist instead.
-Verilator took 0.9 GB to translate four flattened copies of the
-``mrs_reorder`` netlist (172,000 gates), so the flat ``mrs_top`` netlist is
-expected to need about 8 GB in translation.
+writing a C++ file, so the test takes the flat netlist instead. The first
+run on the flat netlist found 34 range words 1 LSB off. The synthesis front
+end had sign-extended a one-bit select of a signed named type in the ingest's
+round-half-even bias, which ``make lint`` now checks (Verification, section
+Make targets). On the corrected RTL the frame is exact.
 
 The full-size netlist (about 900,000 cells) cannot be simulated on an
 8-core, 24 GB machine in a working day, for the following reasons:
