@@ -134,8 +134,8 @@ cocotbext-apb, NumPy, pytest).
 | Gate-level reset of every unit, synthesized netlist of this RTL, and of every module laid out here, routed netlist | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and all 8 routed modules (Gate-level reset table below) | `make gate BLOCK=<unit>` after `make synth` or `make pnr` |
 | Range frame of `test_range_accept` on the RTL at the `make gate-top` sizes (256-point pipelines, 8-point azimuth, 4 ingest lanes) | every kept bin bit-exact | exact, 2 frames, 399 s with the build, on an earlier RTL | `make -f dv/tb/top/Makefile accept FFT_LOG_MAX_SIZE=8 ANGLE_LOG_MAX_AZIMUTH=3 INGEST_NUM_LANES=4` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 ingest lanes), backpressure, 1 us latency, write errors | every kept bin bit-exact | exact, 2 frames (49,152 and 79,872 words), on the netlist of this RTL (628,324 cells, 621 macros, synthesized in 1,391 s, flattened in 308 s at 6.7 GB, built and run in 2,883 s at 8.0 GB) | `make gate-top` |
-| CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | lint, elab, formal and coverage passed in 1,894 s on this 8-core machine beside two layout runs (formal 6 of 6 in 230 s, coverage 1,528 s); the mutants step then stopped on three table rows whose lines had moved, which were renumbered and the step run again on its own and passed (next row) | `bash .ci/run` |
-| Mutation table, 66 deliberate test bugs | every one killed, at most 2 waived | 64 killed, 2 waived (1,365 s with eight jobs) | `make mutants` |
+| CI run on a clean clone (lint, elab, formal, coverage, mutants) | about half an hour | lint, elab, formal (6 of 6 proofs, 163 s) and coverage ran in 1,520 s on a clean clone with an empty HOME, beside the netlist top-level test. One coverage group, `sizes`, failed to start because the testbench Makefile named the wrong test module. After the fix that group passed on its own and `make mutants` passed in 977 s. The whole `.ci/run` was not run again in one pass | `bash .ci/run` |
+| Mutation table, 68 deliberate test bugs | every one killed, at most 2 waived | 66 killed, 2 waived (977 s) | `make mutants` |
 
 ### Synthesis
 
