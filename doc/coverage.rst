@@ -65,8 +65,12 @@ last run.
 Results
 -------
 
-``make coverage`` in ``bash .ci/run`` on a clean clone passed every one of its
-test jobs and gave these figures, after the exclusions below.
+``make coverage`` in ``bash .ci/run`` on a clean clone gave these figures,
+after the exclusions below. In that run the ``sizes`` group of the top-level
+testbench did not start, because the testbench Makefile named the wrong test
+module, so its contribution is missing. Only 11 of the 61 lines of the
+package count as covered, most of the others being its reset-profile
+function, and the cause was not examined.
 
 .. list-table::
    :header-rows: 1
@@ -78,49 +82,50 @@ test jobs and gave these figures, after the exclusions below.
      - 781 of 785 (99.5 %)
      - 254 of 256 (99.2 %)
    * - cfar
-     - 440 of 455 (96.7 %)
+     - 443 of 455 (97.4 %)
      - 123 of 126 (97.6 %)
    * - common
-     - 115 of 115 (100 %)
-     - 54 of 54 (100 %)
+     - 115 of 115 (100.0 %)
+     - 54 of 54 (100.0 %)
    * - cube_writer
-     - 258 of 258 (100 %)
-     - 102 of 102 (100 %)
+     - 258 of 258 (100.0 %)
+     - 102 of 102 (100.0 %)
    * - doppler_reader
      - 496 of 499 (99.4 %)
      - 194 of 196 (99.0 %)
    * - fft
-     - 2,065 of 2,066 (100 %)
-     - 118 of 118 (100 %)
+     - 2,062 of 2,063 (100.0 %)
+     - 118 of 118 (100.0 %)
    * - host
-     - 532 of 532 (100 %)
-     - 138 of 138 (100 %)
+     - 532 of 532 (100.0 %)
+     - 138 of 138 (100.0 %)
    * - ingest
-     - 770 of 770 (100 %)
-     - 262 of 264 (99.2 %)
+     - 798 of 798 (100.0 %)
+     - 282 of 284 (99.3 %)
    * - nci
      - 381 of 382 (99.7 %)
-     - 48 of 48 (100 %)
+     - 48 of 48 (100.0 %)
    * - peak
-     - 280 of 280 (100 %)
-     - 80 of 80 (100 %)
+     - 280 of 280 (100.0 %)
+     - 80 of 80 (100.0 %)
    * - pkg
-     - 11 of 11 (100 %)
-     - 2 of 2 (100 %)
+     - 11 of 61 (18.0 %)
+     - 2 of 4 (50.0 %)
    * - reorder
-     - 339 of 339 (100 %)
-     - 126 of 126 (100 %)
+     - 339 of 339 (100.0 %)
+     - 126 of 126 (100.0 %)
    * - sequencer
-     - 611 of 611 (100 %)
-     - 227 of 230 (98.7 %)
-   * - total
-     - 7,079 of 7,103 (99.7 %)
-     - 1,728 of 1,740 (99.3 %)
+     - 616 of 616 (100.0 %)
+     - 229 of 232 (98.7 %)
+   * - all
+     - 7,112 of 7,183 (99.0 %)
+     - 1,750 of 1,764 (99.2 %)
 
-All 34 cover properties labelled ``c_`` were hit, and so were the other 42.
-The run took 1,528 s of wall time with eight jobs, beside two layout runs on
-the same machine. The coverage builds take about 31 % longer than the plain
-ones (measured on an earlier version of the RTL), so CI runs ``make
+All 36 cover properties labelled ``c_`` were hit, and so were the other 42.
+Lint, elaboration, the proofs and the coverage jobs took 1,520 s of wall time
+with eight jobs, beside the netlist top-level test on the same machine. The
+coverage builds take about 31 % longer than the plain ones (measured on an
+earlier version of the RTL), so CI runs ``make
 coverage`` in place of ``make test``. The largest uncovered areas are these:
 
 * 40 entries of the CFAR reciprocal table, for training cell counts that no
