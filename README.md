@@ -534,6 +534,10 @@ Weaknesses:
   tests and by reading the design against its rules. They had no separate
   review, although one of them, the range cube owned by each descriptor
   slot, changed the architecture.
+- In the coverage run of this release only 11 of the 61 lines of `mrs_pkg`
+  counted as covered, most of the others being the reset-profile function.
+  The cause was not examined. The other units are at 97.4 % of lines or
+  more (coverage chapter).
 - The FFT model test `test_pipeline_model_order_and_speed` asserts a
   wall-clock limit of 10 s and failed once at 13 s on a machine loaded with
   layout runs.
