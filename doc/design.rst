@@ -507,8 +507,9 @@ Results
 ~~~~~~~
 
 The layout figures of every unit, each with its make target, are in the
-Layout table of the overview (Mersing-RSP, section Measured results), and the
-units without a passing layout are listed under its known issues. The
+Layout table of the Measured results chapter, and the units without a passing
+layout are listed under the known issues of the overview (Mersing-RSP,
+section Known issues). The
 sequencer, the entry butterfly and entry multiplier of the FFT, and the
 ingest and angle submodules named there pass. The butterfly needs the hold
 margin above, and with it ends at +16.4 ps of BC hold slack. The ingest
@@ -738,8 +739,8 @@ output is a control output.
 The valid-strobe rule also leaves out ``host_seq_profile`` and
 ``seq_ing_frame_slot``, although both are reset.
 
-The result of every unit, with the netlist it was run on, is in the results
-table of the overview (Mersing-RSP, section Measured results). The routed
+The result of every unit, with the netlist it was run on, is in the
+Gate-level reset table of the Measured results chapter. The routed
 sequencer netlist passes with its clock tree of buffers. The sequencer
 netlist after CTS of an earlier version of the RTL, written from its
 ``4_cts.odb`` with OpenROAD and given with ``GATE_NETLIST``, passed with the

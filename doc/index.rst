@@ -13,4 +13,5 @@ Mersing-RSP
    angle
    verification
    coverage
+   results
    design_review

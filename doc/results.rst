@@ -1,0 +1,608 @@
+Measured results
+================
+
+Every figure below names the make target that measured it. The figures
+against the requirements, with the long acceptance runs, the whole-block
+synthesis, coverage, the mutation table and CI, are in the results table of
+the overview (Mersing-RSP, section Measured results), and the units that miss
+a target are listed under its known issues.
+
+Simulation
+----------
+
+The top-level and unit tests below run in ``make test`` and in ``make
+coverage``. Their full-length forms run in ``make acceptance`` (verification
+chapter, section Long runs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - 8-point transforms at full rate
+     - no hold
+     - no hold, 1,500 transforms
+     - ``make test`` (``test_fft_rate``)
+   * - 4,096-point range transforms with queued 256-point transforms
+     - no idle input cycle
+     - 0 idle, advance never low
+     - ``make test`` (``test_fft_rate``)
+   * - Range-only frames at every size from 16 to 4,096 points, 4 RX, range
+       window on, AW, W and B backpressure, 3 failing tiles at 4,096 points
+     - every kept bin bit-exact
+     - exact at all 9 sizes, 3 write errors counted, first address captured
+     - ``make test`` (``test_range_sizes``)
+   * - Chirps dropped at 60 % load with a short last group and no frame gap
+     - none
+     - none, 18,432 tiles exact at L = 16
+     - ``make test`` (``test_review_cases``)
+   * - Consecutive frames with other N, K and L, range-Doppler cubes of 12, 8,
+       4 and 12 KiB in overlapping regions, 5, 1, 2 and 4 records
+     - every frame bit-exact, every write given to one frame by address
+     - 0 words differ, each of 1,744 write bursts given to one frame
+     - ``make test`` (``test_frame_sizes``)
+   * - Ordered statistic at RANK 64 with TRAIN 32, in the map and at truncated
+       range edges, and RANK above 2 x TRAIN or 0 refused
+     - bit-exact, refused sets counted
+     - exact, both refused
+     - ``make test`` (``test_frame_rank``)
+   * - A chirp that is short, has a TX slot at or above T and comes too soon,
+       in a taken frame and in a frame without a chirp-buffer slot
+     - every cause that applies recorded, the chirp counted once, no blanked
+       sample counted
+     - all causes recorded, counted once, blanked count 0
+     - ``make test`` (``test_drop_causes``)
+   * - Frames at and below the shortest frame period
+     - every frame exact at the period, the slot rule at each frame-start below
+       it
+     - exact at 6,370-cycle (N = L = K = 16) and 11,362-cycle (32) periods; at
+       2,400 cycles 4 of 10 frames complete, 4 aborted while waiting, 2 not
+       taken, each as the rule says
+     - ``make test`` (``test_frame_period``)
+   * - Range-only frames at periods of 8,512 and 12,000 cycles
+     - every frame done
+     - all 5 done, no header, no abort
+     - ``make test`` (``test_overload_range_only``)
+   * - Frames 2,400 cycles apart, below the minimum range period of 4,712
+       cycles
+     - each frame-start as the rule says
+     - 4 completed, 4 aborted while waiting, 2 refused with every chirp a
+       NO_BUFFER drop, each refusal with two frames in range processing
+     - ``make test`` (``test_overload_below``)
+   * - Frame-start swept over a frame's last valid and over a Doppler grant
+     - every tile in its own frame's cube, no frame aborted once its reads are
+       issued, no refusal with one frame in range processing
+     - as required at every offset run
+     - ``make test`` (``test_end_sweep``, ``test_grant_sweep``,
+       ``test_end_same_cycle``)
+   * - Frame-start in the cycle of, and one cycle after, the B handshake that
+       ends a frame's list header or its range processing
+     - the slot rule of the interface chapter, a response seen from the next
+       cycle
+     - as required at both offsets in all three cases; D = 1 measured at -4 to
+       +4
+     - ``make test`` (``test_overload_header``)
+   * - Reset in the middle of an overload run, APB read in the first cycle
+       after it
+     - read completed, next frame exact
+     - completed after 3 wait cycles, next frame exact in slot 0 and list base
+       0
+     - ``make test`` (``test_overload_reset``)
+   * - ``ABORT_POST`` in the Doppler, CFAR and peak and angle passes, during
+       the header, with no frame in post-processing and in range processing
+     - aborted header, counted, ``ABORTED_FRAME``, FRAME_OVERRUN before
+       FRAME_DONE, next frame exact; no effect in the last three
+     - as required
+     - ``make test`` (``test_abort_command``)
+   * - Valid gaps of 7, 8 and 9 cycles across a chirp boundary, after an extra
+       valid and after a valid of no chirp
+     - SPACING exactly when the gap is below 8
+     - as the model, every kept tile exact
+     - ``make test`` (``test_valid_spacing``)
+   * - TRAIN 0, 33 and 63 and GUARD 9 and 15 in both CFAR directions
+     - refused, counted, previous profile kept
+     - all 10 refused, frames exact with the old profile
+     - ``make test`` (``test_cfar_refusals``)
+   * - Doppler transform whose first sample waits when its frame is aborted by
+       ``ABORT_POST``
+     - at most one dropped per pipeline, no busy cycle for it
+     - one per pipeline, busy cycles as the model
+     - ``make test`` (``test_abort_offer``)
+   * - Angle pass with a long list while the next frame runs range at 80 % load
+     - no chirp dropped, records exact, no lasting hold
+     - 246 detections, hold 0 cycles
+     - ``make test`` (``test_angle_load``)
+   * - Angle unit throughput at V = 12, A = 16, 4 rows and V = 192, A = 64, 3
+       rows
+     - stated, no target
+     - 2.72 and 1.40 detections per microsecond
+     - ``make test`` (angle unit testbench, ``test_throughput_*``)
+
+Synthesis
+---------
+
+Each unit was synthesized at full size with ``make synth BLOCK=<unit>`` at
+one thread. The slack is the worst setup slack at the slow corner after
+synthesis, with no wire load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Worst setup slack (ps)
+     - Wall time (s)
+   * - ``mrs_fft``
+     - 157,467
+     - 47
+     - 37,047.1
+     - +744.8
+     - 989
+   * - ``mrs_reorder``
+     - 23,065
+     - 16
+     - 20,854.4
+     - +1,399.5
+     - 99
+   * - ``mrs_ingest``
+     - 86,548
+     - 32
+     - 70,067.2
+     - +1,092.8
+     - 369
+   * - ``mrs_host``
+     - 33,272
+     - 28
+     - 14,039.8
+     - +926.4
+     - 365
+   * - ``mrs_sequencer``
+     - 20,794
+     - 0
+     - 3,150.2
+     - +1,012.4
+     - 137
+   * - ``mrs_doppler_reader``
+     - 52,308
+     - 69
+     - 30,895.6
+     - +763.1
+     - 199
+   * - ``mrs_cube_writer``
+     - 48,857
+     - 1
+     - 7,429.2
+     - +1,016.7
+     - 241
+   * - ``mrs_nci``
+     - 24,665
+     - 260
+     - 104,190.3
+     - +205.4
+     - 122
+   * - ``mrs_cfar``
+     - 49,328
+     - 8
+     - 9,091.8
+     - +1,010.7
+     - 349
+   * - ``mrs_peak``
+     - 11,852
+     - 80
+     - 29,277.0
+     - +478.1
+     - 83
+   * - ``mrs_angle``
+     - 243,031
+     - 113
+     - 73,020.7
+     - +406.4
+     - 988
+
+Gate-level reset
+----------------
+
+``make gate`` simulates a netlist in Icarus from unknown flop values through
+reset with every data input at zero (design chapter, section Gate-level
+reset). The units were run on their full-size netlists of the Synthesis
+table, and the laid-out modules on their routed netlists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Netlist
+     - Control outputs checked
+     - Data outputs left out
+     - Result
+   * - ``mrs_fft``
+     - synthesized at full size
+     - 1
+     - 2
+     - passed
+   * - ``mrs_reorder``
+     - synthesized at full size
+     - 5
+     - 2
+     - passed
+   * - ``mrs_ingest``
+     - synthesized at full size
+     - 18
+     - 7
+     - passed
+   * - ``mrs_host``
+     - synthesized at full size
+     - 11
+     - 6
+     - passed
+   * - ``mrs_sequencer``
+     - synthesized at full size
+     - 28
+     - 21
+     - passed
+   * - ``mrs_doppler_reader``
+     - synthesized at full size
+     - 10
+     - 21
+     - passed
+   * - ``mrs_cube_writer``
+     - synthesized at full size
+     - 11
+     - 14
+     - passed
+   * - ``mrs_nci``
+     - synthesized at full size
+     - 3
+     - 1
+     - passed
+   * - ``mrs_cfar``
+     - synthesized at full size
+     - 3
+     - 3
+     - passed
+   * - ``mrs_peak``
+     - synthesized at full size
+     - 3
+     - 4
+     - passed
+   * - ``mrs_angle``
+     - synthesized at full size
+     - 9
+     - 13
+     - passed
+   * - ``mrs_ingest_front``
+     - routed at 4 lanes
+     - 41
+     - 2
+     - passed
+   * - ``mrs_ingest_blank``
+     - routed at 4 lanes
+     - 3
+     - 11
+     - passed
+   * - ``mrs_ingest_read``
+     - routed
+     - 6
+     - 9
+     - passed
+   * - ``mrs_ingest_jobs``
+     - routed
+     - 2
+     - 3
+     - passed
+   * - ``mrs_angle_request``
+     - routed
+     - 4
+     - 3
+     - passed
+   * - ``mrs_angle_pick``
+     - routed
+     - 3
+     - 3
+     - passed
+   * - ``mrs_angle_spectra``
+     - routed at 16-point azimuth
+     - 5
+     - 9
+     - passed
+   * - ``mrs_angle_tables``
+     - routed
+     - 8
+     - 8
+     - passed
+
+Layout
+------
+
+The runs below use the stock OpenROAD flow on ASAP7 at 400 MHz, and each is
+judged by the report step of ``make pnr`` (design chapter, section Layout). WC
+and BC slacks are read with routed parasitics, and the setup slack after
+global routing is the flow's own WC figure. The sequencer and the host port
+took the RTL of commit f48223c. The butterfly's stages before detailed
+routing come from a run of commit f36a24b, whose butterfly RTL is the same,
+and its second attempt ran CTS and global routing again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Make target
+     - Size
+     - Cells, macros
+     - Routed nets
+     - DRC violations
+     - WC setup, hold (ps)
+     - BC setup, hold (ps)
+     - WC setup after global routing (ps)
+     - Cell and macro area, core use, die
+     - Wall time
+     - Verdict
+   * - ``mrs_sequencer``
+     - ``make pnr BLOCK=mrs_sequencer PNR_CORES=4``
+     - full, RTL of commit f48223c
+     - 24,118, none
+     - 25,093, none unrouted
+     - 0
+     - +698.2, +4.3
+     - +1,122.3, +8.0
+     - +639.7
+     - 3,487.5 um2, 27.7 % of 12,579.4 um2, 114.29 x 114.29 um
+     - 7,689 s, 4,933 s of it in detailed routing
+     - passed
+   * - ``mrs_fft_bf``, first attempt
+     - ``make pnr BLOCK=mrs_fft_bf``, detailed routing resumed at 4 threads
+     - entry butterfly of the 4,096-point pipeline with its 2,048-sample RAM
+       delay line
+     - 5,392, 20
+     - 5,985, none unrouted
+     - 0
+     - +1,205.9, +45.4
+     - +1,621.9, -1.6
+     - not recorded
+     - 700.6 and 7,022.4 um2, 25.4 % of 30,460 um2, 176.72 um square
+     - 4,993 s of detailed routing, earlier stages from the run of commit
+       f36a24b
+     - failed, BC hold
+   * - ``mrs_fft_bf``, second attempt
+     - ``make pnr BLOCK=mrs_fft_bf`` with hold repaired to 20 ps, CTS and
+       global routing again, detailed routing at 6 threads
+     - the same
+     - 5,543, 20
+     - 6,136, none unrouted
+     - 0
+     - +1,226.7, +43.1
+     - +1,645.6, +16.4
+     - not recorded
+     - 712.5 and 7,022.4 um2, 25.4 % of 30,460 um2, 176.72 um square
+     - 133 s of CTS and global routing and 1,288 s of detailed routing, earlier
+       stages from the run of commit f36a24b
+     - passed
+   * - ``mrs_fft_cmul``
+     - ``make pnr BLOCK=mrs_fft_cmul PNR_CORES=2``
+     - entry multiplier of the 4,096-point pipeline with its twiddle ROM, full
+     - 22,343, none
+     - 22,386, none unrouted
+     - 0
+     - +663.3, +40.3
+     - +1,325.7, +28.8
+     - +687.3
+     - 2,585.8 um2, 24.7 % of 10,488.0 um2, 104.54 x 104.54 um
+     - 7,074 s
+     - passed
+   * - ``mrs_host``
+     - ``make pnr BLOCK=mrs_host``, 3 threads up to global routing, detailed
+       routing at 5
+     - full, RTL of commit f48223c
+     - 34,147 and 28 after synthesis
+     - stopped for memory at 15.2 GB, first detailed-routing pass 30 % done
+       with 1,704 violations
+     - not reached
+     - not reached
+     - not reached
+     - +420.8
+     - not reached
+     - 5,818 s from synthesis to the end of global routing, 7 minutes of it
+       stalled for memory, then 18 minutes of detailed routing
+     - not routed
+   * - ``mrs_reorder``
+     - ``make pnr BLOCK=mrs_reorder PNR_CORES=2``, first attempt
+     - full
+     - 23,065, 16 after synthesis
+     - stopped for memory at 9.7 GB, first detailed-routing pass 10 % done with
+       0 violations
+     - not reached
+     - not reached
+     - not reached
+     - +1,066.2
+     - not reached
+     - 979 s to the end of CTS, then global routing and 22 minutes of detailed
+       routing
+     - not routed
+   * - ``mrs_reorder``
+     - detailed routing of the first attempt run again from its global route at
+       2 threads
+     - full
+     - the same
+     - stopped for memory at 13.3 GB, first pass 50 % done with 1,363
+       violations
+     - not reached
+     - not reached
+     - not reached
+     - +1,066.2
+     - not reached
+     - 35 minutes of detailed routing
+     - not routed
+   * - ``mrs_peak``
+     - ``make pnr BLOCK=mrs_peak PNR_CORES=2``
+     - full
+     - 11,852, 80 after synthesis
+     - stopped for memory at 7.3 GB in the first detailed-routing pass
+     - not reached
+     - not reached
+     - not reached
+     - +299.3
+     - not reached
+     - 1,064 s to the end of CTS, then global routing and 9 minutes of detailed
+       routing
+     - not routed
+   * - ``mrs_ingest_front``
+     - ``make pnr BLOCK=mrs_ingest_front PNR_CORES=1``, first attempt
+     - 4 lanes
+     - 1,795 after synthesis
+     - stopped with 2 violations (M5 spacing between the clock net and two data
+       pins on the die edge), unchanged through 11 repair iterations
+     - not reached
+     - not reached
+     - not reached
+     - +532.3
+     - not reached
+     - 24 minutes of detailed routing
+     - failed, DRC
+   * - ``mrs_ingest_front``
+     - ``make pnr BLOCK=mrs_ingest_front PNR_CORES=1``, second attempt, 8 %
+       core use and pins two tracks apart
+     - 4 lanes
+     - 2,329, none
+     - 2,477, none unrouted
+     - 0
+     - +480.5, +30.0
+     - +1,051.6, +29.7
+     - +424.3
+     - 285.5 um2, 9.3 % of 3,075.6 um2, 57.61 x 57.61 um
+     - 1,464 s
+     - passed
+   * - ``mrs_ingest_blank``
+     - ``make pnr BLOCK=mrs_ingest_blank PNR_CORES=1``
+     - 4 lanes
+     - 5,253, none
+     - 5,410, none unrouted
+     - 0
+     - +1,262.6, +33.4
+     - +1,625.6, +22.6
+     - +1,226.8
+     - 714.0 um2, 26.2 % of 2,729.5 um2, 54.46 x 54.46 um
+     - 2,702 s
+     - passed
+   * - ``mrs_ingest_buffer``
+     - ``make pnr BLOCK=mrs_ingest_buffer PNR_CORES=1``
+     - full (no size parameter)
+     - not recorded
+     - stopped for memory at 9.3 GB in the first repair iteration of detailed
+       routing, 30 % done with 840 violations
+     - not reached
+     - not reached
+     - not reached
+     - +954.4
+     - not reached
+     - not recorded
+     - not routed
+   * - ``mrs_ingest_read``
+     - ``make pnr BLOCK=mrs_ingest_read PNR_CORES=1``
+     - full (no size parameter)
+     - 3,938, none
+     - 4,009, none unrouted
+     - 0
+     - +1,081.2, +30.6
+     - +1,449.4, +23.8
+     - +1,051.9
+     - 560.3 um2, 26.2 % of 2,141.6 um2, 48.43 x 48.43 um
+     - 2,044 s
+     - passed
+   * - ``mrs_ingest_jobs``
+     - ``make pnr BLOCK=mrs_ingest_jobs PNR_CORES=1``
+     - full (no size parameter)
+     - 3,088, 16
+     - 3,526, none unrouted
+     - 0
+     - +1,412.4, +49.8
+     - +1,702.5, +17.2
+     - +1,341.9
+     - 375.7 um2 and 5,617.9 um2, 25.3 % of 23,710.1 um2, 156.12 x 156.12 um
+     - 4,323 s
+     - passed
+   * - ``mrs_angle_request``
+     - ``make pnr BLOCK=mrs_angle_request PNR_CORES=1``
+     - full (no size parameter)
+     - 2,867, none
+     - 2,990, none unrouted
+     - 0
+     - +955.8, +25.6
+     - +1,342.8, +19.9
+     - +901.4
+     - 373.9 um2, 26.1 % of 1,435.0 um2, 40.03 x 40.03 um
+     - 1,559 s
+     - passed
+   * - ``mrs_angle_pick``
+     - ``make pnr BLOCK=mrs_angle_pick PNR_CORES=1``
+     - full (no size parameter)
+     - 3,245, none
+     - 3,276, none unrouted
+     - 0
+     - +995.9, +21.3
+     - +1,527.9, +16.6
+     - +934.9
+     - 442.9 um2, 25.3 % of 1,753.7 um2, 43.97 x 43.97 um
+     - 2,106 s
+     - passed
+   * - ``mrs_angle_spectra``
+     - ``make pnr BLOCK=mrs_angle_spectra PNR_CORES=2``
+     - 16-point azimuth
+     - 13,551, none
+     - 14,130, none unrouted
+     - 0
+     - +937.1, +35.6
+     - +1,542.8, +25.7
+     - +888.5
+     - 1,804.3 um2, 25.9 % of 6,978.6 um2, 85.68 x 85.68 um
+     - 3,298 s
+     - passed
+   * - ``mrs_angle_tables``
+     - ``make pnr BLOCK=mrs_angle_tables PNR_CORES=1``, detailed routing run
+       again from its global route at 3 threads
+     - full (no size parameter)
+     - 14,186, none
+     - 14,108, none unrouted
+     - 0
+     - +1,149.3, +32.5
+     - +1,439.9, +20.2
+     - +1,119.7
+     - 2,273.7 um2, 25.6 % of 8,889.5 um2, 96.40 x 96.40 um
+     - 5,669 s, including a first detailed routing at one thread stopped for
+       memory at 50 % of its first pass
+     - passed
+
+Laid out and passing are the sequencer, the FFT's entry butterfly with its
+RAM delay line and entry multiplier with its 4,096-point twiddle ROM, the
+ingest submodules ``mrs_ingest_front``, ``mrs_ingest_blank``,
+``mrs_ingest_read`` and ``mrs_ingest_jobs``, and the angle submodules
+``mrs_angle_request``, ``mrs_angle_pick``, ``mrs_angle_spectra`` and
+``mrs_angle_tables``. The reorder, the peak grouping, the host port and
+``mrs_ingest_buffer`` were stopped for memory in detailed routing. The NCI,
+the CFAR, the cube writer, the Doppler reader, the FFT at 16 points,
+``mrs_ingest_lanes``, ``mrs_angle_intake`` and ``mrs_angle_issue`` were not
+laid out. The glue logic of ``mrs_ingest``, ``mrs_angle`` and
+``mrs_angle_lane`` outside the laid-out submodules has no layout target of
+its own.
+
+The ingest front end failed its first attempt on two M5 spacing violations
+where the clock net met data pins on the die edge. Its 2,009 pins filled
+three quarters of the 2,668 pin slots of a 33.5 um die. ``syn/config.mk``
+gives it 8 % core use and pins two tracks apart, and with them its second
+attempt passed. The butterfly failed its first attempt on BC hold (-1.6 ps,
+a flop to a fakeram write-data pin), and its second, with hold repaired to
+20 ps (``HOLD_SLACK_MARGIN``), passed. The sequencer and host port runs
+repaired hold to 0 ps, without that margin.
+
+Where the figures come from
+---------------------------
+
+The synthesis figures come from the ORFS synthesis step with no wire load and
+no placement. The fakeram macros have a single typical-corner timing model,
+which the layout report uses at both corners. The layout of the sequencer and
+the host port was run on the RTL of commit f48223c, and the butterfly's
+layout stages before detailed routing on commit f36a24b. Every other figure
+was measured on the RTL of Release 1.0.
