@@ -29,9 +29,10 @@ sequencer: frame descriptors, job queues, scheduling     host port: APB4, shadow
 - Two FFT pipelines of 8 to 4,096 points with a trailing radix-2 stage for odd
   sizes, size chosen per transform, every size with the same latency, so
   transforms of any sizes follow back to back without a flush.
-- 24-bit complex datapath, 18-bit twiddles from quarter-wave tables, pipelined
-  complex multipliers, per-stage shifts of 0 to 2 bits with round-half-even and
-  saturation, and a sticky overflow flag per transform.
+- 24-bit complex datapath, 18-bit twiddles from quarter-wave tables, complex
+  multipliers of three pipeline stages after a one-cycle twiddle read,
+  per-stage shifts of 0 to 2 bits with round-half-even and saturation, and a
+  sticky overflow flag per transform.
 - Reorder ring of 8,192 entries per pipeline to natural order, with a run-time
   range-bin window, 16-bit output scaling, SECDED and a tag on every output
   (job, channel, index, size, total shift, overflow).
