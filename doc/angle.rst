@@ -214,6 +214,11 @@ detections per 9,000 cycles, near 2.8 detections per microsecond, until the
 pipelines or the read port are the limit. The verification chapter gives the
 measured figure.
 
+The spectra pool limits the detections in flight when populated rows times A
+is large. Near 4,096 a pipeline's pool holds only two detections, and the
+pass falls to about 0.2 detections per microsecond. That figure is an
+estimate, and no test runs this case.
+
 Abort
 -----
 

@@ -69,8 +69,11 @@ Results
 after the exclusions below. In that run the ``sizes`` group of the top-level
 testbench did not start, because the testbench Makefile named the wrong test
 module, so its contribution is missing. Only 11 of the 61 lines of the
-package count as covered, most of the others being its reset-profile
-function, and the cause was not examined.
+package count as covered. Most of the others are the reset-profile function
+``reset_profile``, which ``mrs_host`` and ``mrs_sequencer_frames`` call only to
+set the constant ``ResetProfile``. It is evaluated at elaboration, so its
+lines never count in simulation. ``test_regs_map`` and ``test_reset_profile``
+of the host port testbench check the reset values that it gives.
 
 .. list-table::
    :header-rows: 1

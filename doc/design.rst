@@ -125,6 +125,8 @@ LAT + D x t\ :sub:`det`, where D is the list length and t\ :sub:`det` the
 cycles per detection of the angle pass (about 150 at V = 16, A = 16, E = 8
 with 1 us read latency, from the measured 2.63 detections per microsecond).
 The next frame's Doppler pass waits for the list header's write response.
+No test runs frames at this period with the angle pass, so this term is an
+estimate as well.
 
 .. list-table::
    :header-rows: 1
@@ -397,6 +399,15 @@ Such a select is passed through ``$unsigned`` wherever it is widened or used
 in arithmetic, because the netlist would otherwise sign-extend it where
 Verilator zero-extends it. ``make lint`` fails on every select of this kind
 that is left unprotected (verification chapter, section Make targets).
+
+The round-half-even bits of the ingest and the Doppler reader are protected
+in this way. The other selects of this kind, in the output clamp of the
+reorder and the saturation of the ingest and the Doppler reader, are as wide
+as their targets or are only compared, so both tools read them alike.
+``mrs_ingest_lanes`` matched its ``read_slang`` netlist over 200,000 random
+cycles in a run that is not kept. The check reads only the full-size
+``mrs_top`` build, so selects that exist only at the reduced sizes of
+``make pnr`` and ``make gate-top`` are not checked.
 
 Floorplan and routing settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -888,6 +899,32 @@ The full-size netlist (about 900,000 cells) cannot be simulated on an
 - Verilator built the host netlist with the cell models in 713 s at two
   jobs, about 90 s of it to translate and the rest to compile the C++. At
   the same rate per cell a full-size build would take about 5 hours.
+
+Known limits
+------------
+
+The frame-start decision of the sequencer is a long combinational path. The
+Doppler start feeds the choice of the waiting frame, which feeds the load
+enables of the descriptor slots. The present sequencer meets timing after
+synthesis with +1,012.4 ps of setup slack at the slow corner, but its routed
+figures (+698.2 ps of WC setup slack) come from the RTL of commit f48223c, so
+this path has no routed timing.
+
+The routed sequencer holds only +4.3 ps of hold slack at WC and +8.0 ps at
+BC, because its run repaired hold to 0 ps and not to the 20 ps margin of the
+floorplan and routing settings.
+
+The angle unit is the largest unit, at 243,031 cells after synthesis against
+157,467 for one FFT pipeline. Its 32 detection contexts per pipeline, its
+elevation buffers and its power lines are flop arrays, and its grid map is
+held once per pipeline.
+
+The detection map holds 16-bit values in 32-bit macros, so half of its macro
+bits are unused.
+
+Some logic is repeated where one shared module could serve, for example the
+element counters of the cube writer's tiles and beats and the first-found
+loops over frame slots in the sequencer.
 
 Where the design differs from the plan of record
 ------------------------------------------------

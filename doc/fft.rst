@@ -724,3 +724,31 @@ with no assertion left or a bounded abc bmc3 run that stopped short of its depth
 counts as a failure. This version of sby cannot convert the counterexample
 traces of abc pdr, so you rerun a failing property with abc bmc3 or smtbmc in
 bmc mode to see the trace.
+
+Known limits
+------------
+
+The fields of ``fft_ro_tag`` other than ``valid`` come from delay lines that
+are not reset, so after reset they are undefined until the pipeline has filled
+once. The reorder reads them only with ``valid`` set. ``make gate
+BLOCK=mrs_fft`` holds every input at zero, ``ro_fft_advance`` included, so the
+output tag register keeps its reset value and the check passes. In a
+gate-level run of the 16-point netlist in which ``ro_fft_advance`` rose as
+reset was released, those fields were unknown for 33 cycles while ``valid``
+stayed known and 0. That run is not kept. A zero tag sent until the fill count is done
+would keep the fields known, but it made ``fft_flow`` take 437 and 603 s in two
+runs, against 170 and 175 s without it, and the second run passed the 600 s
+limit of ``make formal``. The tag of every invalid sample cannot be cleared
+instead, because ``mrs_fft_flow_chk`` follows the tags of invalid slots too.
+
+Two parts of the pipeline were checked once outside the repository, and no
+make target repeats these checks:
+
+* The RAM delay line was compared with a shift register by a bounded proof of
+  16 steps at a length of 6.
+* The shared round-and-clamp stage of the complex multiplier was proved equal
+  to the separate stages it replaced, with Yosys and at one resolution. The
+  same proof for the W8 rotator was undecided after 900 s.
+
+The FFT testbench compares every output of every size with the model, and
+these parts with it.

@@ -141,6 +141,13 @@ reads it, that a valid answer in that cycle is a new one, and that the latch
 sees the same slot and descriptor. A late answer that repeats the one before
 it cannot be seen by the checker, and it changes nothing in the ingest.
 
+The ingest thus depends on the fixed answer cycle of the sequencer, as it
+does for its descriptor latch. A frame cut before the answer is read reports
+its T x L missing positions to the host counters once the answer is read, but
+its ``ing_seq_frame_end`` pulse carries an ``ing_seq_missing`` of 0. The
+sequencer does not read ``ing_seq_missing``, because the list header counts
+the missing positions from the stored chirps.
+
 Chirp buffer and groups
 -----------------------
 

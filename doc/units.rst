@@ -57,9 +57,11 @@ Ingest
    * - ``ing_seq_frame_end``
      - pulse
      - the frame in range processing ended (positions done, frame-start or
-       ``END_FRAME``), with ``ing_seq_missing`` chirp positions missing. Jobs
-       of the frame's last half can follow this pulse, so the sequencer
-       expects R range transforms for every stored chirp.
+       ``END_FRAME``), with ``ing_seq_missing`` chirp positions missing (0
+       for a frame cut before the ingest reads the frame-start answer, and
+       not read by the sequencer). Jobs of the frame's last half can follow
+       this pulse, so the sequencer expects R range transforms for every
+       stored chirp.
    * - ``ing_seq_chirp_map_*``
      - pulse with loop, TX slot
      - a chirp of the frame was stored

@@ -1037,3 +1037,70 @@ of the tests.
      - ``sequencer-010`` and ``011``
    * - Slot field of the list header (``mrs_sequencer_post``, zero-value)
      - ``sequencer-012``
+
+Known limits
+------------
+
+Proof upkeep
+~~~~~~~~~~~~
+
+The unbounded ingest and range-wait proofs rest on helper invariants written
+for the present read port, bank arbitration, job emitter and blanking flush.
+The FFT flow checker reads internal state of ``mrs_fifo_ram``, ``mrs_fifo``
+and ``mrs_ram_sp`` through its bind file. A correct change to any of these
+can therefore fail ``make formal`` until the helpers are updated.
+
+``make formal`` runs every harness in prove mode, so the cover statements of
+the ingest and sequencer harnesses are not run. A cover run of the sequencer
+harness for a wait of a whole largest transform stopped undecided at step 25.
+
+Range load cases
+~~~~~~~~~~~~~~~~
+
+Under 80 to 85 % range load the angle pass moves only 1.06 to 1.65
+detections per microsecond. The load cases in which post-processing fits in
+the next frame therefore keep 48 and 64 range bins, and the testbench prints
+their spare margin without checking it. In the full-length 83 and 84 % runs
+of ``make acceptance`` the loaded frame after the first sees only Doppler
+work, and its angle work arrives in the frame after it. The load cases use
+linear arrays only.
+
+Statements read from the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The statements of the interface chapter below were read from the RTL, and no
+test checks them:
+
+* ``apb_pready`` and ``apb_pslverr`` are the only outputs with a
+  combinational path from an input.
+* Every event of a frame, an error response to its list header included, is
+  recorded before its FRAME_DONE.
+* The rows of section Requests that meet for ``END_FRAME`` meeting other
+  front-end inputs, for a write to a ``FIRST_*_ERROR_ADDR`` word meeting a
+  failing response, for a table access meeting a unit read of the same bank
+  and for two AXI accesses to one address.
+* The legal ranges of the parameters. No build at a value outside them was
+  tried.
+
+The row of section Requests that meet for a table write that meets the
+frame-start that makes its bank busy cannot be reached. A set is committed
+before its frame-start, and a pending commit already makes its banks busy.
+
+Repeated test code
+~~~~~~~~~~~~~~~~~~
+
+Some verification code is written more than once. The FFT and reorder flow
+checkers each hold their own sample-picking LFSR. Every ingest and sequencer
+proof harness holds its own one-cycle reset, and the two that run the
+pipeline input engine each connect their own instance of it. The Doppler
+reader and host port testbenches keep their own reset sequences, because they
+start the clock and release the reset at other edges. The slow AXI read model
+is written once for the Doppler reader testbench and once, with burst checks,
+for the top level. The top-level testbench feeds its one model of the slot
+rule from the bus in two ways, and each way finds the header response in its
+own code (see Frame owners of writes).
+
+The unit testbench Makefiles add their Verilator arguments to
+``COMPILE_ARGS`` and ``EXTRA_ARGS``. Give further arguments in the
+environment (``COMPILE_ARGS=... make -C dv/tb/host``), because on the make
+command line they replace the coverage and build-size arguments.
