@@ -149,4 +149,214 @@ specification.
 
 ## Known issues
 
-@@KNOWN_ISSUES@@
+### Missed targets
+
+- `mrs_reorder` is not routed. Both attempts were stopped for memory in the
+  first detailed-routing pass, the second at 50 % with 1,363 violations and
+  13.3 GB. WC setup +1,066.2 ps after global routing
+  (`make pnr BLOCK=mrs_reorder`).
+- `mrs_peak` is not routed. Its run was stopped for memory at 7.3 GB in the
+  first detailed-routing pass. WC setup +299.3 ps after global routing
+  (`make pnr BLOCK=mrs_peak`).
+- `mrs_host` is not routed, on the RTL of commit f48223c. Its router held
+  15.2 GB with 1,704 violations at 30 % of the first pass when it was
+  stopped. WC setup +420.8 ps after global routing (`make pnr BLOCK=mrs_host`).
+- `mrs_ingest_buffer` is not routed. Detailed routing was stopped in its first
+  repair iteration at 30 % with 840 violations (9.3 GB at one thread). WC
+  setup +954.4 ps after global routing (`make pnr BLOCK=mrs_ingest_buffer`).
+- `mrs_fft` at 16 points is not laid out on this RTL. Its best figure is WC
+  setup +638.6 ps after global routing on an earlier RTL
+  (`make pnr BLOCK=mrs_fft`).
+- `mrs_nci` (260 macros), `mrs_cfar`, `mrs_cube_writer` and
+  `mrs_doppler_reader` are not laid out. No layout run was made in this
+  release, and none of them has a layout figure.
+- The ingest and angle submodules `mrs_ingest_lanes`, `mrs_angle_intake` and
+  `mrs_angle_issue` are not laid out. No layout run was made in this release,
+  and none of them has a layout figure.
+- The glue logic of `mrs_ingest`, `mrs_angle` and `mrs_angle_lane` outside
+  the laid-out submodules is never routed. It has no layout target of its
+  own.
+- `mrs_sequencer` is routed and passing only on the RTL of commit f48223c
+  (WC setup +698.2 ps). The present RTL has synthesis timing
+  only, +1,012.4 ps (`make synth BLOCK=mrs_sequencer`), across a long
+  frame-start decision path (design chapter, section Known limits).
+- In units with many fakeram macros the detailed router's memory grows with
+  its progress to 10 to 15 GB and more, so each needs a 24 GB machine to
+  itself for hours. The cause of that growth was not found (design chapter,
+  section Layout).
+
+### Tests that fail
+
+- `test_cfar_hold` fails and runs by name only
+  (`make -C dv/tb/top cfar_hold`). No top-level stimulus makes the peak
+  grouping hold a CFAR cell, because the next CFAR pass starts only after the
+  peak grouping is done. The held cell is reached in the detection chain
+  testbench (`test_peak_holds_cfar`).
+- The proof `reorder_sample` does not close and runs by name only
+  (`make formal FORMAL_PROOFS=reorder_sample`). Its base case holds and its
+  induction step is undecided at the 600 s limit (verification chapter,
+  section Reorder sample proof).
+- The FFT model test `test_pipeline_model_order_and_speed` in `make test`
+  asserts a wall-clock limit of 10 s. It can fail on a busy machine, and it
+  took 13 s in one run.
+
+### Verification limits
+
+- `reorder_flow_bmc34` checks only the first outputs of the first 8-point
+  transform, with no ring wrap. Its time grows too fast for the depth of two
+  wraps, and no proof covers a window across the ring halves, which only the
+  `reduced` group of the FFT testbench runs (FFT chapter, section Reorder
+  proof).
+- `fft_flow_desc` is unbounded only together with `fft_flow`, whose
+  descriptor properties it assumes. Its all-ones descriptor stands for every
+  value only because the FFT does not read descriptors, which is argued and
+  not proved.
+- The range-wait proof takes range slots of 8 to 32 points and Doppler and
+  angle transforms of up to 32 samples. Larger slots are checked by the
+  range-wait checker in simulation only (design chapter, section Formal
+  check of the range wait).
+- The read-ownership proof replaces the front end with free strobes that keep
+  its rules, and it rests on the write proof for its writes. Neither proof
+  alone covers the whole ingest (ingest chapter, section Formal check of
+  chirp-buffer ownership).
+- The ingest, range-wait and FFT flow proofs rest on helpers that name
+  internal state of the present RTL. A correct change there can fail
+  `make formal` until they are updated (verification chapter, section Known
+  limits).
+- The cover statements of the ingest and sequencer harnesses are not run.
+  `make formal` runs in prove mode, and a cover run for a long range wait
+  stopped undecided at step 25.
+- The FFT's RAM delay line and its shared round-and-clamp stage were each
+  checked once outside the repository, and the W8 rotator's check was
+  undecided after 900 s. The FFT tests compare every size with the model
+  (FFT chapter, section Known limits).
+- The reduced layout builds of the CFAR, cube writer and Doppler reader are
+  not simulated, only linted and synthesized. In one run outside
+  `make test` the reduced Doppler reader failed the three rate tests of its
+  testbench, which need more than one burst in flight. It is 248 cells under
+  the 40,000-cell limit.
+- The signed-select check of `make lint` reads only the full-size `mrs_top`
+  build. Selects of the reduced `make pnr` and `make gate-top` sizes are not
+  checked (design chapter, section Layout).
+- `make gate-top` runs only the 256-point range frame, with no Doppler,
+  detection or angle pass and no SDF, on a reduced netlist of 628,324 cells
+  and 621 macros, about 70 % of the full size. The full-size netlist cannot
+  be simulated in a working day on an 8-core, 24 GB machine (design chapter,
+  section Top-level test on a netlist).
+- The gate-level runs have no SDF delays. Hold and clock skew are not
+  simulated, and the copied flop models add 10 ps so that a zero-delay clock
+  tree does not race.
+- `make gate` does not apply to the FFT stages laid out on their own
+  (`mrs_fft_bf`, `mrs_fft_cmul`). Their outputs, `valid` included, come from
+  an unreset delay line, so the reset is checked on `mrs_fft` only.
+- The gate-level rule picks data outputs by name, so it also leaves out reset
+  outputs such as `host_seq_profile` and `seq_ing_frame_slot`. The sequencer
+  has 21 of its 49 outputs left out (`make gate BLOCK=mrs_sequencer`), and
+  its routed netlist (RTL of commit f48223c) passed only under an older rule.
+- The fakeram macros have one typical-corner timing model, used at both WC
+  and BC. Slack at a macro pin is therefore not a true corner figure.
+- The mean rounding error under the default schedule is 0 by construction,
+  because with no shift the output errors of a transform sum to exactly 0.
+  With one shift in S5 and S6 it is 0.0011 and 0.0006 LSB
+  (`make test`, `test_mean_error_late_shift`).
+- The shortest-frame-period formula was measured at two profiles only, and
+  its K x V and C terms were fitted to them. Its angle-pass term is not
+  tested, and the minimum range period is read from the RTL and not measured
+  (`make -C dv/tb/top frame_period`).
+- The 85 % load case and `test_range_sizes` reach 85 % and 4,096 points in
+  `make test` only in shortened frames. The full-length runs are
+  `test_range_load_long` (up to 84 %) and `test_range_accept4k`, in
+  `make acceptance`.
+- In the range load cases the angle pass moves only 1.06 to 1.65 detections
+  per microsecond, so they keep 48 and 64 range bins and use linear arrays
+  only. Their spare margin is printed, not checked (`make test`,
+  `test_range_load*`).
+- In `make test` the grant sweep tries three offsets from the first Doppler
+  read (-40, -2 and +12 cycles). Only `test_grant_sweep_long` in
+  `make acceptance` sweeps every cycle.
+- The top-level testbench feeds its slot-rule model from the bus in two
+  ways, one for the overload tests and one with a 16-cycle margin for the
+  others. Some timelines also assume that a Doppler pass starts at most 64
+  cycles before its first read (verification chapter, section Frame owners
+  of writes).
+- Writes without an owner fail only the tests that check the memory or the
+  write bursts. The list-order, angle-throughput and header-timing checks
+  pick writes by list base and cycle window, and compare no data.
+- `test_angle_abort` checks that an abort cuts the record writes, not the
+  gathers. The frame still issues all 8 of its gathers.
+- Some statements of the interface chapter were read from the RTL and have
+  no test, among them the combinational paths of `apb_pready` and
+  `apb_pslverr` and four rows of section Requests that meet (verification
+  chapter, section Known limits).
+- The row of section Requests that meet for a table write meeting the
+  frame-start that makes its bank busy cannot be reached. A set is committed
+  before its frame-start, and a pending commit already makes its banks busy.
+- Counter saturation at 2^32 - 1 (at a width of 8 bits) and two events on
+  one counter in one cycle (single-bit errors of the chirp buffer and both
+  reorder rings in `ECC_SINGLE`) are tested only in the counter unit test.
+  No top-level test reaches either, and saturation at full width would need
+  2^32 events.
+- The host's shadow-write and commit covers at a frame-start are hit only in
+  the host port testbench.
+- A range job ready on the cycle after an angle transform ends is hit only
+  once or twice per run of `test_range_start_gap`. With both pipelines idle
+  as a group closes, the second starts exactly 8 cycles after the offer, the
+  limit itself (`make test`).
+- A 24-bit clamp in an azimuth transform is reached only at A = 256 and
+  V = 192, 0.03 % over the limit. Elevation transforms of at most 32 points
+  cannot clamp at 24 bits, so only their 16-bit clamp is tested.
+- A CFAR set with TRAIN 0 also breaks the RANK rule, so at the ports its
+  refusal cannot be told apart from a RANK refusal.
+- Two mutants of the sequencer's choice between two free pipelines survive
+  and are waived. That choice is free in the specification (`make mutants`).
+- Some verification code is repeated where one copy could serve, among it
+  the flow-checker LFSRs, the proof-harness resets and the slow AXI read
+  model. No shared module was made for them (verification chapter, section
+  Known limits).
+- Extra Verilator arguments of a unit testbench must be given in the
+  environment (`COMPILE_ARGS=... make -C dv/tb/host`). On the make command
+  line they replace the coverage and build-size arguments.
+- The range cube of each descriptor slot came after the plan review and has
+  had no design review of its own. The overload rule built on it was
+  reviewed (design review chapter).
+
+### Design limits
+
+- Below the minimum range period a frame-start can find two frames in range
+  processing and the third slot in post-processing, and the new frame is
+  refused with all its chirps as NO_BUFFER. At 2,400 cycles 2 of 10 frames
+  were refused (`make test`, `test_period_below`, `test_overload_below`).
+- `ABORT_POST` in a CFAR and peak pass without the angle pass does not
+  shorten that pass, whose records are still written. It recovers a frame
+  only once memory answers again (interface chapter, section Errors).
+- An 8-point range profile can never be committed, because the smallest
+  `BIN_COUNT` is 16 and `BIN_START` + K may not exceed N. Range frames run at
+  16 to 4,096 points, and 8 points serve azimuth and elevation only.
+- After reset the FFT output tag fields other than `valid` are undefined
+  until the pipeline has filled, 33 cycles on the 16-point netlist. Their
+  delay lines are not reset, and a zero tag during the fill slowed `fft_flow`
+  past its 600 s limit (FFT chapter, section Known limits).
+- The ingest reads the sequencer's frame-start answer at a fixed cycle, and
+  `ing_seq_missing` reads 0 for a frame cut before it. The sequencer does not
+  read that output, and the checker cannot see a late answer that repeats the
+  one before (ingest chapter, section Frame-start answer).
+- The routed sequencer holds only +4.3 ps of hold slack at WC and +8.0 ps at
+  BC. Its run repaired hold to 0 ps, not to the 20 ps margin
+  (`make pnr BLOCK=mrs_sequencer`).
+- The angle unit is large, 243,031 cells against 157,467 for one FFT
+  pipeline (`make synth BLOCK=mrs_angle`). Its contexts, elevation buffers
+  and power lines are flop arrays, and its grid map is held per pipeline.
+- The angle pass falls to about 0.2 detections per microsecond when
+  populated rows times A is near 4,096, because a pipeline's spectra pool
+  then holds only two detections. The figure is an estimate, and no test
+  runs this case (angle chapter, section Throughput).
+- The detection map is 16 bits wide and sits in 32-bit macros. Half of its
+  macro bits are unused.
+- The per-sample overflow flag at the FFT output is not specified, only its
+  OR over a transform. The reorder ORs the flags, so only the OR reaches a
+  port.
+- Profile writes take one wait state each. The wait keeps the frame-start pin
+  out of the path to `apb_pready` (interface chapter, section Registers).
+- Some RTL is repeated where one shared module could serve, in the element
+  counters of the cube writer's tiles and beats and the first-found loops
+  over frame slots in the sequencer (design chapter, section Known limits).
