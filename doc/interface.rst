@@ -1,11 +1,11 @@
 Interface
 =========
 
-This chapter specifies everything that can be seen at the ports of
-``mrs_top``: the signals, the register map, the memory formats, the errors and
-reset. It is the reference for the testbench and the reference model. The FFT
-and reorder units have their own port tables in the chapter on the FFT
-pipeline.
+``mrs_top`` takes the decimated samples of the front end, is controlled
+through an APB4 register port with one interrupt, and writes and reads the
+radar cubes and the detection list in system memory through an AXI4 master.
+Everything that you can see at these ports is specified here. The FFT and
+reorder units have their own port tables in the chapter on the FFT pipeline.
 
 Ports
 -----
@@ -140,50 +140,42 @@ Every other output is driven from a flop or is constant.
    :header-rows: 1
 
    * - Channel
-     - Ports
-     - Reset
-     - Use
+     - Outputs (reset 0)
+     - Inputs
    * - AW
      - ``axi_awid`` (4), ``axi_awaddr`` (64), ``axi_awlen`` (8), ``axi_awsize``
        (3), ``axi_awburst`` (2), ``axi_awlock``, ``axi_awcache`` (4),
-       ``axi_awprot`` (3), ``axi_awqos`` (4), ``axi_awvalid``, ``axi_awready``
-     - all 0
-     - every write
+       ``axi_awprot`` (3), ``axi_awqos`` (4), ``axi_awvalid``
+     - ``axi_awready``
    * - W
-     - ``axi_wdata`` (256), ``axi_wstrb`` (32), ``axi_wlast``, ``axi_wvalid``,
-       ``axi_wready``
-     - all 0
-     - write data
+     - ``axi_wdata`` (256), ``axi_wstrb`` (32), ``axi_wlast``, ``axi_wvalid``
+     - ``axi_wready``
    * - B
-     - ``axi_bid`` (4), ``axi_bresp`` (2), ``axi_bvalid``, ``axi_bready``
-     - all 0
-     - write responses
+     - ``axi_bready``
+     - ``axi_bid`` (4), ``axi_bresp`` (2), ``axi_bvalid``
    * - AR
      - ``axi_arid`` (4), ``axi_araddr`` (64), ``axi_arlen`` (8),
        ``axi_arsize`` (3), ``axi_arburst`` (2), ``axi_arlock``,
        ``axi_arcache`` (4), ``axi_arprot`` (3), ``axi_arqos`` (4),
-       ``axi_arvalid``, ``axi_arready``
-     - all 0
-     - every read
+       ``axi_arvalid``
+     - ``axi_arready``
    * - R
+     - ``axi_rready``
      - ``axi_rid`` (4), ``axi_rdata`` (256), ``axi_rresp`` (2),
-       ``axi_rlast``, ``axi_rvalid``, ``axi_rready``
-     - all 0
-     - read data
+       ``axi_rlast``, ``axi_rvalid``
 
-Directions are those of an AXI4 master, and the widths in parentheses are in
-bits (1 where none is given). Every output of the port is 0 while the
-internal reset is asserted, and a payload output has no meaning while its
-valid is 0. Every burst is INCR with a size of 32 bytes (``axsize`` = 5),
-ID 0, lock 0, cache 4'b0011, protection 0 and QoS 0, so every response
-carries ID 0. Every write beat has all 32 strobes set. Write bursts have one
-or two beats (see Memory formats), and read bursts have at most 16 beats, as
-the chapters on detection and angle processing describe. No burst crosses a
-512-byte boundary, so none crosses a 4 KiB boundary. At most 128 write bursts
-and 32 read bursts are outstanding. ``axi_bready`` and ``axi_rready`` rise at
-the third clock edge after ``rst_n`` rises, one edge after the internal reset
-ends (see Reset), and never drop, because read space is reserved when a burst
-is issued.
+The widths in parentheses are in bits (1 where none is given). Every output of
+the port is 0 while the internal reset is asserted, and a payload output has no
+meaning while its valid is 0. Every burst is INCR with a size of 32 bytes
+(``axsize`` = 5), ID 0, lock 0, cache 4'b0011, protection 0 and QoS 0, so every
+response carries ID 0. Every write beat has all 32 strobes set. Write bursts
+have one or two beats (see Memory formats), and read bursts have at most 16
+beats, as the chapters on detection and angle processing describe. No burst
+crosses a 512-byte boundary, so none crosses a 4 KiB boundary. At most 128
+write bursts and 32 read bursts are outstanding. ``axi_bready`` and
+``axi_rready`` rise at the third clock edge after ``rst_n`` rises, one edge
+after the internal reset ends (see Reset), and never drop, because read space
+is reserved when a burst is issued.
 
 A write burst raises ``axi_awvalid`` and the ``axi_wvalid`` of its first beat
 in the same cycle, so write data never comes before its address. The slave
@@ -216,8 +208,9 @@ of the addresses, as AXI requires for one ID.
        in samples
 
 A build with any other value reports an error at elaboration. This chapter
-describes the block at the default parameters. Smaller values serve only the reduced ``mrs_top`` of the netlist test in the design chapter
-(section Top-level test on a netlist).
+describes the block at the default parameters. Smaller values serve only the
+reduced ``mrs_top`` of the netlist test in the design chapter (section
+Top-level test on a netlist).
 
 The Doppler, azimuth and elevation transforms run on the same pipelines as
 the range transform, so a reduced build also lowers the largest profile sizes
@@ -225,11 +218,12 @@ in the table below, and the commit check refuses a set that exceeds them (see
 Registers). A size whose default reset value is above the largest value of
 the build resets to that largest value instead, so a reduced build comes out
 of reset with a valid set. Frames that start before the first commit use this
-reset set of the build. At the ``make gate-top`` sizes, for example,
-``ANGLE_CTRL`` resets to 0x0000_0330. A build with fewer lanes refuses a lane
-mask with a bit at or above ``IngestNumLanes``. At the default parameters the limits
-and reset values are those of the shadowed profile table, and no other field
-or limit depends on the parameters.
+reset set of the build. With ``FftLogMaxSize`` at 8 and
+``AngleLogMaxAzimuth`` at 3, for example, ``ANGLE_CTRL`` resets to
+0x0000_0330 and ``CHIRP_PROFILE`` keeps its default reset value. A build with
+fewer lanes refuses a lane mask with a bit at or above ``IngestNumLanes``. At
+the default parameters the limits and reset values are those of the shadowed
+profile table, and no other field or limit depends on the parameters.
 
 .. list-table:: Profile sizes that follow the parameters
    :header-rows: 1
@@ -263,10 +257,12 @@ lane mask are stored. Any two ``fe_valid`` cycles must be at least 8 cycles
 apart (the first at cycle t, the next at t + 8 or later), whatever chirp they
 belong to, because the datapath takes two lanes per cycle. The first
 ``fe_chirp_start`` of a frame must come at least 8 cycles after its
-``fe_frame_start``. While ``CTRL.ENABLE`` is 0
-every front-end input is ignored. A write to ``ENABLE`` acts on the inputs
-from the cycle after its access cycle, so an input in the access cycle
-itself is taken or ignored by the old value.
+``fe_frame_start``. A ``fe_chirp_start`` 1 to 7 cycles after it breaks this
+rule, and whether it is then taken as the first position or ignored and counted
+in ``EXTRA_CHIRPS`` is not specified. While ``CTRL.ENABLE`` is 0 every
+front-end input is ignored. A write to ``ENABLE`` acts on the inputs from the
+cycle after its access cycle, so an input in the access cycle itself is taken
+or ignored by the old value.
 
 Clearing ``ENABLE`` in the middle of a frame pauses the front end and does
 not end the frame. The frame stays in range processing, a chirp in progress
@@ -330,7 +326,9 @@ same cycle as ``fe_chirp_start`` is the first sample of the new chirp, and a
 valid in the same cycle as ``fe_frame_start`` belongs to the new frame and to
 no chirp. A frame-start in the cycle of a chirp's Nth valid therefore cuts
 that chirp short (cause SHORT) and the valid is counted in
-``EXTRA_SAMPLES``.
+``EXTRA_SAMPLES``. A ``fe_chirp_start`` in the same cycle as
+``fe_frame_start`` is ignored and counted in ``EXTRA_CHIRPS``, and the valids
+that follow it are counted in ``EXTRA_SAMPLES``.
 
 Registers
 ---------
@@ -466,7 +464,8 @@ effect when no frame is in its Doppler, CFAR and peak or angle pass. Because
 ``ENABLE`` set, or the same write stops the front end.
 
 ``FRAME_NUMBER`` reads 0 both after reset and after the first frame-start,
-because frames are numbered from 0 (see Memory formats).
+because frames are numbered from 0 (see Memory formats). The number is 32
+bits wide and wraps from 2\ :sup:`32` - 1 to 0.
 
 ``STATUS`` follows the descriptor slots with a fixed delay. In the cycles
 below, t is the cycle of a ``fe_frame_start`` that is taken, b the cycle of
@@ -497,6 +496,17 @@ When a frame waits behind the frame in post-processing, POST_ACTIVE reads 0
 in cycle h + 6 only. ``IRQ_STATUS.FRAME_DONE`` reads 1 from b + 7 (range-only
 frame) or h + 7, so a host that sees FRAME_DONE also sees the frame gone from
 ``STATUS``.
+
+The other words that a frame-start changes follow it in the same way. For a
+``fe_frame_start`` in cycle t, taken or not, ``FRAME_NUMBER`` reads its
+number from t + 4. When the frame-start takes or refuses a pending commit,
+``COMMIT`` reads 0 from t + 5, and a refusal shows in ``CONFIG_ERRORS`` and
+``IRQ_STATUS.CONFIG_ERROR`` from t + 6. When it aborts a waiting frame,
+``ABORTED_FRAME`` reads the number of that frame from t + 4, and
+``FRAMES_ABORTED`` and ``IRQ_STATUS.FRAME_OVERRUN`` show the abort from
+t + 6. An ``ABORT_POST`` command that acts in cycle c and aborts a frame
+shows in ``ABORTED_FRAME`` from c + 1 and in ``FRAMES_ABORTED`` and
+FRAME_OVERRUN from c + 3.
 
 A write to ``ERR_INJECT`` arms an error for the next word written to each
 selected buffer (the chirp buffer, the reorder ring of pipeline 0 or 1) after
@@ -730,7 +740,8 @@ cause NO_BUFFER, even though the load of either frame is low.
      - Counts
    * - 0x200
      - ``CHIRPS_STORED``
-     - chirps written to the chirp buffer
+     - chirps stored for range processing, every chirp of a frame that is not
+       dropped
    * - 0x204
      - ``CHIRPS_DROPPED``
      - chirps dropped or missing
@@ -768,8 +779,9 @@ cause NO_BUFFER, even though the load of either frame is low.
      - transforms that clamped
    * - 0x238
      - ``OUTPUT_SATURATIONS``
-     - reorder samples clamped to 16 bits, those outside the range-bin window
-       included
+     - output samples of every transform (range, Doppler, azimuth and
+       elevation) with a part clamped to 16 bits at the output conversion,
+       those outside the range-bin window included
    * - 0x23C
      - ``FRAMES_DONE``
      - frames that raised FRAME_DONE
@@ -798,11 +810,11 @@ single event and the blanked samples of one chirp for ``BLANKED_SAMPLES``. A
 read returns the value before any event of the same cycle.
 
 ``FIRST_WRITE_ERROR_ADDR`` captures the burst address of the first failing
-write after ``AXI_WRITE_ERRORS`` was last cleared, and keeps it until the
-next write to ``AXI_WRITE_ERRORS``. That write sets the address to 0 and
-re-arms the capture, and a failing write counted in the same cycle is
-captured as the first of the new count. A write to either word of ``FIRST_WRITE_ERROR_ADDR`` sets both words
-to 0 and does not re-arm the capture, so they read 0 until
+write after ``AXI_WRITE_ERRORS`` was last cleared, and keeps it until the next
+write to ``AXI_WRITE_ERRORS``. That write sets the address to 0 and re-arms the
+capture, and a failing write counted in the same cycle is captured as the first
+of the new count. A write to either word of ``FIRST_WRITE_ERROR_ADDR`` sets
+both words to 0 and does not re-arm the capture, so they read 0 until
 ``AXI_WRITE_ERRORS`` is cleared and another write fails.
 ``FIRST_READ_ERROR_ADDR`` and ``AXI_READ_ERRORS`` work the same way.
 
@@ -847,7 +859,8 @@ array-map banks stay busy until that pass has drained. A write to a busy bank
 returns ``apb_pslverr`` and is dropped. Reads are always allowed. The host
 loads a free bank, names it in ``TABLE_SELECT`` and commits. ``BANK_BUSY``
 shows the busy banks, and after reset it reads 0x1111 because the reset
-profile names bank 0 of every table.
+profile names bank 0 of every table. The banks of a committed set are busy
+from the cycle after the access cycle of the ``COMMIT`` write.
 
 Memory formats
 --------------
@@ -888,9 +901,9 @@ frame-start until it is done or aborted. Detection lists alternate between
 ``LIST_BASE_0`` and ``_1`` for each frame that starts its Doppler pass,
 beginning with ``LIST_BASE_0`` after reset, so a frame aborted while waiting
 never takes the base of the newest complete list. The range-Doppler cube has
-one base. The frame number counts frame-starts from 0 after reset, taken or
-not, and is taken into the descriptor. The list header gives the slot, so
-the host finds the range cube of every listed frame.
+one base. The frame number counts from 0 after reset every frame-start seen
+while ``ENABLE`` is 1, taken or not, and is taken into the descriptor. The list
+header gives the slot, so the host finds the range cube of every listed frame.
 
 .. list-table:: List header (one 256-bit beat)
    :header-rows: 1
@@ -985,9 +998,14 @@ bit 48 clear and bits 127:96 at 0. Its frame number, slot, dropped chirps
 (bit 53 and bits 95:64) and blanked samples (bit 55 and bits 159:128) are
 those of a complete frame. Bits 50 to 52 and 54 record every event of the
 frame up to its header, before and after the command. Bit 54 is therefore set
-when a range transform clamped or when a Doppler transform clamped, including
-one that was already issued and drained after the command, and bits 50 to 52
-include the errors of the frame's post-processing before the command.
+when any transform of the frame clamped (range, Doppler, azimuth or
+elevation), including one that was already issued and drained after the
+command, and bits 50 to 52 include the errors of the frame's post-processing
+before the command. LIST_OVERFLOW is raised and ``LIST_OVERFLOWS`` counted
+when the CFAR and peak pass of a frame ends with more than 4,096 peaks, unless
+the frame was aborted before that. A frame aborted after that pass has ended,
+while its angle pass still runs, has therefore counted its overflow, although
+its header has bit 48 clear.
 
 Errors
 ------
@@ -1047,7 +1065,10 @@ Every frame-start is decided in one cycle. At the ports, a ``fe_frame_start``
 in cycle t sees a frame as done, or as waiting, when the write response (B
 handshake) that ends its range processing or its list header came in cycle
 t - 1 or earlier. A response in cycle t itself is seen by the next
-frame-start only. The decision is:
+frame-start only. The decision is made in cycle t + 3. The Doppler pass of a
+frame starts in cycle b + 5 when it starts at once, or in cycle h + 5 when it
+waits behind the frame before it, with b and h the handshakes defined for the
+``STATUS`` timing. The decision is:
 
 * When a slot is free, the new frame takes the lowest-numbered free slot.
 * When no slot is free and a frame is waiting, the waiting frame is aborted
@@ -1096,12 +1117,12 @@ its last records have their responses, and a command that acts while the
 frame waits for them has no effect.
 
 A frame that is not taken has no chirp positions. Every ``fe_chirp_start``
-from its frame-start up to the next ``fe_frame_start`` or ``END_FRAME`` is one
-NO_BUFFER drop, whatever T x L is, and the frame counts no MISSING chirps and
-no ``EXTRA_CHIRPS``. It keeps the profile of the last frame taken, so its
-chirps still end at their Nth valid, update the lane means and count their
-extra valids as usual. A pending commit waits for the next frame-start that is
-taken.
+after its frame-start and before the next ``fe_frame_start`` or ``END_FRAME``
+is one NO_BUFFER drop, whatever T x L is, and the frame counts no MISSING
+chirps and no ``EXTRA_CHIRPS``. It keeps the profile of the last frame taken,
+so its chirps still end at their Nth valid, update the lane means and count
+their extra valids as usual. A pending commit waits for the next frame-start
+that is taken.
 
 Requests that meet
 ------------------
@@ -1118,9 +1139,14 @@ Requests that meet
        the four cycles after therefore waits with ``apb_pready`` low until the
        frame has taken its set, and the frame-start sees the registers as they
        were before the write. A write that completes in the cycle of
-       ``fe_frame_start`` counts as written before that frame-start
-   * - Frame-start and ``END_FRAME``
+       ``fe_frame_start`` counts as written before that frame-start. Every
+       ``fe_frame_start`` holds a profile write in this way, also one that is
+       ignored because ``ENABLE`` is 0
+   * - Frame-start in the cycle after the access cycle of ``END_FRAME``
      - the frame in range processing ends and the new frame starts
+   * - ``END_FRAME`` and ``ABORT_POST`` in one ``CTRL`` write
+     - each acts as it does alone, because the frame that takes input is never
+       the frame in its Doppler, CFAR and peak or angle pass
    * - ``END_FRAME`` and other front-end inputs in the cycle after its
        access cycle
      - the command acts first. A valid that would be the Nth of a chirp cuts
@@ -1140,8 +1166,11 @@ Requests that meet
        and of both reorder rings
    * - ``ERR_INJECT`` write and a buffer write
      - the error goes to the next buffer write after the register write
-   * - Write to a table bank and a frame-start that makes it busy
-     - the write completes, because the bank was free when it was accepted
+   * - Write to a table bank and a change of ``BANK_BUSY``
+     - the write is refused exactly when a read of ``BANK_BUSY`` in its
+       access cycle would show its bank busy. A frame-start never makes a free
+       bank busy, because it takes either the pending set or the profile of
+       the frame before, and the banks of both are busy already
    * - Ingest writes and the two range read ports on one chirp-buffer half
      - cannot meet, because a half is never written while it is being read
    * - Both range read ports on one chirp-buffer bank
@@ -1181,7 +1210,7 @@ Requests that meet
      - the frame's slot counts as free when the B handshake that ends the
        frame came at least one cycle before ``fe_frame_start``, and its
        FRAME_DONE is raised as usual
-   * - Frame-start and the start of a Doppler pass
+   * - Frame-start in cycle t and the start of a Doppler pass in cycle t + 3
      - the frame whose pass starts is in post-processing and is not aborted.
        If no other frame is waiting and no slot is free, the new frame is not
        taken
@@ -1189,15 +1218,19 @@ Requests that meet
      - the frame is waiting (or done, if range-only) and can be aborted (or
        its slot taken) when that B handshake came at least one cycle before
        ``fe_frame_start``, and is still in range processing otherwise
-   * - Frame-start and ``ABORT_POST``
+   * - Frame-start in cycle t and ``ABORT_POST`` acting in cycle t + 3
      - both take effect. The frame-start never aborts the frame in
        post-processing, and the command never touches a waiting frame or the
        new one. When both abort a frame, ``FRAMES_ABORTED`` counts two, the
        command's abort is reported one cycle after the frame-start's, and
        ``ABORTED_FRAME`` ends with the number of the frame aborted by the
-       command
-   * - ``ABORT_POST`` and the start of a Doppler pass
-     - the frame whose pass starts in that cycle is aborted
+       command. At any other offset each abort is reported at the cycles
+       given under Registers, and ``ABORTED_FRAME`` ends with the number of
+       the abort reported last
+   * - ``ABORT_POST`` and the start of a Doppler pass (the command acts in
+       cycle b + 5 or h + 5)
+     - the frame whose pass starts in that cycle is aborted. A command that
+       acts one cycle earlier has no effect on that frame
    * - ``ABORT_POST`` on a frame already aborted
      - no effect, nothing counted
    * - ``ABORT_POST`` and the last write response of a frame without the
@@ -1205,10 +1238,10 @@ Requests that meet
      - the frame is aborted, as it is when the command acts up to four cycles
        after that response
    * - FRAME_OVERRUN, header and FRAME_DONE of one frame
-     - a frame aborted while waiting raises FRAME_OVERRUN in the cycle after
-       the frame-start and has no header. A frame aborted by ``ABORT_POST``
-       raises FRAME_OVERRUN after the command, then writes its header, and
-       raises FRAME_DONE after the header's response
+     - a frame aborted while waiting raises FRAME_OVERRUN after the
+       frame-start that aborts it and has no header. A frame aborted by
+       ``ABORT_POST`` raises FRAME_OVERRUN after the command, then writes its
+       header, and raises FRAME_DONE after the header's response
 
 Reset
 -----
@@ -1217,9 +1250,11 @@ Reset
 through a two-flop synchronizer, so the internal reset ends two clock edges
 after ``rst_n`` rises. While the internal reset is asserted, ``apb_pready``,
 ``apb_pslverr``, ``irq`` and every AXI output are 0, and the front-end inputs
-are ignored. An APB access that starts in the first cycles after reset
-waits with ``apb_pready`` low until the internal reset has ended and is then
-completed normally. Reset returns every register to its reset value, drops
-every frame and transform in flight and every outstanding AXI transaction, so
-the memory system must be reset with the block. Table and buffer contents are
-not cleared, and nothing is read from them before it is written again.
+are ignored. An APB access that starts in the first cycles after reset waits
+with ``apb_pready`` low until the internal reset has ended and is then
+completed normally, and so does an access that is in progress when ``rst_n`` is
+asserted and is held by the requester through the reset. Reset returns every
+register to its reset value, drops every frame and transform in flight and
+every outstanding AXI transaction, so the memory system must be reset with the
+block. Table and buffer contents are not cleared, and nothing is read from them
+before it is written again.
