@@ -502,9 +502,9 @@ Weaknesses:
   `test_commit_rules` checks the refusal and `test_range_sizes` runs every
   range size from 16 points up.
 - The row of the interface chapter, section Requests that meet, for a table
-  write meeting the frame-start that makes its bank busy cannot be reached:
-  a set is committed before its frame-start, and a pending commit already
-  makes its banks busy. No test covers it.
+  write meeting a change of `BANK_BUSY` is not tested at the cycle of the
+  change. Its statement that a frame-start makes no free bank busy was read
+  from the RTL.
 - Events of two sources on one counter in the same cycle (single-bit errors
   of the chirp buffer and both reorder rings in `ECC_SINGLE`) are added
   together only in the counter unit test. No top-level test makes them meet
@@ -514,16 +514,25 @@ Weaknesses:
   and two chirps per frame from 128 points on. The full-length runs at those
   figures are `test_range_load_long` (up to 84 %) and `test_range_accept4k`,
   both outside CI.
-- Some statements of the interface chapter were read from the RTL and no
-  test checks them: that `apb_pready` and `apb_pslverr` are the only outputs
-  with a combinational path from inputs, that every event of a frame,
-  an error response to its list header included, is recorded before its
-  FRAME_DONE, the rows of section Requests that meet for `END_FRAME` meeting
-  other front-end inputs, for a write to a `FIRST_*_ERROR_ADDR` word meeting
-  a failing response, for a table access meeting a unit read of the same
-  bank and for two AXI accesses to one address, that no burst crosses a
-  512-byte boundary, and the legal ranges of the parameters (no build at a
-  value outside them was tried).
+- Some statements of the interface chapter were read from the RTL and no test
+  checks them: that `apb_pready` and `apb_pslverr` are the only outputs with a
+  combinational path from inputs, that every event of a frame, an error
+  response to its list header included, is recorded before its FRAME_DONE, the
+  rows of section Requests that meet for `END_FRAME` meeting other front-end
+  inputs, for a write to a `FIRST_*_ERROR_ADDR` word meeting a failing
+  response, for a table access meeting a unit read of the same bank, for two
+  AXI accesses to one address, for `END_FRAME` and `ABORT_POST` in one write
+  and for a frame-start meeting `ABORT_POST`, that no burst crosses a 512-byte
+  boundary, and the legal ranges of the parameters (no build at a value
+  outside them was tried). The same holds for the cycles at which
+  `FRAME_NUMBER`, `COMMIT`, `CONFIG_ERRORS`, `ABORTED_FRAME`, `FRAMES_ABORTED`
+  and FRAME_OVERRUN follow a frame-start or `ABORT_POST`, the cycles of the
+  frame-start decision and of a Doppler pass start (the grant sweep checks
+  only the outcome of a frame-start near that start), a chirp-start in the
+  cycle of a frame-start, a frame-start ignored with `ENABLE` at 0 holding a
+  profile write, the banks of a committed set being busy from the cycle after
+  the `COMMIT` write, an APB access held through a reset, and `LIST_OVERFLOWS`
+  of a frame aborted after its CFAR and peak pass.
 - `test_angle_abort` shows an abort cutting the record writes of a frame,
   not its gathers: the frame still issues all 8 of its gathers, and unlike
   `test_abort_command` the test does not check that gathers were cut.
