@@ -1077,14 +1077,25 @@ test checks them:
   recorded before its FRAME_DONE.
 * The rows of section Requests that meet for ``END_FRAME`` meeting other
   front-end inputs, for a write to a ``FIRST_*_ERROR_ADDR`` word meeting a
-  failing response, for a table access meeting a unit read of the same bank
-  and for two AXI accesses to one address.
+  failing response, for a table access meeting a unit read of the same bank,
+  for two AXI accesses to one address, for ``END_FRAME`` and ``ABORT_POST`` in
+  one write and for a frame-start meeting ``ABORT_POST``.
+* The cycles at which ``FRAME_NUMBER``, ``COMMIT``, ``CONFIG_ERRORS``,
+  ``ABORTED_FRAME``, ``FRAMES_ABORTED`` and FRAME_OVERRUN follow a frame-start
+  or ``ABORT_POST``, and the cycles of the frame-start decision and of a
+  Doppler pass start. The grant sweep checks only the outcome of a
+  frame-start near that start.
+* A chirp-start in the cycle of a frame-start, a frame-start ignored with
+  ``ENABLE`` at 0 holding a profile write, the banks of a committed set being
+  busy from the cycle after the ``COMMIT`` write, an APB access held through a
+  reset, and ``LIST_OVERFLOWS`` of a frame aborted after its CFAR and peak
+  pass.
 * The legal ranges of the parameters. No build at a value outside them was
   tried.
 
-The row of section Requests that meet for a table write that meets the
-frame-start that makes its bank busy cannot be reached. A set is committed
-before its frame-start, and a pending commit already makes its banks busy.
+The row of section Requests that meet for a table write meeting a change of
+``BANK_BUSY`` is not tested at the cycle of the change. Its statement that a
+frame-start makes no free bank busy was read from the RTL.
 
 Repeated test code
 ~~~~~~~~~~~~~~~~~~

@@ -286,11 +286,12 @@ specification.
   gathers. The frame still issues all 8 of its gathers.
 - Some statements of the interface chapter were read from the RTL and have
   no test, among them the combinational paths of `apb_pready` and
-  `apb_pslverr` and four rows of section Requests that meet (verification
-  chapter, section Known limits).
-- The row of section Requests that meet for a table write meeting the
-  frame-start that makes its bank busy cannot be reached. A set is committed
-  before its frame-start, and a pending commit already makes its banks busy.
+  `apb_pslverr`, six rows of section Requests that meet and the cycles at
+  which status words follow a frame-start (verification chapter, section
+  Known limits).
+- A table write meeting a change of `BANK_BUSY` is not tested at the cycle of
+  the change. That a frame-start makes no free bank busy was read from the
+  RTL.
 - Counter saturation at 2^32 - 1 (at a width of 8 bits) and two events on
   one counter in one cycle (single-bit errors of the chirp buffer and both
   reorder rings in `ECC_SINGLE`) are tested only in the counter unit test.
@@ -355,6 +356,10 @@ specification.
 - The per-sample overflow flag at the FFT output is not specified, only its
   OR over a transform. The reorder ORs the flags, so only the OR reaches a
   port.
+- A frame aborted after its CFAR and peak pass has already raised
+  LIST_OVERFLOW and counted `LIST_OVERFLOWS` when its list was cut, but its
+  aborted header leaves bit 48 clear (interface chapter, section Memory
+  formats).
 - Profile writes take one wait state each. The wait keeps the frame-start pin
   out of the path to `apb_pready` (interface chapter, section Registers).
 - Some RTL is repeated where one shared module could serve, in the element
