@@ -119,7 +119,7 @@ cycles is::
   latency, because the header waits for the last record's response and the
   next Doppler pass for the header's.
 
-K x V and C were fitted to the two profiles of the table below, so treat
+K x V and C are fitted to the two profiles of the table below, so treat
 P\ :sub:`min` as an estimate for other profiles. With the angle pass, add
 LAT + D x t\ :sub:`det`, where D is the list length and t\ :sub:`det` the
 cycles per detection of the angle pass (about 150 at V = 16, A = 16, E = 8
@@ -365,10 +365,11 @@ FIFO together, the fetch of the next 16-point slot waits for room, and a
 waits for room, as it does at every larger size. Both read ports run at
 these sizes against the model in ``test_two_ports_small_slots`` of the ingest
 unit testbench, and the input engine runs with its real read port in the
-top-level tests, at larger sizes. Run once on a copy of the chirp buffer
-whose arbitration leaves the priority with the port that won, and once on a
-copy of the input engine that starts a Doppler transform while a range
-transform is held, the proof fails, as it should.
+top-level tests, at larger sizes. The proof failed on two deliberate test
+bugs, each in a copy of the RTL that is not kept: a chirp buffer whose
+arbitration leaves the priority with the port that won, and an input engine
+that starts a Doppler transform while a range transform is held. These runs
+are those of commit 95bf302, with the harness of that commit.
 
 FFT pipeline and reorder
 ------------------------
@@ -420,8 +421,8 @@ escape rather than for packing.
      - ``syn/macro_grid.tcl``: rows from the top edge of the core, all in
        R0, 10 um apart, x snapped to 0.432 um and y to 2.160 um
      - Every M4 pin lands on a routing track and every pin column faces an
-       open channel. The flow's macro placer took 17 to 19 minutes on the
-       host port's 28 macros
+       open channel. The flow's macro placer needs 17 minutes or more for
+       the host port's 28 macros
    * - Macro halo
      - 5 um
      - Channels between macros of 10 um, with rows for cells in the middle
@@ -435,11 +436,11 @@ escape rather than for packing.
        second track
    * - Hold repair margin
      - 20 ps after CTS and after global routing (``HOLD_SLACK_MARGIN``)
-     - After a repair to 0 ps, the routed parasitics left a flop-to-RAM
+     - With a repair to 0 ps, the routed parasitics leave a flop-to-RAM
        path of the FFT entry butterfly 1.6 ps short at BC
    * - Threads
      - ``PNR_CORES``, 2 unless given
-     - Detailed routing took 1.4 to 2.2 hours and 7 to 12 GB at 4 threads,
+     - Detailed routing takes 1.4 to 2.2 hours and 7 to 12 GB at 4 threads,
        so no more than two runs fit on a 24 GB machine
 
 Timing constraints
@@ -515,15 +516,15 @@ margin above, and with it ends at +16.4 ps of BC hold slack. The ingest
 front end needs a wider die for its pins (``syn/config.mk``).
 
 The units with many fakeram macros (the reorder, the host port and the peak
-grouping) did not finish detailed routing. Their router's memory grew with
-its progress to 10 to 15 GB and more, and the runs were stopped for memory.
-On the flow's default floorplan the host port stopped in detailed routing
-with 10,400 violations after its first pass. That floorplan placed 19 pairs
-of macros only 4 um apart, where no cell rows fit and the 75 pins of each
-macro edge must leave on M5 under the power stripes. The settings above open
-every such channel to 10 um. With them the host port's router had 1,704
-violations at 30 % of its first pass when the run was stopped, so whether
-those channels caused the violations is not known.
+grouping) have no routed layout. Their detailed router's memory grows with
+its progress to 10 to 15 GB and more. The flow's default floorplan places 19
+pairs of the host port's macros only 4 um apart, where no cell rows fit and
+the 75 pins of each macro edge must leave on M5 under the power stripes, and
+on it the host port's first detailed-routing pass leaves 10,400 violations
+(RTL of commit cb1c655). The settings above open every such channel to
+10 um. With them the router reports 1,704 violations at 30 % of the first
+pass (RTL of commit f48223c), so it is not known whether those channels
+cause the violations.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -536,8 +537,8 @@ Every other target, the simulations and ``make synth`` included, builds the
 full size. ``make pnr`` removes the old netlist first, because it may be a
 full-size one left by ``make synth``. The reduced counts below come from
 ``make -C syn synth-only BLOCK=<unit> SIZE=reduced`` and the full ones from
-``make synth BLOCK=<unit>``. They were taken on an earlier version of the
-RTL and have not been measured again on the delivered one.
+``make synth BLOCK=<unit>``. They are figures of commit 5f4c3e2 or older
+and are not measured on the delivered RTL.
 
 .. list-table::
    :header-rows: 1
@@ -605,7 +606,8 @@ The ingest and angle units stay above the limit at their reduced sizes, so
 ``make pnr`` refuses them, and they are to be laid out by submodule. Every
 submodule is below the limit when synthesized alone at 16-point azimuth and
 4 lanes with ``make -C syn synth-only BLOCK=<module> SIZE=reduced``. The
-counts below were taken on an earlier version of the RTL, like those above.
+counts below are figures of commit 158d9b3 and are not measured on the
+delivered RTL either.
 The glue logic of ``mrs_angle``, ``mrs_angle_lane`` and ``mrs_ingest``
 outside the submodules has no layout target of its own.
 
@@ -655,10 +657,7 @@ copied into the build folder at run time, and the macros use the models in
 ``syn/models``. Every flop output in the copies is delayed by 10 ps. In a
 routed netlist the clock reaches the flops through buffers of zero delay, and
 without the delay a flop on a short clock branch could change before a flop
-on a long branch has sampled it. With the models as shipped, a netlist of two
-flops in series whose second flop is clocked through four buffers shows the
-race (the second flop takes the new value at the same edge), and with the
-delay it runs correctly. That two-flop netlist is not in the repository.
+on a long branch has sampled it.
 
 Every flop starts at X, and every data input is held at zero.
 
@@ -739,15 +738,12 @@ The valid-strobe rule also leaves out ``host_seq_profile`` and
 ``seq_ing_frame_slot``, although both are reset.
 
 The result of every unit, with the netlist it was run on, is in the results
-table of the overview (Mersing-RSP, section Measured results). The routed
-sequencer netlist passes with its clock tree of buffers. The sequencer
-netlist after CTS of an earlier version of the RTL, written from its
-``4_cts.odb`` with OpenROAD and given with ``GATE_NETLIST``, passed with the
-flop delay and without it. The reset check holds the data inputs at zero, so
-it does not show the race that the delay removes. A copy of the sequencer
-netlist whose ``seq_dr_abort`` flop has lost its reset fails in the phase
-with the clock stopped, and a copy whose flop loads X fails in the first
-cycle after reset. Neither copy is in the repository.
+table of the overview (Mersing-RSP, section Measured results). The reset
+check holds the data inputs at zero, so it does not show the race that the
+flop delay removes. Two deliberate test bugs in copies of the sequencer
+netlist, which are not kept, were caught at commit 9cc58f0: a
+``seq_dr_abort`` flop that has lost its reset fails in the phase with the
+clock stopped, and one that loads X fails in the first cycle after reset.
 
 The check does not apply to the FFT stages laid out on their own
 (``mrs_fft_bf`` and ``mrs_fft_cmul``). Their sample and tag outputs, ``valid``
@@ -788,16 +784,16 @@ with ``GATE_TOP_NETLIST=<file>``, which is only read, for example to run the
 test with ``make -C syn gate-top-test`` on the netlist of an earlier
 synthesis.
 
-The flattening was checked on the synthesized ``mrs_reorder`` netlist
-(23,065 cells, 16 of them macros). Icarus Verilog ran the netlist with the ASAP7
-models and its flat copy side by side for 3,000 cycles of random inputs after
-reset, and every output bit that was known in the netlist with the ASAP7
-models (180,125 bits) was equal in the flat copy. On the ``mrs_ingest_jobs``
-netlist the same comparison reported 2,013 wrong bits in a flat copy whose
-``ing_seq_job_valid`` output had lost its inverter. These runs were made once
-and are not kept. Verilator built the ``mrs_reorder`` netlist on its own
-in 79 s flattened and in 575 s with the ASAP7 models, both at two jobs with
-the default C++ optimization.
+No make target compares a flat copy with its netlist. At commit 6826423
+Icarus Verilog ran the synthesized ``mrs_reorder`` netlist (23,065 cells, 16
+of them macros) with the ASAP7 models and its flat copy side by side for
+3,000 cycles of random inputs after reset, and every output bit that was
+known with the ASAP7 models (180,125 bits) was equal in the flat copy. The
+same comparison reported 2,013 wrong bits on a flat copy of the
+``mrs_ingest_jobs`` netlist whose ``ing_seq_job_valid`` output had lost its
+inverter (a deliberate test bug). Verilator builds the ``mrs_reorder``
+netlist on its own in 79 s flattened and in 575 s with the ASAP7 models,
+both at two jobs with the default C++ optimization.
 
 Three parameters of ``mrs_top`` reduce it, and their defaults give the full
 size.
@@ -827,8 +823,8 @@ The test needs 256-point transforms and four receivers, and it runs no angle
 pass. The ingest and the angle unit are therefore built at the smallest sizes
 they take. The chirp buffer and the 32 contexts of the angle unit have no size
 parameter, so they stay at full size. The synthesis maps with the flow's area
-script (``ABC_AREA=1``), because the netlist is only simulated and with the
-default speed script ABC had not finished after 51 minutes.
+script (``ABC_AREA=1``), because the netlist is only simulated and ABC
+runs for more than 51 minutes with the default speed script.
 
 A player record always holds 16 lanes. A testbench built with fewer lanes
 drives the low lanes of each record and gives its lane count on the output
@@ -845,10 +841,11 @@ cocotb adds would keep every net of the netlist, so it is switched off.
    * - Step
      - Result
      - Wall time
-   * - ``accept`` on the RTL at the ``make gate-top`` sizes
+   * - ``accept`` on the RTL of commit cbbe5ac at the ``make gate-top``
+       sizes
      - passed, 2 frames bit-exact
      - 399 s, 187 s of it in the test
-   * - ``accept`` on the full-size RTL
+   * - ``accept`` on the full-size RTL of commit cbbe5ac
      - passed, 2 frames bit-exact
      - 538 s, 264 s of it in the test
    * - Synthesis (``make -C syn gate-top-synth``)
@@ -866,36 +863,36 @@ The RTL runs were made with ``make -f dv/tb/top/Makefile accept
 FFT_LOG_MAX_SIZE=8 ANGLE_LOG_MAX_AZIMUTH=3 INGEST_NUM_LANES=4``, which sizes
 both the build and the test's model, and without the three sizes.
 
-The netlist keeps about 70 % of the 900,620 cells of the full-size one. Its
-flip-flops show where the cells are: the angle unit
-holds 23,349 of the 95,439, each FFT 12,618, the cube writer 9,108 and the
-Doppler reader 8,544. The test needs the 256-point FFTs, and the angle unit's
-contexts, the chirp buffer and the remaining units have no size parameter.
-A build of the netlist with the ASAP7 cell models, whose flops are UDPs,
-stayed in translation at one thread and 6.3 GB for 56 minutes without
-writing a C++ file, so the test takes the flat netlist instead. The first
-run on the flat netlist found 34 range words 1 LSB off. The synthesis front
-end had sign-extended a one-bit select of a signed named type in the ingest's
-round-half-even bias, which ``make lint`` now checks (Verification, section
-Make targets). On the corrected RTL the frame is exact.
+The netlist keeps about 70 % of the 900,620 cells of the full-size one
+(RTL of commit 3076e4e). The flip-flops of the reduced netlist of commit
+cbbe5ac show where the cells are: the angle unit holds 23,349 of the 95,439,
+each FFT 12,618, the cube writer 9,108 and the Doppler reader 8,544. The
+test needs the 256-point FFTs, and the angle unit's contexts, the chirp
+buffer and the remaining units have no size parameter. A Verilator build of
+the netlist with the ASAP7 cell models, whose flops are UDPs, is still in
+translation after 56 minutes at one thread and 6.3 GB, without a C++ file
+written, so the test takes the flat netlist instead.
 
 The full-size netlist (about 900,000 cells) cannot be simulated on an
 8-core, 24 GB machine in a working day, for the following reasons:
 
-- Icarus ran the 33,260-cell host netlist at about 19 cycles per second of
-  CPU time, so the two frames of the test, about 267,000 cycles, would need
-  days at full size.
-- Verilator built the host netlist with the cell models in 713 s at two
+- Icarus runs the 33,260-cell host netlist of commit 94aeb42 at about 19
+  cycles per second of CPU time, so the two frames of the test, about
+  267,000 cycles, would need days at full size.
+- Verilator builds that host netlist with the cell models in 713 s at two
   jobs, about 90 s of it to translate and the rest to compile the C++. At
   the same rate per cell a full-size build would take about 5 hours.
 
-Where the design differs from the plan of record
-------------------------------------------------
+Design choices
+--------------
+
+Each row gives an alternative that the design does not take, the choice it
+takes instead and the reason.
 
 .. list-table::
    :header-rows: 1
 
-   * - Plan
+   * - Alternative
      - Design
      - Reason
    * - Reorder ring space reserved when a transform is issued
@@ -910,17 +907,19 @@ Where the design differs from the plan of record
    * - Two range cube bases
      - Three bases, one per descriptor slot, and a waiting frame gives way
        at a frame-start that finds no free slot
-     - A 4,096-point frame followed by a short frame was always aborted, and
-       with one base per slot no frame ever needs the cube of another
+     - With two bases a 4,096-point frame followed by a short frame is
+       always aborted, and with one base per slot no frame ever needs the
+       cube of another
    * - Commit bit kept while shadows are rewritten
      - Any shadow write clears the commit
-     - A frame-start could take a half-written set
+     - Otherwise a frame-start can take a half-written set
    * - Busy banks are those of live descriptors
      - Also the banks of the kept profile and of a pending commit
-     - A kept profile could read a table while the host rewrote it
+     - Otherwise a kept profile can read a table while the host rewrites it
    * - Chirp group G computed from the buffer size
      - G written by the host, a divisor of T x L, checked at commit
-     - A short last group left the next frame without a free half
+     - A computed G can leave a short last group, which leaves the next
+       frame without a free half
    * - Chirp with more than N valids dropped
      - Chirp ends at its Nth valid, extra valids counted
      - At G = 1 the half has closed and its transforms started before the
@@ -929,7 +928,7 @@ Where the design differs from the plan of record
      - Peak grouping takes the cells from the CFAR stream and keeps the
        previous column in its own ring
      - The CFAR reads ahead into the next Doppler column, so at small K its
-       reads and the neighbour reads fell into one map bank
+       reads and the neighbour reads would fall into one map bank
    * - Detections in column order (k, then d)
      - Detections in the order of the CFAR range pass (d, then k)
      - The range pass walks each Doppler column along k, and the list follows
