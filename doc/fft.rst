@@ -586,9 +586,7 @@ takes ``a_flow_first_in``, ``a_flow_first_out`` and ``a_flow_first_apart`` as
 assumptions, cuts the sample pipeline at its last stage and leaves out the two
 slot properties, all of which ``fft_flow`` proves, so together the two proofs
 cover every assertion of the table. The descriptor properties need
-k-induction, because abc pdr does not close them. With fewer helper
-properties it stalled between frame 36 and 52, just past the latency, in
-runs of up to 12 minutes of processor time.
+k-induction, because abc pdr does not close them.
 
 The FFT proofs leave out the sample values and the overflow flag, which the
 testbenches check against the model, and the full-size build, whose stage count
@@ -666,13 +664,12 @@ because every 8-point region fills one half. The bound is the proof's own and
 is not a property of the design.
 
 The time of abc bmc3 grows by a factor of about 1.5 to 2 for each cycle past
-the first output (54 s for the 34th cycle alone), so the depth of two wraps is
-out of reach. No unbounded engine closes these properties either. abc pdr
-on this build stalled at frame 21 after more than 5 minutes of processor
-time, also with all properties joined into one. On a build with 16-point
-transforms and a 32-entry ring, where a window can cross the ring halves, it
-stalled at frame 28 after 5 minutes, and abc bmc3 took 106 s for the 30th
-cycle alone.
+the first output, so the depth of two wraps is out of reach. abc pdr does
+not close these properties either, on this build or on a build with
+16-point transforms and a 32-entry ring, where a window can cross the ring
+halves. At commit 4f90bcc abc bmc3 took 54 s for the 34th cycle alone, and
+abc pdr stalled at frame 21 on this build and at frame 28 on the larger one,
+each after 5 minutes of processor time.
 
 A second harness, ``reorder_sample``, drives the reorder alone from free
 inputs and tries to prove the same by k-induction with helper invariants over

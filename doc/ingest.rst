@@ -122,9 +122,9 @@ Latency
 
 Blanking looks three valids ahead, so a sample is written to the chirp buffer
 after the third valid that follows it. The last three samples of a chirp are
-written after its Nth valid without any further valid, so a chirp still ends
-at its Nth valid and its half closes as before. The extra delay does not
-depend on ``BLANK_ENABLE``.
+written after its Nth valid without any further valid, so the look-ahead
+moves neither the end of a chirp, which is its Nth valid, nor the close of
+its half. The extra delay does not depend on ``BLANK_ENABLE``.
 
 Frame-start answer
 ------------------
@@ -281,11 +281,9 @@ and order the records of the job emitter.
 
 Because the proofs are unbounded, they take in a whole chirp, its full drain,
 the hand-over of its half to the read side and the release of the half. Each
-proof failed, as it should, on a copy of the RTL with a deliberate test bug:
+proof failed on a deliberate test bug in a copy of the RTL that is not kept:
 the write proof with a drain of 40 cycles, and the read proof with a half
-freed before its slots were read. A bounded run from reset of the read
-harness with that second bug reaches the early release at cycle 56, after a
-half was acquired, closed, drained for 47 cycles and read. Neither copy is
-in the repository. Both
-read ports also run against the model at N of 8 to 32 in
-``test_two_ports_small_slots`` of the ingest unit testbench.
+freed before its slots were read. These runs are those of commit 95bf302,
+with the harnesses of that commit. Both read ports also run against the
+model at N of 8 to 32 in ``test_two_ports_small_slots`` of the ingest unit
+testbench.

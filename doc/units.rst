@@ -344,10 +344,10 @@ NCI writes it during the Doppler pass, and the CFAR reads it afterwards, so
 writes and reads never meet. The map read port answers exactly two cycles
 after its request and is never stalled. The peak grouping takes every cell
 from the CFAR's stream and keeps the previous column in its own ring, so only
-the CFAR reads the map. Reading the neighbour columns from the map was
-dropped because the CFAR reads ahead into the next column while the peak
-grouping still needs the previous one, and at small K the two reads fell into
-one bank.
+the CFAR reads the map. The peak grouping does not read the neighbour
+columns from the map, because the CFAR reads ahead into the next column while
+the peak grouping still needs the previous one, and at small K the two reads
+would fall into one bank.
 
 .. list-table:: mrs_nci
    :header-rows: 1
