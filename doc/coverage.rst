@@ -65,12 +65,13 @@ last run.
 Results
 -------
 
-``make coverage`` in ``bash .ci/run`` on a clean clone gave these figures,
-after the exclusions below. In that run the ``sizes`` group of the top-level
-testbench did not start, because the testbench Makefile named the wrong test
-module, so its contribution is missing. Only 11 of the 61 lines of the
-package count as covered, most of the others being its reset-profile
-function, and the cause was not examined.
+The figures below come from one run of ``make coverage`` under
+``bash .ci/run`` on a clean clone of the delivered RTL, after the exclusions
+below. The top-level testbench Makefile of that run is the one before commit
+607b50c, whose ``sizes`` group named the wrong test module and did not
+start. The target therefore failed in that run, and the lines and branches
+that only that group reaches are counted as missed. Only 11 of the 61 lines of the package count as covered. Most of the
+others are its reset-profile function, and the cause is not known.
 
 .. list-table::
    :header-rows: 1
@@ -121,11 +122,10 @@ function, and the cause was not examined.
      - 7,112 of 7,183 (99.0 %)
      - 1,750 of 1,764 (99.2 %)
 
-All 36 cover properties labelled ``c_`` were hit, and so were the other 42.
-Lint, elaboration, the proofs and the coverage jobs took 1,520 s of wall time
-with eight jobs, beside the netlist top-level test on the same machine. The
-coverage builds take about 31 % longer than the plain ones (measured on an
-earlier version of the RTL), so CI runs ``make
+All 36 cover properties labelled ``c_`` were hit in that run, and so were
+the other 42. Lint, elaboration, the proofs and the coverage jobs took
+1,520 s of wall time with eight jobs. The coverage builds take about 31 %
+longer than the plain ones (figure of commit a7b27c6), so CI runs ``make
 coverage`` in place of ``make test``. The largest uncovered areas are these:
 
 * 40 entries of the CFAR reciprocal table, for training cell counts that no
