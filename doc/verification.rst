@@ -121,19 +121,17 @@ correct change there can fail the proof until they are updated.
 The proof does not close. The base case holds for 6 cycles from reset, and
 ``make formal FORMAL_PROOFS=reorder_sample`` stops the induction step at its
 600 s limit, so the target fails. It is left out of the proofs that
-``make formal`` runs by default and is run by name. A run of the step at
-depth 8 was also stopped undecided at 600 s. A bounded run with a smaller helper set than the
-present one reached 12 cycles in 80 s, short of the first output at cycle
-29, so ``reorder_flow_bmc34`` stays the bounded check of the first
-transform. A window across the two ring halves
+``make formal`` runs by default and is run by name. ``reorder_flow_bmc34``
+is the bounded check of the first transform. A window across the two ring
+halves
 cannot occur in this build, because every 8-point region fills one half. It
 needs mixed 8- and 16-point transforms on a 32-entry ring, which only the
 ``reduced`` group of the FFT testbench runs.
 
 The table below gives four deliberate test bugs, each planted by hand in a
-copy of the reorder, and what each check reports. The copies are not in
-the repository. A failed induction step names a helper that the fault breaks
-but is not a trace from reset.
+copy of the reorder, and what each check reported at commit 2977bf5. The
+copies are not in the repository. A failed induction step names a helper
+that the fault breaks but is not a trace from reset.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -296,7 +294,7 @@ Test plan
      - passing
    * - The same at 4,096 points
      - ``test_range_accept4k``, ``make acceptance``
-     - passing, outside CI
+     - not run on the delivered RTL
    * - Range-only frames at every size from 16 to 4,096 points, 4 RX and one
        TX slot, the range window on with coefficients up to index 2,047,
        random bin windows, AW, W and B backpressure with up to 400 cycles of
@@ -493,7 +491,7 @@ Test plan
    * - Short last group at 60 % load, back-to-back frames
      - ``test_review_cases``, ``test_review_cases_long`` (``make
        acceptance``)
-     - passing
+     - passing in CI, ``make acceptance`` not run on the delivered RTL
    * - Extra valids at G = 1, short last chirp, frame-start before T x L
        chirps, ``END_FRAME``, ignored chirp-starts
      - ``test_review_cases``
@@ -509,7 +507,7 @@ Test plan
        tables, schedules, output shifts, CFAR settings and range-bin window
        rewritten during each frame, CA and OS alternating
      - ``test_frame_modes``, ``test_frame_modes_long`` (``make acceptance``)
-     - passing
+     - passing in CI, ``make acceptance`` not run on the delivered RTL
    * - Consecutive full frames with other N, K and L, range-Doppler cubes
        of 12, 8, 4 and 12 KiB on one base or inside a larger one, a range
        cube inside an older one, a list base inside an older list's span and
@@ -521,7 +519,7 @@ Test plan
        is aborted
      - ``test_frame_sequence``, ``test_frame_sequence_long`` (``make
        acceptance``)
-     - passing
+     - passing in CI, ``make acceptance`` not run on the delivered RTL
    * - Frames at the shortest frame period of two profiles all complete
        exact in the lowest free slots with no wait of a period; frames below
        it: every frame-start against the slot rule (lowest free slot, else
@@ -549,7 +547,7 @@ Test plan
    * - List header bits 48 and 50 to 55
      - ``test_header_bits``, ``test_header_overflow`` (``make acceptance``),
        ``test_blanking``
-     - passing
+     - passing in CI, ``make acceptance`` not run on the delivered RTL
    * - NCI, CFAR and peak grouping chained, both CFAR modes, windows at the
        cube edges; ordered statistic with ties, RANK 1 and RANK at the cell
        count, windows shrinking at both edges
@@ -585,7 +583,7 @@ Test plan
      - passing
    * - Full frame to the detection list, 200 random scenes
      - ``test_frame_scenes_long``, ``make acceptance``
-     - passing, outside CI
+     - not run on the delivered RTL
    * - Range load at 80 to 85 % for R = 16, 15 and 13 at 1,024 points with
        the previous frame's Doppler and angle passes queued (A = 64, E = 8,
        185 to 564 detections): no chirp missed, no abort, every kept bin,
@@ -593,7 +591,7 @@ Test plan
        within 5 %
      - ``test_range_load``, ``_85``, ``_84``, ``_83``, ``_81``,
        ``test_range_load_long`` (``make acceptance``)
-     - passing
+     - passing in CI, ``make acceptance`` not run on the delivered RTL
    * - Post-processing with the angle pass fits in the next frame at 80 %
        (R = 16) and 81 % (R = 13), and runs past it without an abort at 83,
        84 and 85 %
@@ -606,7 +604,7 @@ Test plan
      - passing
    * - The same in the full-length R = 13 case
      - ``test_range_load_long_r13_81_idle_gaps`` (``make acceptance``)
-     - passing
+     - not run on the delivered RTL
    * - A range transform that becomes ready on the cycle after an azimuth or
        elevation transform ends, or while a pipeline idles, starts within 8
        idle cycles
@@ -666,7 +664,7 @@ Test plan
        post-processing time less one, every aborted frame counted once with
        no header and the last one in ``ABORTED_FRAME``
      - ``test_overload``, ``test_overload_long`` (``make acceptance``)
-     - passing
+     - passing in CI, ``make acceptance`` not run on the delivered RTL
    * - Range-only frames at the same periods: every frame done, no header,
        no abort
      - ``test_overload`` (``test_overload_range_only``)
@@ -688,7 +686,7 @@ Test plan
        only one frame is in range processing at these offsets
      - ``test_overload_sweep``, ``test_overload_long`` (``make
        acceptance``)
-     - passing in CI, the long windows not run
+     - passing in CI, ``make acceptance`` not run on the delivered RTL
    * - Frame-start in the cycle of the last valid of a frame: the valid
        belongs to the new frame, so the chirp is dropped as SHORT, its
        tiles stay unwritten and the valid counts in ``EXTRA_SAMPLES``
@@ -782,7 +780,7 @@ Test plan
    * - Angle pass with a long list while the next frame runs range at 80 %
        load: no chirp dropped, records exact, no pipeline hold
      - ``test_angle_load``, ``test_angle_load_long`` (``make acceptance``)
-     - passing
+     - passing in CI, ``make acceptance`` not run on the delivered RTL
    * - AXI read error during the angle gathers
      - ``test_angle_read_error``
      - passing
@@ -812,11 +810,12 @@ Test plan
    * - Line and branch coverage of the RTL at 90 % or more, every ``c_``
        cover property hit
      - ``make coverage``
-     - passing
+     - limits met in the run of the coverage chapter, in which the
+       ``sizes`` group did not start
    * - Point-target scenes with azimuth, 200 in acceptance
      - ``test_angle_scenes``, ``test_angle_scenes_long`` (``make
        acceptance``)
-     - passing
+     - passing in CI, ``make acceptance`` not run on the delivered RTL
 
 Frame owners of writes
 ----------------------
