@@ -138,8 +138,7 @@ $(LINT_TARGETS): lint-%:
 $(LINT_CHECKER_TARGETS): lint-checkers-%:
 	@cd $(ROOT) && scripts/lint.sh --checkers $* $(DESIGN_LISTS) $(CHECKER_LIST)
 
-# Lint every common module as a top, alone and with its checkers, because some
-# are not used by a shipped top yet
+# Lint every common module as a top, alone and with its checkers
 lint-common: $(LINT_COMMON_TARGETS)
 
 $(LINT_COMMON_TARGETS): lint-common-%:

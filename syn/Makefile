@@ -133,7 +133,7 @@ gate:
 
 # Synthesize mrs_top at reduced sizes and run the 256-point range acceptance
 # frame on its netlist in Verilator. The full-size netlist of about 900,000
-# cells is too large to build and run in Verilator on this machine.
+# cells is too large to build and run in Verilator on a 24 GB machine.
 GATE_TOP_WORK := $(BUILD)/gate_top
 # The range frame needs 256-point pipelines and nothing else at size. The
 # ingest keeps 4 of its 16 lanes and the angle unit 8-point azimuth, the
@@ -147,7 +147,7 @@ GATE_TOP_THREADS ?= 2
 
 # Netlist with every cell replaced by its liberty function. The ASAP7 Verilog
 # models are not used, because a Verilator build of the netlist with their
-# UDP flops was still translating after 56 minutes.
+# UDP flops is still translating after 56 minutes.
 GATE_TOP_FLAT := $(GATE_TOP_WORK)/flat/mrs_top.v
 CELL_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 CELL_LIBS = $(addprefix $(CELL_LIB_DIR)/,asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \

@@ -101,8 +101,8 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
 # Repair hold to 20 ps rather than 0 after CTS and global routing, because
-# the detailed-routing parasitics took 1.6 ps from a flop-to-RAM path of the
-# FFT entry butterfly at BC after a repair to 0
+# with a repair to 0 the detailed-routing parasitics leave a flop-to-RAM path
+# of the FFT entry butterfly 1.6 ps short at BC
 export HOLD_SLACK_MARGIN ?= 20
 
 # Report the worst corner, keep the fast one for hold
@@ -122,8 +122,8 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 5 5
 
 # Place the macros by script in rows from the top of the core, snapped so
-# their M4 pins sit on tracks. The flow's macro placer took over half an hour
-# for the few dozen macros of the host port and did not finish the 260 of the
+# their M4 pins sit on tracks. The flow's macro placer needs 17 minutes or
+# more for the 28 macros of the host port and does not finish the 260 of the
 # NCI, and the units' macros are many copies of a few RAMs that need no search.
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_grid.tcl
 
@@ -147,8 +147,8 @@ export PLACE_DENSITY ?= 0.60
 export SYNTH_MEMORY_MAX_BITS = 65536
 
 # Give the ingest front end a die wide enough for its 2,009 pins at every
-# second track. At 25 % its 2,668 pin slots were three quarters full, and the
-# clock pin's wire on M5 came too close to the neighbouring data pins.
+# second track. At 25 % its 2,668 pin slots are three quarters full, and the
+# clock pin's wire on M5 comes too close to the neighbouring data pins.
 ifeq ($(BLOCK),mrs_ingest_front)
 export CORE_UTILIZATION = 8
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks

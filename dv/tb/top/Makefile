@@ -17,8 +17,8 @@ GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change f
 LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long header_overflow \
   frame_modes_long frame_sequence_long range_load_long review_cases_long overload_long
 
-# cfar_hold fails, because no top-level stimulus found makes the peak grouping hold a cell, so it runs by
-# name only
+# cfar_hold fails, because the peak grouping never holds a cell from the top level, so it runs by name
+# only
 NAMED_GROUPS := cfar_hold $(LONG_GROUPS)
 
 # Take the tests of the range groups from test_range_<group>.py
@@ -48,7 +48,7 @@ ifdef TOP_NETLIST
   EXTRA_ARGS += --no-public-flat-rw $(TB_DIR)/netlist.vlt
 
   # Compile the model without optimization. On a flattened block netlist this
-  # took a third of the C++ build time and ran 2.4 times slower.
+  # takes a third of the C++ build time and runs 2.4 times slower.
   BUILD_ARGS += OPT_FAST=-O0 OPT_SLOW=-O0
 endif
 
