@@ -124,11 +124,10 @@ of the host port testbench check the reset values that it gives.
      - 7,112 of 7,183 (99.0 %)
      - 1,750 of 1,764 (99.2 %)
 
-All 36 cover properties labelled ``c_`` were hit, and so were the other 42.
-Lint, elaboration, the proofs and the coverage jobs took 1,520 s of wall time
-with eight jobs, beside the netlist top-level test on the same machine. The
-coverage builds take about 31 % longer than the plain ones (measured on an
-earlier version of the RTL), so CI runs ``make
+All 36 cover properties labelled ``c_`` were hit in that run, and so were
+the other 42. Lint, elaboration, the proofs and the coverage jobs took
+1,520 s of wall time with eight jobs. The coverage builds take about 31 %
+longer than the plain ones (figure of commit a7b27c6), so CI runs ``make
 coverage`` in place of ``make test``. The largest uncovered areas are these:
 
 * 40 entries of the CFAR reciprocal table, for training cell counts that no
