@@ -74,9 +74,6 @@ module mrs_fft_cmul_chk #(
   assign im_at_rail = (out_data.im == WordMax) || (out_data.im == WordMin);
   assign out_all = {out_data, out_overflow, out_side};
 
-  // Gate on the fill count, which reset clears, instead of disable iff on rst_n. Verilator flags
-  // an asynchronous reset that is also sampled on the clock (SYNCASYNCNET).
-
   // Check that the side band leaves with its own sample
   a_side_aligned :
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) pipeline_full |-> out_side == shadow_side[Latency-1]);

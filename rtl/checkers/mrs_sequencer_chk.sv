@@ -110,7 +110,7 @@ module mrs_sequencer_chk
   localparam int unsigned HeaderBlankedLsb = 128;
   localparam int unsigned HeaderBlankedMsb = 159;
 
-  // A ready range job waits at most one 4,096-point transform, the FFT depth and a margin
+  // Bound the range job wait loosely, the range checker holds the exact bound
   localparam int unsigned JobWaitMargin = 64;
   localparam int unsigned JobWaitBound = MaxFftSize + FftLatency + JobWaitMargin;
   localparam int unsigned JobWaitWidth = $clog2(JobWaitBound + 2);

@@ -132,11 +132,8 @@ module mrs_top
   logic [TxSlotWidth-1:0] ing_seq_chirp_tx;
   logic ing_seq_ecc_double;
   logic [FrameIdWidth-1:0] ing_seq_ecc_frame;
-  // Blanking counts without a sequencer input yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [ChirpBlankedWidth-1:0] ing_seq_blanked;
   logic [FrameIdWidth-1:0] ing_seq_blanked_frame;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic ing_seq_job_valid;
   range_job_t ing_seq_job;
   logic seq_ing_job_ready;
@@ -453,7 +450,6 @@ module mrs_top
       .ing_seq_chirp_tx        (ing_seq_chirp_tx),
       .ing_seq_ecc_double      (ing_seq_ecc_double),
       .ing_seq_ecc_frame       (ing_seq_ecc_frame),
-      // Blanking counts come with the ingest's blanking, none until then
       .ing_seq_blanked         (ing_seq_blanked),
       .ing_seq_blanked_frame   (ing_seq_blanked_frame),
       .ing_seq_job_valid       (ing_seq_job_valid),
