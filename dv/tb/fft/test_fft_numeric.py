@@ -127,13 +127,15 @@ async def test_saturation_no_wrap(dut):
 
 @cocotb.test()
 async def test_mean_error_late_shift(dut):
-    """Mean rounding error with one shift in S5 and one in S6, where the output rounding shows."""
+    """Mean rounding error over 100,000 outputs at each size, one shift in S5 and one in S6."""
     rng = np.random.default_rng(303)
     env = FftEnv(dut)
     await env.reset()
     schedule = [0, 0, 0, 0, 0, 1, 1]
-    xforms = [noise_xform(rng, 9, NOISE_LEVEL_DB, schedule=list(schedule)) for _ in range(100)]
-    xforms += [noise_xform(rng, 12, NOISE_LEVEL_DB, schedule=list(schedule)) for _ in range(13)]
+    xforms = []
+    for n in SQNR_TARGET_DB:
+        count = -(-MEAN_ERROR_OUTPUTS // (1 << n))
+        xforms += [noise_xform(rng, n, NOISE_LEVEL_DB, schedule=list(schedule)) for _ in range(count)]
     run = await run_stream(env, xforms, watch_fft=True, label="late shift")
     run.check_fft()
 
@@ -147,7 +149,7 @@ async def test_mean_error_late_shift(dut):
     failures = []
     for n, parts in errors.items():
         error = np.concatenate(parts)
-        assert error.size >= MEAN_ERROR_OUTPUTS / 2, f"only {error.size} outputs at {1 << n} points"
+        assert error.size >= MEAN_ERROR_OUTPUTS, f"only {error.size} outputs at {1 << n} points"
         mean_re = float(np.mean(error.real))
         mean_im = float(np.mean(error.imag))
         dut._log.info(
