@@ -31,6 +31,9 @@ WINDOW_ENTRIES = 256
 WINDOW_BANKS = 4
 WINDOW_UNITY = 1 << 17
 
+# Read bursts in flight against a slow memory, from Interface, Ports
+READ_BURSTS_IN_FLIGHT = 32
+
 # Cycles after the abort in which a burst of the pass may still be offered
 ABORT_ISSUE_CYCLES = 2
 
@@ -745,9 +748,9 @@ async def test_gather_latency_hidden(dut):
     log(f"{env.name}: {len(gathers)} gathers, {total} beats in {elapsed} cycles at {ONE_US_CYCLES} cycles latency "
         f"({total / elapsed:.2f} beats per cycle), at most {env.max_outstanding} bursts outstanding, "
         f"{env.max_gathers_in_flight} gathers in flight")
-    if env.max_outstanding != MAX_READ_BURSTS:
-        errors.append(f"at most {env.max_outstanding} bursts outstanding, {MAX_READ_BURSTS} expected with "
-                      f"{len(env.ar_log)} bursts queued")
+    if env.max_outstanding != READ_BURSTS_IN_FLIGHT:
+        errors.append(f"at most {env.max_outstanding} bursts outstanding, {READ_BURSTS_IN_FLIGHT} expected with "
+                      f"{len(env.ar_log)} bursts queued (build of {MAX_READ_BURSTS})")
     env.finish(errors)
 
 
