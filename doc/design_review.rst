@@ -2,11 +2,11 @@ Design review
 =============
 
 The plan of record was reviewed before design work, against the
-requirements alone. Three reviewers, each looking for one kind of fault
-(ordinary operation, limits and mode changes, budgets), worked concrete cases
-through the plan and recomputed its budgets. Each row is a case that broke
-the plan, with the fix that the design carries and the test or run that
-covers it.
+requirements alone. Three reviewers worked concrete cases through the plan
+and recomputed its budgets. The first looked for faults in ordinary
+operation, the second in limits, errors and mode changes, and the third in
+the budgets. Each row is a case that broke the plan, with the fix that the
+design carries and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -33,7 +33,8 @@ covers it.
        completed.
      - high
      - The pipeline advances with invalid samples between transforms. Only
-       the reorder's skid buffer holds it.
+       the consumer's backpressure holds it, through the reorder's skid
+       buffer.
      - ``make test``: ``test_last_chirp_then_silence`` in
        ``test_range_frame_end`` (no input after the last chirp, every tile
        written and FRAME_DONE raised) and ``test_range_windows`` in
@@ -70,7 +71,9 @@ covers it.
      - Shadow sets take effect only after a commit, and a set that breaks a
        limit is refused with a configuration error.
      - ``make test``: ``test_registers`` in ``test_range_regs`` (committed
-       invalid set refused), ``test_commit_meets_frame_start`` and
+       invalid set refused), ``test_shadow_and_commit_rules`` in
+       ``test_review_cases`` (a frame after a shadow write that cleared the
+       commit keeps the old set), ``test_commit_meets_frame_start`` and
        ``test_shadow_write_meets_frame_start`` in ``test_review_cases``
        (commit and shadow writes meeting a frame-start)
    * - With post-processing a frame behind, both banks of a table were named
@@ -199,6 +202,9 @@ review. The first of them changed a rule of the interface.
        until the frame has taken its set and answered.
      - ``make test``: ``test_commit_meets_frame_start`` and
        ``test_shadow_write_meets_frame_start`` in ``test_review_cases``
+       (a write in the frame-start cycle), and ``test_profile_write_wait``
+       in the host port unit testbench (frame-starts from 6 cycles before
+       to 7 cycles after a write's first access cycle)
    * - An empty detection list ended the peak grouping's pass before the
        angle pass had started, so the angle unit waited for an end of list
        that had already gone by.
@@ -215,8 +221,7 @@ review. The first of them changed a rule of the interface.
        up to the next frame-start is one NO_BUFFER drop, and the ingest
        keeps the profile of the last frame taken.
      - ``make test``: ``test_refused_whole_frame`` and
-       ``test_untaken_frame_positions`` in ``test_frame_abort``,
-       ``test_angle_abort``
+       ``test_untaken_frame_positions`` in ``test_frame_abort``
    * - An APB read of a table bank waited without limit while a unit read
        the same bank in every cycle.
      - medium
@@ -417,7 +422,13 @@ range processing is refused. ``test_grant_sweep`` checks that no such
 frame-start is refused.
 
 Because a frame-start never aborts a frame in post-processing, the host
-command ``CTRL.ABORT_POST`` is the way to abort one. ``test_abort_command``
-runs it in each phase, and ``test_frame_abort``, ``test_abort_offer`` and
-``test_angle_abort`` use it to reach the abort paths of the Doppler reader,
-NCI, CFAR, peak grouping and angle unit.
+command ``CTRL.ABORT_POST`` is the way to abort one. The tests of
+``test_abort_command`` give it in each phase: the Doppler pass
+(``test_abort_doppler_with_waiting``), the CFAR and peak pass
+(``test_abort_cfar_peak``), the angle pass (``test_abort_angle``), while the
+header waits for its response (``test_abort_during_header``) and with no
+frame in post-processing (``test_abort_without_post``).
+``test_abort_mid_doppler`` in ``test_frame_abort``, ``test_abort_at_offer``
+in ``test_abort_offer`` and ``test_angle_abort`` also use it, to reach the
+abort paths of the Doppler reader, the NCI and the angle unit while later
+frames wait.
