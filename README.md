@@ -124,7 +124,7 @@ specification.
 | Longest wait of a ready range job, advancing cycles | at most 4,112 (one 4,096-point transform plus the input path) | 1,023 at 1,024 points, 4,095 at 4,096 points | `make test` (sequencer checker, `test_range_sizes`) |
 | FFT SQNR at the 24-bit output, 512 points, default schedule | at least 90 dB | 92.12 dB | `make test` (`test_sqnr_default_schedule`) |
 | FFT SQNR at the 24-bit output, 4,096 points, default schedule | at least 84 dB | 90.23 dB | `make test` (`test_sqnr_default_schedule`) |
-| Mean rounding error, 102,400 outputs at the default schedule, and with one shift in S5 and S6 | below 0.02 LSB | 4.4e-14 LSB at the default schedule (zero by construction), 0.0011 and 0.0006 LSB at 512 and 4,096 points with the late shift | `make test` (`test_sqnr_default_schedule`, `test_mean_error_late_shift`) |
+| Mean rounding error over at least 100,000 outputs, with one shift in S5 and S6, and at the default schedule | below 0.02 LSB | with the late shift, 0.0013 and 0.0010 LSB (real and imaginary) over 100,352 outputs at 512 points, 0.0003 and 0.0002 LSB over 102,400 outputs at 4,096 points. At the default schedule 4.4e-14 LSB, zero by construction | `make test` (`test_sqnr_default_schedule`, `test_mean_error_late_shift`) |
 | Range frame, 4 RX x 3 TX x 16 loops at 256 points, AXI backpressure, 1 us latency, write errors | every kept bin bit-exact | 49,152 and 79,872 words exact | `make test` (`test_range_accept`) |
 | The same at 4,096 points | every kept bin bit-exact | @@ACC_4K@@ | `make acceptance` (`test_range_accept4k`) |
 | Point targets at 18 dB post-integration SNR within one bin in range and Doppler, 200 scenes | at least 95 % | @@ACC_SCENES@@ | `make acceptance` (`test_frame_scenes_long`) |
@@ -136,7 +136,7 @@ specification.
 | CFAR scans at TRAIN 32, GUARD 8, both modes | one cell per cycle | one cell per cycle in the range scan, the Doppler scan one read per cycle after a fixed 127 cycles | `make test` (detection chain testbench, `test_one_cell_per_cycle`) |
 | Frames faster than post-processing, angle pass with about 124 records a frame, periods of 8,512 and 12,000 cycles | no chirp dropped, every cube exact, each completed list exact in alternate bases, completions at least the whole post-processing times less one | no chirp dropped, all exact, 3 and 4 frames completed (2 and 4 whole post-processing times), 2 and 1 waiting frames aborted with no header | `make test` (`test_overload`) |
 | Angle pass throughput, V = 16, A = 16, E = 8, one row, 1 us read latency | stated, no target | 2.63 detections per microsecond alone, 1.57 to 1.83 under 80 % range load | `make test` (`test_angle_rate`, `test_angle_load`) |
-| APB table read wait while a unit reads the same bank in every cycle | at most 1 cycle | 1 cycle | `make test` (`test_host`, `test_table_read_wait`) |
+| APB table read wait while a unit reads the same bank in every cycle | at most 1 cycle | 1 cycle | `make test` (host port testbench `test_table_read_bound`, top-level `test_table_read_wait`) |
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of the whole block, slow corner | at least 0 | @@SYN_TOP@@ | `make synth BLOCK=mrs_top` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Passed by `mrs_sequencer` (RTL of commit f48223c), the FFT stages `mrs_fft_bf` and `mrs_fft_cmul`, four ingest and four angle submodules. Stopped for memory in detailed routing, with their WC setup after global routing: `mrs_reorder` +1,066.2 ps, `mrs_peak` +299.3 ps, `mrs_host` +420.8 ps (RTL of commit f48223c), `mrs_ingest_buffer` +954.4 ps. Not laid out: NCI, CFAR, cube writer, Doppler reader, FFT at 16 points, `mrs_ingest_lanes`, `mrs_angle_intake`, `mrs_angle_issue` | `make pnr BLOCK=<unit>` |
@@ -257,7 +257,8 @@ specification.
   and BC. Slack at a macro pin is therefore not a true corner figure.
 - The mean rounding error under the default schedule is 0 by construction,
   because with no shift the output errors of a transform sum to exactly 0.
-  With one shift in S5 and S6 it is 0.0011 and 0.0006 LSB
+  With one shift in S5 and S6 it is at most 0.0013 LSB at 512 points and
+  0.0003 LSB at 4,096 points
   (`make test`, `test_mean_error_late_shift`).
 - The shortest-frame-period formula was measured at two profiles only, and
   its K x V and C terms were fitted to them. Its angle-pass term is not
