@@ -321,6 +321,28 @@ specification.
 - The range cube of each descriptor slot came after the plan review and has
   had no design review of its own. The overload rule built on it was
   reviewed (design review chapter).
+- The scene tests read "post-integration SNR" per virtual channel after the
+  range and Doppler transforms, before the sum over the channels. Counting
+  the non-coherent sum as integration would give weaker targets per channel.
+- No test asserts that a frame-start falls exactly in the cycle of a Doppler
+  grant. `test_grant_sweep_long` covers it only when the first read comes
+  within 32 cycles of the grant.
+- That Doppler reads wait for the range tiles' write responses is shown by
+  the bound checkers of the cube writer and sequencer only, because the
+  testbench memory stores a beat when it is accepted.
+- `test_frame_modes` does not assert that the frame before is still in
+  post-processing when the host rewrites its tables.
+- No test places a frame-start between two uncommitted shadow writes, and
+  the two pipelines writing the map in one cycle is a cover point, not an
+  assertion.
+- `test_table_read_wait_angle` does not check that a host read met a unit
+  read of the same bank.
+- In the load groups a transform that arrives while its pipeline idles has
+  its wait printed, not asserted. `test_range_start_gap` asserts it.
+- The mean rounding error is measured with shifts in S5 and S6 only, and no
+  test uses an S0 or S1 shift.
+- The coverage report lists an RTL file without coverage points and does not
+  fail on it.
 
 ### Design limits
 
