@@ -165,7 +165,7 @@ specification.
   repair iteration at 30 % with 840 violations (9.3 GB at one thread). WC
   setup +954.4 ps after global routing (`make pnr BLOCK=mrs_ingest_buffer`).
 - `mrs_fft` at 16 points is not laid out on this RTL. Its best figure is WC
-  setup +638.6 ps after global routing on an earlier RTL
+  setup +638.6 ps after global routing on the RTL of commit 158d9b3
   (`make pnr BLOCK=mrs_fft`).
 - `mrs_nci` (260 macros), `mrs_cfar`, `mrs_cube_writer` and
   `mrs_doppler_reader` are not laid out. No layout run was made in this
