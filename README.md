@@ -118,7 +118,7 @@ specification.
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Chirps dropped at 80 to 85 % range load with the previous frame's Doppler and angle jobs queued | none | none in one loaded frame each (R = 16, 15 and 13 at 1,024 points, 84.7 to 85.0 % with R = 16 and valids 9, 9, 10, 9 and 10 cycles apart), every kept bin, list, header and angle record exact (185 to 564 detections per frame) | `make test` (`test_range_load`, `_85`, `_84`, `_83`, `_81`) |
-| The same, three full frames at 80 to 84 %, idle cycles with work queued | no chirp dropped, at most 8 idle cycles | @@ACC_LOAD_LONG@@ | `make acceptance` (`test_range_load_long`) |
+| The same, three full frames at 80 to 84 %, idle cycles with work queued | no chirp dropped, at most 8 idle cycles | no chirp dropped at 80 % (R = 16), 81 % (R = 13), 83 % (R = 15) and 84 % (R = 16), 3 full frames each, every kept bin, list, header and angle record exact; longest idle gap with work queued 1 to 7 cycles; busy +0.02 to +0.29 % per frame, +1.27 % at most over the post-processing tail | `make acceptance` (`test_range_load_long`) |
 | Idle input cycles between transforms of any sizes | at most 8 | 0 on one pipeline, 1 to 6 at the top in the load cases, 8 and 7 when a range transform becomes ready just after an angle transform or while a pipeline idles | `make test` (`test_fft_rate`, `*_idle_gaps`, `test_range_start_gap`) |
 | Busy cycles against the ideal sample count | within 5 % | 100.0 % on one pipeline, +0.24 to +0.45 % per frame at the top in the load cases, +0.11 % in the Doppler lockstep frame, +0.10 % in a Doppler pass with both pipelines ending each block together (4,100 cycles for 4,096) | `make test` (`test_fft_rate`, `test_range_load*`, `test_doppler_lockstep`, `test_doppler_rate`) |
 | Longest wait of a ready range job, advancing cycles | at most 4,112 (one 4,096-point transform plus the input path) | 1,023 at 1,024 points, 4,095 at 4,096 points | `make test` (sequencer checker, `test_range_sizes`) |
@@ -126,11 +126,11 @@ specification.
 | FFT SQNR at the 24-bit output, 4,096 points, default schedule | at least 84 dB | 90.23 dB | `make test` (`test_sqnr_default_schedule`) |
 | Mean rounding error over at least 100,000 outputs, with one shift in S5 and S6, and at the default schedule | below 0.02 LSB | with the late shift, 0.0013 and 0.0010 LSB (real and imaginary) over 100,352 outputs at 512 points, 0.0003 and 0.0002 LSB over 102,400 outputs at 4,096 points. At the default schedule 4.4e-14 LSB, zero by construction | `make test` (`test_sqnr_default_schedule`, `test_mean_error_late_shift`) |
 | Range frame, 4 RX x 3 TX x 16 loops at 256 points, AXI backpressure, 1 us latency, write errors | every kept bin bit-exact | 49,152 and 79,872 words exact | `make test` (`test_range_accept`) |
-| The same at 4,096 points | every kept bin bit-exact | @@ACC_4K@@ | `make acceptance` (`test_range_accept4k`) |
-| Point targets at 18 dB post-integration SNR within one bin in range and Doppler, 200 scenes | at least 95 % | @@ACC_SCENES@@ | `make acceptance` (`test_frame_scenes_long`) |
-| The same with the angle pass, also within one azimuth bin | at least 95 % | @@ACC_ANGLE_SCENES@@ | `make acceptance` (`test_angle_scenes_long`) |
-| Mode changes between 4,096-point, 16-loop and 128-point, 128-loop frames, settings written mid-frame | shadows take effect at the frame boundary, every frame as the model | @@ACC_MODES@@ | `make acceptance` (`test_frame_modes_long`) |
-| Full-length angle load, 60 % load, list overflow, frame sequence and overload runs | as their `make test` forms | @@ACC_OTHER@@ | `make acceptance` (`test_angle_load_long`, `test_review_cases_long`, `test_header_overflow`, `test_frame_sequence_long`, `test_overload_long`) |
+| The same at 4,096 points | every kept bin bit-exact | every kept bin exact, both frames, 1,156 s | `make acceptance` (`test_range_accept4k`) |
+| Point targets at 18 dB post-integration SNR within one bin in range and Doppler, 200 scenes | at least 95 % | 406 of 406 (100 %), no record near no target, no miss to print, 2,768 s | `make acceptance` (`test_frame_scenes_long`) |
+| The same with the angle pass, also within one azimuth bin | at least 95 % | 406 of 406 (100 %), no record near no target, no miss to print, 2,866 s | `make acceptance` (`test_angle_scenes_long`) |
+| Mode changes between 4,096-point, 16-loop and 128-point, 128-loop frames, settings written mid-frame | shadows take effect at the frame boundary, every frame as the model | 4 frames, every frame exact, longest range job wait 4,094 cycles (limit 4,112), 1,131 s | `make acceptance` (`test_frame_modes_long`) |
+| Full-length angle load, 60 % load, list overflow, frame sequence and overload runs | as their `make test` forms | all pass: angle pass of 1,257 detections at 1.83 per microsecond while the next frame runs range at 80 % load, hold 0 cycles, 60 % load with a short last group (R = 12, N = 256, T = 3, L = 32, two frames back to back), list overflow in two frames, 4,096-point then 128-point frames with no abort (longest range job wait 4,094 cycles), overload back to back and in the middle, frame-start swept over a frame's last valid and over every cycle of a Doppler grant | `make acceptance` (`test_angle_load_long`, `test_review_cases_long`, `test_header_overflow`, `test_frame_sequence_long`, `test_overload_long`) |
 | Full frames to the range cube, range-Doppler cube, detection list and header, with and without the angle pass | bit-exact | 0 words differ, 2 frames each, with 1 us read latency and long write backpressure in `test_frame_exact`, and an empty list in `test_angle_exact` | `make test` (`test_frame_exact`, `test_angle_exact`) |
 | Outstanding AXI bursts | at most 128 writes, 32 reads | 128 writes for 6,941 cycles and never more at a B latency of 1,400 to 1,600 cycles, 32 reads in flight in a 512-loop frame with 1 us reads, every word exact | `make test` (`test_write_limit`, `test_frame_loops`) |
 | CFAR scans at TRAIN 32, GUARD 8, both modes | one cell per cycle | one cell per cycle in the range scan, the Doppler scan one read per cycle after a fixed 127 cycles | `make test` (detection chain testbench, `test_one_cell_per_cycle`) |
