@@ -875,8 +875,8 @@ The RTL runs were made with ``make -f dv/tb/top/Makefile accept
 FFT_LOG_MAX_SIZE=8 ANGLE_LOG_MAX_AZIMUTH=3 INGEST_NUM_LANES=4``, which sizes
 both the build and the test's model, and without the three sizes.
 
-The netlist keeps about 70 % of the 900,620 cells of the full-size one
-(RTL of commit 3076e4e). The flip-flops of the reduced netlist of commit
+The netlist keeps about 70 % of the 895,555 cells of the full-size one
+(``make synth BLOCK=mrs_top``). The flip-flops of the reduced netlist of commit
 cbbe5ac show where the cells are: the angle unit holds 23,349 of the 95,439,
 each FFT 12,618, the cube writer 9,108 and the Doppler reader 8,544. The
 test needs the 256-point FFTs, and the angle unit's contexts, the chirp

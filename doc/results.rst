@@ -202,6 +202,12 @@ synthesis, with no wire load.
      - 73,020.7
      - +406.4
      - 988
+   * - ``mrs_top``
+     - 895,555
+     - 717
+     - 452,166.3
+     - +205.4
+     - 4,068
 
 Gate-level reset
 ----------------

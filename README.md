@@ -138,7 +138,7 @@ specification.
 | Angle pass throughput, V = 16, A = 16, E = 8, one row, 1 us read latency | stated, no target | 2.63 detections per microsecond alone, 1.57 to 1.83 under 80 % range load | `make test` (`test_angle_rate`, `test_angle_load`) |
 | APB table read wait while a unit reads the same bank in every cycle | at most 1 cycle | 1 cycle | `make test` (host port testbench `test_table_read_bound`, top-level `test_table_read_wait`) |
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI | `make synth BLOCK=<unit>` |
-| Post-synthesis setup slack of the whole block, slow corner | at least 0 | @@SYN_TOP@@ | `make synth BLOCK=mrs_top` |
+| Post-synthesis setup slack of the whole block, slow corner | at least 0 | +205.4 ps (895,555 cells, 717 macros, 452,166.3 um2, 4,068 s at one thread, 3.6 GB) | `make synth BLOCK=mrs_top` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Passed by `mrs_sequencer` (RTL of commit f48223c), the FFT stages `mrs_fft_bf` and `mrs_fft_cmul`, four ingest and four angle submodules. Stopped for memory in detailed routing, with their WC setup after global routing: `mrs_reorder` +1,066.2 ps, `mrs_peak` +299.3 ps, `mrs_host` +420.8 ps (RTL of commit f48223c), `mrs_ingest_buffer` +954.4 ps. Not laid out: NCI, CFAR, cube writer, Doppler reader, FFT at 16 points, `mrs_ingest_lanes`, `mrs_angle_intake`, `mrs_angle_issue` | `make pnr BLOCK=<unit>` |
 | Gate-level reset, synthesized netlist of every unit and routed netlist of every laid-out ingest and angle submodule | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and all 8 routed ingest and angle submodules | `make gate BLOCK=<unit>` after `make synth` or `make pnr` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 lanes) | every kept bin bit-exact | exact, 49,152 and 79,872 words, netlist of 628,324 cells and 621 macros, 1,391 s synthesis, 2,883 s build and run at 8.0 GB | `make gate-top` |
