@@ -97,6 +97,9 @@ class Window:
         total = sum(self.samples)
         return sum(self.busy) / total if total else 1.0
 
+    def pipe_ratio(self, pipe):
+        return self.busy[pipe] / self.samples[pipe] if self.samples[pipe] else None
+
 
 def window(label, first: LoadSnapshot, last: LoadSnapshot) -> Window:
     pipes = range(NUM_PIPELINES)
@@ -112,20 +115,33 @@ def window(label, first: LoadSnapshot, last: LoadSnapshot) -> Window:
     )
 
 
-def check_window(part: Window, margin=BUSY_MARGIN, checked=True):
-    """Print a window's busy cycles against its sample count and check the margin."""
+def check_window(part: Window, checked=True):
+    """Print a window's busy cycles against its sample count and check each pipeline's margin."""
     samples = sum(part.samples)
     post = samples - sum(part.range_samples)
+    figures = []
+    for pipe in range(NUM_PIPELINES):
+        ratio = part.pipe_ratio(pipe)
+        over = "no samples" if ratio is None else f"{100 * (ratio - 1):+.2f} %"
+        figures.append(f"pipeline {pipe} {part.busy[pipe]} busy for {part.samples[pipe]} samples ({over})")
     log(f"{part.label}: {part.cycles} cycles, {samples} samples ({sum(part.range_samples)} range, {post} other), "
-        f"busy {part.busy[0]} and {part.busy[1]} cycles (idle while queued {part.idle[0]} and {part.idle[1]}, "
-        f"held {part.hold[0]} and {part.hold[1]}), busy {100 * (part.ratio - 1):+.2f} % over the ideal, "
+        f"{', '.join(figures)}, idle while queued {part.idle[0]} and {part.idle[1]}, held {part.hold[0]} and "
+        f"{part.hold[1]}, both pipelines {100 * (part.ratio - 1):+.2f} % over the ideal, "
         f"load {100 * samples / (NUM_PIPELINES * part.cycles) if part.cycles else 0:.1f} %, "
         f"post-processing offered in {100 * part.post_offered / part.cycles if part.cycles else 0:.1f} % of cycles"
         + ("" if checked else " (printed only)"))
-    if checked and samples and part.ratio > 1 + margin:
-        return [f"{part.label}: busy cycles {sum(part.busy)} are {100 * (part.ratio - 1):.2f} % above the "
-                f"{samples} samples, at most {100 * margin:.0f} % allowed"]
-    return []
+    if not checked:
+        return []
+
+    # Check every pipeline that took samples on its own
+    errors = []
+    for pipe in range(NUM_PIPELINES):
+        ratio = part.pipe_ratio(pipe)
+        if ratio is not None and ratio > 1 + BUSY_MARGIN:
+            errors.append(f"{part.label}: pipeline {pipe} busy cycles {part.busy[pipe]} are "
+                          f"{100 * (ratio - 1):.2f} % above its {part.samples[pipe]} samples, at most "
+                          f"{100 * BUSY_MARGIN:.0f} % allowed")
+    return errors
 
 
 def check_gaps(last: LoadSnapshot, label):
