@@ -327,16 +327,15 @@ async def test_doppler_lockstep(dut):
         first, last = span
         start, end = samples[first][0], samples[last][0]
         longest, shortest = end - start, samples[last - 1][0] - samples[first + 1][0]
-        measured = (longest + shortest) / 2
         per_pipeline = [samples[last][lane] - samples[first][lane] for lane in (1, 2)]
         irq = [cycle for cycle in env.bus.irq_rises if cycle > start]
         env.progress(f"Doppler input: {doppler_samples} samples, ideal {ideal:.0f} cycles on two pipelines, "
-                     f"measured {shortest} to {longest} cycles (taken as {measured:.0f}, "
-                     f"{100 * (measured / ideal - 1):+.1f} %), pipelines took {per_pipeline[0]} and "
+                     f"measured {shortest} to {longest} cycles (at most "
+                     f"{100 * (longest / ideal - 1):+.2f} %), pipelines took {per_pipeline[0]} and "
                      f"{per_pipeline[1]} samples, {len(samples)} polls")
         env.progress(f"post-processing from the start of the Doppler input to FRAME_DONE: "
                      f"{irq[0] - start if irq else 'no irq seen'} cycles (printed only)")
-        kept_figures["doppler_span"] = (measured, shortest, longest, ideal)
+        kept_figures["doppler_span"] = (shortest, longest, ideal)
         if per_pipeline != [doppler_samples // 2] * 2:
             errors.append(f"pipelines took {per_pipeline} Doppler samples, expected {doppler_samples // 2} each")
     env.stop_watchdog()
@@ -349,10 +348,12 @@ async def test_doppler_rate(dut):
     if "doppler_span" not in kept_figures:
         raise AssertionError("no figures, test_doppler_lockstep did not get as far as its rate")
     errors = []
-    span, shortest, longest, ideal = kept_figures["doppler_span"]
-    log(f"Doppler pass: {span:.0f} cycles ({shortest} to {longest}) for an ideal {ideal:.0f}, "
-        f"{100 * (span / ideal - 1):+.2f} %")
-    if span > (1 + BUSY_MARGIN) * ideal:
-        errors.append(f"Doppler input took {span:.0f} cycles ({shortest} to {longest}), more than "
+    shortest, longest, ideal = kept_figures["doppler_span"]
+    log(f"Doppler pass: at most {longest} cycles (at least {shortest}) for an ideal {ideal:.0f}, "
+        f"{100 * (longest / ideal - 1):+.2f} % at most")
+
+    # Check the span between the bracketing polls, which bounds the input from above
+    if longest > (1 + BUSY_MARGIN) * ideal:
+        errors.append(f"Doppler input took up to {longest} cycles (at least {shortest}), more than "
                       f"{100 * BUSY_MARGIN:.0f} % above the ideal {ideal:.0f}")
     report(errors, "Doppler rate")
