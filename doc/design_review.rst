@@ -107,8 +107,9 @@ design carries and the test or run that covers it.
        cycles apart), ``test_range_load_r15_83`` (R = 15, 9 cycles) and
        ``test_range_load_r13_81`` (R = 13, 8 cycles), at 1,024 points with
        the previous frame's Doppler and angle passes queued, no chirp
-       missed. ``make acceptance``: ``test_range_load_long_r16_84``,
-       ``test_range_load_long_r15_83`` and ``test_range_load_long_r13_81``
+       missed. ``make acceptance``: ``test_range_load_long_r16_85``,
+       ``test_range_load_long_r16_84``, ``test_range_load_long_r15_83`` and
+       ``test_range_load_long_r13_81``
    * - CFAR in both directions at one cell per cycle cannot run in one pass,
        and the first pass's result had no storage.
      - medium

@@ -588,7 +588,7 @@ Test plan
        the previous frame's Doppler and angle passes queued (A = 64, E = 8,
        185 to 564 detections): no chirp missed, no abort, every kept bin,
        list, header and angle record exact, range-job wait, busy cycles
-       within 5 %
+       of each pipeline within 5 %
      - ``test_range_load``, ``_85``, ``_84``, ``_83``, ``_81``,
        ``test_range_load_long`` (``make acceptance``)
      - passing in CI, ``make acceptance`` not run on the delivered RTL
@@ -602,8 +602,9 @@ Test plan
      - ``*_idle_gaps`` tests of the range load groups and
        ``test_range_load_long_idle_gaps``
      - passing
-   * - The same in the full-length R = 13 case
-     - ``test_range_load_long_r13_81_idle_gaps`` (``make acceptance``)
+   * - The same in the full-length R = 13 and 85 % cases
+     - ``test_range_load_long_r13_81_idle_gaps`` and
+       ``test_range_load_long_r16_85_idle_gaps`` (``make acceptance``)
      - not run on the delivered RTL
    * - A range transform that becomes ready on the cycle after an azimuth or
        elevation transform ends, or while a pipeline idles, starts within 8
@@ -634,8 +635,9 @@ Test plan
      - passing
    * - ``ABORT_POST`` in mid Doppler pass while two frames wait, the waiting
        frames exact, no read burst of the aborted pass issued after the
-       abort; both pipelines ending a Doppler block together, Doppler input
-       and frame busy cycles within 5 %
+       abort; both pipelines ending a Doppler block together, the Doppler
+       input span between the polls around it and the frame busy cycles of
+       each pipeline within 5 %
      - ``test_frame_abort``
      - passing
    * - ``ABORT_POST`` while a Doppler transform of the aborted frame is

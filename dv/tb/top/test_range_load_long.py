@@ -20,6 +20,12 @@ async def test_range_load_long_r16_84(dut):
 
 
 @cocotb.test()
+async def test_range_load_long_r16_85(dut):
+    """R = 16, valids 9, 9, 10, 9 and 10 cycles apart, three full frames at 85 %, Doppler and angle work queued."""
+    await run_case(dut, "r16_85", full=True)
+
+
+@cocotb.test()
 async def test_range_load_long_r15_83(dut):
     """R = 15, valids 9 cycles apart, three full frames, Doppler and angle work queued throughout."""
     await run_case(dut, "r15_83", full=True)
@@ -44,3 +50,9 @@ async def test_range_load_long_r13_81_idle_gaps(dut):
     if label not in kept_gaps:
         raise RuntimeError(f"{label}: idle gaps never measured, its test did not get that far")
     report(check_kept_gaps([label]), "range load idle gaps")
+
+
+@cocotb.test()
+async def test_range_load_long_r16_85_idle_gaps(dut):
+    """At most 8 idle cycles with work queued between two transforms, in the 85 % case."""
+    report(check_kept_gaps(["range load r16_85"]), "range load idle gaps")
