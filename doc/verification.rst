@@ -602,10 +602,15 @@ Test plan
      - ``*_idle_gaps`` tests of the range load groups and
        ``test_range_load_long_idle_gaps``
      - passing
-   * - The same in the full-length R = 13 and 85 % cases
-     - ``test_range_load_long_r13_81_idle_gaps`` and
-       ``test_range_load_long_r16_85_idle_gaps`` (``make acceptance``)
+   * - The same in the full-length R = 13 case
+     - ``test_range_load_long_r13_81_idle_gaps`` (``make acceptance``)
      - not run on the delivered RTL
+   * - Range load at 85 % for R = 16 in three full frames: no chirp missed,
+       every frame exact, busy cycles of each pipeline within 5 %, at most 8
+       idle cycles with work queued
+     - ``test_range_load_long_r16_85`` and
+       ``test_range_load_long_r16_85_idle_gaps`` (``make acceptance``)
+     - passing, run alone with ``COCOTB_TEST_FILTER``
    * - A range transform that becomes ready on the cycle after an azimuth or
        elevation transform ends, or while a pipeline idles, starts within 8
        idle cycles
@@ -1058,11 +1063,11 @@ harness for a wait of a whole largest transform stopped undecided at step 25.
 Range load cases
 ~~~~~~~~~~~~~~~~
 
-Under 80 to 85 % range load the angle pass moves only 1.06 to 1.65
+Under 80 to 85 % range load the angle pass moves only 1.06 to 1.78
 detections per microsecond. The load cases in which post-processing fits in
 the next frame therefore keep 48 and 64 range bins, and the testbench prints
-their spare margin without checking it. In the full-length 83 and 84 % runs
-of ``make acceptance`` the loaded frame after the first sees only Doppler
+their spare margin without checking it. In the full-length 83, 84 and 85 %
+runs of ``make acceptance`` the loaded frame after the first sees only Doppler
 work, and its angle work arrives in the frame after it. The load cases use
 linear arrays only.
 

@@ -86,7 +86,7 @@ class LoadCase:
 
 # Post-processing of one frame fits in the spare capacity of the next in the first and last case only. In the
 # two others the Doppler pass ends inside the next frame and the angle pass runs past its end. Under range load
-# the angle pass moves only 1.1 to 1.7 detections per microsecond in these cases (its printed rate), so the
+# the angle pass moves only 1.1 to 1.8 detections per microsecond in these cases (its printed rate), so the
 # fitting cases keep fewer bins than their spare samples would allow.
 CASES = {
     "r16_80": LoadCase("R = 16, valids 10 cycles apart", 0xFFFF, (10,), 64, 64, 64, True),

@@ -120,7 +120,7 @@ specification.
 | Chirps dropped at 80 to 85 % range load with the previous frame's Doppler and angle jobs queued | none | none in one loaded frame each (R = 16, 15 and 13 at 1,024 points, 84.7 to 85.0 % with R = 16 and valids 9, 9, 10, 9 and 10 cycles apart), every kept bin, list, header and angle record exact (185 to 564 detections per frame) | `make test` (`test_range_load`, `_85`, `_84`, `_83`, `_81`) |
 | The same, three full frames at 80 to 85 %, idle cycles with work queued | no chirp dropped, at most 8 idle cycles | @@ACC_LOAD_LONG@@ | `make acceptance` (`test_range_load_long`) |
 | Idle input cycles between transforms of any sizes | at most 8 | 0 on one pipeline, 1 to 6 at the top in the load cases, 8 and 7 when a range transform becomes ready just after an angle transform or while a pipeline idles | `make test` (`test_fft_rate`, `*_idle_gaps`, `test_range_start_gap`) |
-| Busy cycles against the ideal sample count | within 5 % | 100.0 % on one pipeline, +0.24 to +0.45 % per frame at the top in the load cases, +0.11 % in the Doppler lockstep frame, +0.10 % in a Doppler pass with both pipelines ending each block together (4,100 cycles for 4,096) | `make test` (`test_fft_rate`, `test_range_load*`, `test_doppler_lockstep`, `test_doppler_rate`) |
+| Busy cycles against the ideal sample count | within 5 % | 100.0 % on one pipeline, +0.24 to +0.46 % per pipeline and frame at the top in the load cases, +0.07 % on each pipeline in the Doppler lockstep frame, at most +0.20 % in a Doppler pass with both pipelines ending each block together (at most 4,104 cycles for 4,096 between the polls around it) | `make test` (`test_fft_rate`, `test_range_load*`, `test_doppler_lockstep`, `test_doppler_rate`) |
 | Longest wait of a ready range job, advancing cycles | at most 4,112 (one 4,096-point transform plus the input path) | 1,023 at 1,024 points, 4,095 at 4,096 points | `make test` (sequencer checker, `test_range_sizes`) |
 | FFT SQNR at the 24-bit output, 512 points, default schedule | at least 90 dB | 92.12 dB | `make test` (`test_sqnr_default_schedule`) |
 | FFT SQNR at the 24-bit output, 4,096 points, default schedule | at least 84 dB | 90.23 dB | `make test` (`test_sqnr_default_schedule`) |
@@ -268,10 +268,10 @@ specification.
   `make test` only in shortened frames. The full-length runs are
   `test_range_load_long` (80 to 85 %) and `test_range_accept4k`, in
   `make acceptance`.
-- In the range load cases the angle pass moves only 1.06 to 1.65 detections
+- In the range load cases the angle pass moves only 1.06 to 1.78 detections
   per microsecond, so they keep 48 and 64 range bins and use linear arrays
-  only. Their spare margin is printed, not checked (`make test`,
-  `test_range_load*`).
+  only. Their spare margin is printed, not checked (`make test` and
+  `make acceptance`, `test_range_load*`).
 - In `make test` the grant sweep tries three offsets from the first Doppler
   read (-40, -2 and +12 cycles). Only `test_grant_sweep_long` in
   `make acceptance` sweeps every cycle.
