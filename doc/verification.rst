@@ -588,7 +588,7 @@ Test plan
        the previous frame's Doppler and angle passes queued (A = 64, E = 8,
        185 to 564 detections): no chirp missed, no abort, every kept bin,
        list, header and angle record exact, range-job wait, busy cycles
-       within 5 %
+       of each pipeline within 5 %
      - ``test_range_load``, ``_85``, ``_84``, ``_83``, ``_81``,
        ``test_range_load_long`` (``make acceptance``)
      - passing in CI, ``make acceptance`` not run on the delivered RTL
@@ -605,6 +605,12 @@ Test plan
    * - The same in the full-length R = 13 case
      - ``test_range_load_long_r13_81_idle_gaps`` (``make acceptance``)
      - not run on the delivered RTL
+   * - Range load at 85 % for R = 16 in three full frames: no chirp missed,
+       every frame exact, busy cycles of each pipeline within 5 %, at most 8
+       idle cycles with work queued
+     - ``test_range_load_long_r16_85`` and
+       ``test_range_load_long_r16_85_idle_gaps`` (``make acceptance``)
+     - passing, run alone with ``COCOTB_TEST_FILTER``
    * - A range transform that becomes ready on the cycle after an azimuth or
        elevation transform ends, or while a pipeline idles, starts within 8
        idle cycles
@@ -634,8 +640,9 @@ Test plan
      - passing
    * - ``ABORT_POST`` in mid Doppler pass while two frames wait, the waiting
        frames exact, no read burst of the aborted pass issued after the
-       abort; both pipelines ending a Doppler block together, Doppler input
-       and frame busy cycles within 5 %
+       abort; both pipelines ending a Doppler block together, the Doppler
+       input span between the polls around it and the frame busy cycles of
+       each pipeline within 5 %
      - ``test_frame_abort``
      - passing
    * - ``ABORT_POST`` while a Doppler transform of the aborted frame is
@@ -1056,11 +1063,11 @@ harness for a wait of a whole largest transform stopped undecided at step 25.
 Range load cases
 ~~~~~~~~~~~~~~~~
 
-Under 80 to 85 % range load the angle pass moves only 1.06 to 1.65
+Under 80 to 85 % range load the angle pass moves only 1.06 to 1.78
 detections per microsecond. The load cases in which post-processing fits in
 the next frame therefore keep 48 and 64 range bins, and the testbench prints
-their spare margin without checking it. In the full-length 83 and 84 % runs
-of ``make acceptance`` the loaded frame after the first sees only Doppler
+their spare margin without checking it. In the full-length 83, 84 and 85 %
+runs of ``make acceptance`` the loaded frame after the first sees only Doppler
 work, and its angle work arrives in the frame after it. The load cases use
 linear arrays only.
 
