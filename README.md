@@ -64,9 +64,14 @@ sequencer: frame descriptors, job queues, scheduling     host port: APB4, shadow
 
 ## Release 1.0
 
-Release 1.0, commit date @@RELEASE_DATE@@
+Release 1.0, commit date 2026-12-21.
 
-A figure of the results below that comes from an earlier commit names it.
+`bash .ci/run` ran on the release commit. `make acceptance` and `make synth
+BLOCK=mrs_top` ran on commit da9fa93, whose RTL differs from the release only
+in three comments and one lint waiver. The full-length 85 % load case, added
+to `make acceptance` after that commit, ran on the release's tests. The unit
+syntheses, the gate-level runs and the netlist top-level test ran on the same
+RTL. A layout figure from an earlier commit names it.
 
 ## Folders
 
