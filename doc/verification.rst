@@ -294,7 +294,7 @@ Test plan
      - passing
    * - The same at 4,096 points
      - ``test_range_accept4k``, ``make acceptance``
-     - not run on the delivered RTL
+     - passing in ``make acceptance``
    * - Range-only frames at every size from 16 to 4,096 points, 4 RX and one
        TX slot, the range window on with coefficients up to index 2,047,
        random bin windows, AW, W and B backpressure with up to 400 cycles of
@@ -491,7 +491,7 @@ Test plan
    * - Short last group at 60 % load, back-to-back frames
      - ``test_review_cases``, ``test_review_cases_long`` (``make
        acceptance``)
-     - passing in CI, ``make acceptance`` not run on the delivered RTL
+     - passing in CI and in ``make acceptance``
    * - Extra valids at G = 1, short last chirp, frame-start before T x L
        chirps, ``END_FRAME``, ignored chirp-starts
      - ``test_review_cases``
@@ -507,7 +507,7 @@ Test plan
        tables, schedules, output shifts, CFAR settings and range-bin window
        rewritten during each frame, CA and OS alternating
      - ``test_frame_modes``, ``test_frame_modes_long`` (``make acceptance``)
-     - passing in CI, ``make acceptance`` not run on the delivered RTL
+     - passing in CI and in ``make acceptance``
    * - Consecutive full frames with other N, K and L, range-Doppler cubes
        of 12, 8, 4 and 12 KiB on one base or inside a larger one, a range
        cube inside an older one, a list base inside an older list's span and
@@ -519,7 +519,7 @@ Test plan
        is aborted
      - ``test_frame_sequence``, ``test_frame_sequence_long`` (``make
        acceptance``)
-     - passing in CI, ``make acceptance`` not run on the delivered RTL
+     - passing in CI and in ``make acceptance``
    * - Frames at the shortest frame period of two profiles all complete
        exact in the lowest free slots with no wait of a period; frames below
        it: every frame-start against the slot rule (lowest free slot, else
@@ -547,7 +547,7 @@ Test plan
    * - List header bits 48 and 50 to 55
      - ``test_header_bits``, ``test_header_overflow`` (``make acceptance``),
        ``test_blanking``
-     - passing in CI, ``make acceptance`` not run on the delivered RTL
+     - passing in CI and in ``make acceptance``
    * - NCI, CFAR and peak grouping chained, both CFAR modes, windows at the
        cube edges; ordered statistic with ties, RANK 1 and RANK at the cell
        count, windows shrinking at both edges
@@ -583,7 +583,7 @@ Test plan
      - passing
    * - Full frame to the detection list, 200 random scenes
      - ``test_frame_scenes_long``, ``make acceptance``
-     - not run on the delivered RTL
+     - passing in ``make acceptance``
    * - Range load at 80 to 85 % for R = 16, 15 and 13 at 1,024 points with
        the previous frame's Doppler and angle passes queued (A = 64, E = 8,
        185 to 564 detections): no chirp missed, no abort, every kept bin,
@@ -591,7 +591,7 @@ Test plan
        of each pipeline within 5 %
      - ``test_range_load``, ``_85``, ``_84``, ``_83``, ``_81``,
        ``test_range_load_long`` (``make acceptance``)
-     - passing in CI, ``make acceptance`` not run on the delivered RTL
+     - passing in CI and in ``make acceptance``
    * - Post-processing with the angle pass fits in the next frame at 80 %
        (R = 16) and 81 % (R = 13), and runs past it without an abort at 83,
        84 and 85 %
@@ -604,13 +604,13 @@ Test plan
      - passing
    * - The same in the full-length R = 13 case
      - ``test_range_load_long_r13_81_idle_gaps`` (``make acceptance``)
-     - not run on the delivered RTL
+     - passing in ``make acceptance``
    * - Range load at 85 % for R = 16 in three full frames: no chirp missed,
        every frame exact, busy cycles of each pipeline within 5 %, at most 8
        idle cycles with work queued
      - ``test_range_load_long_r16_85`` and
        ``test_range_load_long_r16_85_idle_gaps`` (``make acceptance``)
-     - passing, run alone with ``COCOTB_TEST_FILTER``
+     - passing in ``make acceptance``
    * - A range transform that becomes ready on the cycle after an azimuth or
        elevation transform ends, or while a pipeline idles, starts within 8
        idle cycles
@@ -671,7 +671,7 @@ Test plan
        post-processing time less one, every aborted frame counted once with
        no header and the last one in ``ABORTED_FRAME``
      - ``test_overload``, ``test_overload_long`` (``make acceptance``)
-     - passing in CI, ``make acceptance`` not run on the delivered RTL
+     - passing in CI and in ``make acceptance``
    * - Range-only frames at the same periods: every frame done, no header,
        no abort
      - ``test_overload`` (``test_overload_range_only``)
@@ -693,7 +693,7 @@ Test plan
        only one frame is in range processing at these offsets
      - ``test_overload_sweep``, ``test_overload_long`` (``make
        acceptance``)
-     - passing in CI, ``make acceptance`` not run on the delivered RTL
+     - passing in CI and in ``make acceptance``
    * - Frame-start in the cycle of the last valid of a frame: the valid
        belongs to the new frame, so the chirp is dropped as SHORT, its
        tiles stay unwritten and the valid counts in ``EXTRA_SAMPLES``
@@ -787,7 +787,7 @@ Test plan
    * - Angle pass with a long list while the next frame runs range at 80 %
        load: no chirp dropped, records exact, no pipeline hold
      - ``test_angle_load``, ``test_angle_load_long`` (``make acceptance``)
-     - passing in CI, ``make acceptance`` not run on the delivered RTL
+     - passing in CI and in ``make acceptance``
    * - AXI read error during the angle gathers
      - ``test_angle_read_error``
      - passing
@@ -822,7 +822,7 @@ Test plan
    * - Point-target scenes with azimuth, 200 in acceptance
      - ``test_angle_scenes``, ``test_angle_scenes_long`` (``make
        acceptance``)
-     - passing in CI, ``make acceptance`` not run on the delivered RTL
+     - passing in CI and in ``make acceptance``
 
 Frame owners of writes
 ----------------------
