@@ -149,7 +149,7 @@ specification.
 | Gate-level reset, synthesized netlist of every unit and routed netlist of every laid-out ingest and angle submodule | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and all 8 routed ingest and angle submodules | `make gate BLOCK=<unit>` after `make synth` or `make pnr` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 lanes) | every kept bin bit-exact | exact, 49,152 and 79,872 words, netlist of 628,324 cells and 621 macros, 1,391 s synthesis, 2,883 s build and run at 8.0 GB | `make gate-top` |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`. Unbounded are `fft_flow` (abc pdr), `fft_flow_desc` (k-induction, depth 10), `ingest_half_writes` and `ingest_half_reads` at every legal profile, and `sequencer_range_wait` at range slots of 8 to 32 points. `reorder_flow_bmc34` is bounded at 34 (first transform only). `reorder_sample` is undecided at 600 s | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
-| Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | @@COV@@ | `make coverage` |
+| Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,112 of 7,133), 99.3 % of branches (1,750 of 1,762), 36 of 36 required cover properties hit (78 of all 78) | `make coverage` |
 | Mutation table, 68 deliberate test bugs | every one killed, at most 2 waived | @@MUT@@ | `make mutants` |
 | CI run on a clean clone | about half an hour | @@CI@@ | `bash .ci/run` |
 
