@@ -123,7 +123,7 @@ specification.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| Chirps dropped at 80 to 85 % range load with the previous frame's Doppler and angle jobs queued | none | none in one loaded frame each (R = 16, 15 and 13 at 1,024 points, 84.7 to 85.0 % with R = 16 and valids 9, 9, 10, 9 and 10 cycles apart), every kept bin, list, header and angle record exact (185 to 564 detections per frame) | `make test` (`test_range_load`, `_85`, `_84`, `_83`, `_81`) |
+| Chirps dropped at 80 to 85 % range load with the previous frame's Doppler and angle jobs queued | none | none in one loaded frame each (R = 16, 15 and 13 at 1,024 points, 84.7 to 85.0 % with R = 16 and valids 9, 9, 10, 9 and 10 cycles apart), every kept bin, list, header and angle record exact (188 to 379 detections in the previous frame) | `make test` (`test_range_load`, `_85`, `_84`, `_83`, `_81`) |
 | The same, three full frames at 80 to 85 %, idle cycles with work queued | no chirp dropped, at most 8 idle cycles, busy within 5 % on each pipeline | no chirp dropped at 80 % (R = 16), 81 % (R = 13), 83 % (R = 15), 84 % (R = 16) and 85 % (R = 16), 3 full frames each, every kept bin, list, header and angle record exact; longest idle gap with work queued 7 cycles; busy +0.02 to +0.30 % per pipeline and frame | `make acceptance` (`test_range_load_long`) |
 | Idle input cycles between transforms of any sizes | at most 8 | 0 on one pipeline, 1 to 6 at the top in the load cases, 8 and 7 when a range transform becomes ready just after an angle transform or while a pipeline idles | `make test` (`test_fft_rate`, `*_idle_gaps`, `test_range_start_gap`) |
 | Busy cycles against the ideal sample count | within 5 % | 100.0 % on one pipeline, +0.24 to +0.46 % per pipeline and frame at the top in the load cases, +0.07 % on each pipeline in the Doppler lockstep frame, at most +0.20 % in a Doppler pass with both pipelines ending each block together (at most 4,104 cycles for 4,096 between the polls around it) | `make test` (`test_fft_rate`, `test_range_load*`, `test_doppler_lockstep`, `test_doppler_rate`) |
