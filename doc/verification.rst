@@ -586,7 +586,7 @@ Test plan
      - passing in ``make acceptance``
    * - Range load at 80 to 85 % for R = 16, 15 and 13 at 1,024 points with
        the previous frame's Doppler and angle passes queued (A = 64, E = 8,
-       185 to 564 detections): no chirp missed, no abort, every kept bin,
+       185 to 556 detections): no chirp missed, no abort, every kept bin,
        list, header and angle record exact, range-job wait, busy cycles
        of each pipeline within 5 %
      - ``test_range_load``, ``_85``, ``_84``, ``_83``, ``_81``,

@@ -141,7 +141,7 @@ specification.
 | Outstanding AXI bursts | at most 128 writes, 32 reads | 128 writes for 6,941 cycles and never more at a B latency of 1,400 to 1,600 cycles, 32 reads in flight in a 512-loop frame with 1 us reads, every word exact | `make test` (`test_write_limit`, `test_frame_loops`) |
 | CFAR scans at TRAIN 32, GUARD 8, both modes | one cell per cycle | one cell per cycle in the range scan, the Doppler scan one read per cycle after a fixed 127 cycles | `make test` (detection chain testbench, `test_one_cell_per_cycle`) |
 | Frames faster than post-processing, angle pass with about 124 records a frame, periods of 8,512 and 12,000 cycles | no chirp dropped, every cube exact, each completed list exact in alternate bases, completions at least the whole post-processing times less one | no chirp dropped, all exact, 3 and 4 frames completed (2 and 4 whole post-processing times), 2 and 1 waiting frames aborted with no header | `make test` (`test_overload`) |
-| Angle pass throughput, V = 16, A = 16, E = 8, one row, 1 us read latency | stated, no target | 2.63 detections per microsecond alone, 1.57 to 1.83 under 80 % range load | `make test` (`test_angle_rate`, `test_angle_load`) |
+| Angle pass throughput, V = 16, A = 16, E = 8, one row, 1 us read latency | stated, no target | 2.63 detections per microsecond alone, 1.57 under 80 % range load, 1.83 in the full-length run | `make test` (`test_angle_rate`, `test_angle_load`), `make acceptance` (`test_angle_load_long`) |
 | APB table read wait while a unit reads the same bank in every cycle | at most 1 cycle | 1 cycle | `make test` (host port testbench `test_table_read_bound`, top-level `test_table_read_wait`) |
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of the whole block, slow corner | at least 0 | +205.4 ps (895,555 cells, 717 macros, 452,166.3 um2, 4,068 s at one thread, 3.6 GB) | `make synth BLOCK=mrs_top` |
