@@ -81,8 +81,7 @@ chapter, section Long runs).
        ends a frame's list header or its range processing
      - the slot rule of the interface chapter, a response seen from the next
        cycle
-     - as required at both offsets in all three cases; D = 1 measured at -4 to
-       +4
+     - as required at both offsets in all three cases
      - ``make test`` (``test_overload_header``)
    * - Reset in the middle of an overload run, APB read in the first cycle
        after it
