@@ -66,13 +66,14 @@ sequencer: frame descriptors, job queues, scheduling     host port: APB4, shadow
 
 Release 1.0, commit date 2026-12-21.
 
-`bash .ci/run` ran on the release commit. `make acceptance` and `make synth
-BLOCK=mrs_top` ran on commit da9fa93, whose RTL differs from the release only
-in three comments and one lint waiver. Its `range_load_long` group, with the
-full-length 85 % case and the per-pipeline busy check added after that
-commit, ran again on the release's tests and RTL. The unit
-syntheses, the gate-level runs and the netlist top-level test ran on the same
-RTL. A layout figure from an earlier commit names it.
+`bash .ci/run` ran on commit 9de2eae, and the later commits of the release
+change documents only. `make acceptance` and `make synth BLOCK=mrs_top` ran
+on commit da9fa93, whose RTL differs from the release only in three comments
+and one lint waiver. The `range_load_long` group of `make acceptance`, with
+the full-length 85 % case and the per-pipeline busy check added after that
+commit, ran again on the release's tests and RTL. The unit syntheses, the
+gate-level runs and the netlist top-level test ran on the same RTL. A layout
+figure from an earlier commit names it.
 
 ## Folders
 
@@ -150,8 +151,8 @@ specification.
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 lanes) | every kept bin bit-exact | exact, 49,152 and 79,872 words, netlist of 628,324 cells and 621 macros, 1,391 s synthesis, 2,883 s build and run at 8.0 GB | `make gate-top` |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`. Unbounded are `fft_flow` (abc pdr), `fft_flow_desc` (k-induction, depth 10), `ingest_half_writes` and `ingest_half_reads` at every legal profile, and `sequencer_range_wait` at range slots of 8 to 32 points. `reorder_flow_bmc34` is bounded at 34 (first transform only). `reorder_sample` is undecided at 600 s | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,112 of 7,133), 99.3 % of branches (1,750 of 1,762), 36 of 36 required cover properties hit (78 of all 78) | `make coverage` |
-| Mutation table, 68 deliberate test bugs | every one killed, at most 2 waived | @@MUT@@ | `make mutants` |
-| CI run on a clean clone | about half an hour | @@CI@@ | `bash .ci/run` |
+| Mutation table, 68 deliberate test bugs | every one killed, at most 2 waived | 66 killed, 2 waived, in 738 s | `make mutants` |
+| CI run on a clean clone | about half an hour | passed in 2,310 s: lint 60 s, elab 62 s, formal 256 s (6 of 6 proofs), coverage 1,189 s, mutants 738 s, on commit 9de2eae (the later commits change documents only) | `bash .ci/run` |
 
 ## Known issues
 
@@ -190,6 +191,8 @@ specification.
   its progress to 10 to 15 GB and more, so each needs a 24 GB machine to
   itself for hours. The cause of that growth was not found (design chapter,
   section Layout).
+- `bash .ci/run` takes 2,310 s, above the half-hour aim. The coverage jobs
+  (1,189 s) and the mutation table (738 s) take most of it (`bash .ci/run`).
 
 ### Tests that fail
 
