@@ -68,7 +68,7 @@ Release 1.0, commit date 2026-12-21.
 
 `bash .ci/run` ran on commit 9de2eae, and the later commits of the release
 change documents only. `make acceptance` and `make synth BLOCK=mrs_top` ran
-on commit da9fa93, whose RTL differs from the release only in three comments
+on commit da9fa93, whose RTL differs from the release only in four comments
 and one lint waiver. The `range_load_long` group of `make acceptance`, with
 the full-length 85 % case and the per-pipeline busy check added after that
 commit, ran again on the release's tests and RTL. The unit syntheses, the
