@@ -304,6 +304,11 @@ table, and the laid-out modules on their routed netlists.
      - 2
      - 3
      - passed
+   * - ``mrs_angle_intake``
+     - routed
+     - 1
+     - 6
+     - passed
    * - ``mrs_angle_request``
      - routed
      - 4
@@ -546,6 +551,18 @@ and its second attempt ran CTS and global routing again.
      - 375.7 um2 and 5,617.9 um2, 25.3 % of 23,710.1 um2, 156.12 x 156.12 um
      - 4,323 s
      - passed
+   * - ``mrs_angle_intake``
+     - ``make pnr BLOCK=mrs_angle_intake PNR_CORES=4``
+     - full (no size parameter)
+     - 25,145, 1
+     - 25,221, none unrouted
+     - 0
+     - +445.5, +20.9
+     - +1,271.5, +1.1
+     - +390.3
+     - 3,178.7 um2 and 351.1 um2, 25.0 % of 14,132.7 um2, 120.99 x 120.99 um
+     - 2,962 s
+     - passed
    * - ``mrs_angle_request``
      - ``make pnr BLOCK=mrs_angle_request PNR_CORES=1``
      - full (no size parameter)
@@ -601,11 +618,11 @@ Laid out and passing are the sequencer, the FFT's entry butterfly with its
 RAM delay line and entry multiplier with its 4,096-point twiddle ROM, the
 ingest submodules ``mrs_ingest_front``, ``mrs_ingest_blank``,
 ``mrs_ingest_lanes``, ``mrs_ingest_read`` and ``mrs_ingest_jobs``, and the
-angle submodules ``mrs_angle_request``, ``mrs_angle_pick``,
-``mrs_angle_spectra`` and ``mrs_angle_tables``. The reorder, the peak grouping, the host port and
+angle submodules ``mrs_angle_intake``, ``mrs_angle_request``,
+``mrs_angle_pick``, ``mrs_angle_spectra`` and ``mrs_angle_tables``. The reorder, the peak grouping, the host port and
 ``mrs_ingest_buffer`` were stopped for memory in detailed routing. The NCI,
-the CFAR, the cube writer, the Doppler reader, the FFT at 16 points,
-``mrs_angle_intake`` and ``mrs_angle_issue`` were not laid out. The glue logic of ``mrs_ingest``, ``mrs_angle`` and
+the CFAR, the cube writer, the Doppler reader, the FFT at 16 points and
+``mrs_angle_issue`` were not laid out. The glue logic of ``mrs_ingest``, ``mrs_angle`` and
 ``mrs_angle_lane`` outside the laid-out submodules has no layout target of
 its own.
 
