@@ -464,6 +464,19 @@ and its second attempt ran CTS and global routing again.
      - 1,064 s to the end of CTS, then global routing and 9 minutes of detailed
        routing
      - not routed
+   * - ``mrs_cube_writer``
+     - ``make pnr BLOCK=mrs_cube_writer PNR_CORES=4``
+     - one packer entry
+     - 39,210, 1 after synthesis
+     - stopped for memory at 12.6 GB, first detailed-routing pass 30 % done
+       with 1,640 violations
+     - not reached
+     - not reached
+     - not reached
+     - +770.4
+     - not reached
+     - 2,885 s, 14 minutes of it in detailed routing
+     - not routed
    * - ``mrs_ingest_front``
      - ``make pnr BLOCK=mrs_ingest_front PNR_CORES=1``, first attempt
      - 4 lanes
@@ -620,8 +633,8 @@ ingest submodules ``mrs_ingest_front``, ``mrs_ingest_blank``,
 ``mrs_ingest_lanes``, ``mrs_ingest_read`` and ``mrs_ingest_jobs``, and the
 angle submodules ``mrs_angle_intake``, ``mrs_angle_request``,
 ``mrs_angle_pick``, ``mrs_angle_spectra`` and ``mrs_angle_tables``. The reorder, the peak grouping, the host port and
-``mrs_ingest_buffer`` were stopped for memory in detailed routing. The NCI,
-the CFAR, the cube writer, the Doppler reader, the FFT at 16 points and
+``mrs_ingest_buffer`` and the cube writer were stopped for memory in detailed
+routing. The NCI, the CFAR, the Doppler reader, the FFT at 16 points and
 ``mrs_angle_issue`` were not laid out. The glue logic of ``mrs_ingest``, ``mrs_angle`` and
 ``mrs_angle_lane`` outside the laid-out submodules has no layout target of
 its own.
