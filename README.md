@@ -171,8 +171,8 @@ specification.
 - `mrs_ingest_buffer` is not routed. Detailed routing was stopped in its first
   repair iteration at 30 % with 840 violations (9.3 GB at one thread). WC
   setup +954.4 ps after global routing (`make pnr BLOCK=mrs_ingest_buffer`).
-- `mrs_fft` at 16 points is not laid out on the release RTL. Its best figure is WC
-  setup +638.6 ps after global routing on the RTL of commit 158d9b3
+- `mrs_fft` at 16 points is not laid out on the release RTL. Its best figure
+  is WC setup +638.6 ps after global routing on the RTL of commit 158d9b3
   (`make pnr BLOCK=mrs_fft`).
 - `mrs_cube_writer` is not routed. Its run at one packer entry was stopped
   for memory at 12.6 GB, 30 % into the first detailed-routing pass with
