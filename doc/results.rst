@@ -309,6 +309,12 @@ table, and the laid-out modules on their routed netlists.
      - 1
      - 6
      - passed
+   * - ``mrs_angle_issue``
+     - routed
+     - 9
+     - 6
+     - failed, ``context_pool_base`` and ``pool_read_addr`` unknown after reset
+       (see known issues)
    * - ``mrs_angle_request``
      - routed
      - 4
@@ -576,6 +582,18 @@ and its second attempt ran CTS and global routing again.
      - 3,178.7 um2 and 351.1 um2, 25.0 % of 14,132.7 um2, 120.99 x 120.99 um
      - 2,962 s
      - passed
+   * - ``mrs_angle_issue``
+     - ``make pnr BLOCK=mrs_angle_issue PNR_CORES=4``
+     - full (no size parameter)
+     - 19,373, 24
+     - 21,002, none unrouted
+     - 0
+     - +452.1, +71.2
+     - +992.4, +20.9
+     - +376.7
+     - 2,463.3 um2 and 8,426.9 um2, 25.6 % of 42,596.0 um2, 208.54 x 208.54 um
+     - 3,857 s
+     - passed
    * - ``mrs_angle_request``
      - ``make pnr BLOCK=mrs_angle_request PNR_CORES=1``
      - full (no size parameter)
@@ -631,11 +649,12 @@ Laid out and passing are the sequencer, the FFT's entry butterfly with its
 RAM delay line and entry multiplier with its 4,096-point twiddle ROM, the
 ingest submodules ``mrs_ingest_front``, ``mrs_ingest_blank``,
 ``mrs_ingest_lanes``, ``mrs_ingest_read`` and ``mrs_ingest_jobs``, and the
-angle submodules ``mrs_angle_intake``, ``mrs_angle_request``,
-``mrs_angle_pick``, ``mrs_angle_spectra`` and ``mrs_angle_tables``. The reorder, the peak grouping, the host port and
+angle submodules ``mrs_angle_intake``, ``mrs_angle_issue``,
+``mrs_angle_request``, ``mrs_angle_pick``, ``mrs_angle_spectra`` and
+``mrs_angle_tables``. The reorder, the peak grouping, the host port and
 ``mrs_ingest_buffer`` and the cube writer were stopped for memory in detailed
-routing. The NCI, the CFAR, the Doppler reader, the FFT at 16 points and
-``mrs_angle_issue`` were not laid out. The glue logic of ``mrs_ingest``, ``mrs_angle`` and
+routing. The NCI, the CFAR, the Doppler reader and the FFT at 16 points were
+not laid out. The glue logic of ``mrs_ingest``, ``mrs_angle`` and
 ``mrs_angle_lane`` outside the laid-out submodules has no layout target of
 its own.
 

@@ -146,8 +146,8 @@ specification.
 | APB table read wait while a unit reads the same bank in every cycle | at most 1 cycle | 1 cycle | `make test` (host port testbench `test_table_read_bound`, top-level `test_table_read_wait`) |
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of the whole block, slow corner | at least 0 | +205.4 ps (895,555 cells, 717 macros, 452,166.3 um2, 4,068 s at one thread, 3.6 GB) | `make synth BLOCK=mrs_top` |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Passed by `mrs_sequencer` (RTL of commit f48223c), the FFT stages `mrs_fft_bf` and `mrs_fft_cmul`, five ingest and five angle submodules. Stopped for memory in detailed routing, with their WC setup after global routing: `mrs_reorder` +1,066.2 ps, `mrs_peak` +299.3 ps, `mrs_host` +420.8 ps (RTL of commit f48223c), `mrs_ingest_buffer` +954.4 ps, `mrs_cube_writer` +770.4 ps. Not laid out: NCI, CFAR, Doppler reader, FFT at 16 points, `mrs_angle_issue` | `make pnr BLOCK=<unit>` |
-| Gate-level reset, synthesized netlist of every unit and routed netlist of every laid-out ingest and angle submodule | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and in 9 of the 10 routed ingest and angle submodules. Failed in the routed `mrs_ingest_lanes`, whose `lanes_blank_diff` the rule counts as a control output | `make gate BLOCK=<unit>` after `make synth` or `make pnr` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Passed by `mrs_sequencer` (RTL of commit f48223c), the FFT stages `mrs_fft_bf` and `mrs_fft_cmul`, five ingest and six angle submodules. Stopped for memory in detailed routing, with their WC setup after global routing: `mrs_reorder` +1,066.2 ps, `mrs_peak` +299.3 ps, `mrs_host` +420.8 ps (RTL of commit f48223c), `mrs_ingest_buffer` +954.4 ps, `mrs_cube_writer` +770.4 ps. Not laid out: NCI, CFAR, Doppler reader, FFT at 16 points | `make pnr BLOCK=<unit>` |
+| Gate-level reset, synthesized netlist of every unit and routed netlist of every laid-out ingest and angle submodule | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and in 9 of the 11 routed ingest and angle submodules. Failed in the routed `mrs_ingest_lanes` and `mrs_angle_issue`, whose sample, address and table outputs the rule counts as control outputs | `make gate BLOCK=<unit>` after `make synth` or `make pnr` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 lanes) | every kept bin bit-exact | exact, 49,152 and 79,872 words, netlist of 628,324 cells and 621 macros, 1,391 s synthesis, 2,883 s build and run at 8.0 GB | `make gate-top` |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`. Unbounded are `fft_flow` (abc pdr), `fft_flow_desc` (k-induction, depth 10), `ingest_half_writes` and `ingest_half_reads` at every legal profile, and `sequencer_range_wait` at range slots of 8 to 32 points. `reorder_flow_bmc34` is bounded at 34 (first transform only). `reorder_sample` is undecided at 600 s | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,112 of 7,133), 99.3 % of branches (1,750 of 1,762), 36 of 36 required cover properties hit (78 of all 78) | `make coverage` |
@@ -180,8 +180,6 @@ specification.
   (`make pnr BLOCK=mrs_cube_writer`).
 - `mrs_nci` (260 macros), `mrs_cfar` and `mrs_doppler_reader` are not laid
   out, and none of them has a layout figure.
-- The angle submodule `mrs_angle_issue` is not laid out and has no layout
-  figure.
 - The glue logic of `mrs_ingest`, `mrs_angle` and `mrs_angle_lane` outside
   the laid-out submodules is never routed. It has no layout target of its
   own.
@@ -198,6 +196,11 @@ specification.
   samples from unreset datapath flops to the blanking stage with no valid
   beside it, so the gate-level rule, which picks data outputs by name and
   partner, counts it as a control output.
+- `make gate BLOCK=mrs_angle_issue` fails on the routed netlist, because
+  `pool_read_addr` and `context_pool_base` are unknown after reset. The
+  address is qualified by `pool_read` and the table is read only for
+  allocated contexts, but the gate-level rule pairs neither with a strobe by
+  its name, so it counts both as control outputs.
 - `bash .ci/run` takes 2,310 s, above the half-hour aim. The coverage jobs
   (1,189 s) and the mutation table (738 s) take most of it (`bash .ci/run`).
 
