@@ -2,7 +2,9 @@
 
 module mrs_angle_tb
   import mrs_pkg::*;
-(
+#(
+    parameter int unsigned LogMaxAzimuth = LogMaxAzimuthSize
+) (
     input logic clk,
     input logic rst_n,
 
@@ -87,7 +89,8 @@ module mrs_angle_tb
     input logic [ApbDataWidth-1:0] table_calibration,
     input logic [ApbDataWidth-1:0] table_array_map,
 
-    output logic [31:0] cycle_count
+    output logic [31:0] cycle_count,
+    output logic [31:0] log_max_azimuth
 );
 
   frame_desc_t [NumFrameSlots-1:0] seq_frames;
@@ -130,7 +133,11 @@ module mrs_angle_tb
           tag: beat_tag
       };
 
-  mrs_angle u_dut (
+  assign log_max_azimuth = LogMaxAzimuth;
+
+  mrs_angle #(
+      .LogMaxAzimuth(LogMaxAzimuth)
+  ) u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .seq_frames            (seq_frames),

@@ -1,5 +1,6 @@
 """Angle unit against the angle pass model"""
 
+import os
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -19,6 +20,9 @@ TAIL_CYCLES = 64
 
 # Give up when nothing moves for this many cycles
 WATCHDOG_CYCLES = 12000
+
+# Largest azimuth transform of the build, the mrs_angle default unless make builds a reduced one
+LOG_MAX_AZIMUTH = int(os.environ.get("ANGLE_LOG_MAX_AZIMUTH", "8"))
 
 
 PKG = load_package()
@@ -262,6 +266,8 @@ class AngleEnv:
         dut = self.dut
         self.idle_inputs()
         await reset_after_falling_edge(dut, CLOCK_PERIOD_PS, RESET_CYCLES)
+        built = int(dut.log_max_azimuth.value)
+        assert built == LOG_MAX_AZIMUTH, f"build of {1 << built}-point azimuth, the test expects {1 << LOG_MAX_AZIMUTH}"
         self.log.info("reset released")
 
     def idle_inputs(self):
@@ -312,6 +318,9 @@ class AngleEnv:
             scene.label, setup.channels, setup.lanes, setup.tx_slots, setup.loops, setup.azimuth_size,
             setup.elevation_size, setup.rows, count, options.gather_latency, "on" if angle else "off",
         )
+        if angle:
+            assert setup.azimuth_log_size <= LOG_MAX_AZIMUTH, (
+                f"{scene.label}: {setup.azimuth_size}-point azimuth on a build of {1 << LOG_MAX_AZIMUTH} points")
         self.load_profile(scene, [scene.slot] if angle else [])
 
         # expected transform inputs by (index, job, channel)

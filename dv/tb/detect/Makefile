@@ -8,4 +8,8 @@ TB_CHECKERS := mrs_handshake_chk mrs_fifo_chk mrs_ram_1r1w_chk mrs_common_bind m
   mrs_cfar_chk mrs_cfar_bind mrs_peak_chk mrs_peak_bind
 TB_SOURCES := mrs_detect_tb.sv
 
+# Training cells per side of the CFAR build, the tests refuse wider windows
+CFAR_MAX_TRAIN ?= 32
+TB_PARAMETERS := -GCfarMaxTrain=$(CFAR_MAX_TRAIN)
+
 include $(dir $(lastword $(MAKEFILE_LIST)))../unit.mk

@@ -2,7 +2,9 @@
 
 module mrs_detect_tb
   import mrs_pkg::*;
-(
+#(
+    parameter int unsigned CfarMaxTrain = 32
+) (
     input logic clk,
     input logic rst_n,
 
@@ -75,7 +77,10 @@ module mrs_detect_tb
     output logic [31:0] cycle_count,
     output logic [31:0] map_write_count,
     output logic [31:0] cfar_done_count,
-    output logic [31:0] peak_done_count
+    output logic [31:0] peak_done_count,
+
+    // Build
+    output logic [31:0] cfar_max_train
 );
 
   frame_desc_t [NumFrameSlots-1:0] seq_frames;
@@ -158,7 +163,9 @@ module mrs_detect_tb
       .nci_seq_map_writes(nci_seq_map_writes)
   );
 
-  mrs_cfar u_cfar (
+  mrs_cfar #(
+      .MaxTrain(CfarMaxTrain)
+  ) u_cfar (
       .clk(clk),
       .rst_n(rst_n),
       .seq_cfar_start(cfar_start),
@@ -200,6 +207,7 @@ module mrs_detect_tb
   assign cell_last = cfar_pk_cell.last;
   assign peak_count = 32'(pk_seq_count);
   assign peak_overflow = 32'(pk_seq_overflow);
+  assign cfar_max_train = CfarMaxTrain;
 
   // Count events
   always_ff @(posedge clk or negedge rst_n) begin

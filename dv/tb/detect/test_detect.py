@@ -285,10 +285,19 @@ class DetectEnv:
         dut = self.dut
         rng = self.rng
         runs = [FrameRun(scene) for scene in scenes]
+        max_train = self.counter("cfar_max_train")
         for scene in scenes:
             assert scene.cells, f"{scene.label}: expected cell list is empty"
             assert scene.records, f"{scene.label}: expected record list is empty"
             profile = scene.profile
+
+            # Refuse a window wider than the build takes, the model has no such limit
+            windows = [profile.settings.range_window]
+            if profile.settings.doppler_enable:
+                windows.append(profile.settings.doppler_window)
+            for window in windows:
+                assert window.train <= max_train, (
+                    f"{scene.label}: TRAIN {window.train} on a build of MaxTrain {max_train}")
             self.log.info(
                 "%s: K %d, L %d, V %d, slot %d, mode %s, Doppler CFAR %s, %d peaks, %d records expected",
                 scene.label,

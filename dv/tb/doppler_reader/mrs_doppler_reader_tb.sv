@@ -2,7 +2,9 @@
 
 module mrs_doppler_reader_tb
   import mrs_pkg::*;
-(
+#(
+    parameter int unsigned ReadBursts = MaxReadBursts
+) (
     input logic clk,
     input logic rst_n,
 
@@ -92,7 +94,10 @@ module mrs_doppler_reader_tb
 
     // Observation
     output logic [31:0] cycle_count,
-    output logic [ 7:0] blocks_written
+    output logic [ 7:0] blocks_written,
+
+    // Build
+    output logic [31:0] max_read_bursts
 );
 
   frame_desc_t [NumFrameSlots-1:0] seq_frames;
@@ -133,7 +138,9 @@ module mrs_doppler_reader_tb
     gather_request.tag   = gather_tag;
   end
 
-  mrs_doppler_reader u_dut (
+  mrs_doppler_reader #(
+      .MaxReadBursts(ReadBursts)
+  ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .seq_dr_start        (seq_dr_start),
@@ -192,6 +199,7 @@ module mrs_doppler_reader_tb
   );
 
   // Flatten the outputs
+  assign max_read_bursts = ReadBursts;
   assign lane0_data = lane0_sample;
   assign lane1_data = lane1_sample;
   assign lane0_desc = lane0_xform;

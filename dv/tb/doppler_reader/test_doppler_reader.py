@@ -45,7 +45,9 @@ GATHER_BASE = 0x0020_0000
 
 
 PKG = load_package()
-MAX_READ_BURSTS = PKG["MaxReadBursts"]
+
+# Outstanding read bursts of the build, the package value unless make builds a reduced one
+MAX_READ_BURSTS = int(os.environ.get("DOPPLER_READER_MAX_READ_BURSTS", PKG["MaxReadBursts"]))
 BASE_ALIGN = 1 << PKG["BaseAlignBits"]
 TAG_COUNT = 1 << PKG["GatherTagWidth"]
 JOB_DOPPLER = 1
@@ -289,6 +291,8 @@ class ReaderEnv:
             getattr(dut, name).value = 0
         for _ in range(RESET_CYCLES):
             await RisingEdge(dut.clk)
+        built = int(dut.max_read_bursts.value)
+        assert built == MAX_READ_BURSTS, f"build of {built} read bursts, the test expects {MAX_READ_BURSTS}"
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
         cocotb.start_soon(self._monitor())

@@ -1,6 +1,8 @@
 // Ingest unit testbench
 
-module mrs_ingest_tb (
+module mrs_ingest_tb #(
+    parameter int unsigned IngestNumLanes = mrs_pkg::NumLanes
+) (
     input  logic                                       clk,
     input  logic                                       rst_n,
     input  logic                                       fe_valid,
@@ -53,10 +55,10 @@ module mrs_ingest_tb (
     output logic                                       event_dropped,
     output logic [                                4:0] event_cause,
     output logic [        mrs_pkg::ChirpPositionWidth-1:0] event_missing,
-    output logic                                       frame_end
+    output logic                                       frame_end,
+    output logic [                               31:0] lane_count
 );
 
-  import mrs_pkg::NumLanes;
   import mrs_pkg::NumFrameSlots;
   import mrs_pkg::FrameIdWidth;
   import mrs_pkg::WindowCoefWidth;
@@ -70,8 +72,8 @@ module mrs_ingest_tb (
   localparam int unsigned WindowOne = 1 << 17;
   localparam int unsigned WindowStep = 61;
 
-  sample_word_t [NumLanes-1:0] fe_i_lanes;
-  sample_word_t [NumLanes-1:0] fe_q_lanes;
+  sample_word_t [IngestNumLanes-1:0] fe_i_lanes;
+  sample_word_t [IngestNumLanes-1:0] fe_q_lanes;
   frame_desc_t desc;
   frame_desc_t [NumFrameSlots-1:0] frames;
   logic frame_decide_q;
@@ -87,8 +89,10 @@ module mrs_ingest_tb (
   sample_t data;
   sample_t data1;
 
-  assign fe_i_lanes = fe_i;
-  assign fe_q_lanes = fe_q;
+  // Take the lowest lanes of the inputs in a reduced build
+  assign fe_i_lanes = fe_i[IngestNumLanes*mrs_pkg::SampleWidth-1:0];
+  assign fe_q_lanes = fe_q[IngestNumLanes*mrs_pkg::SampleWidth-1:0];
+  assign lane_count = IngestNumLanes;
 
   // Build the profile of every frame slot
   always_comb begin
@@ -130,7 +134,9 @@ module mrs_ingest_tb (
     window_coef_q <= WindowCoefWidth'(WindowOne - WindowStep * window_index_s1);
   end
 
-  mrs_ingest u_ingest (
+  mrs_ingest #(
+      .NumLanes(IngestNumLanes)
+  ) u_ingest (
       .clk                  (clk),
       .rst_n                (rst_n),
       .fe_valid             (fe_valid),

@@ -1,5 +1,6 @@
 """Ingest unit tests: blanking, drop causes, and both chirp-buffer read ports at small sizes."""
 
+import os
 import random
 from collections import deque
 
@@ -9,6 +10,9 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from unit_bench import start_in_reset
 
 NUM_LANES = 16
+
+# Lanes of the build, which ignores the lane-mask bits above them
+BUILD_LANES = int(os.environ.get("INGEST_NUM_LANES", NUM_LANES))
 NUM_SLOTS = 3
 CLOCK_NS = 10
 WINDOW_ONE = 1 << 17
@@ -82,7 +86,7 @@ class Chain:
         """Return the stored lane outputs and the blanked count of one chirp."""
         size = 1 << profile["log_size"]
         taken = chirp.get("cut", size)
-        lanes = [lane for lane in range(NUM_LANES) if profile["lane_mask"] >> lane & 1]
+        lanes = [lane for lane in range(BUILD_LANES) if profile["lane_mask"] >> lane & 1]
         outputs = {}
         blanked = 0
         for rank, lane in enumerate(lanes):
@@ -209,6 +213,8 @@ class Bench:
         await start_in_reset(dut, CLOCK_NS, 4, (
             "fe_valid", "fe_i", "fe_q", "fe_frame_start", "fe_chirp_start", "fe_tx_slot", "end_frame", "read_valid",
             "read_half", "read_slot", "read1_valid", "read1_half", "read1_slot"))
+        built = int(dut.lane_count.value)
+        assert built == BUILD_LANES, f"build of {built} lanes, the test expects {BUILD_LANES}"
         cocotb.start_soon(self.monitor())
         for port in range(ports):
             cocotb.start_soon(self.reader(port))
