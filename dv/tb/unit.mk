@@ -76,6 +76,14 @@ export PYTHONPATH := $(REPO_ROOT)/dv/model:$(REPO_ROOT)/dv/tb:$(TB_DIR):$(PYTHON
 export TB_SEED := $(SEED)
 $(foreach setting,$(call pick,TB_ENV),$(eval export $(setting)))
 
+# Run only the named tests of the group's modules when TB_TESTS is given. The
+# quotes stay in the value, because cocotb puts it on a shell command line.
+ifneq ($(strip $(TB_TESTS)),)
+  test_names := $(strip $(TB_TESTS))
+  space := $(subst ,, )
+  COCOTB_TEST_FILTER := '\.($(subst $(space),|,$(test_names)))$$'
+endif
+
 # Count lines, branches and cover properties in a coverage build, one data file a group
 ifeq ($(RTL_COVERAGE),1)
   COMPILE_ARGS += --coverage-line --coverage-user --output-split-cfuncs 1000 $(REPO_ROOT)/dv/coverage/exclusions.vlt
