@@ -89,6 +89,7 @@ help:
 	@echo "  mutants        mutation testing of the units in MUTANT_UNITS ($(MUTANT_UNITS))"
 	@echo "  mutants-check  list mutant rows whose line no longer matches"
 	@echo "  acceptance     long top-level acceptance runs, outside CI"
+	@echo "  reduced-tests  unit tests of the blocks at the reduced sizes of make pnr, outside CI"
 	@echo "  synth          synthesis and slow-corner timing of BLOCK (default mrs_fft), outside CI"
 	@echo "  pnr            layout of BLOCK to detailed route, routing, DRC and two-corner timing verdict, outside CI"
 	@echo "  gate           Icarus simulation of the netlist of BLOCK, routed if there is one, from X through reset, outside CI"
@@ -334,6 +335,83 @@ mutants-check:
 
 acceptance:
 	@$(MAKE) --no-print-directory -C dv/tb/top long BUILD_DIR=$(TOP_BUILD)
+
+# ---------------------------------------------------------------------------
+# Unit tests at the layout sizes, outside CI
+
+# Read a reduced size of make pnr from syn/config.mk
+config_size = $(or $(shell sed -n 's/^$(1) *:= *//p' $(ROOT)/syn/config.mk),$(error syn/config.mk sets no $(1)))
+
+REDUCED_DIR := $(BUILD)/reduced
+REDUCED_JOBS := fft fft8 detect doppler_reader ingest angle
+.PHONY: reduced-tests reduced-summary $(addprefix reduced-test-,$(REDUCED_JOBS))
+
+# Testbench, groups, sizes and the tests that apply at those sizes, one job a
+# build. The tests left out are listed in the design chapter, section Layout.
+REDUCED_TB_fft := fft
+REDUCED_GROUPS_fft := layout
+REDUCED_SIZES_fft = FFT_LOG_MAX_SIZE=$(call config_size,FFT_LOG_MAX_SIZE)
+REDUCED_TESTS_fft := test_reduced_exact test_reduced_backpressure test_reduced_windows test_reduced_stall \
+  test_eight_point_stream
+
+REDUCED_TB_fft8 := fft
+REDUCED_GROUPS_fft8 := layout8
+REDUCED_SIZES_fft8 = FFT_LOG_MAX_SIZE=$(call config_size,FFT_LOG_MAX_SIZE)
+REDUCED_TESTS_fft8 := test_reduced8_exact test_reduced8_backpressure test_reduced8_windows test_reduced8_stall
+
+REDUCED_TB_detect := detect
+REDUCED_GROUPS_detect := detect
+REDUCED_SIZES_detect = CFAR_MAX_TRAIN=$(call config_size,CFAR_MAX_TRAIN)
+REDUCED_TESTS_detect := test_random_cell_average test_point_targets_ordered_statistic test_guard_zero_range_only \
+  test_list_overflow test_peak_holds_cfar
+
+REDUCED_TB_doppler_reader := doppler_reader
+REDUCED_GROUPS_doppler_reader := doppler_reader abort_latency
+REDUCED_SIZES_doppler_reader = DOPPLER_READER_MAX_READ_BURSTS=$(call config_size,DOPPLER_READER_MAX_READ_BURSTS)
+REDUCED_TESTS_doppler_reader := test_gather_sizes test_doppler_with_gathers test_stream_back_to_back test_abort \
+  test_abort_latency
+
+REDUCED_TB_ingest := ingest
+REDUCED_GROUPS_ingest := ingest_blank
+REDUCED_SIZES_ingest = INGEST_NUM_LANES=$(call config_size,INGEST_LANES)
+REDUCED_TESTS_ingest := test_short_chirp_counts test_two_ports_small_slots test_drop_cause_bits test_repeated_tx_slot
+
+REDUCED_TB_angle := angle
+REDUCED_GROUPS_angle := angle
+REDUCED_SIZES_angle = ANGLE_LOG_MAX_AZIMUTH=$(call config_size,ANGLE_LOG_MAX_AZIMUTH)
+REDUCED_TESTS_angle := test_rows_and_unused_channels test_single_row test_single_column test_zero_detections \
+  test_read_errors test_backpressure test_late_start_and_output_gaps test_abort_mid_pass test_pass_through \
+  test_no_populated_rows test_phase_step_off test_throughput_small_array
+
+# Run the jobs one after the other, then judge every one
+reduced-tests:
+	@rm -rf $(REDUCED_DIR)
+	@for job in $(REDUCED_JOBS); do $(MAKE) --no-print-directory reduced-test-$$job; done
+	@$(MAKE) --no-print-directory reduced-summary
+
+# Build one testbench at its reduced size in its own folder and run the listed
+# tests, with -k so that a failing group does not stop the next one
+$(addprefix reduced-test-,$(REDUCED_JOBS)): reduced-test-%:
+	@mkdir -p $(REDUCED_DIR)
+	@echo "reduced-tests: $* started, $(REDUCED_SIZES_$*), $(words $(REDUCED_TESTS_$*)) tests"
+	@start=$$(date +%s); \
+	set +e; \
+	( cd $(ROOT) && $(MAKE) --no-print-directory -k -C dv/tb/$(REDUCED_TB_$*) $(REDUCED_GROUPS_$*) \
+	  BUILD_DIR=$(REDUCED_DIR)/$* $(REDUCED_SIZES_$*) TB_TESTS="$(REDUCED_TESTS_$*)" ) 2>&1 | \
+	  sed -u 's/^/[$*] /' | tee $(REDUCED_DIR)/$*.log; \
+	status=$${PIPESTATUS[0]}; \
+	echo "$$status $$(( $$(date +%s) - start ))" > $(REDUCED_DIR)/$*.status; \
+	echo "reduced-tests: $* finished with status $$status, log in $(REDUCED_DIR)/$*.log"
+
+# Fail on a failed, missing or extra test and on a failed make
+reduced-summary:
+	@echo "reduced-tests: summary"
+	@failed=0; \
+	$(foreach job,$(REDUCED_JOBS),$(PYTHON) $(ROOT)/scripts/test_results.py --job $(job) \
+	  --tests "$(REDUCED_TESTS_$(job))" --status $(REDUCED_DIR)/$(job).status \
+	  $(foreach group,$(REDUCED_GROUPS_$(job)),$(REDUCED_DIR)/$(job)/results_$(group).xml) || failed=$$((failed + 1));) \
+	if [ $$failed -ne 0 ]; then echo "reduced-tests: $$failed of $(words $(REDUCED_JOBS)) jobs failed"; exit 1; fi; \
+	echo "reduced-tests: all $(words $(REDUCED_JOBS)) jobs passed"
 
 # ---------------------------------------------------------------------------
 # Synthesis, timing, layout and gate-level runs, outside CI
