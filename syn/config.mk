@@ -38,6 +38,8 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 # Reduced sizes for layout
 # make pnr builds with SIZE=reduced, because the stock flow lays out at most
 # 40,000 cells. Every other target builds the full size of the RTL defaults.
+# make reduced-tests reads the size variables below by name, so keep each
+# one on a line of its own as NAME := value.
 SIZE ?= full
 INGEST_LANES := 4
 ANGLE_LOG_MAX_AZIMUTH := 4
@@ -47,7 +49,7 @@ ifeq ($(BLOCK),mrs_fft)
 FFT_LOG_MAX_SIZE := 4
 REDUCED_PARAMS := LogMaxSize $(FFT_LOG_MAX_SIZE)
 else ifeq ($(BLOCK),mrs_ingest)
-# 4 of 16 lanes, the fewest the pair engine takes, still above 40,000 cells
+# 4 of 16 lanes, the fewest the pair engine takes, leaves 46,886 cells, so the unit is laid out by submodule
 REDUCED_PARAMS := NumLanes $(INGEST_LANES)
 else ifeq ($(BLOCK),mrs_cfar)
 # 16 training cells per side, the ordered-statistic slots hold most cells
@@ -61,8 +63,14 @@ else ifeq ($(BLOCK),mrs_doppler_reader)
 # One read burst outstanding, the queue of outstanding bursts holds most flops
 DOPPLER_READER_MAX_READ_BURSTS := 1
 REDUCED_PARAMS := MaxReadBursts $(DOPPLER_READER_MAX_READ_BURSTS)
-else ifneq ($(filter mrs_angle mrs_angle_lane mrs_angle_spectra,$(BLOCK)),)
-# 16-point azimuth transforms, the power lines shrink but the unit stays above 40,000 cells
+else ifeq ($(BLOCK),mrs_angle)
+# 16-point azimuth leaves 169,702 cells and 8 points 166,582, so the unit is laid out by submodule
+REDUCED_PARAMS := LogMaxAzimuth $(ANGLE_LOG_MAX_AZIMUTH)
+else ifeq ($(BLOCK),mrs_angle_lane)
+# 16-point azimuth leaves 62,869 cells and 8 points would save only 647, so the lane is laid out by submodule
+REDUCED_PARAMS := LogMaxAzimuth $(ANGLE_LOG_MAX_AZIMUTH)
+else ifeq ($(BLOCK),mrs_angle_spectra)
+# 16-point azimuth, the size of the lane it sits in, shrinks the power lines
 REDUCED_PARAMS := LogMaxAzimuth $(ANGLE_LOG_MAX_AZIMUTH)
 else ifneq ($(filter mrs_ingest_front mrs_ingest_blank mrs_ingest_lanes,$(BLOCK)),)
 # Submodules of the ingest with the lane count of its reduced build
