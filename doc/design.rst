@@ -541,16 +541,18 @@ cause the violations.
 Reduced sizes
 ~~~~~~~~~~~~~
 
-Six units are above the limit at full size. ``make pnr`` builds each of them
-at a reduced size, which is the same RTL with one top-level parameter set
-smaller. The values are named in ``syn/config.mk`` and reach the flow's
+Six units and the lanes of the angle unit are above the limit at full size.
+``make pnr`` builds each of them at a reduced size, which is the same RTL
+with one top-level parameter set smaller. The values are named in ``syn/config.mk`` and reach the flow's
 SystemVerilog reader only with ``SIZE=reduced``, which ``make pnr`` sets.
 Every other target, the simulations and ``make synth`` included, builds the
 full size. ``make pnr`` removes the old netlist first, because it may be a
 full-size one left by ``make synth``. The reduced counts below come from
 ``make -C syn synth-only BLOCK=<unit> SIZE=reduced`` and the full ones from
-``make synth BLOCK=<unit>``. They are figures of commit 5f4c3e2 or older
-and are not measured on the delivered RTL.
+``make synth BLOCK=<unit>``. The figures of the ingest, the angle unit and
+the angle lane at both sizes, and the full count of the ingest, were
+measured on the RTL of commit 058ef1c. Every other figure is of commit
+5f4c3e2 or older and is not measured on the delivered RTL.
 
 .. list-table::
    :header-rows: 1
@@ -592,18 +594,27 @@ and are not measured on the delivered RTL.
      - ``NumLanes``
      - 16
      - 4
-     - 46,417 (85,596)
+     - 46,886 (85,596)
      - The fewest lanes the pair engine takes. About 3,300 cells go per
        lane, and about 33,000 do not depend on the lane count
    * - ``mrs_angle``
      - ``LogMaxAzimuth``
      - 8
      - 4
-     - 169,399 (242,849)
+     - 169,702 (242,849)
      - The power lines of both pipelines shrink to 16 bins, but the
-       multipliers, context stores and tables do not depend on the size
+       multipliers, context stores and tables do not depend on the size.
+       At 8 points, the smallest size the unit takes, it has 166,582 cells
+   * - ``mrs_angle_lane``
+     - ``LogMaxAzimuth``
+     - 8
+     - 4
+     - 62,869 (100,337)
+     - The size of the unit that holds it. The issue stage, the context
+       stores and the pick logic do not depend on the size, so 8 points
+       saves only 647 cells
 
-A reduced unit serves layout only. It buffers less than the full one, so it
+A reduced unit serves layout and the tests below only. It buffers less than the full one, so it
 writes or reads at a lower rate, and a routed reduced build shows that the
 unit's structure routes and meets timing at that size, not that the
 full-size unit does. The reduced CFAR takes at most 16 training cells, the
@@ -614,8 +625,15 @@ would not shrink the cube writer, because its burst address RAM of 128 words
 of 64 bits is a macro, and at 64 words or fewer it falls under the 4,096-bit
 limit of ``mrs_ram_sp`` and is built from flops.
 
-The ingest and angle units stay above the limit at their reduced sizes, so
-``make pnr`` refuses them, and they are to be laid out by submodule. Every
+The ingest, the angle unit and the angle lane stay above the limit at every
+size their parameters allow, so ``make pnr`` refuses them, and they are laid
+out by submodule. ``NumLanes`` is the only parameter of ``mrs_ingest``, and 4
+lanes is the fewest it takes. ``LogMaxAzimuth`` is the only parameter of
+``mrs_angle`` and ``mrs_angle_lane``, and its smallest value, 3, leaves
+166,582 and 62,222 cells. The reduced angle units therefore keep 16-point
+azimuth, which runs more of the angle tests than 8 points. A layout of a
+whole unit needs the hierarchical build of the stock flow, with the laid-out
+submodules as macros, and no make target runs it. Every
 submodule is below the limit when synthesized alone at 16-point azimuth and
 4 lanes with ``make -C syn synth-only BLOCK=<module> SIZE=reduced``. The
 counts below are figures of commit 158d9b3 and are not measured on the
@@ -652,6 +670,109 @@ outside the submodules has no layout target of its own.
      - 3,897
    * - ``mrs_ingest_jobs``
      - 2,553, 16
+
+Tests at the reduced sizes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reduced build is the same RTL with other parameters, so you run
+``make reduced-tests`` to build the unit testbenches again at the reduced
+sizes and run the tests that apply there. The sizes are read from
+``syn/config.mk``, so the testbenches build what ``make pnr`` lays out. The
+lists of tests are kept in the ``Makefile``, and after a change of a size
+you must check that they still apply. Each testbench is built in its own
+folder under ``build/reduced`` with the size as a ``-G`` parameter and shows
+the built size on an output. The Doppler reader, ingest and angle tests are
+told the size by the same make variable and fail when the build differs.
+The FFT tests fail on a build other than 16 points, the CFAR tests refuse a
+training window wider than the build takes and the angle tests a larger
+azimuth transform. The ingest model stores only the lanes below the lane
+count, as the reduced ingest does. The target runs one testbench at a time,
+outside CI, and fails on a failed, missing or extra test and on a failed
+build.
+
+A test applies unless its stimulus or its check needs more than the reduced
+build has. The submodules with reduced sizes are tested inside their units
+(the lanes and spectra of ``mrs_angle``, and the front end, blanking and lane
+passes of ``mrs_ingest``).
+
+``make lint`` checks the full sizes only. Verilator warns in the reduced
+builds about indices one bit wider than the select they index. In the
+16-cell CFAR, ``cut_index`` and ``enter_index`` of ``mrs_cfar_window`` have 6
+bits for the 25 entries of its tag lines and stay below 25, because GUARD
+above 8 is refused, and the rank index of ``mrs_cfar_chk`` has 7 bits for 33
+entries. The 16-point and 8-point reorders of the FFT testbench warn alike in
+``mrs_reorder_read``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Reduced parameters
+     - Testbench and tests run
+     - Tests that do not apply
+     - Result
+   * - ``mrs_fft``
+     - ``LogMaxSize`` 4 (16 points), 576 descriptor entries as at full size
+     - FFT and reorder testbench, group ``layout`` with the reorder of 16
+       points and 32 entries: ``test_reduced_exact``,
+       ``test_reduced_backpressure``, ``test_reduced_windows``,
+       ``test_reduced_stall`` and ``test_eight_point_stream``. Group
+       ``layout8`` with the reorder of 8 points and 16 entries:
+       ``test_reduced8_exact``, ``test_reduced8_backpressure``,
+       ``test_reduced8_windows`` and ``test_reduced8_stall``
+     - Every test of the groups ``exact``, ``numeric`` and ``ring``, and
+       ``test_back_to_back_mixed`` and ``test_range_with_queued_doppler`` of
+       ``rate``. Each needs transforms of 32 to 4,096 points
+     - All 9 pass (``make reduced-tests``)
+   * - ``mrs_cfar``
+     - ``MaxTrain`` 16
+     - Detection chain testbench (``mrs_nci``, ``mrs_cfar``, ``mrs_peak``):
+       ``test_random_cell_average``, ``test_point_targets_ordered_statistic``,
+       ``test_guard_zero_range_only``, ``test_list_overflow`` and
+       ``test_peak_holds_cfar``
+     - ``test_windows_wider_than_cube``, ``test_ordered_statistic_ties_and_edges``
+       and ``test_one_cell_per_cycle`` need TRAIN 32, and
+       ``test_long_doppler_back_to_back`` needs a Doppler TRAIN of 20
+     - All 5 pass (``make reduced-tests``)
+   * - ``mrs_cube_writer``
+     - ``PackerDepth`` 1
+     - None. The cube writer has no unit testbench, and ``mrs_top`` has no
+       parameter for its packer depth, so no test runs at the reduced size
+     - Every test
+     - Not tested
+   * - ``mrs_doppler_reader``
+     - ``MaxReadBursts`` 1
+     - Doppler reader testbench: ``test_gather_sizes``,
+       ``test_doppler_with_gathers``, ``test_stream_back_to_back``,
+       ``test_abort`` and ``test_abort_latency``
+     - ``test_gather_latency_hidden`` needs 32 read bursts in flight.
+       ``test_buffer_full`` needs reads faster than the transforms take
+       samples, and one burst at 100 to 300 cycles of latency is slower
+     - 4 of 5 pass (``make reduced-tests``). ``test_gather_sizes`` fails on
+       its check of at least two gathers in flight, because one outstanding
+       burst lets the next gather start only after the last beat of the one
+       before. Every burst, element and error of it matches
+   * - ``mrs_ingest``, ``mrs_ingest_front``, ``mrs_ingest_blank``,
+       ``mrs_ingest_lanes``
+     - ``NumLanes`` 4
+     - Ingest testbench: ``test_short_chirp_counts``,
+       ``test_two_ports_small_slots``, ``test_drop_cause_bits`` and
+       ``test_repeated_tx_slot``
+     - ``test_bursts_all_lanes``, ``test_disabled_is_unchanged`` and
+       ``test_flush_into_next_frame`` need 16 lanes, and
+       ``test_odd_lanes_minimum_size`` needs lanes 6, 13 and 15
+     - All 4 pass (``make reduced-tests``)
+   * - ``mrs_angle``, ``mrs_angle_lane``, ``mrs_angle_spectra``
+     - ``LogMaxAzimuth`` 4 (16 points)
+     - Angle testbench: ``test_rows_and_unused_channels``,
+       ``test_single_row``, ``test_single_column``, ``test_zero_detections``,
+       ``test_read_errors``, ``test_backpressure``,
+       ``test_late_start_and_output_gaps``, ``test_abort_mid_pass``,
+       ``test_pass_through``, ``test_no_populated_rows``,
+       ``test_phase_step_off`` and ``test_throughput_small_array``
+     - ``test_wide_grid_pool_limit`` needs a 256-point and
+       ``test_throughput_large_array`` a 64-point azimuth transform
+     - All 12 pass (``make reduced-tests``)
 
 Gate-level reset
 ----------------

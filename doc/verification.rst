@@ -186,6 +186,10 @@ Make targets
        it passed there on the same sources, otherwise run again)
    * - ``make acceptance``
      - the long top-level groups, outside CI
+   * - ``make reduced-tests``
+     - the unit testbenches built at the reduced sizes of ``make pnr``, each
+       with the tests that apply at those sizes, outside CI (design chapter,
+       section Layout)
 
 The signed-select check (``scripts/lint_selects.py``) reads the AST that
 slang dumps for ``mrs_top`` with ``SYNTHESIS`` defined. It fails on every

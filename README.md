@@ -103,6 +103,7 @@ formal, coverage (in place of test) and mutants.
 | `make coverage` | the jobs of `make test` on coverage builds, then line, branch and cover-property figures |
 | `make mutants` | planted faults of the mutation table against their tests |
 | `make acceptance` | the long top-level groups, outside CI |
+| `make reduced-tests` | the unit tests that apply at the reduced sizes of `make pnr`, each testbench built at those sizes, outside CI |
 | `make synth BLOCK=<top>` | ORFS synthesis and slow-corner timing of one block, outside CI |
 | `make pnr BLOCK=<unit>` | stock ORFS layout of one unit at `PNR_CORES` threads (2 unless given), with a routing and two-corner timing verdict, outside CI |
 | `make gate BLOCK=<unit>` | Icarus simulation of a unit's netlist from X through reset, routed if the run has one and synthesized otherwise, outside CI |
@@ -147,6 +148,7 @@ specification.
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of the whole block, slow corner | at least 0 | +205.4 ps (895,555 cells, 717 macros, 452,166.3 um2, 4,068 s at one thread, 3.6 GB) | `make synth BLOCK=mrs_top` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Passed by `mrs_sequencer` (RTL of commit f48223c), the FFT stages `mrs_fft_bf` and `mrs_fft_cmul`, five ingest and six angle submodules. Stopped for memory in detailed routing, with their WC setup after global routing: `mrs_reorder` +1,066.2 ps, `mrs_peak` +299.3 ps, `mrs_host` +420.8 ps (RTL of commit f48223c), `mrs_ingest_buffer` +954.4 ps, `mrs_cube_writer` +770.4 ps. Not laid out: NCI, CFAR, Doppler reader, FFT at 16 points | `make pnr BLOCK=<unit>` |
+| Unit tests at the reduced sizes of `make pnr` | none | 34 of 35 tests that apply pass, in the FFT, detection chain, Doppler reader, ingest and angle unit testbenches built at those sizes. `test_gather_sizes` fails at one outstanding read burst. The cube writer has no test at its size | `make reduced-tests` |
 | Gate-level reset, synthesized netlist of every unit and routed netlist of every laid-out ingest and angle submodule | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and in 9 of the 11 routed ingest and angle submodules. Failed in the routed `mrs_ingest_lanes` and `mrs_angle_issue`, whose sample, address and table outputs the rule counts as control outputs | `make gate BLOCK=<unit>` after `make synth` or `make pnr` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 lanes) | every kept bin bit-exact | exact, 49,152 and 79,872 words, netlist of 628,324 cells and 621 macros, 1,391 s synthesis, 2,883 s build and run at 8.0 GB | `make gate-top` |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`. Unbounded are `fft_flow` (abc pdr), `fft_flow_desc` (k-induction, depth 10), `ingest_half_writes` and `ingest_half_reads` at every legal profile, and `sequencer_range_wait` at range slots of 8 to 32 points. `reorder_flow_bmc34` is bounded at 34 (first transform only). `reorder_sample` is undecided at 600 s | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
@@ -182,7 +184,11 @@ specification.
   out, and none of them has a layout figure.
 - The glue logic of `mrs_ingest`, `mrs_angle` and `mrs_angle_lane` outside
   the laid-out submodules is never routed. It has no layout target of its
-  own.
+  own. No value of their parameters brings them under 40,000 cells: 46,886
+  at 4 lanes, 166,582 and 62,222 at 8-point azimuth
+  (`make -C syn synth-only BLOCK=<unit> SIZE=reduced`). A whole unit needs
+  the flow's hierarchical build with the laid-out submodules as macros, which
+  no make target runs.
 - `mrs_sequencer` is routed and passing only on the RTL of commit f48223c
   (WC setup +698.2 ps). The present RTL has synthesis timing
   only, +1,012.4 ps (`make synth BLOCK=mrs_sequencer`), across a long
@@ -206,6 +212,12 @@ specification.
 
 ### Tests that fail
 
+- `test_gather_sizes` of the Doppler reader fails at the reduced size of one
+  outstanding read burst (`make reduced-tests`). Its check of at least two
+  gathers in flight cannot hold, because the next gather's first burst waits
+  for the last beat of the one before. Every burst, element and read error
+  of the test matches the memory. It passes at full size
+  (`make -C dv/tb/doppler_reader`).
 - `test_cfar_hold` fails and runs by name only
   (`make -C dv/tb/top cfar_hold`). No top-level stimulus makes the peak
   grouping hold a CFAR cell, because the next CFAR pass starts only after the
@@ -362,6 +374,11 @@ specification.
   test uses an S0 or S1 shift.
 - The coverage report lists an RTL file without coverage points and does not
   fail on it.
+- `mrs_cube_writer` is not tested at its reduced size (`PackerDepth` 1).
+  It has no unit testbench, and `mrs_top` has no parameter for it. The other
+  reduced builds run only the unit tests that apply at their sizes, and the
+  tests left out are listed in the design chapter, section Layout
+  (`make reduced-tests`).
 
 ### Design limits
 
