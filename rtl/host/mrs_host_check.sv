@@ -24,7 +24,7 @@ module mrs_host_check
   localparam int unsigned Latency = 3;
   localparam int unsigned SettleWidth = $clog2(Latency + 1);
   localparam int unsigned MinTxSlots = 1;
-  localparam int unsigned BinCountStepBits = 4;
+  localparam int unsigned BinCountStepBits = 3;
   localparam int unsigned MaxOutShiftValue = MaxOutShift;
   localparam int unsigned MinTrain = 1;
   localparam int unsigned MaxTrain = 32;
@@ -37,7 +37,7 @@ module mrs_host_check
   localparam int unsigned MaxRangeLog = FftLogMaxSize;
   localparam int unsigned MinLogLoops = 4;
   localparam int unsigned MaxLogLoops = FftLogMaxSize < LoopLogLimit ? FftLogMaxSize : LoopLogLimit;
-  localparam int unsigned MinBinCount = 16;
+  localparam int unsigned MinBinCount = 8;
   localparam int unsigned MaxBinCount = 1 << FftLogMaxSize;
   localparam int unsigned MinAzimuthLog = LogMinFftSize;
   localparam int unsigned MaxAzimuthLog = AngleLogMaxAzimuth < FftLogMaxSize ?
