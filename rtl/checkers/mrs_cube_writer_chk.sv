@@ -99,9 +99,11 @@ module mrs_cube_writer_chk #(
   localparam int unsigned PageBytes = 1 << BaseAlignBits;
   localparam int unsigned QuietCycles = 4;
   localparam int unsigned BeatElements = 8;
+  localparam int unsigned TileElements = 16;
   localparam int unsigned SampleBits = 32;
   localparam int unsigned RecordBytes = 32;
   localparam int unsigned BeatBytes = 32;
+  localparam int unsigned TileSource = 0;
   localparam int unsigned BeatSource = NumPipes;
   localparam int unsigned RecordSource = 2 * NumPipes;
   localparam int unsigned HeaderSource = RecordSource + 1;
@@ -136,6 +138,8 @@ module mrs_cube_writer_chk #(
   burst_t b_expected[$];
   burst_t error_expected[$];
   beat_t doppler_expected[NumPipes][$];
+  logic [2*AxiDataWidth-1:0] tile_expected[NumPipes][$];
+  logic [2*AxiDataWidth-1:0] tile_gather[NumPipes];
   beat_t record_expected[$];
   beat_t header_expected[$];
   logic [FrameIdWidth-1:0] header_done_expected[$];
@@ -230,6 +234,30 @@ module mrs_cube_writer_chk #(
         (BinWidth + 1)'(kept_bin) < seq_frames[route_tag[pipe].frame].bin_count)
     else
       $error("mrs_cube_writer_chk: route%0d bin %0d outside the window", pipe, route_tag[pipe].bin);
+
+    // A range transform ends at its kept bin K - 1, at the end of a tile or of
+    // its first beat
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) route_valid[pipe] && is_range |->
+        route_tag[pipe].last == ((BinWidth + 1)'(kept_bin) + 1'b1 ==
+        seq_frames[route_tag[pipe].frame].bin_count) &&
+        (!route_tag[pipe].last || kept_bin[2:0] == 3'd7))
+    else
+      $error(
+          "mrs_cube_writer_chk: route%0d range bin %0d with last %0b",
+          pipe,
+          route_tag[pipe].bin,
+          route_tag[pipe].last
+      );
+
+    // Check that a tile closes after 16 elements or at the end of its transform
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) tile_push[pipe] |->
+        route_fire[pipe] && is_range &&
+        (tile_position[pipe] == 4'd15 || (tile_position[pipe] == 4'd7 && route_tag[pipe].last)))
+    else
+      $error("mrs_cube_writer_chk: route%0d tile closed at element %0d", pipe, tile_position[pipe]);
+
+    cover property (@(posedge clk) disable iff (!rst_n || checks_off) tile_push[pipe] &&
+        tile_position[pipe] == 4'd7);
 
     // Check the Doppler bins against the beat being filled
     assert property (@(posedge clk) disable iff (!rst_n || checks_off) route_valid[pipe] && is_doppler |->
@@ -381,6 +409,7 @@ module mrs_cube_writer_chk #(
       for (int pipe = 0; pipe < NumPipes; pipe++) begin
         doppler_expected[pipe].delete();
         doppler_next_bin[pipe] <= 0;
+        tile_expected[pipe].delete();
       end
       for (int slot = 0; slot < NumFrameSlots; slot++) begin
         samples_inside[slot] <= 0;
@@ -401,6 +430,12 @@ module mrs_cube_writer_chk #(
           if (route_fire[pipe] && int'(route_tag[pipe].frame) == slot) begin
             change = change + ((route_tag[pipe].job == JobRange) ? RangeSampleWeight :
                 DopplerSampleWeight);
+
+            // Weigh the zero elements of a half tile as samples
+            if (route_tag[pipe].job == JobRange && route_tag[pipe].last &&
+                tile_position[pipe] == 4'd7) begin
+              change = change + int'(TileElements / 2) * RangeSampleWeight;
+            end
           end
         end
         if (record_fire && int'(ang_cw_frame) == slot) begin
@@ -422,6 +457,21 @@ module mrs_cube_writer_chk #(
       end
       for (int age = 1; age < QuietCycles; age++) begin
         quiet_history[age] <= quiet_history[age-1];
+      end
+
+      // Gather every range tile from the inputs, a half tile with a zero second beat
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        if (route_fire[pipe] && route_tag[pipe].job == JobRange) begin
+          logic [2*AxiDataWidth-1:0] gathered;
+          gathered = tile_gather[pipe];
+          gathered[int'(tile_position[pipe])*SampleBits+:SampleBits] = route_sample[pipe];
+          tile_gather[pipe] <= gathered;
+          if (tile_position[pipe] == 4'd15) begin
+            tile_expected[pipe].push_back(gathered);
+          end else if (tile_position[pipe] == 4'd7 && route_tag[pipe].last) begin
+            tile_expected[pipe].push_back({AxiDataWidth'(0), gathered[AxiDataWidth-1:0]});
+          end
+        end
       end
 
       // Gather every Doppler beat from the inputs and check the natural order
@@ -578,6 +628,24 @@ module mrs_cube_writer_chk #(
                               });
         w_expected.push_back('{addr: issue_addr, slot: issue_slot, data: issue_data, kind: kind
                              });
+
+        // Compare range tiles with the ones gathered from the inputs
+        for (int pipe = 0; pipe < NumPipes; pipe++) begin
+          if (source_fire[TileSource+pipe]) begin
+            assert (kind == KindTile && tile_expected[pipe].size() != 0)
+            else $error("mrs_cube_writer_chk: route%0d tile issued with no tile gathered", pipe);
+            if (tile_expected[pipe].size() != 0) begin
+              assert (issue_data == tile_expected[pipe][0])
+              else
+                $error(
+                    "mrs_cube_writer_chk: route%0d tile at %h differs from its samples",
+                    pipe,
+                    issue_addr
+                );
+              void'(tile_expected[pipe].pop_front());
+            end
+          end
+        end
 
         // Compare range-Doppler beats with the ones gathered from the inputs
         for (int pipe = 0; pipe < NumPipes; pipe++) begin

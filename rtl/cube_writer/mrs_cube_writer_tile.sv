@@ -1,7 +1,9 @@
 // Cube writer range tile packer
 
 // Samples of a transform arrive in order of kept bin, so a local count gives
-// the element position and the tag is read only at the first element.
+// the element position. The tag is read at the first element, and its last
+// flag closes a tile early: when K mod 16 is 8 a transform ends half way
+// through its last tile, which then leaves with a zero second beat.
 module mrs_cube_writer_tile #(
     parameter int unsigned TileDepth = 2
 ) (
@@ -36,9 +38,12 @@ module mrs_cube_writer_tile #(
   localparam int unsigned TileElements = 16;
   localparam int unsigned PositionWidth = $clog2(TileElements);
   localparam logic [PositionWidth-1:0] PositionLast = PositionWidth'(TileElements - 1);
+  localparam logic [PositionWidth-1:0] PositionHalf = PositionWidth'(TileElements / 2 - 1);
   localparam int unsigned SampleBits = $bits(sample_t);
   localparam int unsigned TileBits = 2 * AxiDataWidth;
   localparam int unsigned HeldBits = TileBits - SampleBits;
+  localparam int unsigned HalfBits = TileBits / 2;
+  localparam int unsigned HalfHeldBits = HalfBits - SampleBits;
   localparam int unsigned TileIndexWidth = BinWidth - PositionWidth;
   localparam int unsigned RowWidth = TileIndexWidth + ChannelWidth;
   localparam int unsigned TileNumberWidth = RowWidth + LoopWidth;
@@ -51,6 +56,9 @@ module mrs_cube_writer_tile #(
   logic [PositionWidth-1:0] position_q;
   logic tile_first;
   logic tile_last;
+  logic tile_half_end;
+  logic tile_end;
+  logic [TileBits-1:0] tile_data;
   logic [HeldBits-1:0] held_q;
   logic push_ready;
   logic push_valid;
@@ -86,21 +94,25 @@ module mrs_cube_writer_tile #(
 
   assign unused_tag = route_cw_tag;
 
-  // Count the elements of the open tile
+  // Count the elements of the open tile, the end of a transform closes it
   assign range_fire = route_cw_fire && (route_cw_tag.job == JobRange);
   assign tile_first = (position_q == '0);
-  assign tile_last  = (position_q == PositionLast);
+  assign tile_last = (position_q == PositionLast);
+  assign tile_half_end = (position_q == PositionHalf) && route_cw_tag.last;
+  assign tile_end = tile_last || tile_half_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       position_q <= '0;
     end else if (range_fire) begin
-      position_q <= position_q + 1'b1;
+      position_q <= route_cw_tag.last ? '0 : position_q + 1'b1;
     end
   end
 
-  // Hold the last element only while the tile queue is full
-  assign tile_route_ready = live && (!tile_last || push_ready);
+  // Hold the closing element only while the tile queue is full. A Doppler
+  // sample finds the packer at its first element, so its last flag never
+  // holds it.
+  assign tile_route_ready = live && (!tile_end || push_ready);
 
   // Shift the first fifteen elements in, element 0 ends at the bottom
   always_ff @(posedge clk) begin
@@ -174,10 +186,14 @@ module mrs_cube_writer_tile #(
       .out_slot (slot_q)
   );
 
+  // Fill the second beat of a half tile with zeros
+  assign tile_data = tile_last ? {route_cw_sample, held_q} :
+      {HalfBits'(0), route_cw_sample, held_q[HeldBits-1-:HalfHeldBits]};
+
   // Queue the finished tile, the address settled long before its last element
   assign address_busy = valid_s1 || valid_s2 || address_pending;
-  assign push_valid   = range_fire && tile_last;
-  assign push_entry   = {slot_q, addr_q, route_cw_sample, held_q};
+  assign push_valid = range_fire && tile_end;
+  assign push_entry = {slot_q, addr_q, tile_data};
 
   mrs_fifo #(
       .Width(EntryWidth),
