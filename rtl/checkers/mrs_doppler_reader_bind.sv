@@ -11,6 +11,8 @@ bind mrs_doppler_reader mrs_doppler_reader_chk #(
     .clk                 (clk),
     .rst_n               (rst_n),
     .seq_dr_start        (seq_dr_start),
+    .seq_dr_frame        (seq_dr_frame),
+    .seq_frames          (seq_frames),
     .seq_dr_abort        (seq_dr_abort),
     .ing_dr_chirp_stored (ing_dr_chirp_stored),
     .dr_seq_valid        (lane_valid),

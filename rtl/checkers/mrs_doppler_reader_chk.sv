@@ -12,65 +12,70 @@ module mrs_doppler_reader_chk #(
     parameter int unsigned BufferBursts = 128,
     parameter int unsigned MaxReadBursts = 32
 ) (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic                                              seq_dr_start,
-    input logic                                              seq_dr_abort,
-    input logic                                              ing_dr_chirp_stored,
-    input logic                  [             NumLanes-1:0] dr_seq_valid,
-    input logic                  [             NumLanes-1:0] dr_seq_ready,
-    input mrs_pkg::sample_t      [             NumLanes-1:0] dr_seq_data,
-    input logic                  [             NumLanes-1:0] dr_seq_first,
-    input logic                  [             NumLanes-1:0] dr_seq_last,
-    input mrs_pkg::xform_desc_t  [             NumLanes-1:0] dr_seq_desc,
-    input logic                                              dr_seq_done,
-    input logic                                              ang_dr_gather_valid,
-    input logic                                              ang_dr_gather_ready,
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               seq_dr_start,
+    input logic                  [ mrs_pkg::FrameIdWidth-1:0] seq_dr_frame,
+    // Only the sizes of the pass are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mrs_pkg::frame_desc_t  [mrs_pkg::NumFrameSlots-1:0] seq_frames,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                               seq_dr_abort,
+    input logic                                               ing_dr_chirp_stored,
+    input logic                  [              NumLanes-1:0] dr_seq_valid,
+    input logic                  [              NumLanes-1:0] dr_seq_ready,
+    input mrs_pkg::sample_t      [              NumLanes-1:0] dr_seq_data,
+    input logic                  [              NumLanes-1:0] dr_seq_first,
+    input logic                  [              NumLanes-1:0] dr_seq_last,
+    input mrs_pkg::xform_desc_t  [              NumLanes-1:0] dr_seq_desc,
+    input logic                                               dr_seq_done,
+    input logic                                               ang_dr_gather_valid,
+    input logic                                               ang_dr_gather_ready,
     // Lane, frame and data are checked by the testbench
     /* verilator lint_off UNUSEDSIGNAL */
-    input mrs_pkg::gather_req_t                              ang_dr_gather,
-    input logic                                              dr_ang_gather_valid,
-    input mrs_pkg::gather_beat_t                             dr_ang_gather,
+    input mrs_pkg::gather_req_t                               ang_dr_gather,
+    input logic                                               dr_ang_gather_valid,
+    input mrs_pkg::gather_beat_t                              dr_ang_gather,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                              dr_host_window_valid,
-    input logic                  [                      7:0] dr_host_window_index,
-    input logic                  [  mrs_pkg::AxiIdWidth-1:0] axi_arid,
-    input logic                  [mrs_pkg::AxiAddrWidth-1:0] axi_araddr,
-    input logic                  [ mrs_pkg::AxiLenWidth-1:0] axi_arlen,
-    input logic                  [                      2:0] axi_arsize,
-    input logic                  [                      1:0] axi_arburst,
-    input logic                                              axi_arlock,
-    input logic                  [                      3:0] axi_arcache,
-    input logic                  [                      2:0] axi_arprot,
-    input logic                  [                      3:0] axi_arqos,
-    input logic                                              axi_arvalid,
-    input logic                                              axi_arready,
-    input logic                  [  mrs_pkg::AxiIdWidth-1:0] axi_rid,
-    input logic                                              axi_rlast,
-    input logic                                              axi_rvalid,
-    input logic                                              axi_rready,
-    input logic                                              dr_seq_error_valid,
-    input mrs_pkg::host_event_t                              dr_host_event,
-    input logic                                              active,
-    input logic                                              pass_abort,
-    input logic                                              ar_doppler,
-    input logic                                              burst_push,
-    input logic                                              burst_push_ready,
-    input logic                                              burst_head_valid,
-    input logic                  [            PairWidth-1:0] pair_last,
-    input logic                  [             BurstWidth:0] block_bursts,
-    input logic                  [        ReservedWidth-1:0] reserved,
-    input logic                                              release_block,
-    input logic                  [             NumLanes-1:0] lane_pass_done,
-    input logic                  [             NumLanes-1:0] lane_read,
-    input logic                  [             NumLanes-1:0] lane_write,
-    input logic                  [             NumLanes-1:0] lane_push,
-    input logic                  [             NumLanes-1:0] lane_push_ready,
-    input logic                  [                      1:0] group_load,
-    input logic                  [                      1:0] group_valid,
-    input logic                  [                      1:0] group_write,
-    input logic                                              map_busy,
-    input logic                                              map_lookup
+    input logic                                               dr_host_window_valid,
+    input logic                  [                       7:0] dr_host_window_index,
+    input logic                  [   mrs_pkg::AxiIdWidth-1:0] axi_arid,
+    input logic                  [ mrs_pkg::AxiAddrWidth-1:0] axi_araddr,
+    input logic                  [  mrs_pkg::AxiLenWidth-1:0] axi_arlen,
+    input logic                  [                       2:0] axi_arsize,
+    input logic                  [                       1:0] axi_arburst,
+    input logic                                               axi_arlock,
+    input logic                  [                       3:0] axi_arcache,
+    input logic                  [                       2:0] axi_arprot,
+    input logic                  [                       3:0] axi_arqos,
+    input logic                                               axi_arvalid,
+    input logic                                               axi_arready,
+    input logic                  [   mrs_pkg::AxiIdWidth-1:0] axi_rid,
+    input logic                                               axi_rlast,
+    input logic                                               axi_rvalid,
+    input logic                                               axi_rready,
+    input logic                                               dr_seq_error_valid,
+    input mrs_pkg::host_event_t                               dr_host_event,
+    input logic                                               active,
+    input logic                                               pass_abort,
+    input logic                                               ar_doppler,
+    input logic                                               burst_push,
+    input logic                                               burst_push_ready,
+    input logic                                               burst_head_valid,
+    input logic                  [             PairWidth-1:0] pair_last,
+    input logic                  [              BurstWidth:0] block_bursts,
+    input logic                  [         ReservedWidth-1:0] reserved,
+    input logic                                               release_block,
+    input logic                  [              NumLanes-1:0] lane_pass_done,
+    input logic                  [              NumLanes-1:0] lane_read,
+    input logic                  [              NumLanes-1:0] lane_write,
+    input logic                  [              NumLanes-1:0] lane_push,
+    input logic                  [              NumLanes-1:0] lane_push_ready,
+    input logic                  [                       1:0] group_load,
+    input logic                  [                       1:0] group_valid,
+    input logic                  [                       1:0] group_write,
+    input logic                                               map_busy,
+    input logic                                               map_lookup
 );
 
   // Count the first clock edges
@@ -129,6 +134,15 @@ module mrs_doppler_reader_chk #(
   // Read error seen in the current pass
   logic error_seen_q;
 
+  // Sizes of the pass, its transforms taken and its Doppler bursts
+  localparam int unsigned BlockBins = 16;
+  localparam int unsigned LoopsPerBurst = 8;
+  int unsigned pass_bins;
+  int unsigned pass_channels;
+  int unsigned pass_loops;
+  int unsigned pass_bursts;
+  int unsigned lane_transforms[NumLanes];
+
   assign ar_fire = axi_arvalid && axi_arready;
   assign r_fire = axi_rvalid && axi_rready;
   assign head_len = burst_len[burst_read];
@@ -154,6 +168,73 @@ module mrs_doppler_reader_chk #(
         end
       end
     end
+  end
+
+  // Count the transforms and Doppler bursts of the pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_bins <= 0;
+      pass_channels <= 0;
+      pass_loops <= 0;
+      pass_bursts <= 0;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        lane_transforms[lane] <= 0;
+      end
+    end else if (seq_dr_start) begin
+      pass_bins <= int'(seq_frames[seq_dr_frame].bin_count);
+      pass_channels <= int'(seq_frames[seq_dr_frame].channel_count);
+      pass_loops <= 1 << seq_frames[seq_dr_frame].log_loops;
+      pass_bursts <= 0;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        lane_transforms[lane] <= 0;
+      end
+    end else begin
+      if (ar_fire && ar_doppler) begin
+        pass_bursts <= pass_bursts + 1;
+      end
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (dr_seq_valid[lane] && dr_seq_ready[lane] && dr_seq_last[lane]) begin
+          lane_transforms[lane] <= lane_transforms[lane] + 1;
+        end
+      end
+    end
+  end
+
+  // A whole pass reads every tile of its range cube whole, 16 bins of every
+  // block, and takes one transform per kept bin and channel
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_done && !pass_abort |->
+      pass_bursts == (pass_bins + BlockBins - 1) / BlockBins * pass_channels * pass_loops /
+      LoopsPerBurst)
+  else
+    $error(
+        "mrs_doppler_reader_chk: %0d Doppler bursts for K %0d, V %0d, L %0d",
+        pass_bursts,
+        pass_bins,
+        pass_channels,
+        pass_loops
+    );
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_pass_lane
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_done && !pass_abort |->
+        lane_transforms[lane] == pass_bins / NumLanes * pass_channels)
+    else
+      $error(
+          "mrs_doppler_reader_chk: pipeline %0d took %0d transforms for K %0d, V %0d",
+          lane,
+          lane_transforms[lane],
+          pass_bins,
+          pass_channels
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) dr_seq_valid[lane] |->
+        int'(dr_seq_desc[lane].index) < pass_bins)
+    else
+      $error(
+          "mrs_doppler_reader_chk: pipeline %0d transform of bin %0d beyond K %0d",
+          lane,
+          dr_seq_desc[lane].index,
+          pass_bins
+      );
   end
 
   // Check the AR channel

@@ -96,7 +96,7 @@ module mrs_doppler_reader #(
   localparam int unsigned BurstWidth = LoopWidth - $clog2(LoopsPerBurst);
   localparam int unsigned BufferBursts = BufferElements / (BlockBins * LoopsPerBurst);
 
-  // Blocks of 16 kept bins, K up to 4,096
+  // Blocks of 16 kept bins, K up to 4,096, the last block holds 8 when K mod 16 is 8
   localparam int unsigned RowWidth = BinCountWidth - 1 - $clog2(BlockBins);
   localparam int unsigned BlockCountWidth = 8;
   localparam int unsigned PendingWidth = $clog2(BankDepth) - 1;
@@ -119,6 +119,7 @@ module mrs_doppler_reader #(
   logic [BurstWidth-1:0] burst_last_q;
   logic [BurstWidth:0] block_bursts_q;
   logic [RowWidth-1:0] row_last_q;
+  logic row_half_q;
   logic [ChannelWidth-1:0] channel_last_q;
   logic [4:0] rx_last_q;
   logic [OutShiftWidth-1:0] out_shift_q;
@@ -229,7 +230,8 @@ module mrs_doppler_reader #(
       beat_last_q <= BeatWidth'({start_loops, 1'b0} - 1'b1);
       burst_last_q <= BurstWidth'((start_loops >> $clog2(LoopsPerBurst)) - 1'b1);
       block_bursts_q <= (BurstWidth + 1)'(start_loops >> $clog2(LoopsPerBurst));
-      row_last_q <= RowWidth'((start_desc.bin_count >> $clog2(BlockBins)) - 1'b1);
+      row_last_q <= RowWidth'((start_desc.bin_count - 1'b1) >> $clog2(BlockBins));
+      row_half_q <= start_desc.bin_count[$clog2(BlockBins)-1];
       channel_last_q <= start_desc.channel_count - 1'b1;
       rx_last_q <= start_desc.rx_count - 1'b1;
       out_shift_q <= start_desc.doppler_out_shift;
@@ -515,6 +517,7 @@ module mrs_doppler_reader #(
         .reader_lane_pair_half    (pair_half_q),
         .reader_lane_block_words  (block_words_q),
         .reader_lane_row_last     (row_last_q),
+        .reader_lane_row_half     (row_half_q),
         .reader_lane_channel_last (channel_last_q),
         .reader_lane_frame        (frame_q),
         .reader_lane_out_shift    (out_shift_q),

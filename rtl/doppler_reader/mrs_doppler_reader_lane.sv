@@ -27,6 +27,7 @@ module mrs_doppler_reader_lane #(
     input logic [PairWidth-1:0] reader_lane_pair_half,
     input logic [BankAddrWidth-1:0] reader_lane_block_words,
     input logic [RowWidth-1:0] reader_lane_row_last,
+    input logic reader_lane_row_half,
     input logic [mrs_pkg::ChannelWidth-1:0] reader_lane_channel_last,
     input logic [mrs_pkg::FrameIdWidth-1:0] reader_lane_frame,
     input logic [mrs_pkg::OutShiftWidth-1:0] reader_lane_out_shift,
@@ -73,6 +74,7 @@ module mrs_doppler_reader_lane #(
   localparam logic signed [SampleWidth-1:0] SampleMax = {1'b0, {(SampleWidth - 1) {1'b1}}};
   localparam logic signed [SampleWidth-1:0] SampleMin = {1'b1, {(SampleWidth - 1) {1'b0}}};
   localparam logic [BankSelectWidth-1:0] BankSelectLast = BankSelectWidth'(LaneBanks - 1);
+  localparam logic [BankSelectWidth-1:0] BankSelectHalf = BankSelectWidth'(LaneBanks / 2 - 1);
 
   typedef logic signed [ProductWidth-1:0] product_t;
 
@@ -87,6 +89,10 @@ module mrs_doppler_reader_lane #(
   logic [BankSelectWidth-1:0] read_bin_q;
   logic [PairWidth-1:0] read_pair_q;
   logic [BankAddrWidth-1:0] read_base_q;
+  logic [ChannelWidth-1:0] read_channel_q;
+  logic [RowWidth-1:0] read_row_q;
+  logic read_half_q;
+  logic [BankSelectWidth-1:0] read_bin_last;
   logic [CreditWidth-1:0] credit_q;
   logic read_go;
   logic read_pair_end;
@@ -136,6 +142,8 @@ module mrs_doppler_reader_lane #(
   logic [BankSelectWidth-1:0] out_bin_q;
   logic [ChannelWidth-1:0] out_channel_q;
   logic [RowWidth-1:0] out_row_q;
+  logic out_half_q;
+  logic [BankSelectWidth-1:0] out_bin_last;
   logic pass_done_q;
   logic out_end;
 
@@ -145,7 +153,8 @@ module mrs_doppler_reader_lane #(
   assign read_go = reader_lane_read_slot && (fill_lane_blocks_written != read_block_q) &&
       (credit_q >= CreditsPerRead) && !(reader_lane_abort && read_pair_q == '0);
   assign read_pair_end = (read_pair_q == reader_lane_pair_last);
-  assign read_block_end = read_pair_end && (read_bin_q == BankSelectLast);
+  assign read_bin_last = read_half_q ? BankSelectHalf : BankSelectLast;
+  assign read_block_end = read_pair_end && (read_bin_q == read_bin_last);
   assign read_addr = read_base_q + BankAddrWidth'(read_pair_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,8 +174,31 @@ module mrs_doppler_reader_lane #(
         read_bin_q <= read_bin_q + 1'b1;
       end
       if (read_block_end) begin
+        read_bin_q   <= '0;
         read_block_q <= read_block_q + 1'b1;
         read_base_q  <= read_base_q + reader_lane_block_words;
+      end
+    end
+  end
+
+  // Follow the channel and row of the block being read, the blocks of the
+  // last row are half blocks when K mod 16 is 8
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_channel_q <= '0;
+      read_row_q <= '0;
+      read_half_q <= 1'b0;
+    end else if (reader_lane_start) begin
+      read_channel_q <= '0;
+      read_row_q <= '0;
+      read_half_q <= reader_lane_row_half && (reader_lane_row_last == '0);
+    end else if (read_go && read_block_end) begin
+      if (read_channel_q == reader_lane_channel_last) begin
+        read_channel_q <= '0;
+        read_row_q <= read_row_q + 1'b1;
+        read_half_q <= reader_lane_row_half && (read_row_q + 1'b1 == reader_lane_row_last);
+      end else begin
+        read_channel_q <= read_channel_q + 1'b1;
       end
     end
   end
@@ -351,24 +383,28 @@ module mrs_doppler_reader_lane #(
 
   // Count the transforms taken, bin, then channel, then block
   assign out_end = fifo_pop && fifo_out.last;
+  assign out_bin_last = out_half_q ? BankSelectHalf : BankSelectLast;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_bin_q     <= '0;
       out_channel_q <= '0;
       out_row_q     <= '0;
+      out_half_q    <= 1'b0;
       pass_done_q   <= 1'b0;
     end else if (reader_lane_start) begin
       out_bin_q     <= '0;
       out_channel_q <= '0;
       out_row_q     <= '0;
+      out_half_q    <= reader_lane_row_half && (reader_lane_row_last == '0);
       pass_done_q   <= 1'b0;
     end else if (out_end) begin
-      out_bin_q <= out_bin_q + 1'b1;
-      if (out_bin_q == BankSelectLast) begin
+      out_bin_q <= (out_bin_q == out_bin_last) ? '0 : out_bin_q + 1'b1;
+      if (out_bin_q == out_bin_last) begin
         if (out_channel_q == reader_lane_channel_last) begin
           out_channel_q <= '0;
           out_row_q <= out_row_q + 1'b1;
+          out_half_q <= reader_lane_row_half && (out_row_q + 1'b1 == reader_lane_row_last);
           if (out_row_q == reader_lane_row_last) begin
             pass_done_q <= 1'b1;
           end

@@ -202,10 +202,19 @@ class Pass:
         return self.base + ((k // TILE_BINS) * self.channels + v) * self.loops * TILE_BYTES + \
             loop * TILE_BYTES + (k % TILE_BINS) * ELEMENT_BYTES
 
+    @property
+    def blocks(self):
+        """Blocks of 16 kept bins, the last one of 8 when K mod 16 is 8."""
+        return -(-self.bins // TILE_BINS)
+
+    def block_bins(self, block):
+        return min(TILE_BINS, self.bins - block * TILE_BINS)
+
     def bursts(self):
+        """Every tile is read whole, so a block of 8 bins reads as many bursts as one of 16."""
         span = self.loops * TILE_BYTES
         bursts = []
-        for block in range(self.bins // TILE_BINS):
+        for block in range(self.blocks):
             for channel in range(self.channels):
                 start = self.base + (block * self.channels + channel) * span
                 bursts += [(address, BURST_BEATS) for address in range(start, start + span, BURST_BEATS * BEAT_BYTES)]
@@ -214,9 +223,9 @@ class Pass:
     def transform_order(self, lane):
         """Return (k, v, block) in the order the lane offers them: bin, then channel, then block of 16 bins."""
         order = []
-        for block in range(self.bins // TILE_BINS):
+        for block in range(self.blocks):
             for channel in range(self.channels):
-                for offset in range(lane, TILE_BINS, 2):
+                for offset in range(lane, self.block_bins(block), 2):
                     order.append((block * TILE_BINS + offset, channel, block * self.channels + channel))
         return order
 
@@ -817,6 +826,56 @@ async def test_stream_back_to_back(dut):
         if back_to_back < len(env.transforms[lane]) - 2:
             errors.append(f"pipeline {lane}: only {back_to_back} of {len(env.transforms[lane]) - 1} transforms "
                           "followed at once with ready always high")
+    env.finish(errors)
+
+
+@cocotb.test()
+async def test_half_blocks(dut):
+    """Passes with K mod 16 of 8 read every tile whole and offer only the kept bins.
+
+    The memory holds random words in the second beat of every partial tile, and read errors fall on such a
+    beat and on a first beat, so any use of the unkept elements shows in the transforms.
+    """
+    env = ReaderEnv(dut, "half blocks")
+    await env.reset()
+    env.start_watchdog(120_000)
+    env.set_memory_timing((20, 300), r_gap=0.1, ar_stall=0.1)
+    env.lane_ready = [0.8, 0.9]
+    errors = []
+    passes = [
+        Pass(slot=0, rx=4, tx=1, log_loops=4, bins=8, base=0x0001_0000),
+        Pass(slot=2, rx=2, tx=3, log_loops=5, bins=24, base=0x0008_0000, out_shift=1, window_enable=True,
+             window_bank=1, missing={(2, 7), (0, 31)}),
+    ]
+    for doppler in passes:
+        first_tile = doppler.element_address(0, 1, 2) - doppler.element_address(0, 1, 2) % TILE_BYTES
+        half_tile = doppler.element_address(doppler.bins - 1, doppler.channels - 1, 5)
+        half_tile -= half_tile % TILE_BYTES
+        errors_at = {first_tile, half_tile + BEAT_BYTES}
+        env.ram.error_addresses = errors_at
+        await env.open_slot(doppler)
+        counts = [len(env.transforms[lane]) for lane in (0, 1)]
+        bursts_before = len(env.ar_log)
+        errors_before = len(env.errors)
+        env.done.clear()
+        await env.start_pass(doppler)
+        await env.wait_until(lambda: env.done, f"the end of the pass with K {doppler.bins}")
+        await env.cycles(20)
+        for lane in (0, 1):
+            taken = env.transforms[lane][counts[lane]:]
+            errors += env.check_transforms(doppler, taken, errors_at, lane)
+            log(f"{env.name}: K {doppler.bins}, pipeline {lane}: {len(taken)} transforms, bins "
+                f"{sorted({unpack_desc(t['desc'])['index'] for t in taken})}")
+        seen = [(address, beats) for _, _, address, beats in env.ar_log[bursts_before:]]
+        if seen != doppler.bursts():
+            errors.append(f"K {doppler.bins}: {len(seen)} bursts, expected {len(doppler.bursts())} covering "
+                          f"{doppler.blocks} whole blocks")
+        reported = [address for _, address in env.errors[errors_before:]]
+        expected = sorted(address - address % (BURST_BEATS * BEAT_BYTES) for address in errors_at)
+        if sorted(reported) != expected:
+            errors.append(f"K {doppler.bins}: read errors reported at {[hex(a) for a in reported]}, expected "
+                          f"{[hex(a) for a in expected]}")
+        log(f"{env.name}: K {doppler.bins} done, {len(seen)} bursts, {len(reported)} read errors reported")
     env.finish(errors)
 
 
