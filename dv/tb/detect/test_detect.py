@@ -129,12 +129,12 @@ class Scene:
         self.cells = det.cell_stream(self.result)
 
     def pipeline_samples(self, pipeline):
-        """Return the stream of one pipeline as (k, v, d) in issue order."""
+        """Return the stream of one pipeline as (k, v, d) in issue order, the last block of 8 bins when K mod 16 is 8."""
         profile = self.profile
         order = []
-        for block in range(profile.bins // 16):
+        for block in range(-(-profile.bins // 16)):
             for v in range(profile.channels):
-                for k in range(16 * block + pipeline, 16 * block + 16, 2):
+                for k in range(16 * block + pipeline, min(16 * block + 16, profile.bins), 2):
                     for d in range(profile.loops):
                         order.append((k, v, d))
         return order
@@ -622,6 +622,23 @@ async def test_windows_wider_than_cube(dut):
         targets = [(0, 8, 9000), (8, 0, 9000), (15, 15, 9000)]
         scene = noise_scene(rng, f"wide windows {'CA' if mode == CA else 'OS'}", profile, 2 - number, targets=targets)
         await env.run(scene, record_ready=0.7)
+
+
+@cocotb.test()
+async def test_half_block_maps(dut):
+    """Maps of K = 8 (an 8-point range frame) and K = 24, whose last block of Doppler transforms holds 8 bins."""
+    rng = np.random.default_rng(211)
+    env = DetectEnv(dut, rng)
+    await env.reset()
+    for number, (mode, range_window) in enumerate(((CA, (32, 2, 40, 0x080)), (OS, (3, 0, 4, 0x080)))):
+        profile = Profile(8, 16, 2, 1, 0, settings_of(mode, True, range_window, (4, 1, 5, 0x080)))
+        targets = [(0, 3, 9000), (7, 12, 9000), (4, 0, 8000)]
+        scene = noise_scene(rng, f"K 8 {'CA' if mode == CA else 'OS'}", profile, number, targets=targets)
+        await env.run(scene, record_ready=0.8)
+    profile = Profile(24, 32, 1, 2, 40, settings_of(OS, True, (6, 2, 8, 0x0C0), (5, 1, 6, 0x0C0)))
+    targets = [(16, 5, 9000), (23, 31, 8000), (15, 20, 9000)]
+    scene = noise_scene(rng, "K 24 OS", profile, 2, targets=targets, plateaus=2)
+    await env.run(scene, input_rate=0.9)
 
 
 @cocotb.test()
