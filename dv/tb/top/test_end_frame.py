@@ -16,8 +16,8 @@ RANGE_ONLY = frame_profile(lane_mask=0x0003, log_size=4, tx_slots=1, log_loops=4
                            group_chirps=16, group_count=1, post_enable=False)
 POST = replace(RANGE_ONLY, post_enable=True)
 
-# A set that the commit check refuses, because K is below 16
-REFUSED = replace(RANGE_ONLY, bin_count=8)
+# A set that the commit check refuses, because K is not a multiple of 8
+REFUSED = replace(RANGE_ONLY, bin_count=12)
 
 OFFSETS = range(-2, 9)
 PAIR_GAPS = range(1, 7)
