@@ -468,7 +468,8 @@ Test plan
      - ``test_host``, ``test_review_cases``, ``test_range_regs``
      - passing
    * - Every rule of the commit check with a set just inside and just outside
-       each limit: lane mask, range size, TX slots, ``LOG_LOOPS``, bin count,
+       each limit: lane mask, range size (8 points with K = 8 included),
+       TX slots, ``LOG_LOOPS``, bin count (8, 24 and the non-multiples of 8),
        R x N, G x R x N, G, G x ``GROUP_COUNT``, ``BIN_START`` + K, K x L,
        a stage shift of 3 (active or not) and ``OUT_SHIFT`` in each of the
        four schedules, azimuth and elevation sizes (also with the angle pass
@@ -552,6 +553,10 @@ Test plan
        cube edges; ordered statistic with ties, RANK 1 and RANK at the cell
        count, windows shrinking at both edges
      - ``test_detect``
+     - passing
+   * - Maps of K = 8 in both CFAR modes and of K = 24, whose last block of
+       Doppler transforms holds 8 bins, every cell and record exact
+     - ``test_half_block_maps`` (detection chain testbench)
      - passing
    * - CFAR at TRAIN 32 and GUARD 8 in both modes, maps of 32 x 32 and
        64 x 128 cells: the range scan offers a cell in every cycle, and the
@@ -754,6 +759,12 @@ Test plan
    * - Angle gathers of 1 to 192 beats across 512-byte boundaries with read
        errors and 1 us latency, Doppler pass with gathers, aborts
      - ``test_doppler_reader``
+     - passing
+   * - Doppler passes of K = 8 and K = 24: every tile read whole in the
+       bursts of whole blocks, only the transforms of kept bins offered and
+       exact, read errors on a first beat and on the unused second beat of a
+       partial tile reported
+     - ``test_half_blocks`` (Doppler reader testbench)
      - passing
    * - Doppler buffer held full by slow pipelines against fast reads,
        transforms, gathers and the end of the pass exact

@@ -362,6 +362,12 @@ specification.
   test uses an S0 or S1 shift.
 - The coverage report lists an RTL file without coverage points and does not
   fail on it.
+- No top-level test runs an 8-point range frame or a K with K mod 16 of 8,
+  so no test of `make test` writes a partial range tile through the cube
+  writer. The reference model in `dv/model` still refuses such a K and
+  counts whole blocks of 16 bins in the range cube and the Doppler reads.
+  Only the Doppler reader and detection chain testbenches run K = 8 and
+  K = 24 (`test_half_blocks`, `test_half_block_maps`).
 
 ### Design limits
 
@@ -372,9 +378,6 @@ specification.
 - `ABORT_POST` in a CFAR and peak pass without the angle pass does not
   shorten that pass, whose records are still written. It recovers a frame
   only once memory answers again (interface chapter, section Errors).
-- An 8-point range profile can never be committed, because the smallest
-  `BIN_COUNT` is 16 and `BIN_START` + K may not exceed N. Range frames run at
-  16 to 4,096 points, and 8 points serve azimuth and elevation only.
 - After reset the FFT output tag fields other than `valid` are undefined
   until the pipeline has filled, 33 cycles on the 16-point netlist. Their
   delay lines are not reset, and a zero tag during the fill slowed `fft_flow`
