@@ -38,6 +38,7 @@ bind mrs_cube_writer mrs_cube_writer_chk #(
     .issue_slot              (issue_track_slot),
     .issue_data              (arbiter_issue_data),
     .issue_single            (arbiter_issue_single),
+    .issue_half              (arbiter_issue_half),
     .issue_record            (arbiter_issue_record),
     .issue_header            (arbiter_issue_header),
     .axi_awid                (axi_awid),

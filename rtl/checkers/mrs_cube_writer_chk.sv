@@ -42,6 +42,7 @@ module mrs_cube_writer_chk #(
     input logic                 [  mrs_pkg::FrameIdWidth-1:0]      issue_slot,
     input logic                 [2*mrs_pkg::AxiDataWidth-1:0]      issue_data,
     input logic                                                    issue_single,
+    input logic                                                    issue_half,
     input logic                                                    issue_record,
     input logic                                                    issue_header,
     input logic                 [    mrs_pkg::AxiIdWidth-1:0]      axi_awid,
@@ -622,12 +623,16 @@ module mrs_cube_writer_chk #(
 
       if (issue_accept) begin
         kind_t kind;
+        logic [2*AxiDataWidth-1:0] data;
         kind = issue_header ? KindHeader : issue_record ? KindRecord :
             issue_single ? KindBeat : KindTile;
-        aw_expected.push_back('{addr: issue_addr, slot: issue_slot, data: issue_data, kind: kind
-                              });
-        w_expected.push_back('{addr: issue_addr, slot: issue_slot, data: issue_data, kind: kind
-                             });
+
+        // A half tile is written with a zero second beat
+        data = issue_half ? {AxiDataWidth'(0), issue_data[AxiDataWidth-1:0]} : issue_data;
+        assert (!issue_half || kind == KindTile)
+        else $error("mrs_cube_writer_chk: half tile flag on a burst of kind %0d", kind);
+        aw_expected.push_back('{addr: issue_addr, slot: issue_slot, data: data, kind: kind});
+        w_expected.push_back('{addr: issue_addr, slot: issue_slot, data: data, kind: kind});
 
         // Compare range tiles with the ones gathered from the inputs
         for (int pipe = 0; pipe < NumPipes; pipe++) begin
@@ -635,7 +640,7 @@ module mrs_cube_writer_chk #(
             assert (kind == KindTile && tile_expected[pipe].size() != 0)
             else $error("mrs_cube_writer_chk: route%0d tile issued with no tile gathered", pipe);
             if (tile_expected[pipe].size() != 0) begin
-              assert (issue_data == tile_expected[pipe][0])
+              assert (data == tile_expected[pipe][0])
               else
                 $error(
                     "mrs_cube_writer_chk: route%0d tile at %h differs from its samples",

@@ -68,14 +68,15 @@ module mrs_cube_writer #(
   localparam int unsigned NumSources = HeaderSource + 1;
   localparam int unsigned RecordDepth = 4;
   localparam int unsigned TileBits = 2 * AxiDataWidth;
-  localparam int unsigned FlagWidth = 3;
+  localparam int unsigned FlagWidth = 4;
   localparam int unsigned RequestWidth = FlagWidth + FrameIdWidth + AxiAddrWidth + TileBits;
 
-  // Request flags: header, record, single beat
-  localparam logic [FlagWidth-1:0] FlagsTile = 3'b000;
-  localparam logic [FlagWidth-1:0] FlagsBeat = 3'b001;
-  localparam logic [FlagWidth-1:0] FlagsRecord = 3'b011;
-  localparam logic [FlagWidth-1:0] FlagsHeader = 3'b101;
+  // Request flags: half tile, header, record, single beat
+  localparam logic [FlagWidth-1:0] FlagsTile = 4'b0000;
+  localparam logic [FlagWidth-1:0] FlagsHalfTile = 4'b1000;
+  localparam logic [FlagWidth-1:0] FlagsBeat = 4'b0001;
+  localparam logic [FlagWidth-1:0] FlagsRecord = 4'b0011;
+  localparam logic [FlagWidth-1:0] FlagsHeader = 4'b0101;
 
   logic live_q;
   logic [NumPipes-1:0] route_cw_valid;
@@ -104,6 +105,7 @@ module mrs_cube_writer #(
   logic [FrameIdWidth-1:0] arbiter_issue_slot;
   logic [TileBits-1:0] arbiter_issue_data;
   logic arbiter_issue_single;
+  logic arbiter_issue_half;
   logic arbiter_issue_record;
   logic arbiter_issue_header;
   logic issue_track_push;
@@ -141,6 +143,7 @@ module mrs_cube_writer #(
     logic [AxiAddrWidth-1:0] tile_issue_addr;
     logic [FrameIdWidth-1:0] tile_issue_slot;
     logic [TileBits-1:0] tile_issue_data;
+    logic tile_issue_half;
     logic [AxiAddrWidth-1:0] beat_issue_addr;
     logic [FrameIdWidth-1:0] beat_issue_slot;
     logic [AxiDataWidth-1:0] beat_issue_data;
@@ -168,7 +171,8 @@ module mrs_cube_writer #(
         .tile_issue_ready(source_ready[TileSource+pipe]),
         .tile_issue_addr (tile_issue_addr),
         .tile_issue_slot (tile_issue_slot),
-        .tile_issue_data (tile_issue_data)
+        .tile_issue_data (tile_issue_data),
+        .tile_issue_half (tile_issue_half)
     );
 
     mrs_cube_writer_beat #(
@@ -192,7 +196,7 @@ module mrs_cube_writer #(
     );
 
     assign source_request[TileSource+pipe] = {
-      FlagsTile, tile_issue_slot, tile_issue_addr, tile_issue_data
+      tile_issue_half ? FlagsHalfTile : FlagsTile, tile_issue_slot, tile_issue_addr, tile_issue_data
     };
     assign source_request[BeatSource+pipe] = {
       FlagsBeat, beat_issue_slot, beat_issue_addr, AxiDataWidth'(0), beat_issue_data
@@ -256,6 +260,7 @@ module mrs_cube_writer #(
   );
 
   assign {
+    arbiter_issue_half,
     arbiter_issue_header,
     arbiter_issue_record,
     arbiter_issue_single,
@@ -275,6 +280,7 @@ module mrs_cube_writer #(
       .arbiter_issue_slot  (arbiter_issue_slot),
       .arbiter_issue_data  (arbiter_issue_data),
       .arbiter_issue_single(arbiter_issue_single),
+      .arbiter_issue_half  (arbiter_issue_half),
       .arbiter_issue_record(arbiter_issue_record),
       .arbiter_issue_header(arbiter_issue_header),
       .track_issue_ready   (track_issue_ready),

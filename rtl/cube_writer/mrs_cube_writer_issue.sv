@@ -13,6 +13,7 @@ module mrs_cube_writer_issue (
     input  logic [  mrs_pkg::FrameIdWidth-1:0] arbiter_issue_slot,
     input  logic [2*mrs_pkg::AxiDataWidth-1:0] arbiter_issue_data,
     input  logic                               arbiter_issue_single,
+    input  logic                               arbiter_issue_half,
     input  logic                               arbiter_issue_record,
     input  logic                               arbiter_issue_header,
     input  logic                               track_issue_ready,
@@ -89,7 +90,9 @@ module mrs_cube_writer_issue (
     end
   end
 
-  // Send the low half, then shift the high half down for the last beat of a tile
+  // Send the low half, then shift the high half down for the last beat of a
+  // tile. A half tile loads zeros in place of its high half, which is the same
+  // gate per bit as the zeros shifted in behind the last beat.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_valid_q <= 1'b0;
@@ -97,8 +100,11 @@ module mrs_cube_writer_issue (
       w_data_q  <= '0;
     end else if (accept) begin
       w_valid_q <= 1'b1;
-      w_last_q  <= arbiter_issue_single;
-      w_data_q  <= arbiter_issue_data;
+      w_last_q <= arbiter_issue_single;
+      w_data_q <= {
+        arbiter_issue_half ? AxiDataWidth'(0) : arbiter_issue_data[2*AxiDataWidth-1:AxiDataWidth],
+        arbiter_issue_data[AxiDataWidth-1:0]
+      };
     end else if (w_fire) begin
       w_valid_q <= !w_last_q;
       w_last_q  <= !w_last_q;

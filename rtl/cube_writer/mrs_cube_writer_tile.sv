@@ -3,7 +3,9 @@
 // Samples of a transform arrive in order of kept bin, so a local count gives
 // the element position. The tag is read at the first element, and its last
 // flag closes a tile early: when K mod 16 is 8 a transform ends half way
-// through its last tile, which then leaves with a zero second beat.
+// through its last tile. Each beat of the tile fills a register of its own,
+// so a half tile already sits in the first beat, and the issue writes zeros
+// in place of its second beat.
 module mrs_cube_writer_tile #(
     parameter int unsigned TileDepth = 2
 ) (
@@ -22,7 +24,8 @@ module mrs_cube_writer_tile #(
     input  logic                                                    tile_issue_ready,
     output logic                 [  mrs_pkg::AxiAddrWidth-1:0]      tile_issue_addr,
     output logic                 [  mrs_pkg::FrameIdWidth-1:0]      tile_issue_slot,
-    output logic                 [2*mrs_pkg::AxiDataWidth-1:0]      tile_issue_data
+    output logic                 [2*mrs_pkg::AxiDataWidth-1:0]      tile_issue_data,
+    output logic                                                    tile_issue_half
 );
 
   import mrs_pkg::AxiAddrWidth;
@@ -41,16 +44,14 @@ module mrs_cube_writer_tile #(
   localparam logic [PositionWidth-1:0] PositionHalf = PositionWidth'(TileElements / 2 - 1);
   localparam int unsigned SampleBits = $bits(sample_t);
   localparam int unsigned TileBits = 2 * AxiDataWidth;
-  localparam int unsigned HeldBits = TileBits - SampleBits;
-  localparam int unsigned HalfBits = TileBits / 2;
-  localparam int unsigned HalfHeldBits = HalfBits - SampleBits;
+  localparam int unsigned HeldBits = AxiDataWidth - SampleBits;
   localparam int unsigned TileIndexWidth = BinWidth - PositionWidth;
   localparam int unsigned RowWidth = TileIndexWidth + ChannelWidth;
   localparam int unsigned TileNumberWidth = RowWidth + LoopWidth;
   localparam int unsigned TileBytesLog = 6;
   localparam int unsigned BaseWidth = AxiAddrWidth - BaseAlignBits;
   localparam int unsigned LogLoopsWidth = 4;
-  localparam int unsigned EntryWidth = FrameIdWidth + AxiAddrWidth + TileBits;
+  localparam int unsigned EntryWidth = 1 + FrameIdWidth + AxiAddrWidth + TileBits;
 
   logic range_fire;
   logic [PositionWidth-1:0] position_q;
@@ -58,8 +59,11 @@ module mrs_cube_writer_tile #(
   logic tile_last;
   logic tile_half_end;
   logic tile_end;
+  logic first_beat;
   logic [TileBits-1:0] tile_data;
-  logic [HeldBits-1:0] held_q;
+  logic [HeldBits-1:0] held_low_q;
+  logic [SampleBits-1:0] middle_q;
+  logic [HeldBits-1:0] held_high_q;
   logic push_ready;
   logic push_valid;
   logic [EntryWidth-1:0] push_entry;
@@ -114,10 +118,19 @@ module mrs_cube_writer_tile #(
   // holds it.
   assign tile_route_ready = live && (!tile_end || push_ready);
 
-  // Shift the first fifteen elements in, element 0 ends at the bottom
+  // Shift elements 0 to 6 and 8 to 14 into the registers of their beats,
+  // each ends with its first element at the bottom
+  assign first_beat = !position_q[PositionWidth-1];
+
   always_ff @(posedge clk) begin
-    if (range_fire) begin
-      held_q <= {route_cw_sample, held_q[HeldBits-1:SampleBits]};
+    if (range_fire && first_beat && (position_q != PositionHalf)) begin
+      held_low_q <= {route_cw_sample, held_low_q[HeldBits-1:SampleBits]};
+    end
+    if (range_fire && (position_q == PositionHalf)) begin
+      middle_q <= route_cw_sample;
+    end
+    if (range_fire && !first_beat && !tile_last) begin
+      held_high_q <= {route_cw_sample, held_high_q[HeldBits-1:SampleBits]};
     end
   end
 
@@ -186,14 +199,15 @@ module mrs_cube_writer_tile #(
       .out_slot (slot_q)
   );
 
-  // Fill the second beat of a half tile with zeros
-  assign tile_data = tile_last ? {route_cw_sample, held_q} :
-      {HalfBits'(0), route_cw_sample, held_q[HeldBits-1-:HalfHeldBits]};
+  // Close a half tile with its eighth element, the second beat is not used
+  assign tile_data = {
+    route_cw_sample, held_high_q, tile_last ? middle_q : route_cw_sample, held_low_q
+  };
 
   // Queue the finished tile, the address settled long before its last element
   assign address_busy = valid_s1 || valid_s2 || address_pending;
   assign push_valid = range_fire && tile_end;
-  assign push_entry = {slot_q, addr_q, tile_data};
+  assign push_entry = {tile_half_end, slot_q, addr_q, tile_data};
 
   mrs_fifo #(
       .Width(EntryWidth),
@@ -210,6 +224,6 @@ module mrs_cube_writer_tile #(
       .level    (tile_level)
   );
 
-  assign {tile_issue_slot, tile_issue_addr, tile_issue_data} = pop_entry;
+  assign {tile_issue_half, tile_issue_slot, tile_issue_addr, tile_issue_data} = pop_entry;
 
 endmodule
