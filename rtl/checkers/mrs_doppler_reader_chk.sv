@@ -71,6 +71,9 @@ module mrs_doppler_reader_chk #(
     input logic                  [              NumLanes-1:0] lane_write,
     input logic                  [              NumLanes-1:0] lane_push,
     input logic                  [              NumLanes-1:0] lane_push_ready,
+    input logic                  [              NumLanes-1:0] lane_ahead,
+    input logic                  [              NumLanes-1:0] lane_block_read,
+    input logic                  [              NumLanes-1:0] lane_block_taken,
     input logic                  [                       1:0] group_load,
     input logic                  [                       1:0] group_valid,
     input logic                  [                       1:0] group_write,
@@ -412,6 +415,15 @@ module mrs_doppler_reader_chk #(
     assert property (@(posedge clk) disable iff (!rst_n || checks_off) lane_push[lane] |->
         lane_push_ready[lane])
     else $error("mrs_doppler_reader_chk: lane %0d pushed into a full output queue", lane);
+
+    // The reads of a lane never finish a block while the block before it is
+    // still being taken, because the lane finds half blocks by that rule
+    assert property (@(posedge clk) disable iff (!rst_n || checks_off) lane_ahead[lane] &&
+        lane_block_read[lane] |-> lane_block_taken[lane])
+    else $error("mrs_doppler_reader_chk: lane %0d reads two blocks ahead of its output", lane);
+
+    cover property (@(posedge clk) disable iff (!rst_n || checks_off) lane_ahead[lane] &&
+        lane_block_read[lane] && lane_block_taken[lane]);
 
     // Banks are read and written in different slots
     assert property (@(posedge clk) disable iff (!rst_n || checks_off) !(lane_read[lane] &&

@@ -89,9 +89,8 @@ module mrs_doppler_reader_lane #(
   logic [BankSelectWidth-1:0] read_bin_q;
   logic [PairWidth-1:0] read_pair_q;
   logic [BankAddrWidth-1:0] read_base_q;
-  logic [ChannelWidth-1:0] read_channel_q;
-  logic [RowWidth-1:0] read_row_q;
-  logic read_half_q;
+  logic read_ahead_q;
+  logic read_half;
   logic [BankSelectWidth-1:0] read_bin_last;
   logic [CreditWidth-1:0] credit_q;
   logic read_go;
@@ -142,8 +141,10 @@ module mrs_doppler_reader_lane #(
   logic [BankSelectWidth-1:0] out_bin_q;
   logic [ChannelWidth-1:0] out_channel_q;
   logic [RowWidth-1:0] out_row_q;
-  logic out_half_q;
+  logic out_half;
+  logic next_half;
   logic [BankSelectWidth-1:0] out_bin_last;
+  logic out_block_end;
   logic pass_done_q;
   logic out_end;
 
@@ -153,7 +154,7 @@ module mrs_doppler_reader_lane #(
   assign read_go = reader_lane_read_slot && (fill_lane_blocks_written != read_block_q) &&
       (credit_q >= CreditsPerRead) && !(reader_lane_abort && read_pair_q == '0);
   assign read_pair_end = (read_pair_q == reader_lane_pair_last);
-  assign read_bin_last = read_half_q ? BankSelectHalf : BankSelectLast;
+  assign read_bin_last = read_half ? BankSelectHalf : BankSelectLast;
   assign read_block_end = read_pair_end && (read_bin_q == read_bin_last);
   assign read_addr = read_base_q + BankAddrWidth'(read_pair_q);
 
@@ -181,29 +182,25 @@ module mrs_doppler_reader_lane #(
     end
   end
 
-  // Follow the channel and row of the block being read, the blocks of the
-  // last row are half blocks when K mod 16 is 8
+  assign lane_reader_block_done = read_go && read_block_end;
+
+  // Find the half blocks of the last row from the block being taken. The
+  // reads lead the taken samples by at most the output queue, less than one
+  // transform, so they are in the block being taken or in the next one.
+  assign out_half = reader_lane_row_half && (out_row_q == reader_lane_row_last);
+  assign next_half = (out_channel_q == reader_lane_channel_last) ?
+      reader_lane_row_half && (out_row_q + 1'b1 == reader_lane_row_last) : out_half;
+  assign read_half = read_ahead_q ? next_half : out_half;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_channel_q <= '0;
-      read_row_q <= '0;
-      read_half_q <= 1'b0;
+      read_ahead_q <= 1'b0;
     end else if (reader_lane_start) begin
-      read_channel_q <= '0;
-      read_row_q <= '0;
-      read_half_q <= reader_lane_row_half && (reader_lane_row_last == '0);
-    end else if (read_go && read_block_end) begin
-      if (read_channel_q == reader_lane_channel_last) begin
-        read_channel_q <= '0;
-        read_row_q <= read_row_q + 1'b1;
-        read_half_q <= reader_lane_row_half && (read_row_q + 1'b1 == reader_lane_row_last);
-      end else begin
-        read_channel_q <= read_channel_q + 1'b1;
-      end
+      read_ahead_q <= 1'b0;
+    end else if (lane_reader_block_done != out_block_end) begin
+      read_ahead_q <= lane_reader_block_done;
     end
   end
-
-  assign lane_reader_block_done = read_go && read_block_end;
 
   // Count free output entries, a read takes two and a transfer returns one
   assign fifo_pop = dr_seq_valid && dr_seq_ready;
@@ -383,28 +380,26 @@ module mrs_doppler_reader_lane #(
 
   // Count the transforms taken, bin, then channel, then block
   assign out_end = fifo_pop && fifo_out.last;
-  assign out_bin_last = out_half_q ? BankSelectHalf : BankSelectLast;
+  assign out_bin_last = out_half ? BankSelectHalf : BankSelectLast;
+  assign out_block_end = out_end && (out_bin_q == out_bin_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_bin_q     <= '0;
       out_channel_q <= '0;
       out_row_q     <= '0;
-      out_half_q    <= 1'b0;
       pass_done_q   <= 1'b0;
     end else if (reader_lane_start) begin
       out_bin_q     <= '0;
       out_channel_q <= '0;
       out_row_q     <= '0;
-      out_half_q    <= reader_lane_row_half && (reader_lane_row_last == '0);
       pass_done_q   <= 1'b0;
     end else if (out_end) begin
-      out_bin_q <= (out_bin_q == out_bin_last) ? '0 : out_bin_q + 1'b1;
-      if (out_bin_q == out_bin_last) begin
+      out_bin_q <= out_block_end ? '0 : out_bin_q + 1'b1;
+      if (out_block_end) begin
         if (out_channel_q == reader_lane_channel_last) begin
           out_channel_q <= '0;
           out_row_q <= out_row_q + 1'b1;
-          out_half_q <= reader_lane_row_half && (out_row_q + 1'b1 == reader_lane_row_last);
           if (out_row_q == reader_lane_row_last) begin
             pass_done_q <= 1'b1;
           end
