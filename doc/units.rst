@@ -250,11 +250,14 @@ Each pipeline has its own tile packer, which counts the kept bins of a range
 transform into a tile and closes the tile after 16 bins or at the sample
 that carries the transform's ``last`` tag, whichever comes first. A
 transform ends inside a tile only when K mod 16 is 8, after the eighth bin
-of its last tile, and the packer then fills the tile's second beat with
-zeros and queues it as a whole 2-beat tile at the same address. The packer holds the closing
-sample only while its tile queue is full. A partial tile takes the same
-queue, arbiter and response path as a full one, and its slot stays pending
-in ``cw_seq_pending`` until its write response.
+of its last tile. The packer keeps the elements of each beat in a register
+of its own, so the eight bins of such a partial tile already fill the first
+beat, and it queues the tile marked as partial. The burst issue loads zeros
+in place of the second beat of a partial tile and writes it as a whole
+2-beat burst at the tile's address. The packer holds the closing sample only
+while its tile queue is full. A partial tile takes the same queue, arbiter
+and response path as a full one, and its slot stays pending in
+``cw_seq_pending`` until its write response.
 
 Doppler reader
 --------------
@@ -327,6 +330,9 @@ block of 16 bins. When K mod 16 is 8, the blocks of the last row hold 8 bins,
 and each lane offers only its 4 bins of them. The burst issue and the buffer
 fill do not change, because every tile of such a block is read whole, and the
 unused elements of the second beat are written to the buffer and never read.
+A lane tells a half block from the row of the transforms it is offering,
+because the output queue keeps its buffer reads less than one transform
+ahead of them, so the reads are in that block or in the next one.
 When the last sample of a transform is taken, the next
 transform's first sample is offered with its ``first`` and ``desc`` in the
 following cycle, provided its block has been complete in the buffer for at

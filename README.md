@@ -252,8 +252,11 @@ specification.
 - The reduced layout builds of the CFAR, cube writer and Doppler reader are
   not simulated, only linted and synthesized. In one run outside
   `make test` the reduced Doppler reader failed the three rate tests of its
-  testbench, which need more than one burst in flight. It is 248 cells under
-  the 40,000-cell limit.
+  testbench, which need more than one burst in flight. It was 248 cells
+  under the 40,000-cell limit, and the reduced cube writer 790, before the
+  range tiles of 8 bins added logic to both units. Neither unit was
+  synthesized after that change (`make synth BLOCK=mrs_doppler_reader`,
+  `make synth BLOCK=mrs_cube_writer`), so either can now be over the limit.
 - The signed-select check of `make lint` reads only the full-size `mrs_top`
   build. Selects of the reduced `make pnr` and `make gate-top` sizes are not
   checked (design chapter, section Layout).
