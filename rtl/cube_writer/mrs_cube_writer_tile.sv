@@ -1,7 +1,11 @@
 // Cube writer range tile packer
 
 // Samples of a transform arrive in order of kept bin, so a local count gives
-// the element position and the tag is read only at the first element.
+// the element position. The tag is read at the first element, and its last
+// flag closes a tile early: when K mod 16 is 8 a transform ends half way
+// through its last tile. Each beat of the tile fills a register of its own,
+// so a half tile already sits in the first beat, and the issue writes zeros
+// in place of its second beat.
 module mrs_cube_writer_tile #(
     parameter int unsigned TileDepth = 2
 ) (
@@ -20,7 +24,8 @@ module mrs_cube_writer_tile #(
     input  logic                                                    tile_issue_ready,
     output logic                 [  mrs_pkg::AxiAddrWidth-1:0]      tile_issue_addr,
     output logic                 [  mrs_pkg::FrameIdWidth-1:0]      tile_issue_slot,
-    output logic                 [2*mrs_pkg::AxiDataWidth-1:0]      tile_issue_data
+    output logic                 [2*mrs_pkg::AxiDataWidth-1:0]      tile_issue_data,
+    output logic                                                    tile_issue_half
 );
 
   import mrs_pkg::AxiAddrWidth;
@@ -36,22 +41,29 @@ module mrs_cube_writer_tile #(
   localparam int unsigned TileElements = 16;
   localparam int unsigned PositionWidth = $clog2(TileElements);
   localparam logic [PositionWidth-1:0] PositionLast = PositionWidth'(TileElements - 1);
+  localparam logic [PositionWidth-1:0] PositionHalf = PositionWidth'(TileElements / 2 - 1);
   localparam int unsigned SampleBits = $bits(sample_t);
   localparam int unsigned TileBits = 2 * AxiDataWidth;
-  localparam int unsigned HeldBits = TileBits - SampleBits;
+  localparam int unsigned HeldBits = AxiDataWidth - SampleBits;
   localparam int unsigned TileIndexWidth = BinWidth - PositionWidth;
   localparam int unsigned RowWidth = TileIndexWidth + ChannelWidth;
   localparam int unsigned TileNumberWidth = RowWidth + LoopWidth;
   localparam int unsigned TileBytesLog = 6;
   localparam int unsigned BaseWidth = AxiAddrWidth - BaseAlignBits;
   localparam int unsigned LogLoopsWidth = 4;
-  localparam int unsigned EntryWidth = FrameIdWidth + AxiAddrWidth + TileBits;
+  localparam int unsigned EntryWidth = 1 + FrameIdWidth + AxiAddrWidth + TileBits;
 
   logic range_fire;
   logic [PositionWidth-1:0] position_q;
   logic tile_first;
   logic tile_last;
-  logic [HeldBits-1:0] held_q;
+  logic tile_half_end;
+  logic tile_end;
+  logic first_beat;
+  logic [TileBits-1:0] tile_data;
+  logic [HeldBits-1:0] held_low_q;
+  logic [SampleBits-1:0] middle_q;
+  logic [HeldBits-1:0] held_high_q;
   logic push_ready;
   logic push_valid;
   logic [EntryWidth-1:0] push_entry;
@@ -86,26 +98,39 @@ module mrs_cube_writer_tile #(
 
   assign unused_tag = route_cw_tag;
 
-  // Count the elements of the open tile
+  // Count the elements of the open tile, the end of a transform closes it
   assign range_fire = route_cw_fire && (route_cw_tag.job == JobRange);
   assign tile_first = (position_q == '0);
-  assign tile_last  = (position_q == PositionLast);
+  assign tile_last = (position_q == PositionLast);
+  assign tile_half_end = (position_q == PositionHalf) && route_cw_tag.last;
+  assign tile_end = tile_last || tile_half_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       position_q <= '0;
     end else if (range_fire) begin
-      position_q <= position_q + 1'b1;
+      position_q <= route_cw_tag.last ? '0 : position_q + 1'b1;
     end
   end
 
-  // Hold the last element only while the tile queue is full
-  assign tile_route_ready = live && (!tile_last || push_ready);
+  // Hold the closing element only while the tile queue is full. A Doppler
+  // sample finds the packer at its first element, so its last flag never
+  // holds it.
+  assign tile_route_ready = live && (!tile_end || push_ready);
 
-  // Shift the first fifteen elements in, element 0 ends at the bottom
+  // Shift elements 0 to 6 and 8 to 14 into the registers of their beats,
+  // each ends with its first element at the bottom
+  assign first_beat = !position_q[PositionWidth-1];
+
   always_ff @(posedge clk) begin
-    if (range_fire) begin
-      held_q <= {route_cw_sample, held_q[HeldBits-1:SampleBits]};
+    if (range_fire && first_beat && (position_q != PositionHalf)) begin
+      held_low_q <= {route_cw_sample, held_low_q[HeldBits-1:SampleBits]};
+    end
+    if (range_fire && (position_q == PositionHalf)) begin
+      middle_q <= route_cw_sample;
+    end
+    if (range_fire && !first_beat && !tile_last) begin
+      held_high_q <= {route_cw_sample, held_high_q[HeldBits-1:SampleBits]};
     end
   end
 
@@ -174,10 +199,15 @@ module mrs_cube_writer_tile #(
       .out_slot (slot_q)
   );
 
+  // Close a half tile with its eighth element, the second beat is not used
+  assign tile_data = {
+    route_cw_sample, held_high_q, tile_last ? middle_q : route_cw_sample, held_low_q
+  };
+
   // Queue the finished tile, the address settled long before its last element
   assign address_busy = valid_s1 || valid_s2 || address_pending;
-  assign push_valid   = range_fire && tile_last;
-  assign push_entry   = {slot_q, addr_q, route_cw_sample, held_q};
+  assign push_valid = range_fire && tile_end;
+  assign push_entry = {tile_half_end, slot_q, addr_q, tile_data};
 
   mrs_fifo #(
       .Width(EntryWidth),
@@ -194,6 +224,6 @@ module mrs_cube_writer_tile #(
       .level    (tile_level)
   );
 
-  assign {tile_issue_slot, tile_issue_addr, tile_issue_data} = pop_entry;
+  assign {tile_issue_half, tile_issue_slot, tile_issue_addr, tile_issue_data} = pop_entry;
 
 endmodule

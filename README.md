@@ -264,8 +264,11 @@ specification.
 - The reduced layout builds of the CFAR, cube writer and Doppler reader are
   not simulated, only linted and synthesized. In one run outside
   `make test` the reduced Doppler reader failed the three rate tests of its
-  testbench, which need more than one burst in flight. It is 248 cells under
-  the 40,000-cell limit.
+  testbench, which need more than one burst in flight. It was 248 cells
+  under the 40,000-cell limit, and the reduced cube writer 790, before the
+  range tiles of 8 bins added logic to both units. Neither unit was
+  synthesized after that change (`make synth BLOCK=mrs_doppler_reader`,
+  `make synth BLOCK=mrs_cube_writer`), so either can now be over the limit.
 - The signed-select check of `make lint` reads only the full-size `mrs_top`
   build. Selects of the reduced `make pnr` and `make gate-top` sizes are not
   checked (design chapter, section Layout).
@@ -389,9 +392,6 @@ specification.
 - `ABORT_POST` in a CFAR and peak pass without the angle pass does not
   shorten that pass, whose records are still written. It recovers a frame
   only once memory answers again (interface chapter, section Errors).
-- An 8-point range profile can never be committed, because the smallest
-  `BIN_COUNT` is 16 and `BIN_START` + K may not exceed N. Range frames run at
-  16 to 4,096 points, and 8 points serve azimuth and elevation only.
 - After reset the FFT output tag fields other than `valid` are undefined
   until the pipeline has filled, 33 cycles on the 16-point netlist. Their
   delay lines are not reset, and a zero tag during the fill slowed `fft_flow`
