@@ -26,6 +26,12 @@ beats. It then offers 16 Doppler transforms, one per range bin k = 16 b to
 16 b + 15 of the block, and sends bin k to pipeline k mod 2. So every
 transform of one range bin runs on one pipeline in channel order.
 
+When K mod 16 is 8, the last block, b = (K - 8) / 16, holds only the 8 bins
+16 b to 16 b + 7, four on each pipeline. Its tiles are partial tiles, which
+are read whole like any other tile (interface chapter, section Range tiles),
+and it offers 8 Doppler transforms per channel. At N = 8 the pass has this one
+block.
+
 Each input sample of the Doppler transform of bin k and channel v at loop l is
 formed from the cube element x (16-bit I and Q)::
 

@@ -195,7 +195,9 @@ The cube writer packs every 16 consecutive kept bins of one range transform
 into a tile of 64 bytes and writes it as one 2-beat burst at the range-cube
 address of the Memory formats section, using the range cube base of the
 frame's descriptor slot. The tiles of one transform are written in order of
-k. Bins outside the window are never written, and neither are the tiles of a
+k. When K mod 16 is 8, the last tile of each transform holds 8 bins, and its
+second beat is written as zeros (interface chapter, section Range tiles).
+Bins outside the window are never written, and neither are the tiles of a
 dropped or missing chirp.
 
 A range frame is complete when every range transform of the frame has been

@@ -595,13 +595,12 @@ A chirp-start outside a frame with no valids after it sets
    * - 0x104
      - ``CHIRP_PROFILE``
      - 0x0000_0438
-     - RANGE_LOG_SIZE n [3:0] (3 to 12, but a set with n = 3 is always
-       refused, because K is at least 16), TX_SLOTS T [7:4] (1 to 12),
+     - RANGE_LOG_SIZE n [3:0] (3 to 12), TX_SLOTS T [7:4] (1 to 12),
        LOG_LOOPS [11:8] (4 to 9)
    * - 0x108
      - ``RANGE_BINS``
      - 0x0100_0000
-     - BIN_START [11:0], BIN_COUNT K [28:16] (16 to 4,096, a multiple of 16)
+     - BIN_START [11:0], BIN_COUNT K [28:16] (8 to 4,096, a multiple of 8)
    * - 0x10C
      - ``GROUP``
      - 0x0003_0010
@@ -883,7 +882,7 @@ transform), v the channel, l the loop, d the Doppler bin in natural order
      - Written as
    * - Range cube
      - base + (((k / 16) x V + v) x L + l) x 64 + (k mod 16) x 4
-     - one 2-beat burst per tile of 16 bins of one chirp and channel
+     - one 2-beat burst per tile of one chirp and channel (see Range tiles)
    * - Range-Doppler cube
      - base + (((k x L / 8 + d / 8) x V + v) x 8 + d mod 8) x 4
      - one single-beat burst per 8 Doppler bins of one range bin and channel
@@ -891,8 +890,41 @@ transform), v the channel, l the loop, d the Doppler bin in natural order
      - base + 32 x (1 + i) for record i, header at base
      - one beat per record, then the header
 
-A range cube and the range-Doppler cube each span K x V x L x 4 bytes from
-their base, and a list spans at most 32 x 4,097 bytes.
+A range cube spans K\ :sub:`16` x V x L x 4 bytes from its base, with
+K\ :sub:`16` = 16 x ceil(K / 16), the range-Doppler cube spans K x V x L x 4
+bytes, and a list spans at most 32 x 4,097 bytes.
+
+Range tiles
+~~~~~~~~~~~
+
+Tile t of a range transform holds the kept bins k = 16 t to 16 t + 15 of one
+chirp and channel in the 64 bytes that start at the address of bin 16 t. It
+is written as one 2-beat INCR burst with all 32 strobes set in both beats.
+Beat 0 carries bins 16 t to 16 t + 7 and beat 1 bins 16 t + 8 to 16 t + 15,
+bin 16 t + j in bits 32 x (j mod 8) + 31 to 32 x (j mod 8). The tiles of a
+transform are written in order of t.
+
+K is a multiple of 8. When K mod 16 is 8, the last tile of every transform,
+t = (K - 8) / 16, is a partial tile that holds only the 8 bins 16 t to
+16 t + 7. It is written exactly like a full tile, as one 2-beat burst at the
+same address with all strobes set, and its beat 1 is all zero, so element
+positions 8 to 15 of a partial tile read 0 in memory. At N = 8 the only kept
+window is BIN_START = 0 and K = 8, and every range transform writes one
+partial tile. A frame therefore writes every byte of the K\ :sub:`16` x V x L
+x 4 bytes of its range cube, except the tiles of dropped and missing chirps,
+which are not written.
+
+The Doppler pass reads the range cube in address order from its base, as
+K\ :sub:`16` x V x L / 128 read bursts of 16 beats, each at a 512-byte
+boundary. The bins of block b and channel v are the L tiles from
+(b x V + v) x L x 64, so every partial tile is read whole, beat 1 included.
+The data of positions 8 to 15 of a partial tile is not used, and it makes no
+Doppler transform (see the chapter on the Doppler pass and detection,
+section Doppler pass). A read error on such a beat is still reported like an
+error on any other beat of the pass (see Errors), so it counts in
+``AXI_READ_ERRORS`` and sets bit 51 of the frame's list header. The angle
+gathers read only the range-Doppler cube, whose format does not depend on
+K mod 16.
 
 Each of the three descriptor slots owns one range cube, so slot s writes at
 ``RANGE_CUBE_BASE_s``. A taken frame holds the lowest-numbered free slot, or
