@@ -185,7 +185,7 @@ def read_bursts(profile, base) -> list[int]:
     """Return the burst addresses that the Doppler pass reads, 16 beats each."""
     span = profile.loops * rp.TILE_BYTES
     bursts = []
-    for block in range(profile.bin_count // rp.TILE_BINS):
+    for block in range(profile.tiles):
         for channel in range(profile.channels):
             start = base + (block * profile.channels + channel) * span
             bursts += range(start, start + span, READ_BURST_BEATS * BEAT_BYTES)
@@ -235,6 +235,12 @@ def chirp_map(frame: rp.FrameResult) -> np.ndarray:
     for fate in frame.stored:
         stored[fate.tx_slot, fate.loop] = True
     return stored
+
+
+def pass_read_errors(profile, base, error_beats) -> int:
+    """Return the failing beats that the Doppler pass reads, the unused beats of partial tiles included."""
+    return sum(base <= beat < base + profile.cube_bytes() and (beat - base) % BEAT_BYTES == 0
+               for beat in set(error_beats))
 
 
 def read_mask(profile, base, error_beats) -> np.ndarray:
@@ -381,7 +387,7 @@ def post_process(frame: rp.FrameResult, image, doppler_tables, error_beats=(), w
                             for beat in range(address, address + length * BEAT_BYTES, BEAT_BYTES))
     flags = det.HeaderFlags(
         write_error=write_error,
-        read_error=not bool(read_ok.all()) or angle_read_errors > 0,
+        read_error=pass_read_errors(profile, frame.base, error_beats) > 0 or angle_read_errors > 0,
         dropped_chirps=frame.dropped,
         fft_overflow=bool(overflow.any()) or range_overflow or angle_overflows > 0,
         blanked=frame.blanked,

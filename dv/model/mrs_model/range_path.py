@@ -9,6 +9,7 @@ from .reorder import JOB_RANGE, Descriptor, transform_output
 TILE_BINS = 16
 TILE_BYTES = 64
 WORD_BYTES = 4
+PARTIAL_TILE_BINS = 8
 CUBE_BASES = 3
 BASE_ALIGN = 1 << 12
 CHIRP_HALF_SAMPLES = 16384
@@ -21,7 +22,8 @@ ANGLE_LOG_MAX_AZIMUTH = int(os.environ.get("ANGLE_LOG_MAX_AZIMUTH", "8"))
 LOG_MIN_SIZE = 3
 MIN_LOG_LOOPS = 4
 LOOP_LOG_LIMIT = 9
-MIN_BIN_COUNT = 16
+MIN_BIN_COUNT = 8
+BIN_COUNT_STEP = 8
 
 # Register addresses
 REG_ID = 0x000
@@ -119,8 +121,21 @@ class Profile:
     def positions(self) -> int:
         return self.tx_slots * self.loops
 
+    @property
+    def tiles(self) -> int:
+        """Return the tiles of one range transform, a partial last tile included."""
+        return -(-self.bin_count // TILE_BINS)
+
+    @property
+    def partial_tile(self) -> bool:
+        return self.bin_count % TILE_BINS == PARTIAL_TILE_BINS
+
     def cube_bytes(self) -> int:
-        """Return the size of one range cube."""
+        """Return the span of one range cube, whole tiles."""
+        return self.tiles * TILE_BINS * self.channels * self.loops * WORD_BYTES
+
+    def doppler_cube_bytes(self) -> int:
+        """Return the span of the range-Doppler cube."""
         return self.bin_count * self.channels * self.loops * WORD_BYTES
 
     def registers(self) -> list[tuple[int, int]]:
@@ -165,7 +180,7 @@ class Profile:
             problems.append("TX slots out of range")
         if not MIN_LOG_LOOPS <= self.log_loops <= min(LOOP_LOG_LIMIT, log_max):
             problems.append("loops out of range")
-        if not MIN_BIN_COUNT <= self.bin_count <= 1 << log_max or self.bin_count % MIN_BIN_COUNT:
+        if not MIN_BIN_COUNT <= self.bin_count <= 1 << log_max or self.bin_count % BIN_COUNT_STEP:
             problems.append("bin count out of range")
         if not 0 <= self.blank_threshold <= 0xFFFF:
             problems.append("blank threshold out of range")
@@ -413,4 +428,9 @@ class RangePathModel:
                 frame.words[address] = pack_word(sample.i, sample.q)
                 if kept % TILE_BINS == 0:
                     frame.tiles.append(address)
+
+            # Write zeros into the second beat of a partial last tile
+            if profile.partial_tile:
+                for kept in range(profile.bin_count, profile.bin_count + TILE_BINS - PARTIAL_TILE_BINS):
+                    frame.words[tile_address(profile, frame.base, kept, channel, fate.loop)] = 0
 

@@ -405,11 +405,14 @@ def test_limit_check():
         "lane mask": Profile(lane_mask=0),
         "stage shift": Profile(range_schedule=(0, 0, 0, 3, 0, 0, 0)),
         "half": Profile(log_size=12, lane_mask=0x1F),
-        "bin count": Profile(bin_count=40),
+        "bin count": Profile(bin_count=36),
+        "bin count below 8": Profile(bin_count=0),
     }
     for name, profile in bad.items():
         print(f"refused: {name}")
         assert profile.violations(), name
+    print("K = 40, a multiple of 8, passes")
+    assert Profile(bin_count=40).violations() == []
 
 
 @pytest.mark.parametrize("log_size", [8, 12])
