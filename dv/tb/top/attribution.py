@@ -170,7 +170,7 @@ class Attribution:
             position = bisect.bisect_left(headers, (first, -1))
             header = headers[position][1] if position < len(headers) else None
             doppler = getattr(profile, "doppler_cube_base", 0)
-            self.regions.append(Region(number, DOPPLER, doppler, doppler + profile.cube_bytes(), first,
+            self.regions.append(Region(number, DOPPLER, doppler, doppler + profile.doppler_cube_bytes(), first,
                                        last_index=header))
             self.regions.append(Region(number, LIST, base, base + LIST_BYTES, first, last_index=header))
 

@@ -623,7 +623,7 @@ class FrameEnv(TopEnv):
             profile = frame.profile
             if profile.post_enable:
                 offset = address - profile.doppler_cube_base
-                if 0 <= offset < profile.cube_bytes():
+                if 0 <= offset < profile.doppler_cube_bytes():
                     group, d = divmod(offset // rp.WORD_BYTES, fm.DOPPLER_GROUP)
                     column, v = divmod(group, profile.channels)
                     k, block = divmod(column, profile.loops // fm.DOPPLER_GROUP)

@@ -24,7 +24,7 @@ def range_regions(profiles):
 
 
 def doppler_regions(profiles):
-    return sorted({(profile.doppler_cube_base, profile.doppler_cube_base + profile.cube_bytes())
+    return sorted({(profile.doppler_cube_base, profile.doppler_cube_base + profile.doppler_cube_bytes())
                    for profile in profiles if profile.post_enable})
 
 
