@@ -10,7 +10,7 @@ from top_env import (CUBE_BASES, SPACING, ChirpStart, EndFrame, FrameStart, TopE
 LANE_MASK = 0x4221
 LOG_LOOPS = 4
 POSITIONS = 1 << LOG_LOOPS
-LOG_SIZES = range(4, 13)
+LOG_SIZES = range(3, 13)
 WINDOW_BANK = 1
 
 # Whole frames up to 64 points, two chirps and END_FRAME above, so 4 RX x 4,096 fills a half twice
@@ -26,11 +26,14 @@ ERROR_TILES = 3
 
 
 def size_profile(rng, log_size):
-    """Return a range-only profile of one size with a random bin window and the largest group that fits."""
+    """Return a range-only profile of one size with a random bin window and the largest group that fits.
+
+    K is a multiple of 8, so about half the sizes end each transform in a partial tile.
+    """
     points = 1 << log_size
     lanes = bin(LANE_MASK).count("1")
     group = min(POSITIONS, rp.CHIRP_HALF_SAMPLES // (lanes * points))
-    bin_count = rp.TILE_BINS * int(rng.integers(1, points // rp.TILE_BINS + 1))
+    bin_count = rp.BIN_COUNT_STEP * int(rng.integers(1, points // rp.BIN_COUNT_STEP + 1))
     bin_start = int(rng.integers(0, points - bin_count + 1))
 
     # Shift once in S5 and S6 from 1,024 points on, the positions the FFT chapter names for headroom
@@ -57,7 +60,7 @@ def failing_tiles(rng, profile, chirps):
     """Pick tiles of the chirps that are played, whose writes will get SLVERR."""
     tiles = set()
     while len(tiles) < ERROR_TILES:
-        kept_bin = rp.TILE_BINS * int(rng.integers(0, profile.bin_count // rp.TILE_BINS))
+        kept_bin = rp.TILE_BINS * int(rng.integers(0, profile.tiles))
         channel = int(rng.integers(0, profile.channels))
         tiles.add(rp.tile_address(profile, CUBE_BASES[0], kept_bin, channel, int(rng.integers(0, chirps))))
     return sorted(tiles)
@@ -69,7 +72,7 @@ def frame_chirps(log_size):
 
 @cocotb.test()
 async def test_range_sizes(dut):
-    """One range-only frame at each size from 16 to 4,096 points, window on, backpressure, every kept bin exact."""
+    """One range-only frame at each size from 8 to 4,096 points, window on, backpressure, every kept bin exact."""
     env = TopEnv(dut, seed_for("range_sizes"))
     await env.reset()
     budget = sum(frame_chirps(log_size) * (1 << log_size) * (SPACING + VALID_SLACK + 1) + FRAME_CYCLES
@@ -91,8 +94,10 @@ async def test_range_sizes(dut):
         profile = size_profile(env.rng, log_size)
         chirps = frame_chirps(log_size)
         label = f"{profile.points} points"
+        partial = ", the last one partial" if profile.partial_tile else ""
         env.progress(f"{label}: G {profile.group_chirps}, bins {profile.bin_start} to "
-                     f"{profile.bin_start + profile.bin_count - 1}, {chirps} of {profile.positions} chirps")
+                     f"{profile.bin_start + profile.bin_count - 1}, {profile.tiles} tiles a transform{partial}, "
+                     f"{chirps} of {profile.positions} chirps")
         await env.set_profile(profile)
 
         # Fail a few tiles of the largest frame
