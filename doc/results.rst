@@ -29,11 +29,22 @@ chapter, section Long runs).
      - no idle input cycle
      - 0 idle, advance never low
      - ``make test`` (``test_fft_rate``)
-   * - Range-only frames at every size from 16 to 4,096 points, 4 RX, range
+   * - Range-only frames at every size from 8 to 4,096 points, 4 RX, range
        window on, AW, W and B backpressure, 3 failing tiles at 4,096 points
      - every kept bin bit-exact
-     - exact at all 9 sizes, 3 write errors counted, first address captured
+     - exact at all 10 sizes, partial tiles at 8, 1,024, 2,048 and 4,096
+       points, 3 write errors counted, first address captured
      - ``make test`` (``test_range_sizes``)
+   * - Full frames at N = 8 with the angle pass, and a 32-point frame of
+       K = 24, under AXI backpressure
+     - range cube, range-Doppler cube, list and header bit-exact
+     - 0 words differ in 3 frames, 576 partial tiles written with a zero
+       second beat, 2, 3 and 3 records with both azimuth peaks
+     - ``make test`` (``test_eight_points``)
+   * - SLVERR on the unused beat of a partial tile at N = 8
+     - counted, header bit 51, Doppler data unchanged
+     - 2 and 3 read errors counted, first address captured, both frames exact
+     - ``make test`` (``test_eight_point_read_errors``)
    * - Chirps dropped at 60 % load with a short last group and no frame gap
      - none
      - none, 18,432 tiles exact at L = 16

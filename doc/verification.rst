@@ -295,9 +295,10 @@ Test plan
    * - The same at 4,096 points
      - ``test_range_accept4k``, ``make acceptance``
      - passing in ``make acceptance``
-   * - Range-only frames at every size from 16 to 4,096 points, 4 RX and one
+   * - Range-only frames at every size from 8 to 4,096 points, 4 RX and one
        TX slot, the range window on with coefficients up to index 2,047,
-       random bin windows, AW, W and B backpressure with up to 400 cycles of
+       random bin windows of a multiple of 8 bins (partial tiles at some
+       sizes), AW, W and B backpressure with up to 400 cycles of
        latency and three failing tiles at 4,096 points: every kept tile
        exact, counters and interrupts as the model, the write errors counted
        and the first failing address captured. Frames of 128 points and more
@@ -573,6 +574,21 @@ Test plan
    * - Full frame bit-exact: range cube, range-Doppler cube, list and
        header, 1 us read latency, long AW and W backpressure at the end
      - ``test_frame_exact``
+     - passing
+   * - Full frames at N = 8 with the angle pass: 4 RX, 3 TX and 16 loops in
+       cell-averaging mode, then 3 RX, 2 TX and 32 loops in ordered-statistic
+       mode, then a frame of K = 24 at 32 points, whose transforms end in a
+       partial tile. AW, W, B, AR and R paused at random with up to 400 cycles
+       of latency and long AW and W stalls in the second frame: range cube
+       with the zero second beat of every partial tile, range-Doppler cube,
+       list, header, read bursts and counters exact
+     - ``test_eight_points`` (group ``eight_points``)
+     - passing
+   * - SLVERR on the unused second beat of partial tiles at N = 8: the
+       Doppler data unchanged, header bit 51, ``AXI_READ_ERRORS`` and
+       ``FIRST_READ_ERROR_ADDR`` as the model, then the same with a failing
+       beat of kept bins
+     - ``test_eight_point_read_errors`` (group ``eight_points``)
      - passing
    * - Point-target scenes, targets at 18 dB or more found within one bin
      - ``test_frame_scenes``
