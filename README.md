@@ -138,7 +138,7 @@ specification.
 | The same with the angle pass, also within one azimuth bin | at least 95 % | 406 of 406 (100 %), no record near no target, no miss to print, 2,866 s | `make acceptance` (`test_angle_scenes_long`) |
 | Mode changes between 4,096-point, 16-loop and 128-point, 128-loop frames, settings written mid-frame | shadows take effect at the frame boundary, every frame as the model | 4 frames, every frame exact, longest range job wait 4,094 cycles (limit 4,112), 1,131 s | `make acceptance` (`test_frame_modes_long`) |
 | Full-length angle load, 60 % load, list overflow, frame sequence and overload runs | as their `make test` forms | all pass: angle pass of 1,257 detections at 1.83 per microsecond while the next frame runs range at 80 % load, hold 0 cycles, 60 % load with a short last group (R = 12, N = 256, T = 3, L = 32, two frames back to back), list overflow in two frames, 4,096-point then 128-point frames with no abort (longest range job wait 4,094 cycles), overload back to back and in the middle, frame-start swept over a frame's last valid and over every cycle of a Doppler grant | `make acceptance` (`test_angle_load_long`, `test_review_cases_long`, `test_header_overflow`, `test_frame_sequence_long`, `test_overload_long`) |
-| Full frames to the range cube, range-Doppler cube, detection list and header, with and without the angle pass | bit-exact | 0 words differ, 2 frames each, with 1 us read latency and long write backpressure in `test_frame_exact`, and an empty list in `test_angle_exact` | `make test` (`test_frame_exact`, `test_angle_exact`) |
+| Full frames to the range cube, range-Doppler cube, detection list and header, with and without the angle pass | bit-exact | 0 words differ, 2 frames each, with 1 us read latency and long write backpressure in `test_frame_exact`, and an empty list in `test_angle_exact`; 2 frames at N = 8 and one of K = 24 with partial tiles in `test_eight_points` | `make test` (`test_frame_exact`, `test_angle_exact`, `test_eight_points`) |
 | Outstanding AXI bursts | at most 128 writes, 32 reads | 128 writes for 6,941 cycles and never more at a B latency of 1,400 to 1,600 cycles, 32 reads in flight in a 512-loop frame with 1 us reads, every word exact | `make test` (`test_write_limit`, `test_frame_loops`) |
 | CFAR scans at TRAIN 32, GUARD 8, both modes | one cell per cycle | one cell per cycle in the range scan, the Doppler scan one read per cycle after a fixed 127 cycles | `make test` (detection chain testbench, `test_one_cell_per_cycle`) |
 | Frames faster than post-processing, angle pass with about 124 records a frame, periods of 8,512 and 12,000 cycles | no chirp dropped, every cube exact, each completed list exact in alternate bases, completions at least the whole post-processing times less one | no chirp dropped, all exact, 3 and 4 frames completed (2 and 4 whole post-processing times), 2 and 1 waiting frames aborted with no header | `make test` (`test_overload`) |
@@ -362,12 +362,6 @@ specification.
   test uses an S0 or S1 shift.
 - The coverage report lists an RTL file without coverage points and does not
   fail on it.
-- No top-level test runs an 8-point range frame or a K with K mod 16 of 8,
-  so no test of `make test` writes a partial range tile through the cube
-  writer. The reference model in `dv/model` still refuses such a K and
-  counts whole blocks of 16 bins in the range cube and the Doppler reads.
-  Only the Doppler reader and detection chain testbenches run K = 8 and
-  K = 24 (`test_half_blocks`, `test_half_block_maps`).
 
 ### Design limits
 
