@@ -671,7 +671,9 @@ routed netlist the clock reaches the flops through buffers of zero delay, and
 without the delay a flop on a short clock branch could change before a flop
 on a long branch has sampled it.
 
-Every flop starts at X, and every data input is held at zero.
+Every flop starts at X, and every data input is held at zero. In each
+checked phase every output must be free of X and Z, unless the block's table
+below lists it.
 
 .. list-table::
    :header-rows: 1
@@ -684,70 +686,572 @@ Every flop starts at X, and every data input is held at zero.
      - none, the number of unknown outputs is printed
    * - ``rst_n`` low, clock stopped
      - 4 clock periods
-     - every control output known, so it must come from the asynchronous
-       reset alone
+     - every output, once, so the known ones must come from the
+       asynchronous reset alone
    * - ``rst_n`` low, clock running
      - 16 cycles
-     - every control output known in the last cycle
+     - every output in the last cycle
    * - ``rst_n`` high
      - 256 cycles
-     - every control output free of X and Z at each falling clock edge
+     - every output at each falling clock edge
 
-An output is a data output, and is left out of the check, when one of the
-rules below names it. The rules are applied to the port names of the netlist,
-and the run prints every output it leaves out with its rule. Every other
-output is a control output.
+Outputs that may be unknown
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
+A listed output comes from a register, RAM or delay line that is not reset,
+and its value is used only while its qualifier is active. The qualifier is an
+output of the same block. It is a one-bit port, one bit of a packed port
+written as ``port[bit]`` with bit 0 at the least significant bit of the
+netlist port, or a port of several bits, which is inactive only when every
+bit is at the inactive level. When a cell names two qualifiers joined by
+"and", both must be inactive. At each check a listed output may hold X or Z
+only while every qualifier is known and at its inactive level. An unknown or
+active qualifier fails the run, as does an unknown output that is not
+listed. Outputs that are reset, such as ``host_seq_profile`` and
+``seq_ing_frame_slot``, are never listed.
+
+The valid bit of ``fft_tag_t`` is its most significant bit, bit 21 of 22, and
+it qualifies the data, the descriptor and the other tag fields of an FFT
+sample port. Some qualifiers of several bits are counts or states, and at
+zero they say that nothing is in use:
+
+- ``seq_host_frames_live`` at zero means that no frame holds a descriptor
+  slot, so no tag or job names a slot.
+- ``jobs_front_state`` at zero means that both chirp-buffer halves are free
+  (``HalfFree``), so no half descriptor is read.
+- ``rows_populated`` and ``rows_count`` at zero mean that no array row is
+  populated, so no azimuth transform reads a row rank or row number.
+
+An output whose use is qualified only by an input of its block has no
+qualifier at its port and is not listed. Read data returned a fixed number of
+cycles after a request that the block receives is the usual case. Such an
+output fails the check when it is unknown after reset, and the Gate-level
+reset table of the Measured results chapter names it.
+
+``make gate`` reads the tables of this section. Each ``list-table`` titled
+with a block name in double backquotes is that block's table, with the
+columns Output, Qualifier and Inactive level. A block with nothing listed has
+the single row none. The run fails before it simulates when the block has no
+table, when a line or cell of the table cannot be parsed, or when the table
+names a port that is not an output of the netlist or a bit beyond the width
+of its port. It prints every listed output with its qualifiers, and at the
+end the number of checks in which the output was unknown.
+
+.. list-table:: ``mrs_fft``
    :header-rows: 1
 
-   * - Rule
-     - Outputs left out
-     - Example
-   * - Valid, write, request, done or start strobe
-     - ``<i>`` and ``<i>_*`` when ``<i>_valid``, ``<i>_write``,
-       ``<i>_request``, ``<i>_done`` or ``<i>_start`` is an output, except
-       the names that end in ``valid`` or ``ready`` and the pulses (names
-       that end in ``_valid``, ``_write``, ``_request``, ``_done``,
-       ``_start``, ``_end``, ``_flush`` or ``_open``)
-     - ``seq_ing_read0_slot``, ``pk_ang_record``, ``cw_seq_header_done_frame``,
-       ``blank_lanes_slot``
-   * - Error events
-     - ``<i>_*`` when ``<i>_single`` and ``<i>_double`` are outputs, except
-       those two
-     - ``read_events_half``
-   * - AXI channel
-     - ``axi_aw*``, ``axi_w*`` and ``axi_ar*``, except the names that end in
-       ``valid`` or ``ready``, because the channel's VALID qualifies them
-     - ``axi_awaddr``, ``axi_wdata``
-   * - Open and start pulse
-     - ``<p>_*`` when ``<p>`` is an output that ends in ``_open`` or ``_start``
-     - ``seq_dr_open_frame``
-   * - FFT sample
-     - ``<i>_data`` and ``<i>_desc`` beside an output ``<i>_tag``, whose
-       ``valid`` field qualifies them
-     - ``seq_fft0_data``, ``fft_ro_desc``
-   * - Read data
-     - names that end in ``_prdata``, ``_window_coef``, ``_calibration``,
-       ``_array_map`` or ``_read_value``, because they are defined only after
-       a read request
-     - ``apb_prdata``, ``nci_cfar_read_value``
-   * - Frame descriptor slots
-     - ``seq_frames`` and ``seq_frame_*``, which are read only for a slot in
-       use
-     - ``seq_frame_numbers``
-   * - Chirp-buffer half descriptors
-     - ``jobs_read_*``, the frame and size of the group in each half, which
-       are read only for a half in use and are not reset
-     - ``jobs_read_frame``
-   * - Array-map row tables
-     - ``rows_rank`` and ``rows_number``, filled when an array map is
-       loaded, which are read only for a row set in ``rows_populated`` and
-       are not reset
-     - ``rows_rank``
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``fft_ro_data``
+     - ``fft_ro_tag[21]``
+     - low
+   * - ``fft_ro_tag``
+     - ``fft_ro_tag[21]``
+     - low
+   * - ``fft_ro_desc``
+     - ``fft_ro_tag[21]``
+     - low
 
-The valid-strobe rule also leaves out ``host_seq_profile`` and
-``seq_ing_frame_slot``, although both are reset.
+.. list-table:: ``mrs_reorder``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``ro_sink_sample``
+     - ``ro_sink_valid``
+     - low
+   * - ``ro_sink_tag``
+     - ``ro_sink_valid``
+     - low
+
+.. list-table:: ``mrs_ingest``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``ing_host_window_bank``
+     - ``ing_host_window_valid``
+     - low
+   * - ``ing_host_window_index``
+     - ``ing_host_window_valid``
+     - low
+   * - ``ing_seq_job``
+     - ``ing_seq_job_valid``
+     - low
+   * - ``ing_seq_data0``
+     - ``ing_seq_data0_valid``
+     - low
+   * - ``ing_seq_data1``
+     - ``ing_seq_data1_valid``
+     - low
+
+.. list-table:: ``mrs_host``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``apb_prdata``
+     - ``apb_pready``
+     - low
+
+.. list-table:: ``mrs_sequencer``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``seq_frames``
+     - ``seq_host_frames_live``
+     - low
+   * - ``seq_frame_numbers``
+     - ``seq_host_frames_live``
+     - low
+   * - ``seq_fft0_data``
+     - ``seq_fft0_tag[21]``
+     - low
+   * - ``seq_fft0_desc``
+     - ``seq_fft0_tag[21]``
+     - low
+   * - ``seq_fft1_data``
+     - ``seq_fft1_tag[21]``
+     - low
+   * - ``seq_fft1_desc``
+     - ``seq_fft1_tag[21]``
+     - low
+   * - ``seq_dr_open_frame``
+     - ``seq_dr_open``
+     - low
+   * - ``seq_cw_header``
+     - ``seq_cw_header_valid``
+     - low
+   * - ``seq_cw_header_frame``
+     - ``seq_cw_header_valid``
+     - low
+
+.. list-table:: ``mrs_doppler_reader``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``dr_seq0_data``
+     - ``dr_seq0_valid``
+     - low
+   * - ``dr_seq0_first``
+     - ``dr_seq0_valid``
+     - low
+   * - ``dr_seq0_last``
+     - ``dr_seq0_valid``
+     - low
+   * - ``dr_seq0_desc``
+     - ``dr_seq0_valid``
+     - low
+   * - ``dr_seq1_data``
+     - ``dr_seq1_valid``
+     - low
+   * - ``dr_seq1_first``
+     - ``dr_seq1_valid``
+     - low
+   * - ``dr_seq1_last``
+     - ``dr_seq1_valid``
+     - low
+   * - ``dr_seq1_desc``
+     - ``dr_seq1_valid``
+     - low
+   * - ``dr_ang_gather``
+     - ``dr_ang_gather_valid``
+     - low
+   * - ``dr_host_window_bank``
+     - ``dr_host_window_valid``
+     - low
+
+.. list-table:: ``mrs_cube_writer``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - none
+     -
+     -
+
+.. list-table:: ``mrs_nci``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - none
+     -
+     -
+
+.. list-table:: ``mrs_cfar``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``cfar_pk_cell``
+     - ``cfar_pk_valid``
+     - low
+
+.. list-table:: ``mrs_peak``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``pk_ang_record``
+     - ``pk_ang_valid``
+     - low
+
+.. list-table:: ``mrs_angle``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``ang_dr_gather``
+     - ``ang_dr_gather_valid``
+     - low
+   * - ``ang_host_table_bank``
+     - ``ang_host_table_valid``
+     - low
+   * - ``ang_seq0_data``
+     - ``ang_seq0_valid``
+     - low
+   * - ``ang_seq0_first``
+     - ``ang_seq0_valid``
+     - low
+   * - ``ang_seq0_last``
+     - ``ang_seq0_valid``
+     - low
+   * - ``ang_seq0_desc``
+     - ``ang_seq0_valid``
+     - low
+   * - ``ang_seq1_data``
+     - ``ang_seq1_valid``
+     - low
+   * - ``ang_seq1_first``
+     - ``ang_seq1_valid``
+     - low
+   * - ``ang_seq1_last``
+     - ``ang_seq1_valid``
+     - low
+   * - ``ang_seq1_desc``
+     - ``ang_seq1_valid``
+     - low
+   * - ``ang_cw_record``
+     - ``ang_cw_valid``
+     - low
+   * - ``ang_cw_frame``
+     - ``ang_cw_valid``
+     - low
+
+The submodules laid out on their own are checked at the size that
+``make pnr`` lays out (``SIZE=reduced``), which changes port widths but not
+port names.
+
+.. list-table:: ``mrs_ingest_front``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - none
+     -
+     -
+
+.. list-table:: ``mrs_ingest_blank``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``ing_host_window_bank``
+     - ``ing_host_window_valid``
+     - low
+   * - ``ing_host_window_index``
+     - ``ing_host_window_valid``
+     - low
+   * - ``blank_lanes_half``
+     - ``blank_lanes_start``
+     - low
+   * - ``blank_lanes_slot``
+     - ``blank_lanes_start``
+     - low
+   * - ``blank_lanes_index``
+     - ``blank_lanes_start``
+     - low
+   * - ``blank_lanes_log_size``
+     - ``blank_lanes_start``
+     - low
+   * - ``blank_lanes_lane_count``
+     - ``blank_lanes_start``
+     - low
+   * - ``blank_lanes_frame``
+     - ``blank_lanes_start``
+     - low
+   * - ``blank_lanes_window_enable``
+     - ``blank_lanes_start``
+     - low
+
+.. list-table:: ``mrs_ingest_lanes``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``lanes_buffer_half``
+     - ``lanes_buffer_write``
+     - low
+   * - ``lanes_buffer_second``
+     - ``lanes_buffer_write``
+     - low
+   * - ``lanes_buffer_bank``
+     - ``lanes_buffer_write``
+     - low
+   * - ``lanes_buffer_row``
+     - ``lanes_buffer_write``
+     - low
+   * - ``lanes_buffer_code``
+     - ``lanes_buffer_write``
+     - low
+
+.. list-table:: ``mrs_ingest_read``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``ing_seq_data``
+     - ``ing_seq_data_valid``
+     - low
+   * - ``read_buffer_half``
+     - ``read_buffer_request``
+     - low
+   * - ``read_buffer_bank``
+     - ``read_buffer_request``
+     - low
+   * - ``read_buffer_row``
+     - ``read_buffer_request``
+     - low
+   * - ``read_buffer_tag``
+     - ``read_buffer_request``
+     - low
+   * - ``read_buffer_first``
+     - ``read_buffer_request``
+     - low
+   * - ``read_jobs_done_half``
+     - ``read_jobs_done``
+     - low
+   * - ``read_events_half``
+     - ``read_events_single`` and ``read_events_double``
+     - low
+
+.. list-table:: ``mrs_ingest_jobs``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``jobs_read_frame``
+     - ``jobs_front_state``
+     - low
+   * - ``jobs_read_log_size``
+     - ``jobs_front_state``
+     - low
+   * - ``ing_seq_job``
+     - ``ing_seq_job_valid``
+     - low
+
+.. list-table:: ``mrs_ingest_buffer``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``buffer_read_code``
+     - ``buffer_read_valid``
+     - low
+   * - ``buffer_read_tag``
+     - ``buffer_read_valid``
+     - low
+
+.. list-table:: ``mrs_angle_tables``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``calibration_channel``
+     - ``calibration_write``
+     - low
+   * - ``grid_addr``
+     - ``grid_write``
+     - low
+   * - ``grid_data``
+     - ``grid_write``
+     - low
+   * - ``rows_rank``
+     - ``rows_populated``
+     - low
+   * - ``rows_number``
+     - ``rows_count``
+     - low
+
+.. list-table:: ``mrs_angle_request``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``ang_dr_gather``
+     - ``ang_dr_gather_valid``
+     - low
+   * - ``out_delta_tag``
+     - ``out_delta_write``
+     - low
+   * - ``out_delta``
+     - ``out_delta_write``
+     - low
+
+.. list-table:: ``mrs_angle_intake``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``out_tag``
+     - ``out_valid``
+     - low
+   * - ``out_channel``
+     - ``out_valid``
+     - low
+   * - ``out_sample``
+     - ``out_valid``
+     - low
+   * - ``out_error``
+     - ``out_valid``
+     - low
+   * - ``out_last``
+     - ``out_valid``
+     - low
+
+.. list-table:: ``mrs_angle_issue``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``pool_read_addr``
+     - ``pool_read``
+     - low
+   * - ``ang_seq_data``
+     - ``ang_seq_valid``
+     - low
+   * - ``ang_seq_first``
+     - ``ang_seq_valid``
+     - low
+   * - ``ang_seq_last``
+     - ``ang_seq_valid``
+     - low
+   * - ``ang_seq_desc``
+     - ``ang_seq_valid``
+     - low
+
+.. list-table:: ``mrs_angle_spectra``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``pool_write_addr``
+     - ``pool_write``
+     - low
+   * - ``pool_write_data``
+     - ``pool_write``
+     - low
+   * - ``pick_context``
+     - ``pick_valid``
+     - low
+   * - ``pick_first_bin``
+     - ``pick_valid``
+     - low
+   * - ``pick_second_bin``
+     - ``pick_valid``
+     - low
+   * - ``elevation_context``
+     - ``elevation_valid``
+     - low
+   * - ``elevation_second``
+     - ``elevation_valid``
+     - low
+   * - ``elevation_bin``
+     - ``elevation_valid``
+     - low
+   * - ``elevation_power``
+     - ``elevation_valid``
+     - low
+
+.. list-table:: ``mrs_angle_pick``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``out_context``
+     - ``out_valid``
+     - low
+   * - ``out_first_bin``
+     - ``out_valid``
+     - low
+   * - ``out_second_bin``
+     - ``out_valid``
+     - low
+
+The FFT stages laid out on their own are checked with the parameters of the
+4,096-point pipeline's entry stage. The butterfly's sample and tag outputs,
+``valid`` included, come from its RAM delay line, which has no reset by
+design. Its qualifier ``out_tag[21]`` is therefore unknown after reset, and
+the butterfly fails the check on its own. The reset of the pipeline is
+checked on ``mrs_fft``, whose output stage gates ``valid`` by a fill count
+and resets its tag register. The multiplier resets the side register that
+carries the tag, so ``out_side[21]`` is the valid bit of a known tag and
+qualifies the product and its overflow flag.
+
+.. list-table:: ``mrs_fft_bf``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``out_re``
+     - ``out_tag[21]``
+     - low
+   * - ``out_im``
+     - ``out_tag[21]``
+     - low
+   * - ``out_tag``
+     - ``out_tag[21]``
+     - low
+
+.. list-table:: ``mrs_fft_cmul``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``out_data``
+     - ``out_side[21]``
+     - low
+   * - ``out_overflow``
+     - ``out_side[21]``
+     - low
 
 The result of every unit, with the netlist it was run on, is in the
 Gate-level reset table of the Measured results chapter. The reset check holds
@@ -756,14 +1260,6 @@ removes. Two deliberate test bugs in copies of the sequencer netlist, which
 are not kept, were caught at commit 9cc58f0: a ``seq_dr_abort`` flop that has
 lost its reset fails in the phase with the clock stopped, and one that loads X
 fails in the first cycle after reset.
-
-The check does not apply to the FFT stages laid out on their own
-(``mrs_fft_bf`` and ``mrs_fft_cmul``). Their sample and tag outputs, ``valid``
-included, come from the stage's delay line, which has no reset by design, so
-a run on the routed butterfly netlist reports ``out_re``, ``out_im`` and
-``out_tag`` unknown. The reset of the pipeline is checked on ``mrs_fft``,
-whose output stage gates ``valid`` by a fill count and resets its tag
-register.
 
 Top-level test on a netlist
 ---------------------------

@@ -118,6 +118,7 @@ CELL_MODELS = $(addprefix $(CELL_MODEL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
   asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 MACRO_MODELS := $(wildcard $(SYN_DIR)/models/fakeram7_*.sv)
+GATE_RULES := $(ROOT)/doc/design.rst
 OPENROAD ?= openroad
 
 # Keep the temporary files of a gate run in its own build folder, because
@@ -127,7 +128,7 @@ gate: export TMPDIR := $(GATE_WORK)/tmp
 gate:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gate: FLOW_HOME is not set"; exit 1; fi
 	@mkdir -p $(TMPDIR)
-	@$(PYTHON) $(SYN_DIR)/gate_sim.py --top $(BLOCK) --work $(GATE_WORK) \
+	@$(PYTHON) $(SYN_DIR)/gate_sim.py --top $(BLOCK) --work $(GATE_WORK) --rules $(GATE_RULES) \
 	  $(if $(GATE_NETLIST),--netlist $(GATE_NETLIST),--results $(RESULTS)) \
 	  --cell-models $(CELL_MODELS) --macro-models $(MACRO_MODELS) --openroad $(OPENROAD)
 

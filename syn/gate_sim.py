@@ -20,23 +20,24 @@ PORT_PATTERN = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\
 ROUTED_NETLISTS = ("6_final.v", "5_route.v", "5_route.odb.v")
 SYNTHESIZED_NETLISTS = ("1_2_yosys.v", "1_synth.v")
 
-# Data-output classes of the rule in the Design chapter, section Gate-level reset
-AXI_STROBE = re.compile(r"^(?P<interface>axi_(?:aw|w|ar))valid$")
-PULSE_STROBES = ("_open", "_start")
-VALID_STROBES = ("_valid", "_write", "_request", "_done", "_start")
-# Pulses that stay control outputs inside a strobe's interface
-CONTROL_PULSES = VALID_STROBES + ("_end", "_flush", "_open")
-ECC_EVENTS = ("_single", "_double")
-READ_DATA_SUFFIXES = ("_prdata", "_window_coef", "_calibration", "_array_map", "_read_value")
-FRAME_SLOT_NAME = "seq_frames"
-FRAME_SLOT_PREFIX = "seq_frame_"
-HALF_DESCRIPTOR_PREFIX = "jobs_read_"
-ROW_TABLE_NAMES = ("rows_rank", "rows_number")
+# Section of the design chapter that holds the tables, and their columns
+RULE_SECTION = "Gate-level reset"
+RULE_HEADER = ("Output", "Qualifier", "Inactive level")
+RULE_LEVELS = {"low": 0, "high": 1}
+RULE_NONE = "none"
+HEADING_CHARS = "=-~^\"'`#*+.:_"
+TABLE_TITLE = re.compile(r"^``(?P<block>\w+)``$")
+OUTPUT_CELL = re.compile(r"^``(?P<name>\w+)``$")
+QUALIFIER_CELL = re.compile(r"^``(?P<name>\w+)(?:\[(?P<bit>\d+)\])?``$")
 
 # Flop models whose output gets a clock-to-output delay
 FLOP_MODULE = re.compile(r"^module\s+(DFF|SDF)\w*_ASAP7_75t_R\b")
 FLOP_OUTPUT = re.compile(r"^(\s*)buf\s*\((\s*QN?\s*,)")
 FLOP_DELAY_NS = "0.01"
+
+
+class RuleError(Exception):
+    """A table of the rule that is missing, unparsable or does not fit the netlist."""
 
 
 def read_ports(netlist, top):
@@ -59,65 +60,163 @@ def read_ports(netlist, top):
     return ports
 
 
-def is_handshake(name):
-    return name.endswith("valid") or name.endswith("ready")
+def heading_level(lines, index, levels):
+    """Return the level of the heading whose title is lines[index], or None."""
+    if index + 1 >= len(lines):
+        return None
+    title = lines[index].rstrip()
+    underline = lines[index + 1].rstrip()
+    if not title or title[0].isspace() or not underline:
+        return None
+    if underline[0] not in HEADING_CHARS or underline != underline[0] * len(underline):
+        return None
+    if len(underline) < len(title):
+        return None
+    if underline[0] not in levels:
+        levels.append(underline[0])
+    return levels.index(underline[0])
 
 
-def data_outputs(outputs):
-    """Apply the data-output rule to the output names, return {name: reason}."""
-    names = set(outputs)
-    reasons = {}
-
-    # Valid, write, request, done and start strobes qualify the rest of their interface
-    for strobe in sorted(names):
-        axi = AXI_STROBE.match(strobe)
-        if axi:
-            interface = axi.group("interface")
-            members = [name for name in names if name.startswith(interface)]
-        elif strobe.endswith(VALID_STROBES):
-            interface = strobe[:strobe.rindex("_")]
-            members = [name for name in names if name == interface or name.startswith(interface + "_")]
-        else:
+def rule_section(path):
+    """Return the lines of the Gate-level reset section with their line numbers."""
+    lines = Path(path).read_text(encoding="utf-8").splitlines()
+    levels = []
+    start = None
+    level = None
+    for index in range(len(lines)):
+        found = heading_level(lines, index, levels)
+        if found is None:
             continue
-        for name in members:
-            if not is_handshake(name) and not name.endswith(CONTROL_PULSES):
-                reasons.setdefault(name, f"qualified by {strobe}")
+        if start is None:
+            if lines[index].strip() == RULE_SECTION:
+                start, level = index + 2, found
+        elif found <= level:
+            return [(number + 1, lines[number]) for number in range(start, index)]
+    if start is None:
+        raise RuleError(f"{path} has no section {RULE_SECTION}")
+    return [(number + 1, lines[number]) for number in range(start, len(lines))]
 
-    # A pair of single-bit and double-bit error events qualifies its fields
-    for strobe in sorted(names):
-        if strobe.endswith(ECC_EVENTS[0]):
-            interface = strobe[:-len(ECC_EVENTS[0])]
-            if interface + ECC_EVENTS[1] in names:
-                for name in names:
-                    if name.startswith(interface + "_") and not name.endswith(ECC_EVENTS):
-                        reasons.setdefault(name, f"qualified by {strobe} and {interface}{ECC_EVENTS[1]}")
 
-    # Open and start pulses qualify their own fields
-    for strobe in sorted(names):
-        if strobe.endswith(PULSE_STROBES):
-            for name in names:
-                if name.startswith(strobe + "_") and not is_handshake(name):
-                    reasons.setdefault(name, f"qualified by {strobe}")
+def split_rows(body, path):
+    """Split the body lines of a list-table into rows of cell texts."""
+    rows = []
+    cell_indent = None
+    for number, line in body:
+        if not line.strip():
+            continue
+        row = re.match(r"^(\s*)\* - ?(.*)$", line)
+        cell = re.match(r"^(\s*)- ?(.*)$", line)
+        if row:
+            rows.append([row.group(2).strip()])
+            cell_indent = len(row.group(1)) + 2
+        elif cell and rows and len(cell.group(1)) == cell_indent:
+            rows[-1].append(cell.group(2).strip())
+        elif rows and cell_indent is not None and len(line) - len(line.lstrip()) > cell_indent:
+            rows[-1][-1] = (rows[-1][-1] + " " + line.strip()).strip()
+        else:
+            raise RuleError(f"{path}:{number}: unparsable line in a table: {line.strip()}")
+    return rows
 
-    # FFT sample ports carry their valid bit in the tag
-    for tag in sorted(names):
-        if tag.endswith("_tag"):
-            interface = tag[:-len("_tag")]
-            for name in (interface + "_data", interface + "_desc"):
-                if name in names:
-                    reasons.setdefault(name, f"qualified by the valid bit of {tag}")
 
-    # Read data follows a read request, frame slots, halves and rows are read only when in use
-    for name in names:
-        if name.endswith(READ_DATA_SUFFIXES):
-            reasons.setdefault(name, "read data, defined only after a read request")
-        if name == FRAME_SLOT_NAME or name.startswith(FRAME_SLOT_PREFIX):
-            reasons.setdefault(name, "frame descriptor slot, read only for a slot in use")
-        if name.startswith(HALF_DESCRIPTOR_PREFIX):
-            reasons.setdefault(name, "chirp-buffer half descriptor, read only for a half in use")
-        if name in ROW_TABLE_NAMES:
-            reasons.setdefault(name, "array-map row table, read only for a row set in rows_populated")
-    return reasons
+def read_tables(path):
+    """Return {block: (line, rows)} for every titled list-table of the rule section."""
+    section = rule_section(path)
+    tables = {}
+    index = 0
+    while index < len(section):
+        number, line = section[index]
+        directive = re.match(r"^(\s*)\.\. list-table::\s*(.*)$", line)
+        index += 1
+        if not directive:
+            continue
+        indent = len(directive.group(1))
+        title = directive.group(2).strip()
+
+        # Take the options, then the indented body up to the first line back at the margin
+        header_rows = 0
+        body = []
+        while index < len(section):
+            body_number, body_line = section[index]
+            if body_line.strip() and len(body_line) - len(body_line.lstrip()) <= indent:
+                break
+            option = re.match(r"^\s*:([\w-]+):\s*(.*)$", body_line)
+            if option and not body:
+                if option.group(1) == "header-rows":
+                    header_rows = int(option.group(2))
+            elif body_line.strip() or body:
+                body.append((body_number, body_line))
+            index += 1
+        if not title:
+            continue
+
+        # A titled table must name a block and have the rule's columns
+        match = TABLE_TITLE.match(title)
+        if not match:
+            raise RuleError(f"{path}:{number}: table title {title} is not a block name in double backquotes")
+        block = match.group("block")
+        if block in tables:
+            raise RuleError(f"{path}:{number}: second table for {block}")
+        rows = split_rows(body, path)
+        if header_rows != 1 or not rows or tuple(rows[0]) != RULE_HEADER:
+            raise RuleError(f"{path}:{number}: table {block} must have one header row "
+                            f"{', '.join(RULE_HEADER)}")
+        tables[block] = (number, rows[1:])
+    return tables
+
+
+def parse_rows(block, number, rows, path):
+    """Return the listed outputs of a block, {output: (qualifiers, level)}."""
+    if not rows:
+        raise RuleError(f"{path}:{number}: table {block} has no body row")
+    if len(rows) == 1 and rows[0][0] == RULE_NONE:
+        if any(cell for cell in rows[0][1:]) or len(rows[0]) != len(RULE_HEADER):
+            raise RuleError(f"{path}:{number}: table {block}, a row of none must have empty cells")
+        return {}
+    listed = {}
+    for row in rows:
+        if len(row) != len(RULE_HEADER):
+            raise RuleError(f"{path}:{number}: table {block}, row {row} does not have "
+                            f"{len(RULE_HEADER)} cells")
+        output_cell, qualifier_cell, level_cell = row
+        output = OUTPUT_CELL.match(output_cell)
+        if not output:
+            raise RuleError(f"{path}:{number}: table {block}, output {output_cell} is not a port name")
+        qualifiers = []
+        for text in qualifier_cell.split(" and "):
+            qualifier = QUALIFIER_CELL.match(text.strip())
+            if not qualifier:
+                raise RuleError(f"{path}:{number}: table {block}, qualifier {text} is neither a port "
+                                f"nor port[bit]")
+            bit = qualifier.group("bit")
+            qualifiers.append((qualifier.group("name"), int(bit) if bit is not None else None))
+        if level_cell not in RULE_LEVELS:
+            raise RuleError(f"{path}:{number}: table {block}, inactive level {level_cell} is neither "
+                            f"{' nor '.join(RULE_LEVELS)}")
+        name = output.group("name")
+        if name in listed:
+            raise RuleError(f"{path}:{number}: table {block} lists {name} twice")
+        listed[name] = (qualifiers, RULE_LEVELS[level_cell])
+    return listed
+
+
+def check_rows(block, listed, ports, path):
+    """Check that every listed output and qualifier is an output of the netlist that fits."""
+    outputs = {name: width for direction, width, name in ports if direction == "output"}
+    for name, (qualifiers, _) in listed.items():
+        if name not in outputs:
+            raise RuleError(f"{path}: table {block} lists {name}, which is not an output of the netlist")
+        for qualifier, bit in qualifiers:
+            if qualifier not in outputs:
+                raise RuleError(f"{path}: table {block}, qualifier {qualifier} of {name} is not an "
+                                f"output of the netlist")
+            width = outputs[qualifier]
+            if bit is not None and bit >= width:
+                raise RuleError(f"{path}: table {block}, qualifier {qualifier}[{bit}] of {name} is "
+                                f"outside its {width} bits")
+
+
+def qualifier_text(qualifiers):
+    return " and ".join(name if bit is None else f"{name}[{bit}]" for name, bit in qualifiers)
 
 
 def pick_netlist(results):
@@ -156,12 +255,13 @@ def copy_cell_models(models, work):
     return copies, delayed
 
 
-def write_testbench(path, top, ports, clock, reset, exempt):
+def write_testbench(path, top, ports, clock, reset, listed):
     """Write a testbench that starts the netlist from X through reset."""
     inputs = [port for port in ports if port[0] == "input" and port[2] not in (clock, reset)]
     outputs = [port for port in ports if port[0] == "output"]
-    checked = [port for port in outputs if port[2] not in exempt]
-    skipped = [port for port in outputs if port[2] in exempt]
+    widths = {name: width for _, width, name in outputs}
+    checked = [name for _, _, name in outputs if name not in listed]
+    excused = [name for _, _, name in outputs if name in listed]
     lines = ["`timescale 1ps / 1ps", "", "module gate_tb;", ""]
     lines.append(f"  reg {clock} = 1'b0;")
     lines.append(f"  reg {reset} = 1'bx;")
@@ -172,8 +272,10 @@ def write_testbench(path, top, ports, clock, reset, exempt):
     lines.append("  reg clock_run = 1'b1;")
     lines.append("  reg [8*24-1:0] phase = \"before reset\";")
     lines.append("  integer cycle = 0;")
-    lines.append(f"  reg [{max(len(checked), 1) - 1}:0] reported = 0;")
-    lines.append(f"  reg [{max(len(checked), 1) - 1}:0] failed = 0;")
+    lines.append(f"  reg [{len(outputs) - 1}:0] reported = 0;")
+    lines.append(f"  reg [{len(outputs) - 1}:0] failed = 0;")
+    lines.append(f"  integer unknown_cycles [0:{len(outputs) - 1}];")
+    lines.append("  integer index;")
     lines.append("")
     lines.append(f"  {top} u_dut (")
     connections = [f"      .{name}({name})" for _, _, name in ports]
@@ -185,37 +287,57 @@ def write_testbench(path, top, ports, clock, reset, exempt):
     lines.append(f"  always @(posedge {clock}) cycle <= cycle + 1;")
     lines.append("")
 
-    # Check every control output at each falling edge
+    # Check every output at each falling edge, a listed one against its qualifiers
     lines.append("  task check_outputs;")
     lines.append("    begin")
-    for index, (_, _, name) in enumerate(checked):
-        lines.append(f"      if (((^{name}) === 1'bx) && !reported[{index}]) begin")
-        lines.append(f"        reported[{index}] = 1'b1;")
-        lines.append(f"        failed[{index}] = 1'b1;")
-        lines.append(f"        $display(\"gate: cycle %0d, %0s, {name} is unknown: %b\", cycle, phase, {name});")
-        lines.append("      end")
+    for index, (_, _, name) in enumerate(outputs):
+        unknown = f"((^{name}) === 1'bx)"
+        if name in listed:
+            qualifiers, level = listed[name]
+            inactive = " && ".join(
+                f"({qualifier} === {widths[qualifier]}'b{str(level) * widths[qualifier]})" if bit is None
+                else f"({qualifier}[{bit}] === 1'b{level})"
+                for qualifier, bit in qualifiers)
+            text = qualifier_text(qualifiers)
+            lines.append(f"      if ({unknown} && ({inactive})) unknown_cycles[{index}] = "
+                         f"unknown_cycles[{index}] + 1;")
+            lines.append(f"      if ({unknown} && !({inactive}) && !reported[{index}]) begin")
+            lines.append(f"        reported[{index}] = 1'b1;")
+            lines.append(f"        failed[{index}] = 1'b1;")
+            lines.append(f"        $display(\"gate: cycle %0d, %0s, {name} is unknown while {text} is not "
+                         f"known and inactive: %b, {text} %b\", cycle, phase, {name}, "
+                         f"{{{', '.join(q if b is None else f'{q}[{b}]' for q, b in qualifiers)}}});")
+            lines.append("      end")
+        else:
+            lines.append(f"      if ({unknown} && !reported[{index}]) begin")
+            lines.append(f"        reported[{index}] = 1'b1;")
+            lines.append(f"        failed[{index}] = 1'b1;")
+            lines.append(f"        $display(\"gate: cycle %0d, %0s, {name} is unknown: %b\", cycle, phase, "
+                         f"{name});")
+            lines.append("      end")
     lines.append("    end")
     lines.append("  endtask")
     lines.append("")
 
     # Start from X, assert reset, release it and watch the outputs
     lines.append("  initial begin")
-    lines.append(f"    $display(\"gate: {top}, {len(checked)} control outputs checked, "
-                 f"{len(skipped)} data outputs left out\");")
+    lines.append(f"    for (index = 0; index < {len(outputs)}; index = index + 1) unknown_cycles[index] = 0;")
+    lines.append(f"    $display(\"gate: {top}, {len(checked)} outputs checked, {len(excused)} listed outputs "
+                 f"checked against their qualifiers\");")
     lines.append(f"    repeat ({RESET_UNKNOWN_CYCLES}) @(negedge {clock});")
-    count = " + ".join(f"(((^{name}) === 1'bx) ? 1 : 0)" for _, _, name in checked) or "0"
-    lines.append(f"    $display(\"gate: cycle %0d, %0d of {len(checked)} control outputs unknown "
-                 f"before reset\", cycle, {count});")
+    count = " + ".join(f"(((^{name}) === 1'bx) ? 1 : 0)" for _, _, name in outputs)
+    lines.append(f"    $display(\"gate: cycle %0d, %0d of {len(outputs)} outputs unknown before reset\", "
+                 f"cycle, {count});")
 
     # Assert reset with the clock stopped, so only the asynchronous reset acts
     lines.append("    clock_run = 1'b0;")
     lines.append(f"    {reset} = 1'b0;")
-    lines.append(f"    $display(\"gate: cycle %0d, reset asserted with the clock stopped\", cycle);")
+    lines.append("    $display(\"gate: cycle %0d, reset asserted with the clock stopped\", cycle);")
     lines.append(f"    #({RESET_STOPPED_CYCLES} * {CLOCK_PERIOD_PS});")
     lines.append("    phase = \"clock stopped in reset\";")
     lines.append("    check_outputs;")
     lines.append("    clock_run = 1'b1;")
-    lines.append(f"    $display(\"gate: cycle %0d, clock started in reset\", cycle);")
+    lines.append("    $display(\"gate: cycle %0d, clock started in reset\", cycle);")
     lines.append(f"    repeat ({RESET_CYCLES}) @(negedge {clock});")
     lines.append("    phase = \"last reset cycle\";")
     lines.append("    reported = 0;")
@@ -223,18 +345,23 @@ def write_testbench(path, top, ports, clock, reset, exempt):
     lines.append("    phase = \"after reset\";")
     lines.append("    reported = 0;")
     lines.append(f"    {reset} = 1'b1;")
-    lines.append(f"    $display(\"gate: cycle %0d, reset released\", cycle);")
+    lines.append("    $display(\"gate: cycle %0d, reset released\", cycle);")
     lines.append(f"    repeat ({CHECK_CYCLES}) begin")
     lines.append(f"      @(negedge {clock});")
     lines.append("      check_outputs;")
     lines.append("    end")
-    for _, _, name in skipped:
-        lines.append(f"    if ((^{name}) === 1'bx) $display(\"gate: data output {name} is unknown, not checked\");")
+
+    # Say how long each listed output was unknown under its inactive qualifiers
+    for index, (_, _, name) in enumerate(outputs):
+        if name in listed:
+            text = qualifier_text(listed[name][0])
+            lines.append(f"    $display(\"gate: listed {name} unknown with {text} inactive in %0d of "
+                         f"{CHECK_CYCLES + 2} checks\", unknown_cycles[{index}]);")
     lines.append("    if (failed == 0) begin")
-    lines.append(f"      $display(\"gate: {top} passed, every control output known through "
+    lines.append(f"      $display(\"gate: {top} passed, every output known or qualified inactive through "
                  f"{CHECK_CYCLES} cycles after reset\");")
     lines.append("    end else begin")
-    lines.append(f"      $display(\"gate: {top} FAIL, %0d control outputs unknown\", $countones(failed));")
+    lines.append(f"      $display(\"gate: {top} FAIL, %0d outputs unknown outside the rule\", $countones(failed));")
     lines.append("    end")
     lines.append("    $finish;")
     lines.append("  end")
@@ -249,7 +376,7 @@ def write_testbench(path, top, ports, clock, reset, exempt):
     lines.append("")
     lines.append("endmodule")
     Path(path).write_text("\n".join(lines) + "\n", encoding="utf-8")
-    return checked, skipped
+    return checked, excused
 
 
 def write_routed_netlist(results, work, openroad, top):
@@ -275,6 +402,8 @@ def write_routed_netlist(results, work, openroad, top):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--top", required=True)
+    parser.add_argument("--rules", required=True,
+                        help="design chapter whose Gate-level reset section holds the tables")
     parser.add_argument("--results", help="ORFS results folder of the block")
     parser.add_argument("--netlist", help="netlist to simulate, in place of the one found in --results")
     parser.add_argument("--work", required=True, help="build folder of the run")
@@ -290,6 +419,18 @@ def main():
 
     work = Path(arguments.work)
     work.mkdir(parents=True, exist_ok=True)
+
+    # Read the block's table before anything is built
+    try:
+        tables = read_tables(arguments.rules)
+        if top not in tables:
+            raise RuleError(f"{arguments.rules} has no table ``{top}`` in section {RULE_SECTION}")
+        number, rows = tables[top]
+        listed = parse_rows(top, number, rows, arguments.rules)
+    except (OSError, RuleError, ValueError) as error:
+        print(f"gate: {top} FAIL, {error}")
+        return 1
+    print(f"gate: {top} table at {arguments.rules}:{number}, {len(listed)} outputs listed")
 
     # Pick the netlist, routed before synthesized
     if arguments.netlist:
@@ -318,24 +459,29 @@ def main():
         print(f"gate: {top} FAIL, no flop output found in the cell models")
         return 1
 
-    # Read the ports and apply the data-output rule
+    # Read the ports and fit the table to them
     ports = read_ports(netlist, top)
     names = [name for _, _, name in ports]
     for required in (arguments.clock, arguments.reset):
         if required not in names:
             print(f"gate: {top} FAIL, no port {required} in the netlist")
             return 1
-    reasons = data_outputs([name for direction, _, name in ports if direction == "output"])
-    for name in sorted(reasons):
-        print(f"gate: {top} leaves out {name}, {reasons[name]}")
+    try:
+        check_rows(top, listed, ports, arguments.rules)
+    except RuleError as error:
+        print(f"gate: {top} FAIL, {error}")
+        return 1
+    for name in sorted(listed):
+        qualifiers, level = listed[name]
+        print(f"gate: {top} lists {name}, may be unknown while {qualifier_text(qualifiers)} is "
+              f"{'high' if level else 'low'}")
 
     # Write the testbench
     testbench = work / "gate_tb.v"
-    checked, skipped = write_testbench(testbench, top, ports, arguments.clock, arguments.reset,
-                                       set(reasons))
+    checked, excused = write_testbench(testbench, top, ports, arguments.clock, arguments.reset, listed)
     print(f"gate: {top} has {len(ports)} ports, {len(checked)} outputs checked, "
-          f"{len(skipped)} data outputs left out")
-    if not checked:
+          f"{len(excused)} listed outputs checked against their qualifiers")
+    if not checked and not excused:
         print(f"gate: {top} FAIL, no output to check")
         return 1
 
@@ -359,8 +505,10 @@ def main():
         return 1
     (work / "vvp.log").write_text(run.stdout + run.stderr, encoding="utf-8")
     gate_lines = [line for line in run.stdout.splitlines() if line.startswith("gate:")]
-    for line in gate_lines[:60]:
+    for line in gate_lines[:80]:
         print(line)
+    if len(gate_lines) > 80:
+        print(f"gate: {len(gate_lines) - 80} more lines in {work / 'vvp.log'}")
     if run.returncode != 0:
         print(f"gate: {top} FAIL, vvp exited with {run.returncode}")
         return 1
