@@ -212,129 +212,239 @@ Gate-level reset
 ----------------
 
 ``make gate`` simulates a netlist in Icarus from unknown flop values through
-reset with every data input at zero (design chapter, section Gate-level
-reset). The units were run on their full-size netlists of the Synthesis
-table, and the laid-out modules on their routed netlists.
+reset with every data input at zero, and checks every output against the
+block's table of outputs that may be unknown (design chapter, section
+Gate-level reset). The runs below took the RTL of Release 1.0. Each unit ran
+on its full-size netlist from ``make synth BLOCK=<unit>``, and each
+submodule and FFT stage on its netlist from
+``make -C syn synth-only BLOCK=<module> SIZE=reduced``, the size that
+``make pnr`` lays out. The FFT stages have the parameters of the 4,096-point
+pipeline's entry stage at both sizes. The number in parentheses counts the
+listed outputs that were unknown in the run while their qualifiers were
+inactive.
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Netlist
-     - Control outputs checked
-     - Data outputs left out
+     - Outputs checked
+     - Outputs listed (unknown in the run)
      - Result
    * - ``mrs_fft``
-     - synthesized at full size
-     - 1
-     - 2
+     - synthesized, full size
+     - 0
+     - 3 (2)
      - passed
    * - ``mrs_reorder``
-     - synthesized at full size
+     - synthesized, full size
      - 5
-     - 2
+     - 2 (2)
      - passed
    * - ``mrs_ingest``
-     - synthesized at full size
-     - 18
-     - 7
+     - synthesized, full size
+     - 20
+     - 5 (5)
      - passed
    * - ``mrs_host``
-     - synthesized at full size
-     - 11
-     - 6
-     - passed
+     - synthesized, full size
+     - 16
+     - 1 (1)
+     - failed, ``host_ing_window_coef``, ``host_dr_window_coef``,
+       ``host_ang_calibration`` and ``host_ang_array_map`` unknown from the
+       clock-stopped phase on
    * - ``mrs_sequencer``
-     - synthesized at full size
-     - 28
-     - 21
+     - synthesized, full size
+     - 40
+     - 9 (9)
      - passed
    * - ``mrs_doppler_reader``
-     - synthesized at full size
-     - 10
+     - synthesized, full size
      - 21
+     - 10 (10)
      - passed
    * - ``mrs_cube_writer``
-     - synthesized at full size
-     - 11
-     - 14
+     - synthesized, full size
+     - 25
+     - 0
      - passed
    * - ``mrs_nci``
-     - synthesized at full size
-     - 3
-     - 1
-     - passed
+     - synthesized, full size
+     - 4
+     - 0
+     - failed, ``nci_cfar_read_value`` unknown from the clock-stopped phase on
    * - ``mrs_cfar``
-     - synthesized at full size
-     - 3
-     - 3
+     - synthesized, full size
+     - 5
+     - 1 (1)
      - passed
    * - ``mrs_peak``
-     - synthesized at full size
-     - 3
-     - 4
+     - synthesized, full size
+     - 6
+     - 1 (1)
      - passed
    * - ``mrs_angle``
-     - synthesized at full size
-     - 9
-     - 13
+     - synthesized, full size
+     - 10
+     - 12 (12)
      - passed
    * - ``mrs_ingest_front``
-     - routed at 4 lanes
-     - 41
-     - 2
+     - synthesized at 4 lanes
+     - 43
+     - 0
      - passed
    * - ``mrs_ingest_blank``
-     - routed at 4 lanes
-     - 3
-     - 11
-     - passed
-   * - ``mrs_ingest_lanes``
-     - routed at 4 lanes
-     - 6
+     - synthesized at 4 lanes
      - 5
-     - failed, ``lanes_blank_diff`` unknown after reset (see known issues)
-   * - ``mrs_ingest_read``
-     - routed
+     - 9 (9)
+     - failed, ``blank_lanes_value`` and ``blank_lanes_level`` unknown from the
+       clock-stopped phase on
+   * - ``mrs_ingest_lanes``
+     - synthesized at 4 lanes
      - 6
-     - 9
+     - 5 (5)
+     - failed, ``lanes_blank_diff`` unknown from the clock-stopped phase on
+   * - ``mrs_ingest_read``
+     - synthesized
+     - 7
+     - 8 (8)
      - passed
    * - ``mrs_ingest_jobs``
-     - routed
+     - synthesized
      - 2
-     - 3
+     - 3 (3)
      - passed
-   * - ``mrs_angle_intake``
-     - routed
-     - 1
-     - 6
-     - passed
-   * - ``mrs_angle_issue``
-     - routed
-     - 9
-     - 6
-     - failed, ``context_pool_base`` and ``pool_read_addr`` unknown after reset
-       (see known issues)
-   * - ``mrs_angle_request``
-     - routed
-     - 4
-     - 3
-     - passed
-   * - ``mrs_angle_pick``
-     - routed
-     - 3
-     - 3
-     - passed
-   * - ``mrs_angle_spectra``
-     - routed at 16-point azimuth
-     - 5
-     - 9
+   * - ``mrs_ingest_buffer``
+     - synthesized
+     - 2
+     - 2 (2)
      - passed
    * - ``mrs_angle_tables``
-     - routed
-     - 8
-     - 8
+     - synthesized
+     - 11
+     - 5 (5)
      - passed
+   * - ``mrs_angle_request``
+     - synthesized
+     - 4
+     - 3 (3)
+     - passed
+   * - ``mrs_angle_intake``
+     - synthesized
+     - 2
+     - 5 (5)
+     - passed
+   * - ``mrs_angle_issue``
+     - synthesized
+     - 10
+     - 5 (5)
+     - failed, ``context_pool_base`` unknown from the clock-stopped phase on
+   * - ``mrs_angle_spectra``
+     - synthesized at 16-point azimuth
+     - 5
+     - 9 (9)
+     - passed
+   * - ``mrs_angle_pick``
+     - synthesized
+     - 3
+     - 3 (3)
+     - passed
+   * - ``mrs_fft_bf``
+     - synthesized, entry stage
+     - 0
+     - 3 (0)
+     - failed, ``out_re``, ``out_im`` and ``out_tag`` unknown while their
+       qualifier ``out_tag[21]`` is unknown
+   * - ``mrs_fft_cmul``
+     - synthesized, entry stage
+     - 1
+     - 2 (2)
+     - passed
+   * - ``mrs_sequencer``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_fft_bf``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_fft_cmul``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_ingest_front``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_ingest_blank``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_ingest_lanes``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_ingest_read``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_ingest_jobs``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_angle_tables``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_angle_request``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_angle_intake``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_angle_issue``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_angle_spectra``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+   * - ``mrs_angle_pick``
+     - routed
+     - not run
+     - not run
+     - not run under these tables
+
+Every failure but the butterfly's is an output that comes from an unreset
+register and has no qualifier at its port. The four table read ports of the
+host port and the NCI map read port return data a fixed number of cycles
+after a request that the block receives. ``lanes_blank_diff`` holds the
+DC-removed samples, which the blanking stage reads in the two cycles after
+``front_lanes_write_start``, an input of the lane datapath.
+``blank_lanes_value`` and ``blank_lanes_level`` are read by the lane engine
+for up to eight cycles after ``blank_lanes_start``, so that pulse does not
+qualify them. ``context_pool_base`` is read only for the contexts that hold a
+pool region, and no output of the issue stage says which those are. The
+butterfly's ``valid`` comes from its unreset delay line, as the design
+chapter describes. The routed netlists of the earlier layouts were not
+simulated under these tables, and their results under the earlier name rules
+no longer apply.
 
 Layout
 ------

@@ -147,7 +147,7 @@ specification.
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of the whole block, slow corner | at least 0 | +205.4 ps (895,555 cells, 717 macros, 452,166.3 um2, 4,068 s at one thread, 3.6 GB) | `make synth BLOCK=mrs_top` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Passed by `mrs_sequencer` (RTL of commit f48223c), the FFT stages `mrs_fft_bf` and `mrs_fft_cmul`, five ingest and six angle submodules. Stopped for memory in detailed routing, with their WC setup after global routing: `mrs_reorder` +1,066.2 ps, `mrs_peak` +299.3 ps, `mrs_host` +420.8 ps (RTL of commit f48223c), `mrs_ingest_buffer` +954.4 ps, `mrs_cube_writer` +770.4 ps. Not laid out: NCI, CFAR, Doppler reader, FFT at 16 points | `make pnr BLOCK=<unit>` |
-| Gate-level reset, synthesized netlist of every unit and routed netlist of every laid-out ingest and angle submodule | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and in 9 of the 11 routed ingest and angle submodules. Failed in the routed `mrs_ingest_lanes` and `mrs_angle_issue`, whose sample, address and table outputs the rule counts as control outputs | `make gate BLOCK=<unit>` after `make synth` or `make pnr` |
+| Gate-level reset, synthesized netlist of every unit, of every ingest and angle submodule at its layout size and of both FFT stages | every control output known from the asynchronous reset and for 256 cycles after it | passed in 9 of the 11 units and in 10 of the 14 submodules and stages, with each output that may be unknown listed beside its qualifier. Failed in `mrs_host`, `mrs_nci`, `mrs_ingest_blank`, `mrs_ingest_lanes` and `mrs_angle_issue`, whose read data, samples and pool bases are unknown after reset with no qualifier at their ports, and in `mrs_fft_bf`, whose `valid` is unknown. Routed netlists not run under these tables | `make gate BLOCK=<unit>` after `make synth` or `make -C syn synth-only SIZE=reduced` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 lanes) | every kept bin bit-exact | exact, 49,152 and 79,872 words, netlist of 628,324 cells and 621 macros, 1,391 s synthesis, 2,883 s build and run at 8.0 GB | `make gate-top` |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`. Unbounded are `fft_flow` (abc pdr), `fft_flow_desc` (k-induction, depth 10), `ingest_half_writes` and `ingest_half_reads` at every legal profile, and `sequencer_range_wait` at range slots of 8 to 32 points. `reorder_flow_bmc34` is bounded at 34 (first transform only). `reorder_sample` is undecided at 600 s | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,112 of 7,133), 99.3 % of branches (1,750 of 1,762), 36 of 36 required cover properties hit (78 of all 78) | `make coverage` |
@@ -191,16 +191,27 @@ specification.
   its progress to 10 to 15 GB and more, so each needs a 24 GB machine to
   itself for hours. The cause of that growth was not found (design chapter,
   section Layout).
-- `make gate BLOCK=mrs_ingest_lanes` fails on the routed netlist, because
-  `lanes_blank_diff` is unknown after reset. It carries the DC-removed
-  samples from unreset datapath flops to the blanking stage with no valid
-  beside it, so the gate-level rule, which picks data outputs by name and
-  partner, counts it as a control output.
-- `make gate BLOCK=mrs_angle_issue` fails on the routed netlist, because
-  `pool_read_addr` and `context_pool_base` are unknown after reset. The
-  address is qualified by `pool_read` and the table is read only for
-  allocated contexts, but the gate-level rule pairs neither with a strobe by
-  its name, so it counts both as control outputs.
+- `make gate BLOCK=mrs_host` fails, because the table read data
+  `host_ing_window_coef`, `host_dr_window_coef`, `host_ang_calibration` and
+  `host_ang_array_map` come from unreset registers and are unknown after
+  reset. Each is read a fixed number of cycles after a request that the host
+  port receives, so no output of the host port qualifies it.
+- `make gate BLOCK=mrs_nci` fails, because `nci_cfar_read_value` is unknown
+  after reset for the same reason. It follows `cfar_nci_read_valid`, an input
+  of the NCI.
+- `make gate BLOCK=mrs_ingest_lanes` fails on the netlist synthesized at 4
+  lanes, because `lanes_blank_diff` is unknown after reset. It carries the
+  DC-removed samples from unreset datapath flops, and the blanking stage reads
+  it in the two cycles after `front_lanes_write_start`, an input of the lane
+  datapath, so no output qualifies it.
+- `make gate BLOCK=mrs_ingest_blank` fails on the netlist synthesized at 4
+  lanes, because `blank_lanes_value` and `blank_lanes_level` come from its
+  unreset look-ahead ring. The lane engine reads them for up to eight cycles
+  after `blank_lanes_start`, so that pulse does not qualify them.
+- `make gate BLOCK=mrs_angle_issue` fails, because `context_pool_base` is
+  unknown after reset. It is read only for the contexts that hold a pool
+  region, and no output of the issue stage says which those are.
+  `pool_read_addr` passes with `pool_read` as its qualifier.
 - `bash .ci/run` takes 2,310 s, above the half-hour aim. The coverage jobs
   (1,189 s) and the mutation table (738 s) take most of it (`bash .ci/run`).
 
@@ -265,13 +276,14 @@ specification.
 - The gate-level runs have no SDF delays. Hold and clock skew are not
   simulated, and the copied flop models add 10 ps so that a zero-delay clock
   tree does not race.
-- `make gate` does not apply to the FFT stages laid out on their own
-  (`mrs_fft_bf`, `mrs_fft_cmul`). Their outputs, `valid` included, come from
-  an unreset delay line, so the reset is checked on `mrs_fft` only.
-- The gate-level rule picks data outputs by name, so it also leaves out reset
-  outputs such as `host_seq_profile` and `seq_ing_frame_slot`. The sequencer
-  has 21 of its 49 outputs left out (`make gate BLOCK=mrs_sequencer`), and
-  its routed netlist (RTL of commit f48223c) passed only under an older rule.
+- `make gate BLOCK=mrs_fft_bf` fails by design. The butterfly laid out on
+  its own takes its outputs, `valid` included, from its unreset RAM delay
+  line, so the reset of the pipeline is checked on `mrs_fft` only. The
+  multiplier `mrs_fft_cmul` resets the tag beside its product and passes.
+- The routed netlists of the laid-out modules were not run under the
+  per-block tables of the design chapter (section Gate-level reset), and
+  their results under the earlier name rules no longer apply. The sequencer's
+  routed netlist is of the RTL of commit f48223c.
 - The fakeram macros have one typical-corner timing model, used at both WC
   and BC. Slack at a macro pin is therefore not a true corner figure.
 - The mean rounding error under the default schedule is 0 by construction,
