@@ -705,10 +705,10 @@ written as ``port[bit]`` with bit 0 at the least significant bit of the
 netlist port, or a port of several bits, which is inactive only when every
 bit is at the inactive level. When a cell names two qualifiers joined by
 "and", both must be inactive. At each check a listed output may hold X or Z
-only while every qualifier is known and at its inactive level. An unknown or
-active qualifier fails the run, as does an unknown output that is not
-listed. Outputs that are reset, such as ``host_seq_profile`` and
-``seq_ing_frame_slot``, are never listed.
+only while every qualifier is known and at its inactive level. A listed
+output that holds X or Z while a qualifier is unknown or active fails the
+run, as does an unknown output that is not listed. Outputs that are reset,
+such as ``host_seq_profile`` and ``seq_ing_frame_slot``, are never listed.
 
 The valid bit of ``fft_tag_t`` is its most significant bit, bit 21 of 22, and
 it qualifies the data, the descriptor and the other tag fields of an FFT
