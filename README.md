@@ -147,7 +147,7 @@ specification.
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of the whole block, slow corner | at least 0 | +205.4 ps (895,555 cells, 717 macros, 452,166.3 um2, 4,068 s at one thread, 3.6 GB) | `make synth BLOCK=mrs_top` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Passed by `mrs_sequencer` (RTL of commit f48223c), the FFT stages `mrs_fft_bf` and `mrs_fft_cmul`, five ingest and six angle submodules. Stopped for memory in detailed routing, with their WC setup after global routing: `mrs_reorder` +1,066.2 ps, `mrs_peak` +299.3 ps, `mrs_host` +420.8 ps (RTL of commit f48223c), `mrs_ingest_buffer` +954.4 ps, `mrs_cube_writer` +770.4 ps. Not laid out: NCI, CFAR, Doppler reader, FFT at 16 points | `make pnr BLOCK=<unit>` |
-| Gate-level reset, synthesized netlist of every unit, of every ingest and angle submodule at its layout size and of both FFT stages | every control output known from the asynchronous reset and for 256 cycles after it | passed in 9 of the 11 units and in 10 of the 14 submodules and stages, with each output that may be unknown listed beside its qualifier. Failed in `mrs_host`, `mrs_nci`, `mrs_ingest_blank`, `mrs_ingest_lanes` and `mrs_angle_issue`, whose read data, samples and pool bases are unknown after reset with no qualifier at their ports, and in `mrs_fft_bf`, whose `valid` is unknown. Routed netlists not run under these tables | `make gate BLOCK=<unit>` after `make synth` or `make -C syn synth-only SIZE=reduced` |
+| Gate-level reset, synthesized netlist of every unit, of every ingest and angle submodule at its layout size and of both FFT stages | every control output known from the asynchronous reset and for 256 cycles after it | passed in 9 of the 11 units and in 10 of the 14 submodules and stages, with each output that may be unknown listed beside its qualifier. Failed in `mrs_host`, `mrs_nci`, `mrs_ingest_blank`, `mrs_ingest_lanes` and `mrs_angle_issue`, whose read data, samples and pool bases are unknown after reset with no qualifier at their ports, and in `mrs_fft_bf`, whose `valid` is unknown. Routed netlists not run under these tables | `make gate BLOCK=<unit>` after `make synth` or `make -C syn synth-only BLOCK=<module> SIZE=reduced` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 lanes) | every kept bin bit-exact | exact, 49,152 and 79,872 words, netlist of 628,324 cells and 621 macros, 1,391 s synthesis, 2,883 s build and run at 8.0 GB | `make gate-top` |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`. Unbounded are `fft_flow` (abc pdr), `fft_flow_desc` (k-induction, depth 10), `ingest_half_writes` and `ingest_half_reads` at every legal profile, and `sequencer_range_wait` at range slots of 8 to 32 points. `reorder_flow_bmc34` is bounded at 34 (first transform only). `reorder_sample` is undecided at 600 s | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,112 of 7,133), 99.3 % of branches (1,750 of 1,762), 36 of 36 required cover properties hit (78 of all 78) | `make coverage` |
