@@ -68,6 +68,10 @@ module mrs_cfar
   frame_desc_t frame;
   /* verilator lint_on UNUSEDSIGNAL */
   cfar_window_t window;
+  logic [DopplerBinWidth-1:0] doppler_half;
+  logic [DopplerBinWidth-1:0] doppler_reach;
+  logic [TrainWidth-1:0] doppler_train;
+  cfar_window_t doppler_window;
   logic launch;
   logic take_last;
 
@@ -116,6 +120,22 @@ module mrs_cfar
   // Take the frame settings at start
   assign frame = seq_frames[seq_cfar_frame];
 
+  // Cut the Doppler training cells at floor((L - 1) / 2) bins from the cell
+  // under test. The commit check refuses a GUARD that leaves none.
+  assign doppler_half = DopplerBinWidth'((1 << frame.log_loops) - 1) >> 1;
+  assign doppler_reach = DopplerBinWidth'(frame.cfar_doppler.guard) +
+      DopplerBinWidth'(frame.cfar_doppler.train);
+  assign doppler_train = (doppler_reach > doppler_half) ?
+      TrainWidth'(doppler_half - DopplerBinWidth'(frame.cfar_doppler.guard)) :
+      frame.cfar_doppler.train;
+
+  assign doppler_window = '{
+          train: doppler_train,
+          guard: frame.cfar_doppler.guard,
+          rank: frame.cfar_doppler.rank,
+          offset: frame.cfar_doppler.offset
+      };
+
   always_ff @(posedge clk) begin
     if (state_q == CtrlIdle && seq_cfar_start) begin
       key_last_q <= MapKeyWidth'(frame.bin_count - 1'b1);
@@ -123,7 +143,7 @@ module mrs_cfar
       mode_q <= frame.cfar_mode;
       doppler_enable_q <= frame.cfar_doppler_enable;
       range_window_q <= frame.cfar_range;
-      doppler_window_q <= frame.cfar_doppler;
+      doppler_window_q <= doppler_window;
     end
   end
 

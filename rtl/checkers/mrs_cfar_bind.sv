@@ -36,6 +36,8 @@ bind mrs_cfar mrs_cfar_chk #(
     .rank_s0            (rank_s0),
     .occupied_s0        (meta_s0.occupied),
     .launch             (launch),
+    .window_guard       (window.guard),
+    .window_rank        (window.rank),
     .order_train        (window.train),
     .order_right_rank   (u_order.right_rank_q),
     .order_left_rank    (u_order.left_rank_q),

@@ -10,40 +10,42 @@ module mrs_cfar_chk #(
     parameter int unsigned OutDepth = 4,
     parameter int unsigned OutLevelWidth = 3
 ) (
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input logic                                                seq_cfar_start,
-    input logic                                                idle,
-    input logic                                                scanning,
-    input logic                                                doppler_done,
-    input logic                                                pass_doppler,
-    input logic                                                order_mode,
-    input logic                [     mrs_pkg::MapKeyWidth-1:0] key_last,
-    input logic                [ mrs_pkg::DopplerBinWidth-1:0] bin_last,
-    input logic                                                cfar_nci_read_valid,
-    input logic                [     mrs_pkg::MapKeyWidth-1:0] cfar_nci_read_k,
-    input logic                [ mrs_pkg::DopplerBinWidth-1:0] cfar_nci_read_d,
-    input logic                                                cfar_pk_valid,
-    input logic                                                cfar_pk_ready,
-    input mrs_pkg::cfar_cell_t                                 cfar_pk_cell,
-    input logic                                                cfar_seq_done,
-    input logic                                                out_push,
-    input logic                                                out_in_ready,
-    input logic                [            OutLevelWidth-1:0] out_level,
-    input logic                                                flags_write,
-    input logic                                                flags_read,
-    input logic                [$clog2(mrs_pkg::MapCells)-1:0] flags_cells,
-    input logic                                                window_shift,
-    input logic                                                valid_s0,
-    input logic                [                 MaxTrain-1:0] right_mask_s0,
-    input logic                [                 MaxTrain-1:0] left_mask_s0,
-    input logic                [                RankWidth-1:0] rank_s0,
-    input logic                                                occupied_s0,
-    input logic                                                launch,
-    input logic                [                            5:0] order_train,
-    input logic                [MaxTrain-1:0][RankWidth-1:0]     order_right_rank,
-    input logic                [MaxTrain-1:0][RankWidth-1:0]     order_left_rank,
-    input logic                [                RankWidth-1:0] order_target
+    input logic                                                               clk,
+    input logic                                                               rst_n,
+    input logic                                                               seq_cfar_start,
+    input logic                                                               idle,
+    input logic                                                               scanning,
+    input logic                                                               doppler_done,
+    input logic                                                               pass_doppler,
+    input logic                                                               order_mode,
+    input logic                [     mrs_pkg::MapKeyWidth-1:0]                key_last,
+    input logic                [ mrs_pkg::DopplerBinWidth-1:0]                bin_last,
+    input logic                                                               cfar_nci_read_valid,
+    input logic                [     mrs_pkg::MapKeyWidth-1:0]                cfar_nci_read_k,
+    input logic                [ mrs_pkg::DopplerBinWidth-1:0]                cfar_nci_read_d,
+    input logic                                                               cfar_pk_valid,
+    input logic                                                               cfar_pk_ready,
+    input mrs_pkg::cfar_cell_t                                                cfar_pk_cell,
+    input logic                                                               cfar_seq_done,
+    input logic                                                               out_push,
+    input logic                                                               out_in_ready,
+    input logic                [            OutLevelWidth-1:0]                out_level,
+    input logic                                                               flags_write,
+    input logic                                                               flags_read,
+    input logic                [$clog2(mrs_pkg::MapCells)-1:0]                flags_cells,
+    input logic                                                               window_shift,
+    input logic                                                               valid_s0,
+    input logic                [                 MaxTrain-1:0]                right_mask_s0,
+    input logic                [                 MaxTrain-1:0]                left_mask_s0,
+    input logic                [                RankWidth-1:0]                rank_s0,
+    input logic                                                               occupied_s0,
+    input logic                                                               launch,
+    input logic                [                          3:0]                window_guard,
+    input logic                [                RankWidth-1:0]                window_rank,
+    input logic                [                          5:0]                order_train,
+    input logic                [                 MaxTrain-1:0][RankWidth-1:0] order_right_rank,
+    input logic                [                 MaxTrain-1:0][RankWidth-1:0] order_left_rank,
+    input logic                [                RankWidth-1:0]                order_target
 );
 
   // Count the first clock edges
@@ -57,6 +59,19 @@ module mrs_cfar_chk #(
   assign checks_off = edge_count != 2'd2;
 
   localparam int unsigned AddrWidth = $clog2(mrs_pkg::MapCells);
+  localparam int unsigned KeyWidth = mrs_pkg::MapKeyWidth;
+  localparam int unsigned BinWidth = mrs_pkg::DopplerBinWidth;
+  localparam int unsigned MaxGuard = 8;
+  localparam int unsigned RightBase = MaxTrain;
+  localparam int unsigned MainLength = MaxTrain + 2 * MaxGuard + 2;
+  localparam int unsigned Slots = 2 * MaxTrain;
+
+  // Map cell carried beside a window line position
+  typedef struct packed {
+    logic valid;
+    logic [KeyWidth-1:0] k;
+    logic [BinWidth-1:0] d;
+  } cell_id_t;
 
   logic [mrs_pkg::MapKeyWidth-1:0] expect_k_q;
   logic [mrs_pkg::DopplerBinWidth-1:0] expect_d_q;
@@ -64,6 +79,27 @@ module mrs_cfar_chk #(
   logic order_ranked_q;
   logic [2*MaxTrain:0] order_rank_seen;
   logic [2*MaxTrain:0] order_rank_all;
+
+  cell_id_t read_id_s1;
+  cell_id_t read_id_s2;
+  cell_id_t [MainLength-1:0] main_id_q;
+  cell_id_t [MaxTrain-1:0] left_id_q;
+  cell_id_t cut_id;
+  cell_id_t [Slots-1:0] train_id;
+  logic [Slots-1:0] train_used;
+  logic [Slots-1:0][BinWidth-1:0] bin_step;
+  int key_step[Slots];
+  int offset[Slots];
+  logic [Slots-1:0] train_offset_error;
+  logic [Slots-1:0] train_guard_error;
+  logic train_repeated;
+  logic [RankWidth-1:0] train_count;
+  logic [RankWidth-1:0] right_count;
+  logic [RankWidth-1:0] left_count;
+  int right_span;
+  int left_span;
+  int right_expected;
+  int left_expected;
 
   // Check the output handshake
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) !$isunknown(cfar_pk_valid))
@@ -163,6 +199,165 @@ module mrs_cfar_chk #(
       pass_doppler && window_shift |=> left_mask_s0 == right_mask_s0)
   else $error("mrs_cfar_chk: Doppler window not symmetric");
 
+  // Follow the map cell of every window line position. A value reaches the
+  // window two cycles after its read, and a flush shift carries no cell.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_id_s1 <= '0;
+      read_id_s2 <= '0;
+    end else begin
+      read_id_s1 <= '{valid: cfar_nci_read_valid, k: cfar_nci_read_k, d: cfar_nci_read_d};
+      read_id_s2 <= read_id_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_id_q <= '0;
+      left_id_q <= '0;
+    end else if (window_shift) begin
+      main_id_q <= {main_id_q[MainLength-2:0], read_id_s2};
+      left_id_q <= {left_id_q[MaxTrain-2:0], main_id_q[RightBase+1+2*32'(window_guard)]};
+    end
+  end
+
+  // Find the cells that the masks select, right slot j one line position on
+  // and left slot j in the left line
+  always_comb begin
+    cut_id = main_id_q[RightBase+1+32'(window_guard)];
+    for (int unsigned slot = 0; slot < MaxTrain; slot++) begin
+      train_id[slot] = main_id_q[RightBase-slot];
+      train_id[MaxTrain+slot] = left_id_q[slot];
+      train_used[slot] = right_mask_s0[slot];
+      train_used[MaxTrain+slot] = left_mask_s0[slot];
+    end
+  end
+
+  // Compare every selected cell with the cell under test. A Doppler training
+  // cell lies GUARD + 1 + j bins away in its row modulo L, a range training
+  // cell as far in its column, and neither is the cell under test or a guard
+  // cell.
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      offset[slot] = 32'(window_guard) + 1 + (slot % MaxTrain);
+      if (slot < MaxTrain) begin
+        bin_step[slot] = (train_id[slot].d - cut_id.d) & bin_last;
+        key_step[slot] = 32'(train_id[slot].k) - 32'(cut_id.k);
+      end else begin
+        bin_step[slot] = (cut_id.d - train_id[slot].d) & bin_last;
+        key_step[slot] = 32'(cut_id.k) - 32'(train_id[slot].k);
+      end
+      if (pass_doppler) begin
+        train_offset_error[slot] = !train_id[slot].valid || train_id[slot].k != cut_id.k ||
+            32'(bin_step[slot]) != offset[slot];
+        train_guard_error[slot] = 32'(bin_step[slot]) <= 32'(window_guard) ||
+            32'(bin_step[slot]) >= 32'(bin_last) + 1 - 32'(window_guard);
+      end else begin
+        train_offset_error[slot] = !train_id[slot].valid || train_id[slot].d != cut_id.d ||
+            key_step[slot] != offset[slot];
+        train_guard_error[slot] = (key_step[slot] <= int'(window_guard)) &&
+            (key_step[slot] >= -int'(window_guard));
+      end
+      train_offset_error[slot] &= train_used[slot];
+      train_guard_error[slot] &= train_used[slot];
+    end
+  end
+
+  // Look for a cell selected twice
+  always_comb begin
+    train_repeated = 1'b0;
+    for (int unsigned first = 0; first < Slots; first++) begin
+      for (int unsigned second = first + 1; second < Slots; second++) begin
+        if (train_used[first] && train_used[second] &&
+            train_id[first].k == train_id[second].k && train_id[first].d == train_id[second].d) begin
+          train_repeated = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) valid_s0 |-> cut_id.valid)
+  else $error("mrs_cfar_chk: cell under test was never read");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 |-> train_offset_error == '0)
+  else
+    $error(
+        "mrs_cfar_chk: training cell off its offset from (%0d, %0d), slots %h",
+        cut_id.k,
+        cut_id.d,
+        train_offset_error
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 |-> train_guard_error == '0)
+  else
+    $error(
+        "mrs_cfar_chk: training cell on the cell under test (%0d, %0d) or a guard cell, slots %h",
+        cut_id.k,
+        cut_id.d,
+        train_guard_error
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) valid_s0 |-> !train_repeated)
+  else $error("mrs_cfar_chk: cell counted twice in the window of (%0d, %0d)", cut_id.k, cut_id.d);
+
+  // Check the Doppler window reach, at most floor((L - 1) / 2) bins with at
+  // least one training cell per side
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off) pass_doppler && !launch |->
+      order_train != '0 && 32'(window_guard) + 32'(order_train) <= 32'(bin_last) / 2)
+  else
+    $error(
+        "mrs_cfar_chk: Doppler window GUARD %0d and %0d training cells past %0d bins",
+        window_guard,
+        order_train,
+        32'(bin_last) / 2
+    );
+
+  // Check the training cell counts, every Doppler cell has the whole cut
+  // window and a range cell loses the cells past the cube edges
+  assign right_count = RankWidth'($countones(right_mask_s0));
+  assign left_count  = RankWidth'($countones(left_mask_s0));
+  assign train_count = right_count + left_count;
+  assign right_span  = 32'(key_last) - 32'(cut_id.k) - 32'(window_guard);
+  assign left_span   = 32'(cut_id.k) - 32'(window_guard);
+
+  always_comb begin
+    if (pass_doppler) begin
+      right_expected = 32'(order_train);
+      left_expected  = 32'(order_train);
+    end else begin
+      right_expected = (right_span <= 0) ? 0 : (right_span < 32'(order_train)) ? right_span :
+          32'(order_train);
+      left_expected = (left_span <= 0) ? 0 : (left_span < 32'(order_train)) ? left_span :
+          32'(order_train);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 |-> 32'(right_count) == right_expected && 32'(left_count) == left_expected)
+  else
+    $error(
+        "mrs_cfar_chk: cell (%0d, %0d) has %0d and %0d training cells, expected %0d and %0d",
+        cut_id.k,
+        cut_id.d,
+        left_count,
+        right_count,
+        left_expected,
+        right_expected
+    );
+
+  // Check the rank, RANK clamped to the training cell count
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 |-> rank_s0 == ((train_count < window_rank) ? train_count : window_rank))
+  else
+    $error("mrs_cfar_chk: rank %0d for RANK %0d and %0d cells", rank_s0, window_rank, train_count);
+
+  // Cover a Doppler window cut to floor((L - 1) / 2) bins
+  c_doppler_cut :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 && pass_doppler && 32'(window_guard) + 32'(order_train) == 32'(bin_last) / 2);
+
   // Check the cell order, d then k, with last on the final cell
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,6 +438,8 @@ module mrs_cfar_chk #(
 
   c_order_rank_all :
   cover property (@(posedge clk) disable iff (!rst_n || checks_off)
-      valid_s0 && order_mode && rank_s0 > RankWidth'(1) && RankWidth'($countones({left_mask_s0, right_mask_s0})) == rank_s0);
+      valid_s0 && order_mode && rank_s0 > RankWidth'(1) && RankWidth'($countones(
+      {left_mask_s0, right_mask_s0}
+  )) == rank_s0);
 
 endmodule

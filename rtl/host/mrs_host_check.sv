@@ -86,6 +86,8 @@ module mrs_host_check
   logic shift_error;
   logic [RxCountWidth-1:0] rx_count;
   logic [BinsWidth-1:0] bins_loops;
+  logic [CompareWidth-1:0] loops_half;
+  logic doppler_guard_error;
 
   logic field_error_s1;
   logic [RxCountWidth-1:0] rx_count_s1;
@@ -93,6 +95,7 @@ module mrs_host_check
   logic [ChirpsWidth-1:0] chirps_s1;
   logic [BinCountWidth:0] bin_end_s1;
   logic bins_error_s1;
+  logic doppler_guard_error_s1;
   logic group_zero_s1;
   logic [GroupChirpsWidth-1:0] group_chirps_s1;
   logic [TxSlotWidth-1:0] tx_slots_s1;
@@ -169,6 +172,10 @@ module mrs_host_check
 
   assign bins_loops = BinsWidth'(profile.bin_count) << profile.log_loops;
 
+  // Refuse a Doppler GUARD that leaves the cyclic window no training cell
+  assign loops_half = ((CompareWidth'(1'b1) << profile.log_loops) - CompareWidth'(1'b1)) >> 1;
+  assign doppler_guard_error = loops_half <= CompareWidth'(profile.cfar_doppler.guard);
+
   // Count the populated rows of the named array-map bank
   always_comb begin
     map_rows = '0;
@@ -186,6 +193,7 @@ module mrs_host_check
       chirps_s1 <= '0;
       bin_end_s1 <= '0;
       bins_error_s1 <= 1'b0;
+      doppler_guard_error_s1 <= 1'b0;
       group_zero_s1 <= 1'b1;
       group_chirps_s1 <= '0;
       tx_slots_s1 <= '0;
@@ -200,6 +208,7 @@ module mrs_host_check
       chirps_s1 <= ChirpsWidth'(profile.tx_slots) << profile.log_loops;
       bin_end_s1 <= (BinCountWidth + 1)'(profile.bin_start) + (BinCountWidth + 1)'(profile.bin_count);
       bins_error_s1 <= bins_loops > BinsWidth'(1 << LogMaxCubeCells);
+      doppler_guard_error_s1 <= doppler_guard_error;
       group_zero_s1 <= profile.group_chirps == '0;
       group_chirps_s1 <= profile.group_chirps;
       tx_slots_s1 <= profile.tx_slots;
@@ -223,7 +232,7 @@ module mrs_host_check
       check_rx_count <= '0;
       check_channel_count <= '0;
     end else begin
-      field_error_s2 <= field_error_s1 || bins_error_s1 || group_zero_s1;
+      field_error_s2 <= field_error_s1 || bins_error_s1 || doppler_guard_error_s1 || group_zero_s1;
       group_rx_s2 <= GroupRxWidth'(group_chirps_s1) * GroupRxWidth'(rx_count_s1);
       rx_error_s2 <= (CompareWidth'(rx_count_s1) << range_size_s1) >
           (CompareWidth'(1'b1) << LogBufferSamples);
