@@ -101,16 +101,17 @@ fits in one frame period. Without the angle pass, and with
 ``CFAR_CTRL.DOPPLER_ENABLE`` set, the shortest frame period P\ :sub:`min` in
 cycles is::
 
-    Pmin = LAT + V x L x (K + N) / 2 + 2 x K x (L + TRAIN + GUARD) + K x V + C
+    Pmin = LAT + V x L x (K + N) / 2 + 2 x K x (L + TD + GUARD) + K x V + C
 
 * LAT is the latency of one pass through a pipeline and its reorder, about
   4,200 cycles for transforms of any size.
 * V x L x K / 2 is the Doppler input on the two pipelines. V x L x N / 2 is
   the range input of the next frame, which has priority and in the worst case
   falls inside the Doppler pass.
-* 2 x K x (L + TRAIN + GUARD) is the two CFAR scans of the map at one cell
-  per cycle. The Doppler scan reads TRAIN + GUARD cells of
-  ``CFAR_DOPPLER_WINDOW`` more on each side of every cyclic row.
+* 2 x K x (L + TD + GUARD) is the two CFAR scans of the map at one cell
+  per cycle. The Doppler scan reads TD + GUARD cells more on each side of
+  every cyclic row, with GUARD from ``CFAR_DOPPLER_WINDOW`` and TD its
+  training cells per side (see the detection chapter, section CFAR).
 * K x V allows about one cycle per Doppler transform for the reads and
   hand-overs of the Doppler pass.
 * C is about 250 cycles for the first read, the last map writes, the CFAR
@@ -135,7 +136,7 @@ estimate as well.
      - P\ :sub:`min` (cycles)
      - Measured per frame at a period of P\ :sub:`min`
    * - R = 4, T = 1, N = 16, L = 16, K = 16
-     - 4,200 + 1,024 + 832 + 64 + 250 = 6,370 (15.9 us)
+     - 4,200 + 1,024 + 736 + 64 + 250 = 6,274 (15.7 us)
      - Doppler pass 4,770 and CFAR and peak pass 1,003 cycles, none
        waiting
    * - R = 4, T = 1, N = 32, L = 32, K = 32
