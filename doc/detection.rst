@@ -81,28 +81,49 @@ CFAR
 
 The CFAR runs two passes over the map of the frame, each with its own window
 of ``TRAIN`` training cells and ``GUARD`` guard cells on each side of the cell
-under test. The training cells of a cell at distance 1 to GUARD are skipped,
-and those at distance GUARD + 1 to GUARD + TRAIN are used.
+under test. The cells at distance 1 to GUARD are guard cells and never count.
 
-* The Doppler pass works along d for every k. The window is cyclic: the
-  training cells are at d +- (GUARD + j) modulo L for j = 1 to TRAIN, so
-  there are always n = 2 x TRAIN of them. A window that is wider than L uses
-  the same cell more than once.
+* The Doppler pass works along d for every k. The window is cyclic over the
+  L Doppler bins, and on each side it reaches at most floor((L - 1) / 2) bins
+  from the cell under test, so no cell counts twice and neither the cell
+  under test nor a guard cell counts. The number of training cells per side
+  is::
+
+      TD = min(GUARD + TRAIN, floor((L - 1) / 2)) - GUARD
+
+  and the training cells are at d - j and d + j modulo L for j = GUARD + 1
+  to GUARD + TD, so n = 2 x TD for every cell. TD equals TRAIN unless
+  GUARD + TRAIN exceeds floor((L - 1) / 2), which can happen only at L = 16,
+  32 and 64. For example L = 16, GUARD 2 and TRAIN 8 give TD = 5 (offsets
+  3 to 7 on each side), and L = 64, GUARD 8 and TRAIN 32 give TD = 23. A
+  set with floor((L - 1) / 2) <= GUARD leaves TD at 0 or below and is
+  refused at commit (see the interface chapter, section Registers), so TD
+  is always between 1 and TRAIN.
 * The range pass works along k for every d, one Doppler column after the
-  other (d = 0 to L - 1, and k = 0 to K - 1 in each column). The window is
-  truncated: only training cells with 0 <= k' < K are used, so n is between 0
-  and 2 x TRAIN.
+  other (d = 0 to L - 1, and k = 0 to K - 1 in each column). Its training
+  cells are at k - j and k + j for j = GUARD + 1 to GUARD + TRAIN. The window
+  is truncated: only training cells with 0 <= k' < K are used, so n is
+  between 0 and 2 x TRAIN.
 
-In cell-averaging mode the statistic is the average of the n training cells::
+In cell-averaging mode the statistic is the average of the n training cells,
+formed with a reciprocal table instead of a divide::
 
     statistic = (sum * RECIPROCAL[n]) >> 16
     RECIPROCAL[n] = floor(65536 / n + 0.5)        for n = 1 .. 64
 
+where sum is the exact sum of the n training cells. The table covers every n
+of both passes, because n is at most 2 x TRAIN = 64.
+
 In ordered-statistic mode the statistic is the RANK-th smallest of the n
 training cells (RANK 1 is the smallest), or the largest one when n is below
-RANK. With RANK = 2 x TRAIN (64 at TRAIN = 32) the statistic is therefore
-the largest training cell of every window, full or truncated. A cell with
-n = 0 has no statistic and is never detected.
+RANK. The rank is therefore min(RANK, n), with RANK as written and never
+scaled. This clamp applies to the range window cut at a cube edge and to the
+Doppler window cut to 2 x TD cells alike. With RANK = 2 x TRAIN (64 at
+TRAIN = 32) the statistic is the largest training cell of every window,
+full, truncated or cut. For example L = 16, GUARD 2, TRAIN 8 and RANK 12 in
+the Doppler direction give n = 10, so the Doppler statistic is the largest of
+the 10 cells. A cell with n = 0 has no statistic and is never detected, which
+can happen only in the range pass.
 
 The threshold of a pass is the statistic plus that direction's ``OFFSET``, and
 a cell passes when its map value is strictly greater than the threshold

@@ -649,7 +649,8 @@ A chirp-start outside a frame with no valids after it sets
    * - 0x134
      - ``CFAR_DOPPLER_WINDOW``
      - 0x0008_0208
-     - as ``CFAR_RANGE_WINDOW``
+     - as ``CFAR_RANGE_WINDOW``, and GUARD below floor((L - 1) / 2), see
+       the commit check below
    * - 0x138
      - ``CFAR_DOPPLER_OFFSET``
      - 0x0000_0300
@@ -718,6 +719,14 @@ the mask, N = 2\ :sup:`n`, L = 2\ :sup:`LOG_LOOPS`):
 * ``POST_ENABLE`` and ``ANGLE_CTRL.ENABLE`` are set and the populated rows
   of the named array-map bank (the distinct rows of its enabled entries)
   times the azimuth size exceed 4,096.
+* the GUARD of ``CFAR_DOPPLER_WINDOW`` is floor((L - 1) / 2) or more, so
+  the cyclic Doppler window has no training cell (L = 16 with GUARD 7 or 8).
+
+The Doppler window rule holds whatever ``POST_ENABLE`` and
+``CFAR_CTRL.DOPPLER_ENABLE`` hold, like the field ranges. A Doppler window
+whose GUARD + TRAIN reaches past floor((L - 1) / 2) is not refused. It uses
+fewer training cells per side, as the detection chapter gives in section
+CFAR.
 
 A refused set stays in the shadow registers and ``COMMIT.PENDING`` reads 0,
 so a second commit of the same set is refused again at the next frame-start.
