@@ -213,22 +213,38 @@ def passes(value, statistic, count, offset: int):
     return (np.asarray(value, dtype=np.int64) > threshold) & (count > 0)
 
 
-def training_offsets(window: Window) -> np.ndarray:
-    """Return the signed distances of the training cells."""
-    far = np.arange(window.guard + 1, window.guard + window.train + 1, dtype=np.int64)
+def training_offsets(window: Window, train: int = None) -> np.ndarray:
+    """Return the signed distances of the training cells, train per side (TRAIN when None)."""
+    train = window.train if train is None else train
+    far = np.arange(window.guard + 1, window.guard + train + 1, dtype=np.int64)
     return np.concatenate([-far[::-1], far])
 
 
+def doppler_reach(loops: int) -> int:
+    """Return the farthest cyclic distance the Doppler window may use, floor((L - 1) / 2)."""
+    return (loops - 1) // 2
+
+
+def doppler_training(window: Window, loops: int) -> int:
+    """Return TD, the training cells per side of the cyclic window, 0 or below when none is left."""
+    return min(window.guard + window.train, doppler_reach(loops)) - window.guard
+
+
 def doppler_pass(value, window: Window, mode: int):
-    """Cyclic pass along d for every k, returning the pass bits and statistic."""
+    """Cyclic pass along d for every k, returning pass bits, statistic and n."""
     value = np.asarray(value, dtype=np.int64)
     loops = value.shape[1]
-    offsets = training_offsets(window)
+
+    # A set without a training cell is refused at commit, so no frame reaches here with one.
+    train = doppler_training(window, loops)
+    if train < 1:
+        raise ValueError(f"Doppler GUARD {window.guard} leaves no training cell at {loops} Doppler bins")
+    offsets = training_offsets(window, train)
     column = (np.arange(loops)[:, None] + offsets[None, :]) % loops
     cells = value[:, column]
     used = np.ones(cells.shape, dtype=bool)
     statistic, count = statistic_of(cells, used, mode, window.rank)
-    return passes(value, statistic, count, window.offset), statistic
+    return passes(value, statistic, count, window.offset), statistic, count
 
 
 def range_pass(value, window: Window, mode: int):
@@ -250,7 +266,7 @@ def cfar(value, settings: CfarSettings):
     settings.range_window.check()
     settings.doppler_window.check()
     range_bits, statistic, count = range_pass(value, settings.range_window, settings.mode)
-    doppler_bits, _ = doppler_pass(value, settings.doppler_window, settings.mode)
+    doppler_bits, _, _ = doppler_pass(value, settings.doppler_window, settings.mode)
     detected = range_bits & (doppler_bits if settings.doppler_enable else True)
     return range_bits, doppler_bits, detected, statistic, count
 

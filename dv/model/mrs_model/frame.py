@@ -149,6 +149,8 @@ class FrameProfile(rp.Profile):
                 window.check()
             except ValueError as error:
                 problems.append(str(error))
+        if self.cfar.doppler_window.guard >= det.doppler_reach(self.loops):
+            problems.append("Doppler GUARD leaves no training cell")
         if self.azimuth_log_size not in angle.LOG_AZIMUTH_SIZES:
             problems.append("azimuth size out of range")
         if self.elevation_log_size not in angle.LOG_ELEVATION_SIZES:

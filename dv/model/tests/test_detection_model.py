@@ -11,6 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from mrs_model import detection as det  # noqa: E402
 from mrs_model import frame  # noqa: E402
+from mrs_model import range_path as rp  # noqa: E402
 
 CA = det.MODE_CELL_AVERAGE
 OS = det.MODE_ORDERED_STATISTIC
@@ -43,9 +44,10 @@ def naive_detect(value, settings):
             range_ok = stat is not None and value[k, d] > stat + rw.offset
             statistic[k, d] = 0 if stat is None else stat
             cells = []
-            for j in range(1, dw.train + 1):
-                cells.append(int(value[k, (d - dw.guard - j) % loops]))
-                cells.append(int(value[k, (d + dw.guard + j) % loops]))
+            per_side = min(dw.guard + dw.train, (loops - 1) // 2) - dw.guard
+            for j in range(dw.guard + 1, dw.guard + per_side + 1):
+                cells.append(int(value[k, (d - j) % loops]))
+                cells.append(int(value[k, (d + j) % loops]))
             stat = naive_statistic(cells, settings.mode, dw.rank)
             doppler_ok = value[k, d] > stat + dw.offset
             detected[k, d] = range_ok and (doppler_ok or not settings.doppler_enable)
@@ -176,11 +178,11 @@ def test_doppler_pass_wraps():
     window = det.Window(train=2, guard=1, rank=4, offset=0)
 
     # d = 0 uses 13, 14 and 2, 3
-    _, statistic = det.doppler_pass(value, window, CA)
+    _, statistic, _ = det.doppler_pass(value, window, CA)
     assert statistic[4, 0] == (300 + 700 + 100 + 100) // 4
-    _, statistic = det.doppler_pass(value, window, OS)
+    _, statistic, _ = det.doppler_pass(value, window, OS)
     assert statistic[4, 0] == 700
-    _, statistic = det.doppler_pass(value, det.Window(train=2, guard=1, rank=1, offset=0), OS)
+    _, statistic, _ = det.doppler_pass(value, det.Window(train=2, guard=1, rank=1, offset=0), OS)
     assert statistic[4, 0] == 100
 
 
@@ -204,15 +206,172 @@ def test_rank_limit():
 
 def test_doppler_window_wider_than_loops():
     rng = np.random.default_rng(3)
-    value = rng.integers(0, 5000, (16, 16))
+    value = rng.integers(0, 5000, (16, 32))
 
-    # each side covers 32 consecutive columns, so every column counts four times
+    # L = 32 reaches 15 bins, so GUARD 8 and TRAIN 32 keep the offsets 9 to 15 on each side
     window = det.Window(train=32, guard=8, rank=64, offset=0)
-    _, statistic = det.doppler_pass(value, window, CA)
-    expected = (value.sum(axis=1) * 4 * det.RECIPROCAL[64]) >> 16
-    assert (statistic == expected[:, None]).all()
-    _, statistic = det.doppler_pass(value, window, OS)
-    assert (statistic == value.max(axis=1)[:, None]).all()
+    _, average, count = det.doppler_pass(value, window, CA)
+    _, largest, _ = det.doppler_pass(value, window, OS)
+    assert (count == 14).all()
+    for d in range(32):
+        columns = [(d + sign * j) % 32 for sign in (-1, 1) for j in range(9, 16)]
+        cells = value[:, columns]
+        assert (average[:, d] == (cells.sum(axis=1) * det.RECIPROCAL[14]) >> 16).all(), d
+        assert (largest[:, d] == cells.max(axis=1)).all(), d
+
+
+# ---------------------------------------------------------------------------
+# Cyclic Doppler window
+
+
+def spec_per_side(guard, train, loops):
+    """TD of the detection chapter, section CFAR."""
+    return min(guard + train, (loops - 1) // 2) - guard
+
+
+def doppler_cells_seen(loops, guard, train):
+    """Recover the training cells of every d from the ordered statistic at each RANK.
+
+    Column d holds the value 100 + d, so the RANK-th smallest names one column.
+    """
+    value = (100 + np.arange(loops, dtype=np.int64))[None, :]
+    ranks = []
+    for rank in range(1, 2 * train + 1):
+        _, statistic, count = det.doppler_pass(value, det.Window(train, guard, rank, 0), OS)
+        ranks.append(statistic[0])
+    return np.array(ranks).T - 100, count[0]
+
+
+@pytest.mark.parametrize("loops", [8, 16, 32, 64, 128])
+def test_doppler_cells_counted_once(loops):
+    """GUARD 0 to 8 with TRAIN from 1 to 32, against the offsets of the detection chapter."""
+    checked = 0
+    for guard in range(det.MAX_GUARD + 1):
+        for train in (1, 2, 5, 7, 8, 23, 24, det.MAX_TRAIN):
+            per_side = spec_per_side(guard, train, loops)
+            if per_side < 1:
+                continue
+            seen, count = doppler_cells_seen(loops, guard, train)
+            assert (count == 2 * per_side).all(), (loops, guard, train)
+            for d in range(loops):
+                n = 2 * per_side
+                used = seen[d, :n].tolist()
+
+                # every cell once, none of the cell under test or its guard cells
+                assert len(set(used)) == n, (loops, guard, train, d, used)
+                near = {(d + step) % loops for step in range(-guard, guard + 1)}
+                assert not near & set(used), (loops, guard, train, d, used)
+                wanted = {(d + sign * j) % loops for sign in (-1, 1) for j in range(guard + 1, guard + per_side + 1)}
+                assert set(used) == wanted, (loops, guard, train, d)
+
+                # RANK above n takes the largest
+                assert (seen[d, n:] == max(used)).all(), (loops, guard, train, d)
+            checked += 1
+
+            # the average takes the same n
+            value = (100 + np.arange(loops, dtype=np.int64))[None, :]
+            _, average, _ = det.doppler_pass(value, det.Window(train, guard, 1, 0), CA)
+            sums = (seen[:, :2 * per_side] + 100).sum(axis=1)
+            expected = ((sums * det.RECIPROCAL[2 * per_side]) >> 16).tolist()
+            assert average[0].tolist() == expected, (loops, guard, train)
+    print(f"L = {loops}: {checked} Doppler windows, each cell counted once, no guard cell or cell under test")
+    assert checked
+
+
+# Maps of 8 Doppler bins check the rule only, because a TDM frame has 16 loops or more
+@pytest.mark.parametrize("loops, guard, train, count", [
+    # GUARD 8 and TRAIN 32
+    (8, 8, 32, None),
+    (16, 8, 32, None),
+    (32, 8, 32, 14),
+    (64, 8, 32, 46),
+    (128, 8, 32, 64),
+    # the last GUARD with a training cell, and the first without
+    (8, 2, 32, 2),
+    (8, 3, 1, None),
+    (16, 6, 32, 2),
+    (16, 7, 1, None),
+    (16, 0, 32, 14),
+    (16, 2, 8, 10),
+    # small windows as before
+    (8, 1, 2, 4),
+    (8, 0, 3, 6),
+    (16, 2, 5, 10),
+    (16, 1, 6, 12),
+    (32, 2, 8, 16),
+    (32, 8, 7, 14),
+])
+def test_doppler_training_count(loops, guard, train, count):
+    rng = np.random.default_rng(loops + guard + train)
+    value = rng.integers(0, 4000, (3, loops))
+    window = det.Window(train, guard, 2 * train, 0)
+    if count is None:
+        with pytest.raises(ValueError):
+            det.doppler_pass(value, window, CA)
+        print(f"L = {loops}, GUARD {guard}, TRAIN {train}: no training cell")
+        return
+    for mode in (CA, OS):
+        _, _, seen = det.doppler_pass(value, window, mode)
+        assert (seen == count).all(), (mode, seen)
+    print(f"L = {loops}, GUARD {guard}, TRAIN {train}: n = {count}")
+
+
+@pytest.mark.parametrize("mode", [CA, OS])
+def test_target_not_in_own_statistic(mode):
+    # L = 16, GUARD 1 and TRAIN 32 once reached the cell under test at offsets 16 and 32
+    value = flat_map(bins=4, loops=16, level=1000)
+    value[2, 5] = 6000
+    value[2, 4] = value[2, 6] = 5000
+    settings = det.CfarSettings(
+        mode=mode,
+        doppler_enable=True,
+        range_window=det.Window(train=1, guard=0, rank=1, offset=0x300),
+        doppler_window=det.Window(train=32, guard=1, rank=64, offset=0x300),
+    )
+    _, statistic, count = det.doppler_pass(value, settings.doppler_window, mode)
+    flat = (12 * 1000 * det.RECIPROCAL[12]) >> 16 if mode == CA else 1000
+    assert count[2, 5] == 12 and statistic[2, 5] == flat
+    result = det.detect(value, settings)
+    assert result.doppler_pass[2, 5] and result.detected[2, 5]
+    assert result.peaks == [(2, 5)]
+
+
+def test_doppler_window_refusal():
+    def profile(log_loops, guard, train=det.MAX_TRAIN, **fields):
+        doppler = det.Window(train=train, guard=guard, rank=2 * train)
+        return frame.FrameProfile(log_loops=log_loops, bin_count=64, group_chirps=16, group_count=3 << log_loops >> 4,
+                                  cfar=det.CfarSettings(doppler_window=doppler), **fields)
+
+    # refused at L = 16 with GUARD 7 or 8, whatever POST_ENABLE and DOPPLER_ENABLE hold
+    for guard in (7, 8):
+        assert profile(4, guard).violations() == ["Doppler GUARD leaves no training cell"], guard
+        assert profile(4, guard, train=1).violations() == ["Doppler GUARD leaves no training cell"], guard
+        assert profile(4, guard, post_enable=False).violations() == ["Doppler GUARD leaves no training cell"]
+        off = profile(4, guard)
+        off.cfar.doppler_enable = False
+        assert off.violations() == ["Doppler GUARD leaves no training cell"]
+        with pytest.raises(ValueError):
+            det.detect(flat_map(), off.cfar)
+
+    # taken with a training cell left, and never for the range window
+    assert profile(4, 6).violations() == []
+    for log_loops in range(5, 10):
+        assert profile(log_loops, det.MAX_GUARD).violations() == [], log_loops
+    wide_range = profile(4, 2)
+    wide_range.cfar.range_window = det.Window(train=32, guard=8, rank=64)
+    assert wide_range.violations() == []
+
+    # the frame-start keeps the previous profile and flags the error
+    model = rp.RangePathModel()
+    kept = profile(5, 8)
+    model.commit(kept)
+    model.frame_start()
+    model.commit(profile(4, 8))
+    result = model.frame_start()
+    assert result.profile == kept
+    assert model.counters["config_errors"] == 1
+    assert model.irq_status & rp.IRQ_CONFIG_ERROR
+    print("GUARD 7 and 8 at L = 16 refused, GUARD 6 at L = 16 and GUARD 8 at L = 32 to 512 taken")
 
 
 def test_threshold_is_strict_and_offset_adds():
@@ -306,19 +465,23 @@ def test_model_matches_naive_rule(mode):
         bins, loops = 16 * int(rng.integers(1, 3)), 16 << int(rng.integers(0, 2))
         value = rng.integers(2000, 2400, (bins, loops))
         value[rng.integers(0, bins, 5), rng.integers(0, loops, 5)] += 600
-        train = int(rng.integers(1, 12))
+        train = int(rng.integers(1, 12)) if trial < 4 else det.MAX_TRAIN
+
+        # keep the Doppler GUARD below floor((L - 1) / 2), as the commit check does
+        doppler_guard = int(rng.integers(0, min(det.MAX_GUARD + 1, (loops - 1) // 2)))
         settings = det.CfarSettings(
             mode=mode,
             doppler_enable=bool(trial % 2),
             range_window=det.Window(train, int(rng.integers(0, 9)), int(rng.integers(1, 2 * train + 1)), 40),
-            doppler_window=det.Window(train, int(rng.integers(0, 9)), int(rng.integers(1, 2 * train + 1)), 40),
+            doppler_window=det.Window(train, doppler_guard, int(rng.integers(1, 2 * train + 1)), 40),
         )
         detected, statistic, peaks = naive_detect(value, settings)
         result = det.detect(value, settings)
         assert (result.detected == detected).all(), trial
         assert (result.statistic == statistic).all(), trial
         assert result.peaks == peaks, trial
-        print(f"mode {mode} trial {trial}: {bins} x {loops}, {len(peaks)} peaks agree")
+        print(f"mode {mode} trial {trial}: {bins} x {loops}, Doppler GUARD {doppler_guard} TRAIN {train}, "
+              f"{len(peaks)} peaks agree")
 
 
 # ---------------------------------------------------------------------------
