@@ -788,7 +788,7 @@ SCHEDULES = {
 
 def rule_set(lanes=0x000F, range_log=6, tx_slots=3, loops_log=4, bin_start=0, bins=32, group=1, group_count=None,
              schedules=None, angle=True, azimuth_log=3, elevation_log=3, range_window=(8, 2, 8),
-             doppler_window=(8, 2, 8)):
+             doppler_window=(8, 2, 8), doppler_enable=True, post_enable=True):
     """Every shadow register of a set that keeps every limit unless a field is given outside it.
 
     GROUP_COUNT follows T x L / G unless given. Schedules default to no stage shift and an output shift of 8,
@@ -815,11 +815,11 @@ def rule_set(lanes=0x000F, range_log=6, tx_slots=3, loops_log=4, bin_start=0, bi
         *schedule_words.items(),
         (REG_INGEST_CTRL, 1),
         (REG_TABLE_SELECT, 0),
-        (REG_CFAR_CTRL, 2),
+        (REG_CFAR_CTRL, int(doppler_enable) << 1),
         (REG_CFAR_RANGE_WINDOW, window(*range_window)),
         (REG_CFAR_DOPPLER_WINDOW, window(*doppler_window)),
         (REG_ANGLE_CTRL, int(angle) | azimuth_log << 4 | elevation_log << 8),
-        (REG_FRAME_CTRL, 1),
+        (REG_FRAME_CTRL, int(post_enable)),
     ]
 
 
@@ -864,8 +864,17 @@ def rule_cases():
         ("AZIMUTH_LOG_SIZE 2", rule_set(azimuth_log=2), False),
         ("ELEVATION_LOG_SIZE 2", rule_set(elevation_log=2), False),
         ("AZIMUTH_LOG_SIZE 2 with the angle pass off", rule_set(angle=False, azimuth_log=2), False),
-        ("CFAR TRAIN 32, GUARD 8, RANK 64 in both directions",
-         rule_set(range_window=(32, 8, 64), doppler_window=(32, 8, 64)), True),
+        ("CFAR TRAIN 32, GUARD 8, RANK 64 in both directions at 32 loops",
+         rule_set(loops_log=5, range_window=(32, 8, 64), doppler_window=(32, 8, 64)), True),
+        ("CFAR TRAIN 32, GUARD 8, RANK 64 in both directions at 16 loops, no Doppler training cell",
+         rule_set(range_window=(32, 8, 64), doppler_window=(32, 8, 64)), False),
+        ("CFAR range TRAIN 32, GUARD 8 at 16 loops", rule_set(range_window=(32, 8, 64)), True),
+        ("CFAR Doppler GUARD 6 at 16 loops, one training cell a side", rule_set(doppler_window=(32, 6, 64)), True),
+        ("CFAR Doppler GUARD 7 at 16 loops", rule_set(doppler_window=(1, 7, 1)), False),
+        ("CFAR Doppler GUARD 7 at 16 loops, POST_ENABLE and DOPPLER_ENABLE 0",
+         rule_set(doppler_window=(8, 7, 8), doppler_enable=False, post_enable=False), False),
+        ("CFAR Doppler GUARD 8 at 512 loops", rule_set(range_log=12, tx_slots=1, loops_log=9, bins=128,
+                                                     doppler_window=(32, 8, 64)), True),
     ]
     for name in SCHEDULES:
         cases.append((f"{name} stage shift 3 in S3", rule_set(schedules={name: (shift3, 8)}), False))
