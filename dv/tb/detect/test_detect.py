@@ -613,15 +613,50 @@ async def test_point_targets_ordered_statistic(dut):
 
 @cocotb.test()
 async def test_windows_wider_than_cube(dut):
-    """TRAIN 32 and GUARD 8 on a 16 x 16 map in both modes: truncated range and repeated Doppler cells."""
+    """TRAIN 32 and GUARD 8 on a 16 x 32 map in both modes: truncated range window, Doppler window cut to 7 a side."""
     rng = np.random.default_rng(203)
     env = DetectEnv(dut, rng)
     await env.reset()
     for number, mode in enumerate((CA, OS)):
-        profile = Profile(16, 16, 1, 3, 0, settings_of(mode, True, (32, 8, 40, 0x080), (32, 8, 56, 0x040)))
-        targets = [(0, 8, 9000), (8, 0, 9000), (15, 15, 9000)]
+        profile = Profile(16, 32, 1, 3, 0, settings_of(mode, True, (32, 8, 40, 0x080), (32, 8, 56, 0x040)))
+        targets = [(0, 8, 9000), (8, 0, 9000), (15, 31, 9000)]
         scene = noise_scene(rng, f"wide windows {'CA' if mode == CA else 'OS'}", profile, 2 - number, targets=targets)
         await env.run(scene, record_ready=0.7)
+
+
+def doppler_per_side(window, loops):
+    """TD of the detection chapter, section CFAR."""
+    return min(window.guard + window.train, (loops - 1) // 2) - window.guard
+
+
+@cocotb.test()
+async def test_doppler_window_cut(dut):
+    """TRAIN 32 with the cyclic Doppler window cut at floor((L - 1) / 2): GUARD 6 and 0 at L = 16, GUARD 8 at L = 32."""
+    rng = np.random.default_rng(211)
+    env = DetectEnv(dut, rng)
+    await env.reset()
+
+    # A lenient range window lets the Doppler pass decide most detected bits
+    range_window = (1, 0, 1, 0x000)
+    windows = [(16, (32, 6, 64, 0x040)), (16, (32, 0, 64, 0x040)), (32, (32, 8, 64, 0x040)), (32, (32, 8, 7, 0x040))]
+    runs = [(CA, loops, window) for loops, window in windows[:3]] + [(OS, loops, window) for loops, window in windows]
+    for number, (mode, loops, doppler_window) in enumerate(runs):
+        bins = loops
+        profile = Profile(bins, loops, 2, 1, 9, settings_of(mode, True, range_window, doppler_window))
+        targets = [(bins // 4, 3, 9000), (bins // 2, loops - 1, 7000), (3 * bins // 4, loops // 2, 5000)]
+        name = f"{'CA' if mode == CA else 'OS'} L {loops} GUARD {doppler_window[1]} RANK {doppler_window[2]}"
+        scene = noise_scene(rng, f"Doppler cut {name}", profile, number % NUM_SLOTS, targets=targets)
+
+        # The stimulus must reach the cut window and find every target
+        window = profile.settings.doppler_window
+        per_side = doppler_per_side(window, loops)
+        _, _, count = det.doppler_pass(scene.result.value, window, mode)
+        assert 1 <= per_side < window.train and (count == 2 * per_side).all(), f"{scene.label}: n {set(count.flat)}"
+        missed = [(k, d) for k, d, _ in targets if not scene.result.detected[k, d]]
+        assert not missed, f"{scene.label}: the model misses the targets at {missed}"
+        dut._log.info("%s: %d training cells of each Doppler window, %d of %d cells detected", scene.label,
+                      2 * per_side, int(scene.result.detected.sum()), bins * loops)
+        await env.run(scene, record_ready=0.8)
 
 
 @cocotb.test()
@@ -674,7 +709,7 @@ async def test_ordered_statistic_ties_and_edges(dut):
     cases = [
         ("ties RANK 1 and 2 x TRAIN", 32, 16, (5, 1, 1, 0x040), (4, 2, 8, 0x040), (0, 400, 400, 400, 3000)),
         ("window over the cube", 16, 32, (32, 0, 63, 0x020), (3, 0, 1, 0x020), (200, 200, 900)),
-        ("one value everywhere", 32, 16, (7, 3, 7, 0x000), (1, 8, 2, 0x000), (700,)),
+        ("one value everywhere", 32, 16, (7, 3, 7, 0x000), (1, 6, 2, 0x000), (700,)),
         ("edges with guard 8", 48, 16, (9, 8, 18, 0x010), (6, 1, 12, 0x010), (0, 0, 50, 2500)),
         ("RANK 64 at TRAIN 32", 80, 64, (32, 1, 64, 0x020), (32, 1, 64, 0x020), (0, 300, 300, 900, 2000)),
     ]
