@@ -12,7 +12,7 @@ GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change f
   angle_read_error angle_abort angle_scenes regs_map irq ecc_traffic header_bits blanking \
   table_read_wait range_load range_load_84 range_load_83 range_load_81 start_gap frame_modes frame_sequence \
   requests_meet angle_numeric angle_traffic drop_causes frame_period write_limit abort_offer frame_sizes abort_command \
-  valid_spacing cfar_refusals overload overload_sweep overload_edge end_frame status_timing \
+  valid_spacing cfar_refusals cfar_cut overload overload_sweep overload_edge end_frame status_timing \
   interface_rules irq_overflow sizes axi_rules frame_loops range_load_85 overload_header
 LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long header_overflow \
   frame_modes_long frame_sequence_long range_load_long review_cases_long overload_long
