@@ -763,13 +763,14 @@ async def test_one_cell_per_cycle(dut):
             # Count the cycles of the range scan in which the CFAR offered no cell
             span = run.cell_cycles[-1] - run.cell_cycles[0] + 1
             gaps = span - len(run.cell_cycles) - run.held
-            doppler_reads = bins * (loops + 2 * (window[0] + window[1]))
+            reach = window[1] + doppler_per_side(profile.settings.doppler_window, loops)
+            doppler_reads = bins * (loops + 2 * reach)
             to_first = run.cell_cycles[0] - run.start_cycle
             dut._log.info("%s: Doppler scan of %d reads and latency %d cycles to the first cell, range scan of %d "
                           "cells in %d cycles (%d held by the peak grouping, %d without a cell), CFAR pass %d cycles "
-                          "against 2 x K x (L + TRAIN + GUARD) = %d", scene.label, doppler_reads, to_first,
+                          "against 2 x K x (L + TD + GUARD) = %d", scene.label, doppler_reads, to_first,
                           len(run.cell_cycles), span, run.held, gaps, run.cfar_done_cycle - run.start_cycle,
-                          2 * bins * (loops + window[0] + window[1]))
+                          2 * bins * (loops + reach))
             if gaps:
                 errors.append(f"{scene.label}: {gaps} cycles of the range scan without a cell")
             scans.append((doppler_reads, to_first))
