@@ -341,6 +341,26 @@ review. The first of them changed a rule of the interface.
        frame-start), ``test_frame_start_pairs`` in ``test_end_frame``
        (frame-starts 1 to 6 cycles apart with a refused set pending) and
        ``test_end_near_start`` in the sequencer testbench
+   * - L = 16 with Doppler GUARD 8 and TRAIN 32: the cyclic offsets 9 to 40
+       wrap modulo 16 and count every bin several times, the cell under
+       test (offsets 16 and 32) and its guard cells among them, so a target
+       raises its own statistic and is missed. In ordered-statistic mode at
+       RANK 64 the statistic is the target's own value, so it is never
+       detected. Any L of 16 to 64 with GUARD + TRAIN above
+       floor((L - 1) / 2) counts cells twice.
+     - high
+     - The cyclic window uses training offsets up to floor((L - 1) / 2) on
+       each side only, so no cell counts twice and neither the cell under
+       test nor a guard cell counts. The average and the rank take that
+       count. A set whose Doppler GUARD leaves no training cell (L = 16 with
+       GUARD 7 or 8) is refused at commit.
+     - ``make test``: ``test_doppler_window_cut`` in the detection chain
+       testbench (TRAIN 32 at L = 16 with GUARD 6 and 0 and at L = 32 with
+       GUARD 8, both modes), ``test_cfar_cut`` (full frames at L = 32 with
+       GUARD 8 and at L = 16 with GUARD 6, every target reported) and
+       ``test_cfar_cut_refused`` (GUARD 7 and 8 at L = 16 refused, the old
+       profile kept), and the model tests ``test_doppler_cells_counted_once``
+       and ``test_doppler_training_count``
 
 Review of the overload rule
 ---------------------------

@@ -104,6 +104,11 @@ chapter, section Long runs).
      - refused, counted, previous profile kept
      - all 10 refused, frames exact with the old profile
      - ``make test`` (``test_cfar_refusals``)
+   * - Doppler GUARD 8 with TRAIN 32 and GUARD 7 at L = 16, also with
+       ``DOPPLER_ENABLE`` or ``POST_ENABLE`` at 0
+     - refused, counted, previous profile kept
+     - all 3 refused, frames exact with the old profile
+     - ``make test`` (``test_cfar_cut_refused``)
    * - Doppler transform whose first sample waits when its frame is aborted by
        ``ABORT_POST``
      - at most one dropped per pipeline, no busy cycle for it

@@ -472,7 +472,9 @@ Test plan
        R x N, G x R x N, G, G x ``GROUP_COUNT``, ``BIN_START`` + K, K x L,
        a stage shift of 3 (active or not) and ``OUT_SHIFT`` in each of the
        four schedules, azimuth and elevation sizes (also with the angle pass
-       off) and both CFAR windows; the refusals counted and interrupted
+       off), both CFAR windows and the Doppler GUARD at 16 loops (6 taken,
+       7 refused, also with ``POST_ENABLE`` and ``DOPPLER_ENABLE`` at 0);
+       the refusals counted and interrupted
      - ``test_commit_rules`` (host port testbench)
      - passing
    * - Reset of the block in mid-traffic, APB access in the first cycle
@@ -553,10 +555,26 @@ Test plan
        count, windows shrinking at both edges
      - ``test_detect``
      - passing
+   * - Cyclic Doppler window at 8 to 128 Doppler bins with GUARD 0 to 8 and
+       TRAIN 1 to 32: the cells of every window recovered from the ordered
+       statistic at each RANK, each counted once, never the cell under test
+       or a guard cell, n = 2 x TD in both modes and RANK above n taking the
+       largest; Doppler GUARD 7 and 8 at L = 16 refused by the model's
+       commit check. Maps of 8 Doppler bins check the rule only, because a
+       TDM frame has 16 loops or more
+     - ``test_doppler_cells_counted_once``, ``test_doppler_training_count``,
+       ``test_doppler_window_refusal`` (model tests)
+     - passing
+   * - TRAIN 32 with the Doppler window cut at floor((L - 1) / 2), GUARD 6
+       and 0 at L = 16 and GUARD 8 at L = 32, in both modes with RANK 64
+       and RANK 7, every cell and record exact
+     - ``test_doppler_window_cut`` (detection chain testbench)
+     - passing
    * - CFAR at TRAIN 32 and GUARD 8 in both modes, maps of 32 x 32 and
        64 x 128 cells: the range scan offers a cell in every cycle, and the
        first cell of the larger map comes later by exactly its extra
-       Doppler-scan reads, so both scans read one cell per cycle
+       Doppler-scan reads (TD + GUARD more on each side of a row, with TD 7
+       at L = 32 and 32 at L = 128), so both scans read one cell per cycle
      - ``test_one_cell_per_cycle`` (detection chain testbench)
      - passing
    * - Full frame at 512 loops, so the Doppler window uses all 256
@@ -634,6 +652,19 @@ Test plan
        ``COMMIT.PENDING`` cleared, and the frame's cubes, list and header
        exact with the previous profile
      - ``test_cfar_refusals``
+     - passing
+   * - Full frames with TRAIN 32 in the Doppler window at L = 32 and GUARD 8
+       (n = 14) and at L = 16 and GUARD 6 (n = 2), cell averaging and
+       ordered statistic at RANK 64, every target reported, cubes, list and
+       header exact
+     - ``test_cfar_cut``
+     - passing
+   * - Doppler GUARD 8 with TRAIN 32 and GUARD 7 with TRAIN 1 at L = 16, and
+       GUARD 7 in a set with ``DOPPLER_ENABLE`` or ``POST_ENABLE`` at 0: each
+       set refused, ``CONFIG_ERRORS`` counted, CONFIG_ERROR raised,
+       ``COMMIT.PENDING`` cleared, and the next frame exact with the previous
+       profile (L = 32, GUARD 8)
+     - ``test_cfar_cut`` (``test_cfar_cut_refused``)
      - passing
    * - AXI read error while chirps keep coming
      - ``test_frame_read_error``
