@@ -137,7 +137,7 @@ estimate as well.
      - Measured per frame at a period of P\ :sub:`min`
    * - R = 4, T = 1, N = 16, L = 16, K = 16
      - 4,200 + 1,024 + 736 + 64 + 250 = 6,274 (15.7 us)
-     - Doppler pass 4,770 and CFAR and peak pass 1,003 cycles, none
+     - Doppler pass 4,770 and CFAR and peak pass 907 cycles, none
        waiting
    * - R = 4, T = 1, N = 32, L = 32, K = 32
      - 4,200 + 4,096 + 2,688 + 128 + 250 = 11,362 (28.4 us)

@@ -57,7 +57,7 @@ chapter, section Long runs).
    * - Frames at and below the shortest frame period
      - every frame exact at the period, the slot rule at each frame-start below
        it
-     - exact at 6,370-cycle (N = L = K = 16) and 11,362-cycle (32) periods; at
+     - exact at 6,274-cycle (N = L = K = 16) and 11,362-cycle (32) periods; at
        2,400 cycles 4 of 10 frames complete, 4 aborted while waiting, 2 not
        taken, each as the rule says
      - ``make test`` (``test_frame_period``)

@@ -4,6 +4,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from frame_env import FrameEnv, frame_profile, random_targets, scene_chirps
+from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
 from sequence_env import check_sequence, range_regions
@@ -52,7 +53,8 @@ def shortest_period(profile):
     """
     doppler = profile.bin_count * profile.channels * profile.loops
     range_samples = profile.channels * profile.loops * profile.points
-    reach = profile.cfar.doppler_window.train + profile.cfar.doppler_window.guard
+    window = profile.cfar.doppler_window
+    reach = window.guard + det.doppler_training(window, profile.loops)
     cfar = 2 * profile.bin_count * profile.loops + 2 * profile.bin_count * reach
     transforms = profile.bin_count * profile.channels
     return PASS_LATENCY + (doppler + range_samples) // 2 + cfar + transforms + POST_FIXED
