@@ -13,6 +13,8 @@ from top_env import report, seed_for
 TRAIN = det.MAX_TRAIN
 SNR_DB = 26.0
 REFUSAL = "Doppler GUARD leaves no training cell"
+CA = det.MODE_CELL_AVERAGE
+OS = det.MODE_ORDERED_STATISTIC
 
 # Two lanes, 32 points and one TX slot, at 32 and 16 loops
 LONG = frame_profile(lane_mask=0x0003, log_size=5, tx_slots=1, log_loops=5, bin_start=0, bin_count=32,
@@ -34,8 +36,6 @@ def cut(base, mode, guard, rank, train=TRAIN, doppler_enable=True, **fields):
     ), **fields)
 
 
-CA = det.MODE_CELL_AVERAGE
-OS = det.MODE_ORDERED_STATISTIC
 FRAMES = [
     ("CA, L = 32, GUARD 8", cut(LONG, CA, 8, 1)),
     ("OS, L = 32, GUARD 8, RANK 64", cut(LONG, OS, 8, 2 * TRAIN)),
@@ -43,7 +43,7 @@ FRAMES = [
     ("CA, L = 16, GUARD 6", cut(SHORT, CA, 6, 1)),
 ]
 
-# Sets refused at L = 16, with another offset and output shift that a taken set would show
+# Sets refused at L = 16, whose loop count and output shift a taken set would show
 REFUSED = [
     ("TRAIN 32 and GUARD 8 at L = 16", cut(SHORT, OS, 8, 2 * TRAIN, range_out_shift=3)),
     ("TRAIN 1 and GUARD 7 at L = 16, DOPPLER_ENABLE 0",
