@@ -1102,6 +1102,17 @@ runs of ``make acceptance`` the loaded frame after the first sees only Doppler
 work, and its angle work arrives in the frame after it. The load cases use
 linear arrays only.
 
+Doppler window rule in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The range-only profiles of the model carry no CFAR fields, so the model's
+commit check cannot refuse a range-only set at L = 16 while
+``CFAR_DOPPLER_WINDOW`` still holds GUARD 7 or 8 from an earlier write,
+although the interface chapter refuses it. No test commits such a set.
+``test_cfar_cut_refused`` covers the refusal with ``POST_ENABLE`` at 0
+through a full profile, which carries the window. A TDM frame has 16 loops
+or more, so the rule at 8 Doppler bins is checked in the model tests only.
+
 Statements read from the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
