@@ -54,7 +54,7 @@ def shortest_period(profile):
     doppler = profile.bin_count * profile.channels * profile.loops
     range_samples = profile.channels * profile.loops * profile.points
     window = profile.cfar.doppler_window
-    reach = window.guard + det.doppler_training(window, profile.loops)
+    reach = det.doppler_training(window, profile.loops) + window.guard
     cfar = 2 * profile.bin_count * profile.loops + 2 * profile.bin_count * reach
     transforms = profile.bin_count * profile.channels
     return PASS_LATENCY + (doppler + range_samples) // 2 + cfar + transforms + POST_FIXED
