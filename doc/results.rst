@@ -68,7 +68,7 @@ chapter, section Long runs).
    * - Frames at and below the shortest frame period
      - every frame exact at the period, the slot rule at each frame-start below
        it
-     - exact at 6,370-cycle (N = L = K = 16) and 11,362-cycle (32) periods; at
+     - exact at 6,274-cycle (N = L = K = 16) and 11,362-cycle (32) periods; at
        2,400 cycles 4 of 10 frames complete, 4 aborted while waiting, 2 not
        taken, each as the rule says
      - ``make test`` (``test_frame_period``)
@@ -115,6 +115,11 @@ chapter, section Long runs).
      - refused, counted, previous profile kept
      - all 10 refused, frames exact with the old profile
      - ``make test`` (``test_cfar_refusals``)
+   * - Doppler GUARD 8 with TRAIN 32 and GUARD 7 at L = 16, also with
+       ``DOPPLER_ENABLE`` or ``POST_ENABLE`` at 0
+     - refused, counted, previous profile kept
+     - all 3 refused, frames exact with the old profile
+     - ``make test`` (``test_cfar_cut_refused``)
    * - Doppler transform whose first sample waits when its frame is aborted by
        ``ABORT_POST``
      - at most one dropped per pipeline, no busy cycle for it
