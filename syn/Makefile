@@ -35,6 +35,9 @@ export TERM := $(if $(filter-out dumb,$(TERM)),$(TERM),xterm)
 PNR_CORES ?= 2
 PNR_ORFS = $(ORFS) NUM_CORES=$(PNR_CORES)
 PNR_CELLS_MAX := 40000
+
+# Macro halo of syn/config.mk, read for the core size
+MACRO_HALO := $(shell sed -n 's/^export MACRO_PLACE_HALO = //p' $(SYN_DIR)/config.mk)
 PNR_STAGES := floorplan place cts route
 
 .PHONY: synth synth-only timing pnr pnr-synth pnr-layout pnr-report gate gate-top gate-top-synth \
@@ -87,13 +90,33 @@ pnr-synth:
 	  echo "pnr: $(BLOCK) is above $(PNR_CELLS_MAX) cells, give it a reduced size in config.mk"; exit 1; \
 	fi
 
+# Size the core of a block with macros from its macro rows, because the
+# utilization rule counts macro area and leaves such a block a core several
+# times larger than its macros and cells need
+PNR_CELL_UTILIZATION ?= 30
+PNR_CORE_FILE = $(SYN_WORK)/$(BLOCK)_pnr_core.mk
+
 # Run floorplan, placement, CTS and routing, one logged stage at a time
 pnr-layout: pnr-synth
+	@rm -f $(PNR_CORE_FILE); \
+	if grep -q fakeram $(REPORTS)/synth_stat.txt; then \
+	  $(PYTHON) $(SYN_DIR)/core_area.py --stat $(REPORTS)/synth_stat.txt \
+	    --lef-dir $(FLOW_HOME)/platforms/asap7/lef --halo $(MACRO_HALO) \
+	    --utilization $(PNR_CELL_UTILIZATION) > $(PNR_CORE_FILE) || exit 1; \
+	  echo "pnr: $(BLOCK) core from its macro rows, $$(tr '\n' ',' < $(PNR_CORE_FILE))"; \
+	else \
+	  echo "pnr: $(BLOCK) has no macro, core from the utilization of syn/config.mk"; \
+	fi
 	@layout_start=$$(date +%s); \
+	core_args=(); \
+	if [ -f $(PNR_CORE_FILE) ]; then \
+	  core_args=(CORE_UTILIZATION= "DIE_AREA=$$(sed -n 's/^DIE_AREA=//p' $(PNR_CORE_FILE))" \
+	    "CORE_AREA=$$(sed -n 's/^CORE_AREA=//p' $(PNR_CORE_FILE))"); \
+	fi; \
 	for stage in $(PNR_STAGES); do \
 	  start=$$(date +%s); \
 	  echo "pnr: $(BLOCK) $$stage"; \
-	  $(PNR_ORFS) $$stage > $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log 2>&1 || \
+	  $(PNR_ORFS) "$${core_args[@]}" $$stage > $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log 2>&1 || \
 	    { tail -n 20 $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log; \
 	      echo "pnr: $(BLOCK) $$stage failed, log in $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log"; exit 1; }; \
 	  echo "pnr: $(BLOCK) $$stage done in $$(( $$(date +%s) - start )) s"; \
