@@ -425,10 +425,12 @@ escape rather than for packing.
    * - Setting
      - Value
      - Reason
-   * - Core utilization
-     - 25 %
-     - The flow counts macro area but not halo area, and the NCI (260
-       macros) and peak stage (80) need the room for their halos
+   * - Core size
+     - Blocks with macros: from their macro rows and halos
+       (``syn/core_area.py``) plus their cells at 30 % use
+       (``PNR_CELL_UTILIZATION``). Blocks without macros: 25 % core use
+     - The utilization rule counts macro area, so it gave the peak stage a
+       core of 119,477 um2 for 28,473 um2 of macros and 804 um2 of cells
    * - Macro placement
      - ``syn/macro_grid.tcl``: rows from the top edge of the core, all in
        R0, 10 um apart, x snapped to 0.432 um and y to 2.160 um
@@ -452,8 +454,79 @@ escape rather than for packing.
        path of the FFT entry butterfly 1.6 ps short at BC
    * - Threads
      - ``PNR_CORES``, 2 unless given
-     - Detailed routing takes 1.4 to 2.2 hours and 7 to 12 GB at 4 threads,
-       so no more than two runs fit on a 24 GB machine
+     - The detailed router's memory does not grow with its threads (section
+       Router memory), so a block with many macros is best run alone with
+       every core
+
+Router memory
+~~~~~~~~~~~~~
+
+The detailed router of this OpenROAD build divides each pass into workers of
+7 by 7 GCells, splits them into four checkerboard groups and runs each group
+in batches of at most 1,024 workers. Every worker of a batch keeps its
+routing grid until the whole batch has ended. On ASAP7 a GCell is 0.57 um
+and the grid of one worker, with its margin and the fine tracks of M1 to M7,
+holds about 12 MB. The router's memory is therefore about its starting
+figure plus one batch of workers: it grows with the die area while a
+checkerboard group holds fewer than 1,024 workers (a die under about 250 um
+on a side) and is about 14 GB above that, whatever the number of threads or
+cells. Two such runs side by side do not fit on a 24 GB machine, which is why
+earlier runs of the reorder, the host port, the peak grouping, the chirp
+buffer and the cube writer were stopped for memory.
+
+The peak grouping, the smallest unit that had been stopped, was used to find
+this. Every probe ran the detailed router from the same kind of placed and
+globally routed design (``make pnr BLOCK=mrs_peak``) and was stopped in its
+first pass. Memory is the router's resident size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Probe
+     - Die, GCell grid
+     - Router memory
+     - Finding
+   * - Set-up of Release 1.0, 3 threads
+     - 347.8 um square (core 119,477 um2 at 25 % use), 610 x 610 GCells,
+       2,179 I/O pins, 80 macros (64 of 256x32, 16 of 256x34)
+     - 1.9 GB at the start of the first pass, 9.2 GB at 10 % of it with 0
+       violations, still rising by about 20 MB a second when stopped
+     - growth with the pass, not with violations
+   * - Core sized from the macro rows, one change
+     - 307.2 x 287.3 um (27 % less area), 538 x 504 GCells
+     - 1.6 GB at the start, 8.0 GB at 10 %
+     - a smaller die alone does not bound the memory
+   * - The same design, router alone without its maze log
+     - as above
+     - 7.5 GB at 10 %
+     - the maze log is not the cause
+   * - I/O pins at the placer's default spacing instead of every track
+     - 347.8 um square
+     - the same growth, 2.2 to 8.1 GB in the first 120 s of the pass at 2
+       threads
+     - the pins are not the cause
+   * - Platform global-routing reserve instead of 40 %
+     - 347.8 um square
+     - the same growth, 2.6 to 7.8 GB in the first 100 s at 2 threads
+     - the layer reserve is not the cause
+   * - Macro halo of 2 um instead of 5 um
+     - 347.8 um square
+     - not reached, detailed placement failed in the repair after global
+       routing (DPL-0036)
+     - the halo cannot be cut this far with the grid placement
+   * - Core sized from the macro rows, 3 threads, run past the first batch
+     - 307.2 x 287.3 um, 5,544 workers in the first pass, first batch of
+       1,024
+     - 7.4 GB at 10 %, 13.5 GB at 20 % (526 violations), then flat at 13.6
+       to 13.7 GB
+     - the memory is one batch of workers, about 11.7 MB each
+
+The fix follows from it. A block with macros gets a core sized from its macro
+rows, which keeps a small unit's die below the batch limit and cuts the
+number of workers and so the run time of a large one (the peak grouping
+goes from 7,600 to about 4,500 workers per pass). A block whose die stays above
+the limit needs about 14 GB for its detailed routing, so it is laid out
+alone, and with more threads, because threads add no memory.
 
 Timing constraints
 ~~~~~~~~~~~~~~~~~~
