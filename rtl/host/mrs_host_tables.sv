@@ -274,24 +274,34 @@ module mrs_host_tables
     end
   end
 
-  // Register the unit read data, two cycles after the request
+  // Read 0 from an array-map entry never written
   assign map_unit_rdata = !map_written_q[ang_bank_s1][ang_channel_s1] ? '0 :
       ang_channel_s1[0] ? ang_array_map_rdata[EntryPairWidth-1:ApbDataWidth] :
       ang_array_map_rdata[ApbDataWidth-1:0];
 
-  always_ff @(posedge clk) begin
-    if (ing_read_s1) begin
-      host_ing_window_coef <= range_rdata[ing_bank_s1];
-    end
-    if (dr_read_s1) begin
-      host_dr_window_coef <= dr_index_s1[0] ? dr_pair_rdata[CoefPairWidth-1:WindowCoefWidth] :
-          dr_pair_rdata[WindowCoefWidth-1:0];
-    end
-    if (ang_read_s1) begin
-      host_ang_calibration <= ang_channel_s1[0] ?
-          ang_calibration_rdata[EntryPairWidth-1:ApbDataWidth] :
-          ang_calibration_rdata[ApbDataWidth-1:0];
-      host_ang_array_map <= map_unit_rdata;
+  // Register the unit read data, two cycles after the request. The registers
+  // are reset so that the ports are known before the first read, because no
+  // port marks the data valid.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_ing_window_coef <= '0;
+      host_dr_window_coef  <= '0;
+      host_ang_calibration <= '0;
+      host_ang_array_map   <= '0;
+    end else begin
+      if (ing_read_s1) begin
+        host_ing_window_coef <= range_rdata[ing_bank_s1];
+      end
+      if (dr_read_s1) begin
+        host_dr_window_coef <= dr_index_s1[0] ? dr_pair_rdata[CoefPairWidth-1:WindowCoefWidth] :
+            dr_pair_rdata[WindowCoefWidth-1:0];
+      end
+      if (ang_read_s1) begin
+        host_ang_calibration <= ang_channel_s1[0] ?
+            ang_calibration_rdata[EntryPairWidth-1:ApbDataWidth] :
+            ang_calibration_rdata[ApbDataWidth-1:0];
+        host_ang_array_map <= map_unit_rdata;
+      end
     end
   end
 
