@@ -105,9 +105,13 @@ module mrs_nci_map #(
     end
   end
 
-  // Register the read data, two cycles after the request
-  always_ff @(posedge clk) begin
-    if (cfar_read_s1) begin
+  // Register the read data, two cycles after the request. The register is
+  // reset so that the port is known before the first read, because no port
+  // marks the data valid.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nci_cfar_read_value <= '0;
+    end else if (cfar_read_s1) begin
       nci_cfar_read_value <= bank_rdata_s1[cfar_bank_s1];
     end
   end
