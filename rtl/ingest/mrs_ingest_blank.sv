@@ -100,6 +100,8 @@ module mrs_ingest_blank #(
   diff_t ring_value_q[NumLanes][RingDepth][NumParts];
   logic [LevelWidth-1:0] ring_level_q[NumLanes][RingDepth];
   logic [RingIndexWidth-1:0] read_slot_q;
+  logic [RingDepth-1:0] ring_written_q;
+  logic read_written;
 
   // Flush of the last three samples of a chirp
   logic [FlushCountWidth-1:0] flush_left_q;
@@ -187,6 +189,20 @@ module mrs_ingest_blank #(
     end
   end
 
+  // Mark the ring slots written since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_written_q <= '0;
+    end else if (take_s2) begin
+      ring_written_q[write_slot_s2] <= 1'b1;
+    end
+  end
+
+  // Read 0 from a slot never written. The gate keeps the ring outputs known
+  // after reset without a reset on every ring flop, and the lane engine reads
+  // only slots that hold a sample.
+  assign read_written = ring_written_q[read_slot_q];
+
   // Write the new sample and raise the levels of the three before it
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_ring
     logic [LevelWidth-1:0] carry;
@@ -220,10 +236,12 @@ module mrs_ingest_blank #(
       end
     end
 
+    // Hand the slot of the pass to the lane engine
     for (genvar part = 0; part < NumParts; part++) begin : g_part
-      assign blank_lanes_value[lane][part] = ring_value_q[lane][read_slot_q][part];
+      assign blank_lanes_value[lane][part] = read_written ?
+          ring_value_q[lane][read_slot_q][part] : '0;
     end
-    assign blank_lanes_level[lane] = ring_level_q[lane][read_slot_q];
+    assign blank_lanes_level[lane] = read_written ? ring_level_q[lane][read_slot_q] : '0;
   end
 
   // Start a pass for the sample three valids back, or for the flush

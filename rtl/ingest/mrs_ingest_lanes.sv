@@ -95,6 +95,7 @@ module mrs_ingest_lanes #(
   sum_t mean_biased_s2[NumLanes][NumParts];
   sample_word_t mean_q[NumLanes][NumParts];
   diff_t diff_q[NumLanes][NumParts];
+  logic diff_written_q;
 
   // Rank tables
   logic [NumLanes-1:0] rank_mask_q;
@@ -246,9 +247,21 @@ module mrs_ingest_lanes #(
     end
   end
 
+  // Mark the first sample written since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_written_q <= 1'b0;
+    end else if (front_lanes_write_start) begin
+      diff_written_q <= 1'b1;
+    end
+  end
+
+  // Hand the samples to the look-ahead, 0 until the first is written. The
+  // gate keeps the port known after reset without a reset on every sample
+  // flop, and the look-ahead reads the port only after a write.
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_diff
     for (genvar part = 0; part < NumParts; part++) begin : g_part
-      assign lanes_blank_diff[lane][part] = diff_q[lane][part];
+      assign lanes_blank_diff[lane][part] = diff_written_q ? diff_q[lane][part] : '0;
     end
   end
 
