@@ -267,8 +267,12 @@ module mrs_angle_issue
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (azimuth_start && !azimuth_empty) begin
+  // Keep the pool base of each context with a region. The bases are reset,
+  // because the port carries every context and none marks which hold one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_pool_base <= '0;
+    end else if (azimuth_start && !azimuth_empty) begin
       context_pool_base[azimuth_context] <= alloc_q;
     end
   end
