@@ -845,10 +845,41 @@ zero they say that nothing is in use:
   populated, so no azimuth transform reads a row rank or row number.
 
 An output whose use is qualified only by an input of its block has no
-qualifier at its port and is not listed. Read data returned a fixed number of
-cycles after a request that the block receives is the usual case. Such an
-output fails the check when it is unknown after reset, and the Gate-level
-reset table of the Measured results chapter names it.
+qualifier at its port, so it is never listed and must be known from the
+reset on. Read data returned a fixed number of cycles after a request that
+the block receives is the usual case. Each output of this kind is driven by a
+reset register, or it is gated to 0 by a reset flag that the first write of
+its register or ring slot sets, as the table below gives. It reads 0 until
+that first write, and at every time its consumer reads it the data is the
+same as from an unreset register. Neither way adds a pipeline stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Output
+     - Known after reset by
+   * - ``mrs_host``
+     - ``host_ing_window_coef``, ``host_dr_window_coef``,
+       ``host_ang_calibration``, ``host_ang_array_map``
+     - reset read data registers
+   * - ``mrs_nci``
+     - ``nci_cfar_read_value``
+     - reset read data register
+   * - ``mrs_ingest_lanes``
+     - ``lanes_blank_diff``
+     - gate, open from the first sample written
+   * - ``mrs_ingest_blank``
+     - ``blank_lanes_value``, ``blank_lanes_level``
+     - gate, open while the ring slot being read has been written
+   * - ``mrs_angle_issue``
+     - ``context_pool_base``
+     - reset pool base registers
+
+The gates sit on the wide sample words (544 flops behind
+``lanes_blank_diff`` and 2,368 ring flops at 16 lanes), where a reset on
+every flop would add as many loads to the reset net. The read data and pool
+base registers are reset.
 
 ``make gate`` reads the tables of this section. Each ``list-table`` titled
 with a block name in double backquotes is that block's table, with the

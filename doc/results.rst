@@ -139,8 +139,9 @@ Synthesis
 ---------
 
 Each unit was synthesized at full size with ``make synth BLOCK=<unit>`` at
-one thread. The slack is the worst setup slack at the slow corner after
-synthesis, with no wire load.
+one thread. The host port, NCI, ingest and angle unit took commit d1ec300,
+and the other units the RTL of Release 1.0. The slack is the worst setup
+slack at the slow corner after synthesis, with no wire load.
 
 .. list-table::
    :header-rows: 1
@@ -164,17 +165,17 @@ synthesis, with no wire load.
      - +1,399.5
      - 99
    * - ``mrs_ingest``
-     - 86,548
+     - 89,478
      - 32
-     - 70,067.2
-     - +1,092.8
-     - 369
+     - 70,308.0
+     - +1,098.9
+     - 295
    * - ``mrs_host``
-     - 33,272
+     - 34,114
      - 28
-     - 14,039.8
-     - +926.4
-     - 365
+     - 14,102.1
+     - +907.9
+     - 144
    * - ``mrs_sequencer``
      - 20,794
      - 0
@@ -194,11 +195,11 @@ synthesis, with no wire load.
      - +1,016.7
      - 241
    * - ``mrs_nci``
-     - 24,665
+     - 24,867
      - 260
-     - 104,190.3
+     - 104,197.0
      - +205.4
-     - 122
+     - 72
    * - ``mrs_cfar``
      - 49,328
      - 8
@@ -212,11 +213,11 @@ synthesis, with no wire load.
      - +478.1
      - 83
    * - ``mrs_angle``
-     - 243,031
+     - 242,666
      - 113
-     - 73,020.7
-     - +406.4
-     - 988
+     - 73,035.7
+     - +485.5
+     - 621
    * - ``mrs_top``
      - 895,555
      - 717
@@ -230,10 +231,12 @@ Gate-level reset
 ``make gate`` simulates a netlist in Icarus from unknown flop values through
 reset with every data input at zero, and checks every output against the
 block's table of outputs that may be unknown (design chapter, section
-Gate-level reset). The runs below took the RTL of Release 1.0. Each unit ran
-on its full-size netlist from ``make synth BLOCK=<unit>``, and each
-submodule and FFT stage on its netlist from
-``make -C syn synth-only BLOCK=<module> SIZE=reduced``, the size that
+Gate-level reset). The runs of ``mrs_host``, ``mrs_nci``, ``mrs_ingest``,
+``mrs_angle``, ``mrs_ingest_blank``, ``mrs_ingest_lanes`` and
+``mrs_angle_issue`` took commit d1ec300, and the others the RTL of Release
+1.0. Each unit ran on its full-size netlist from
+``make synth BLOCK=<unit>``, and each submodule and FFT stage on its netlist
+from ``make -C syn synth-only BLOCK=<module> SIZE=reduced``, the size that
 ``make pnr`` lays out. The FFT stages have the parameters of the 4,096-point
 pipeline's entry stage at both sizes. The number in parentheses counts the
 listed outputs that were unknown in the run while their qualifiers were
@@ -266,9 +269,7 @@ inactive.
      - synthesized, full size
      - 16
      - 1 (1)
-     - failed, ``host_ing_window_coef``, ``host_dr_window_coef``,
-       ``host_ang_calibration`` and ``host_ang_array_map`` unknown from the
-       clock-stopped phase on
+     - passed
    * - ``mrs_sequencer``
      - synthesized, full size
      - 40
@@ -288,7 +289,7 @@ inactive.
      - synthesized, full size
      - 4
      - 0
-     - failed, ``nci_cfar_read_value`` unknown from the clock-stopped phase on
+     - passed
    * - ``mrs_cfar``
      - synthesized, full size
      - 5
@@ -313,13 +314,12 @@ inactive.
      - synthesized at 4 lanes
      - 5
      - 9 (9)
-     - failed, ``blank_lanes_value`` and ``blank_lanes_level`` unknown from the
-       clock-stopped phase on
+     - passed
    * - ``mrs_ingest_lanes``
      - synthesized at 4 lanes
      - 6
      - 5 (5)
-     - failed, ``lanes_blank_diff`` unknown from the clock-stopped phase on
+     - passed
    * - ``mrs_ingest_read``
      - synthesized
      - 7
@@ -354,7 +354,7 @@ inactive.
      - synthesized
      - 10
      - 5 (5)
-     - failed, ``context_pool_base`` unknown from the clock-stopped phase on
+     - passed
    * - ``mrs_angle_spectra``
      - synthesized at 16-point azimuth
      - 5
@@ -447,18 +447,11 @@ inactive.
      - not run
      - not run under these tables
 
-Every failure but the butterfly's is an output that comes from an unreset
-register and has no qualifier at its port. The four table read ports of the
-host port and the NCI map read port return data a fixed number of cycles
-after a request that the block receives. ``lanes_blank_diff`` holds the
-DC-removed samples, which the blanking stage reads in the two cycles after
-``front_lanes_write_start``, an input of the lane datapath.
-``blank_lanes_value`` and ``blank_lanes_level`` are read by the lane engine
-for up to eight cycles after ``blank_lanes_start``, so that pulse does not
-qualify them. ``context_pool_base`` is read only for the contexts that hold a
-pool region, and no output of the issue stage says which those are. The
-butterfly's ``valid`` comes from its unreset delay line, as the design
-chapter describes. The routed netlists of the earlier layouts were not
+Only the butterfly fails, because its ``valid`` comes from its unreset delay
+line, as the design chapter describes. The read data of the host port and
+the NCI, the look-ahead samples of the ingest and the pool bases of the angle
+issue stage, which no output qualifies, are known from the phase with the
+clock stopped on. The routed netlists of the earlier layouts were not
 simulated under these tables, and their results under the earlier name rules
 no longer apply.
 

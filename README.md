@@ -75,6 +75,14 @@ commit, ran again on the release's tests and RTL. The unit syntheses, the
 gate-level runs and the netlist top-level test ran on the same RTL. A layout
 figure from an earlier commit names it.
 
+After the release, the table read data of the host port, the map read data of
+the NCI, the look-ahead samples of the ingest and the pool bases of the angle
+unit were made known from the reset (design chapter, section Gate-level
+reset). The syntheses and gate-level runs of these four units, and of the
+ingest and angle submodules concerned, ran again on commit d1ec300. The
+whole-block synthesis, the acceptance runs, the layouts and the netlist
+top-level test were not run again.
+
 ## Folders
 
 | Folder | Contents |
@@ -149,7 +157,7 @@ specification.
 | Post-synthesis setup slack of the whole block, slow corner | at least 0 | +205.4 ps (895,555 cells, 717 macros, 452,166.3 um2, 4,068 s at one thread, 3.6 GB) | `make synth BLOCK=mrs_top` |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit | not met. Passed by `mrs_sequencer` (RTL of commit f48223c), the FFT stages `mrs_fft_bf` and `mrs_fft_cmul`, five ingest and six angle submodules. Stopped for memory in detailed routing, with their WC setup after global routing: `mrs_reorder` +1,066.2 ps, `mrs_peak` +299.3 ps, `mrs_host` +420.8 ps (RTL of commit f48223c), `mrs_ingest_buffer` +954.4 ps, `mrs_cube_writer` +770.4 ps. Not laid out: NCI, CFAR, Doppler reader, FFT at 16 points | `make pnr BLOCK=<unit>` |
 | Unit tests at the reduced sizes of `make pnr` | none | 34 of 35 tests that apply pass, in the FFT, detection chain, Doppler reader, ingest and angle unit testbenches built at those sizes. `test_gather_sizes` fails at one outstanding read burst. The cube writer has no test at its size | `make reduced-tests` |
-| Gate-level reset, synthesized netlist of every unit, of every ingest and angle submodule at its layout size and of both FFT stages | every control output known from the asynchronous reset and for 256 cycles after it | passed in 9 of the 11 units and in 10 of the 14 submodules and stages, with each output that may be unknown listed beside its qualifier. Failed in `mrs_host`, `mrs_nci`, `mrs_ingest_blank`, `mrs_ingest_lanes` and `mrs_angle_issue`, whose read data, samples and pool bases are unknown after reset with no qualifier at their ports, and in `mrs_fft_bf`, whose `valid` is unknown. Routed netlists not run under these tables | `make gate BLOCK=<unit>` after `make synth` or `make -C syn synth-only BLOCK=<module> SIZE=reduced` |
+| Gate-level reset, synthesized netlist of every unit, of every ingest and angle submodule at its layout size and of both FFT stages | every control output known from the asynchronous reset and for 256 cycles after it | passed in all 11 units and in 13 of the 14 submodules and stages, with each output that may be unknown listed beside its qualifier. Failed in `mrs_fft_bf` by design, whose `valid` comes from its unreset delay line (its reset is checked on `mrs_fft`). Host port, NCI, ingest and angle unit and their changed submodules on commit d1ec300, the others on the release RTL. Routed netlists not run under these tables | `make gate BLOCK=<unit>` after `make synth` or `make -C syn synth-only BLOCK=<module> SIZE=reduced` |
 | Range frame at 256 points on the reduced-size `mrs_top` netlist (256-point pipelines, 8-point azimuth, 4 lanes) | every kept bin bit-exact | exact, 49,152 and 79,872 words, netlist of 628,324 cells and 621 macros, 1,391 s synthesis, 2,883 s build and run at 8.0 GB | `make gate-top` |
 | SymbiYosys proofs of the three invariants at reduced sizes | every proof passes | 6 of 6 run by `make formal`. Unbounded are `fft_flow` (abc pdr), `fft_flow_desc` (k-induction, depth 10), `ingest_half_writes` and `ingest_half_reads` at every legal profile, and `sequencer_range_wait` at range slots of 8 to 32 points. `reorder_flow_bmc34` is bounded at 34 (first transform only). `reorder_sample` is undecided at 600 s | `make formal`, `make formal FORMAL_PROOFS=reorder_sample` |
 | Line and branch coverage of `rtl/`, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,112 of 7,133), 99.3 % of branches (1,750 of 1,762), 36 of 36 required cover properties hit (78 of all 78) | `make coverage` |
@@ -197,27 +205,6 @@ specification.
   its progress to 10 to 15 GB and more, so each needs a 24 GB machine to
   itself for hours. The cause of that growth was not found (design chapter,
   section Layout).
-- `make gate BLOCK=mrs_host` fails, because the table read data
-  `host_ing_window_coef`, `host_dr_window_coef`, `host_ang_calibration` and
-  `host_ang_array_map` come from unreset registers and are unknown after
-  reset. Each is read a fixed number of cycles after a request that the host
-  port receives, so no output of the host port qualifies it.
-- `make gate BLOCK=mrs_nci` fails, because `nci_cfar_read_value` is unknown
-  after reset for the same reason. It follows `cfar_nci_read_valid`, an input
-  of the NCI.
-- `make gate BLOCK=mrs_ingest_lanes` fails on the netlist synthesized at 4
-  lanes, because `lanes_blank_diff` is unknown after reset. It carries the
-  DC-removed samples from unreset datapath flops, and the blanking stage reads
-  it in the two cycles after `front_lanes_write_start`, an input of the lane
-  datapath, so no output qualifies it.
-- `make gate BLOCK=mrs_ingest_blank` fails on the netlist synthesized at 4
-  lanes, because `blank_lanes_value` and `blank_lanes_level` come from its
-  unreset look-ahead ring. The lane engine reads them for up to eight cycles
-  after `blank_lanes_start`, so that pulse does not qualify them.
-- `make gate BLOCK=mrs_angle_issue` fails, because `context_pool_base` is
-  unknown after reset. It is read only for the contexts that hold a pool
-  region, and no output of the issue stage says which those are.
-  `pool_read_addr` passes with `pool_read` as its qualifier.
 - `bash .ci/run` takes 2,310 s, above the half-hour aim. The coverage jobs
   (1,189 s) and the mutation table (738 s) take most of it (`bash .ci/run`).
 
