@@ -1,7 +1,10 @@
 // Sample flow checker bind for the reorder
 
+// Count as many open transforms as the region store holds, because a
+// 4,096-point range region can hold hundreds of short regions behind it
 bind mrs_reorder mrs_reorder_flow_chk #(
-    .LogMaxSize(LogMaxSize)
+    .LogMaxSize(LogMaxSize),
+    .OpenWidth ($clog2(RegionDepth + 2) > 8 ? $clog2(RegionDepth + 2) : 8)
 ) u_reorder_flow_chk (
     .clk           (clk),
     .rst_n         (rst_n),
