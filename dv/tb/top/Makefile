@@ -28,7 +28,7 @@ $(foreach group,$(RANGE_GROUPS),$(eval TB_MODULE_$(group) := test_range_$(group)
 TB_TOPLEVEL := mrs_top_tb
 TB_LISTS := mrs_common.f mrs_fft.f mrs_reorder.f mrs_ingest.f mrs_host.f mrs_cube_writer.f mrs_sequencer.f \
   mrs_doppler_reader.f mrs_nci.f mrs_cfar.f mrs_peak.f mrs_angle.f mrs_top.f mrs_checkers.f
-TB_SOURCES := mrs_load_monitor.sv mrs_top_tb.sv
+TB_SOURCES := mrs_load_monitor.sv mrs_post_monitor.sv mrs_top_tb.sv
 TB_PARAMETERS := -GFftLogMaxSize=$(FFT_LOG_MAX_SIZE) -GAngleLogMaxAzimuth=$(ANGLE_LOG_MAX_AZIMUTH) \
   -GIngestNumLanes=$(INGEST_NUM_LANES)
 TB_PLUSARGS = +player_file=$(BUILD_DIR)/$(GROUP)/player.hex

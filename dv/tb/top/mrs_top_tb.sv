@@ -280,6 +280,31 @@ module mrs_top_tb
       .monitor_aborts(),
       .monitor_abort_cycle()
   );
+
+  // Time the post-processing passes for the frame period tests
+  mrs_post_monitor u_post_monitor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle_count),
+      .post_start(u_top.u_sequencer.u_post.start_post),
+      .ar_fire(axi_arvalid && axi_arready),
+      .r_fire(axi_rvalid && axi_rready),
+      .doppler_fire({
+        u_top.dr_seq1_valid && u_top.dr_seq1_ready, u_top.dr_seq0_valid && u_top.dr_seq0_ready
+      }),
+      .w_last_fire(axi_wvalid && axi_wready && axi_wlast),
+      .b_fire(axi_bvalid && axi_bready),
+      .fe_valid(fe_valid),
+      .monitor_grant(),
+      .monitor_first_read(),
+      .monitor_first_data(),
+      .monitor_doppler_first(),
+      .monitor_doppler_last(),
+      .monitor_doppler_samples(),
+      .monitor_write_latency_max(),
+      .monitor_write_latency_min(),
+      .monitor_last_valid()
+  );
 `endif
 
 endmodule
