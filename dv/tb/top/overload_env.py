@@ -6,10 +6,10 @@ import math
 from collections import Counter
 from dataclasses import dataclass, field
 
+import period_env
 from frame_env import LIST_BASES, FrameEnv, write_burst_errors
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
-from test_frame_period import PASS_LATENCY, shortest_period
 from top_env import CUBE_BASES, ChirpStart, FrameStart, event_cycles
 
 # A Doppler pass issues its first read within this many cycles of its grant while reads are never held
@@ -21,17 +21,15 @@ ORDER_DOPPLER = 1
 NEVER = math.inf
 
 
-def post_period(profile, records=0, cycles_per_record=0):
-    """Return the shortest post-processing period of the design chapter, with the angle term when enabled."""
-    period = shortest_period(profile)
-    if profile.angle_enable:
-        period += PASS_LATENCY + records * cycles_per_record
-    return period
+def post_period(profile, records=0, read_latency=0, write_latency=0):
+    """Return P_min of the design chapter for the profile and the given memory latencies."""
+    return period_env.post_period(profile, read_latency, write_latency, period_env.interference_bound(profile),
+                                  records)
 
 
 def range_period(profile, write_latency=0):
-    """Return the minimum range period of the design chapter, with the longest write response latency as W."""
-    return PASS_LATENCY + profile.group_chirps * profile.lanes * profile.points // 2 + write_latency
+    """Return P_range of the design chapter, with the longest write response latency as WRITE."""
+    return period_env.range_period(profile, write_latency)
 
 
 def chirp_span(events):

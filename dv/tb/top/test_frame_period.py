@@ -1,11 +1,19 @@
-"""Short frames against the shortest frame period"""
+"""Frames at and below the shortest frame period"""
+
+import copy
+from dataclasses import dataclass, replace
+
+import numpy as np
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
 
+from angle_env import angle_profile, dense_chirps, grid_cfar, grid_targets, linear_array, random_calibration
 from frame_env import FrameEnv, frame_profile, random_targets, scene_chirps
+from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
+from period_env import (MAP_WRITE_CYCLES, NUM_SLOTS, PHASES, READ_SLOT_SLACK, PeriodMonitor,
+                        interference_bound, post_period, range_period)
 from sequence_env import check_sequence, range_regions
 from top_env import ChirpStart, FrameStart, TopEnv, apply_events, report, seed_for
 
@@ -20,42 +28,65 @@ PERIOD_PROFILE = frame_profile(lane_mask=0x0C03, log_size=4, tx_slots=1, log_loo
 LARGER_PROFILE = frame_profile(lane_mask=0x0C03, log_size=5, tx_slots=1, log_loops=5, bin_start=0, bin_count=32,
                                group_chirps=32, group_count=1)
 
-# Pipeline latency of one post-processing pass, and the fixed cycles of the Doppler and CFAR passes
-PASS_LATENCY = 4200
-POST_FIXED = 250
+# Eight lanes and two TX slots at 64 points, windowed, with CFAR windows of their own and slow memory
+SLOW_PROFILE = frame_profile(lane_mask=0x00FF, log_size=6, tx_slots=2, log_loops=4, bin_start=8, bin_count=32,
+                             group_chirps=4, group_count=8, range_out_shift=3, doppler_window_enable=True,
+                             cfar=det.CfarSettings(doppler_window=det.Window(train=16, guard=4, rank=16),
+                                                   range_window=det.Window(train=4, guard=1, rank=4)))
+SLOW_MEMORY = (60, 100)
+
+# Angle pass over a grid of targets, two waves of detection contexts
+ANGLE_PROFILE = angle_profile(lane_mask=0x000F, log_size=5, tx_slots=2, log_loops=4, bin_start=0, bin_count=32,
+                              group_chirps=8, group_count=4, range_out_shift=3, doppler_out_shift=2,
+                              azimuth_log_size=3, azimuth_out_shift=3, elevation_out_shift=0, cfar=grid_cfar())
+ANGLE_AMPLITUDE = 250.0
+ANGLE_FRAMES = 3
+ANGLE_SCENE_SEED = 11
+
+# The testbench memory adds its own cycles to the latency it is given
+READ_CHANNEL_CYCLES = 2
+WRITE_CHANNEL_CYCLES = 3
 
 # Valids 8 cycles apart and a fixed gap before each chirp, so the period is exact
 VALID_GAP = 8
 FIRST_VALID_GAP = 2
 CHIRP_GAP = 20
 
-# Frames below the shortest period come as fast as their chirps allow
+# Frames below both periods come as fast as their chirps allow
 BELOW_PERIOD = 2400
 BELOW_FRAMES = 10
-ABOVE_FRAMES = 6
 DRAIN_CYCLES = 60_000
 
-PHASES = ("idle", "range", "wait", "Doppler", "detect", "angle", "list")
-MODEL_PHASES = {"range": fm.RANGE, "wait": fm.WAITING, "Doppler": fm.POST, "detect": fm.POST, "angle": fm.POST,
-                "list": fm.POST}
-PHASE_BITS = 3
-NUMBER_BITS = 32
-NUM_SLOTS = 3
+# Frames of each run at and below P_min
+PERIOD_FRAMES = 5
 
 
-def shortest_period(profile):
-    """Return the shortest frame period at which post-processing keeps up, without the angle pass.
+@dataclass
+class Case:
+    """A profile with the memory latencies and list length that its period assumes."""
 
-    One pass latency, the Doppler samples and the range samples of the next frame on two pipelines, the two
-    CFAR scans of the map with the cyclic reach of the Doppler window on every row, one cycle per Doppler
-    transform and the fixed cycles.
-    """
-    doppler = profile.bin_count * profile.channels * profile.loops
-    range_samples = profile.channels * profile.loops * profile.points
-    reach = profile.cfar.doppler_window.train + profile.cfar.doppler_window.guard
-    cfar = 2 * profile.bin_count * profile.loops + 2 * profile.bin_count * reach
-    transforms = profile.bin_count * profile.channels
-    return PASS_LATENCY + (doppler + range_samples) // 2 + cfar + transforms + POST_FIXED
+    label: str
+    profile: object
+    memory: tuple = (0, 0)
+    detections: int = 0
+
+    @property
+    def read_latency(self):
+        return self.memory[0] + READ_CHANNEL_CYCLES
+
+    @property
+    def write_latency(self):
+        return self.memory[1] + WRITE_CHANNEL_CYCLES
+
+    def shortest(self):
+        return post_period(self.profile, self.read_latency, self.write_latency, interference_bound(self.profile),
+                           self.detections)
+
+
+SHORT_CASE = Case("16 points", PERIOD_PROFILE)
+LARGER_CASE = Case("32 points", LARGER_PROFILE)
+SLOW_CASE = Case("slow memory", SLOW_PROFILE, SLOW_MEMORY)
+ANGLE_CASE = Case("angle pass", ANGLE_PROFILE)
 
 
 def chirp_cycles(profile):
@@ -80,109 +111,27 @@ def period_frames(rng, profile, count, period):
     return frames, scenes
 
 
-def slot_fields(value, width):
-    return [value >> (width * slot) & ((1 << width) - 1) for slot in range(NUM_SLOTS)]
+def angle_scene(profile):
+    """Return the chirps of one frame of grid targets, drawn from a fixed seed, and the array map."""
+    array_map = linear_array(profile.channels, 1 << profile.azimuth_log_size)
+    chirps = dense_chirps(np.random.default_rng(ANGLE_SCENE_SEED), profile,
+                          grid_targets(np.random.default_rng(ANGLE_SCENE_SEED), profile), ANGLE_AMPLITUDE,
+                          array_map, gap=VALID_GAP, chirp_delay=CHIRP_GAP)
+    return chirps, array_map
 
 
-class SlotMonitor:
-    """Phase changes of the descriptor slots and the outcome of every frame-start."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.frames = dut.u_top.u_sequencer.u_frames
-        self.phases = {}
-        self.starts = []
-
-    def state(self):
-        frames = self.frames
-        return (slot_fields(int(frames.phase_q.value), PHASE_BITS), slot_fields(int(frames.number_q.value), NUMBER_BITS))
-
-    async def run(self):
-        dut = self.dut
-        previous = None
-        start = None
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            cycle = int(dut.cycle_count.value)
-            phases, numbers = self.state()
-
-            # Read the outcome of the frame-start of the cycle before
-            if start is not None:
-                taken = [slot for slot in range(NUM_SLOTS) if numbers[slot] == start["number"]
-                         and phases[slot] == PHASES.index("range")]
-                start["slot"] = taken[0] if len(taken) == 1 else None
-                start["taken"] = bool(taken)
-                start["aborted"] = [start["numbers"][slot] for slot in taken
-                                    if start["phases"][slot] != 0 and not start["free"] >> slot & 1]
-                start["granted"] = [slot for slot in range(NUM_SLOTS) if start["phases"][slot] == PHASES.index("wait")
-                                    and numbers[slot] == start["numbers"][slot]
-                                    and phases[slot] == PHASES.index("Doppler")]
-                self.starts.append(start)
-                start = None
-            if int(self.frames.start_s1.value):
-                start = {"cycle": cycle, "number": int(self.frames.number_next_q.value),
-                         "free": int(self.frames.free.value), "phases": phases, "numbers": numbers}
-
-            # Note the cycle at which each frame enters each phase
-            if previous is not None and (phases, numbers) != previous:
-                for slot in range(NUM_SLOTS):
-                    if phases[slot] != previous[0][slot] and phases[slot] != 0:
-                        self.phases.setdefault(numbers[slot], {})[PHASES[phases[slot]]] = cycle
-                    if phases[slot] == 0 and previous[0][slot] != 0:
-                        self.phases.setdefault(previous[1][slot], {})["idle"] = cycle
-            previous = (phases, numbers)
-
-    def expected(self, start):
-        """Apply the slot model to the slots seen at a frame-start: (taken, slot, aborted frame numbers).
-
-        taken is None, with the reason in place of the aborted frames, when the
-        slots seen break the rule before the decision.
-        """
-        live = [fm.SlotFrame(start["numbers"][slot], slot, True, MODEL_PHASES[PHASES[start["phases"][slot]]])
-                for slot in range(NUM_SLOTS) if start["phases"][slot] and not start["free"] >> slot & 1]
-        granted = [start["numbers"][slot] for slot in start["granted"]]
-        try:
-            decision = fm.FrameSlots.holding(live).decide(start["number"], granted)
-        except fm.SlotRuleError as error:
-            return None, None, str(error)
-        return decision.taken, decision.slot, [] if decision.victim is None else [decision.victim]
-
-    def place(self, env):
-        """Give the model the slots that the frame-starts took and the waiting frames they aborted."""
-        for start in self.starts:
-            if start["taken"] and start["slot"] is not None:
-                env.known_slots[start["number"]] = start["slot"]
-            for number in start["aborted"]:
-                env.waiting_aborts[number] = start["number"]
+def angle_span(profile):
+    chirps, _ = angle_scene(profile)
+    return sum(int(event.chirp.gaps.sum()) + event.delay for event in chirps)
 
 
-def post_times(monitor, number):
-    """Return the cycles a frame spent waiting, in its Doppler pass and in its CFAR pass, or None."""
-    seen = monitor.phases.get(number, {})
-    if not all(name in seen for name in ("wait", "Doppler", "detect", "list")):
-        return None
-    return seen["Doppler"] - seen["wait"], seen["detect"] - seen["Doppler"], seen["list"] - seen["detect"]
-
-
-async def play(env, label, frames, profile=PERIOD_PROFILE):
-    """Play the frames with a monitor of the slots, and return the monitor."""
-    monitor = SlotMonitor(env.dut)
-    task = cocotb.start_soon(monitor.run())
-    await env.start_frames(profile, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
-    env.progress(f"{label}: {len(frames)} frames of {sum(frames[0][1].chirp.gaps) + CHIRP_GAP} cycles a chirp")
-    await env.play_segment([event for events in frames for event in events])
-    return monitor, task
-
-
-async def wait_idle(env, cycles, label):
-    """Wait until no slot is live, or fail after cycles."""
-    start = env.cycles()
-    while await env.read(rp.REG_STATUS) & 0xF:
-        if env.cycles() - start > cycles:
-            raise AssertionError(f"{label}: frames still live after {cycles} cycles")
-        await env.clock_cycles(256)
-    env.progress(f"{label}: every slot idle {env.cycles() - start} cycles after the last frame")
+def angle_frames(profile, count, period):
+    """Return count copies of one frame of grid targets, so every frame has the same list length."""
+    chirps, array_map = angle_scene(profile)
+    span = angle_span(profile)
+    if period - span < CHIRP_GAP:
+        raise ValueError(f"a frame of {span} cycles of chirps does not fit a period of {period}")
+    return [[FrameStart(period - span)] + copy.deepcopy(chirps) for _ in range(count)], array_map
 
 
 def find_header(env, number):
@@ -207,59 +156,255 @@ def check_range_cubes(env, profiles):
     return errors
 
 
-async def run_at_period(dut, profile, label, seed_name):
-    """Play frames at the shortest period of a profile: none aborted, every frame exact, none waits a period."""
-    env = FrameEnv(dut, seed_for(seed_name))
-    await env.reset()
-    period = shortest_period(profile)
-    env.start_watchdog(ABOVE_FRAMES * period + DRAIN_CYCLES, label)
-    frames, _ = period_frames(env.rng, profile, ABOVE_FRAMES, period)
-    profiles = [profile] * ABOVE_FRAMES
-    env.progress(f"{label}: V {profile.channels}, L {profile.loops}, K {profile.bin_count}, N {profile.points}, "
-                 f"shortest period {period} cycles, frames {period} cycles apart")
-    monitor, task = await play(env, label, frames, profile)
-    for events in frames:
-        apply_events(env.model, events)
-    await wait_idle(env, DRAIN_CYCLES, label)
-    task.cancel()
+async def wait_idle(env, cycles, label):
+    """Wait until no slot is live, or fail after cycles."""
+    start = env.cycles()
+    while await env.read(rp.REG_STATUS) & 0xF:
+        if env.cycles() - start > cycles:
+            raise AssertionError(f"{label}: frames still live after {cycles} cycles")
+        await env.clock_cycles(256)
+    env.progress(f"{label}: every slot idle {env.cycles() - start} cycles after the last frame")
 
-    monitor.place(env)
-    errors = await check_sequence(env, profiles, env.attribution())
+
+async def play(env, case, label, frames, tables=None):
+    """Play the frames with the period monitor, wait until every slot is idle, and return the monitor."""
+    monitor = PeriodMonitor(env.dut)
+    task = cocotb.start_soon(monitor.run())
+    env.reader.latency = (case.memory[0], case.memory[0])
+    env.memory.latency = (case.memory[1], case.memory[1])
+    calibration, array_map = tables or (None, None)
+    await env.start_frames(case.profile, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN,
+                           calibration=calibration, array_map=array_map)
+    env.progress(f"{label}: {len(frames)} frames")
+    await env.play_segment([event for events in frames for event in events])
+    await wait_idle(env, DRAIN_CYCLES + 4 * case.shortest(), label)
+    task.cancel()
+    monitor.last_valids.append(int(env.dut.u_post_monitor.monitor_last_valid.value))
+    return monitor
+
+
+def check_starts(monitor, count):
+    """Check that every frame-start was taken by the slot rule, none refused and no waiting frame aborted."""
+    errors = []
+    if [start["number"] for start in monitor.starts] != list(range(count)):
+        errors.append(f"frame-starts seen for frames {[start['number'] for start in monitor.starts]}")
     for start in monitor.starts:
         expected = monitor.expected(start)
         if not start["taken"] or start["aborted"] or (start["taken"], start["slot"], start["aborted"]) != expected:
             errors.append(f"frame {start['number']}: taken {start['taken']} in slot {start['slot']}, aborted "
                           f"{start['aborted']}, the rule gives {expected}")
-    for number in range(ABOVE_FRAMES):
-        times = post_times(monitor, number)
-        if times is None:
-            errors.append(f"frame {number}: phases seen {monitor.phases.get(number)}")
+    return errors
+
+
+def check_passes(env, case, monitor, count, detections):
+    """Check each pass against the formula with the latencies seen, and return the pass times.
+
+    A pass whose Doppler samples no range transform delayed must take exactly
+    what the formula gives with the latencies seen, up to the formula's own
+    slack (the read slot and the spread of write latencies). With the angle
+    pass, a pass that no range transform entered must take at most what the
+    formula gives with the list length seen. Every pass must fit the formula
+    with the bound of its range term.
+    """
+    profile, errors, times = case.profile, [], []
+    bound = interference_bound(profile)
+    for number in range(count):
+        figures = monitor.passes.get(number)
+        if figures is None:
+            errors.append(f"frame {number}: no complete pass, phases seen {monitor.phases.get(number)}")
             continue
-        wait, doppler, detect = times
-        env.progress(f"frame {number}: waited {wait}, Doppler pass {doppler}, CFAR and peak pass {detect} cycles")
-        if wait > period:
-            errors.append(f"frame {number} waited {wait} cycles for post-processing, more than a period")
-        if doppler + detect > period:
-            errors.append(f"frame {number}: Doppler and CFAR passes took {doppler + detect} cycles, more than the "
-                          f"period {period} that the formula gives")
-        if number == 0:
-            range_term = profile.channels * profile.loops * profile.points // 2
-            env.progress(f"{label}: the passes took {doppler + detect} cycles, the formula gives "
-                         f"{period - range_term} without the range input of the next frame")
+        low, high = figures.write_latency
+        interference = figures.interference(profile)
+        if figures.read_latency > case.read_latency or high > case.write_latency:
+            errors.append(f"frame {number}: read latency {figures.read_latency} and write latency {high} exceed "
+                          f"the {case.read_latency} and {case.write_latency} cycles of the period")
+        if interference > bound:
+            errors.append(f"frame {number}: range term {interference} above its bound {bound}")
+        quiet = post_period(profile, figures.read_latency, high, 0, detections[number])
+        limit = post_period(profile, figures.read_latency, high, bound, detections[number])
+        slack = READ_SLOT_SLACK + 2 * (high - low) + max(high, MAP_WRITE_CYCLES) - max(low, MAP_WRITE_CYCLES)
+        env.progress(f"frame {number}: post-processing {figures.time} cycles (Doppler pass "
+                     f"{figures.phases['detect'] - figures.grant - 1}), read latency {figures.read_latency}, write "
+                     f"latency {low} to {high}, {detections[number]} records, range samples {figures.range_samples} "
+                     f"in the pass, Doppler samples {interference} cycles late, the formula gives {quiet} without "
+                     f"range transforms and {limit} with the bound of I")
+        if figures.time > limit:
+            errors.append(f"frame {number}: post-processing took {figures.time} cycles, above the formula's {limit}")
+        elif profile.angle_enable and sum(figures.range_samples) == 0:
+            if quiet < figures.time:
+                errors.append(f"frame {number}: post-processing took {figures.time} cycles, above the formula's "
+                              f"{quiet}")
+        elif not profile.angle_enable and interference == 0:
+            if not 0 <= quiet - figures.time <= slack:
+                errors.append(f"frame {number}: post-processing took {figures.time} cycles, the formula gives {quiet} "
+                              f"with its own slack of {slack}")
+        times.append(figures.time)
+    return errors, times
+
+
+def check_range_tails(env, case, monitor, count):
+    """Check the cycles from each frame's last valid to its range end against P_range."""
+    errors = []
+    profile = case.profile
+
+    # Take W as the largest transform of the frame before, which may be in post-processing
+    largest = profile.loops
+    if profile.angle_enable:
+        largest = max(largest, 1 << profile.azimuth_log_size, 1 << profile.elevation_log_size)
+    bound = range_period(profile, case.write_latency, largest)
+
+    tails = []
+    for number in range(count):
+        seen = monitor.phases.get(number, {})
+        end = seen.get("wait", seen.get("idle"))
+        if end is None or number + 1 >= len(monitor.last_valids):
+            errors.append(f"frame {number}: range end or last valid not seen")
+            continue
+        tails.append(end - monitor.last_valids[number + 1])
+    if tails:
+        env.progress(f"range processing after the last valid: {min(tails)} to {max(tails)} cycles, P_range "
+                     f"{bound} (margin {bound - max(tails)})")
+        if max(tails) > bound:
+            errors.append(f"range processing took {max(tails)} cycles after the last valid, above P_range {bound}")
+    return errors
+
+
+async def run_frames(env, case, label, period, count, angle=None):
+    """Play count frames period cycles apart and check them, returning the errors, the monitor and the lists."""
+    profile = case.profile
+    env.start_watchdog(count * period + DRAIN_CYCLES + 4 * case.shortest(), label)
+    if angle is None:
+        frames, _ = period_frames(env.rng, profile, count, period)
+        tables = None
+    else:
+        frames, array_map = angle_frames(profile, count, period)
+        tables = (angle, array_map)
+    monitor = await play(env, case, label, frames, tables)
+    for events in frames:
+        apply_events(env.model, events)
+    monitor.place(env)
+    errors = await check_sequence(env, [profile] * count, env.attribution())
+    errors += check_starts(monitor, count)
+    detections = [len(env.result(number).records) for number in range(count)]
     env.stop_watchdog()
-    report(errors, label)
+    return errors, monitor, detections
+
+
+# List lengths and pass times that a later test of the module takes from an earlier one
+RECORDS = {}
+PASS_TIMES = {}
+
+
+async def run_at_period(dut, case, count=PERIOD_FRAMES):
+    """Play frames at P_min of the case and check them, keeping their pass times for the run below."""
+    label = case.label
+    env = FrameEnv(dut, seed_for(f"frame_period {label}"))
+    await env.reset()
+    angle = random_calibration(env.rng) if case.profile.angle_enable else None
+    if angle is not None:
+        if label not in RECORDS:
+            report([f"the list length of the scene was not counted before {label}"], label)
+        case = replace(case, detections=RECORDS[label])
+    period = case.shortest()
+    profile = case.profile
+    env.progress(f"{label}: V {profile.channels}, L {profile.loops}, K {profile.bin_count}, N {profile.points}, "
+                 f"read latency {case.read_latency}, write latency {case.write_latency}, {case.detections} records, "
+                 f"range term bound {interference_bound(profile)}, P_min {period} cycles")
+    errors, monitor, detections = await run_frames(env, case, label, period, count, angle)
+    more, times = check_passes(env, case, monitor, count, detections)
+    errors += more
+    errors += check_range_tails(env, case, monitor, count)
+    for number in range(count):
+        seen = monitor.phases.get(number, {})
+        if "wait" in seen and "Doppler" in seen and seen["Doppler"] - seen["wait"] > 1:
+            errors.append(f"frame {number} waited {seen['Doppler'] - seen['wait']} cycles for post-processing")
+    if len(times) != count:
+        errors.append(f"{len(times)} of {count} passes seen")
+    elif max(times) > period:
+        errors.append(f"a pass took {max(times)} cycles, more than P_min {period}")
+    else:
+        env.progress(f"{label}: at P_min {period}, passes of {min(times)} to {max(times)} cycles, measured margin "
+                     f"{period - max(times)} cycles")
+        PASS_TIMES[label] = times
+    report(errors, f"{label} at P_min")
+
+
+async def run_below(dut, case, count=PERIOD_FRAMES):
+    """Play frames one cycle faster than the passes that the run at P_min took, so that they queue."""
+    label = case.label
+    if not PASS_TIMES.get(label):
+        report([f"no pass time was measured at P_min for {label}"], f"{label} below P_min")
+    below_period = min(PASS_TIMES[label]) - 1
+    env = FrameEnv(dut, seed_for(f"frame_period {label} below"))
+    await env.reset()
+    env.progress(f"{label}: frames {below_period} cycles apart, {case.shortest() - below_period} below P_min")
+    errors, monitor, detections = await run_frames(env, case, f"{label} below", below_period, count)
+    more, below_times = check_passes(env, case, monitor, count, detections)
+    errors += more
+    waits = []
+    for number in range(count):
+        seen = monitor.phases.get(number, {})
+        if "wait" not in seen or "Doppler" not in seen:
+            continue
+        waits.append(seen["Doppler"] - seen["wait"])
+        previous = monitor.phases.get(number - 1, {})
+        if number and "idle" in previous and seen["Doppler"] != previous["idle"] + 1:
+            errors.append(f"frame {number}: Doppler pass at {seen['Doppler']}, frame {number - 1} left "
+                          f"post-processing at {previous['idle']}")
+    env.progress(f"{label} below: waits {waits} cycles, passes {below_times}")
+    falling = any(later < earlier for earlier, later in zip(waits, waits[1:]))
+    if len(waits) != count or falling or waits[-1] <= waits[0] or min(waits[1:]) <= 1:
+        errors.append(f"waits {waits}: every frame after the first should wait for the one before, longer and longer")
+    report(errors, f"{label} below P_min")
+
+
+async def count_records(dut, case):
+    """Play one frame of the scene and keep its list length for the run at P_min."""
+    label = case.label
+    env = FrameEnv(dut, seed_for(f"frame_period {label}"))
+    await env.reset()
+    angle = random_calibration(env.rng)
+    span = angle_span(case.profile)
+    errors, _, detections = await run_frames(env, case, f"{label}, list length", span + CHIRP_GAP, 1, angle)
+    env.progress(f"{label}: {detections[0]} records a frame")
+    RECORDS[label] = detections[0]
+    report(errors, f"{label}, list length")
 
 
 @cocotb.test()
 async def test_period_keeps_up(dut):
-    """Frames at the shortest period: none aborted, every frame exact, no frame waits a period."""
-    await run_at_period(dut, PERIOD_PROFILE, "at the period", "frame_period_above")
+    """N = 16 at P_min: every frame exact, none waits, each pass as the formula gives."""
+    await run_at_period(dut, SHORT_CASE)
+
+
+@cocotb.test()
+async def test_period_queues(dut):
+    """N = 16 one cycle faster than its passes: each frame after the first waits for the one before, none lost."""
+    await run_below(dut, SHORT_CASE)
 
 
 @cocotb.test()
 async def test_period_keeps_up_larger(dut):
     """The same at 32 points, 32 loops and K = 32, four times the Doppler samples and CFAR cells."""
-    await run_at_period(dut, LARGER_PROFILE, "at the period, larger frames", "frame_period_larger")
+    await run_at_period(dut, LARGER_CASE)
+
+
+@cocotb.test()
+async def test_period_slow_memory(dut):
+    """64 points on eight lanes, two TX slots, the Doppler window and 60 and 100 cycles of read and write latency."""
+    await run_at_period(dut, SLOW_CASE)
+
+
+@cocotb.test()
+async def test_period_angle_records(dut):
+    """One frame of the grid scene, to count the list length that the angle term of P_min takes."""
+    await count_records(dut, ANGLE_CASE)
+
+
+@cocotb.test()
+async def test_period_angle(dut):
+    """The angle pass with two waves of detections at P_min with its angle term: every frame exact, none waits."""
+    await run_at_period(dut, ANGLE_CASE, count=ANGLE_FRAMES)
 
 
 @cocotb.test()
@@ -267,12 +412,12 @@ async def test_period_below(dut):
     """Frames below the shortest period: waiting frames give way at a frame-start, the frame in post-processing completes."""
     env = FrameEnv(dut, seed_for("frame_period_below"))
     await env.reset()
+    case = Case("below", PERIOD_PROFILE)
     env.start_watchdog(BELOW_FRAMES * BELOW_PERIOD + DRAIN_CYCLES, "period below")
     frames, _ = period_frames(env.rng, PERIOD_PROFILE, BELOW_FRAMES, BELOW_PERIOD)
-    env.progress(f"shortest period {shortest_period(PERIOD_PROFILE)} cycles, frames {BELOW_PERIOD} cycles apart")
-    monitor, task = await play(env, "period below", frames)
-    await wait_idle(env, DRAIN_CYCLES, "period below")
-    task.cancel()
+    env.progress(f"P_min {case.shortest()}, P_range {range_period(PERIOD_PROFILE, case.write_latency)} cycles, "
+                 f"frames {BELOW_PERIOD} cycles apart")
+    monitor = await play(env, case, "period below", frames)
 
     # Check every frame-start against the rule, from the slots seen in its cycle
     errors = []

@@ -22,9 +22,6 @@ AMPLITUDE = 250.0
 VALID_GAP = 8
 CHIRP_DELAY = 12
 
-# Cycles of post-processing per record, for the printed estimate only
-RECORD_CYCLES_ESTIMATE = 150
-
 # Frame periods: back to back, and one between that and the shortest post-processing period
 BACK_TO_BACK = 64
 MIDDLE_PERIOD = 12_000
@@ -96,9 +93,9 @@ async def run_dense(dut, period_name, label, count=FRAMES):
     period = choices[period_name]
     at_period(frames, period)
     minimum = range_period(DENSE, WRITE_LATENCY[1])
-    estimate = post_period(DENSE, len(grid_targets(env.rng, DENSE)), RECORD_CYCLES_ESTIMATE)
+    estimate = post_period(DENSE, len(grid_targets(env.rng, DENSE)), READ_LATENCY[1], WRITE_LATENCY[1])
     env.progress(f"{label}: frames {period} cycles apart ({span} of chirps), minimum range period {minimum}, "
-                 f"post-processing period about {estimate} with {RECORD_CYCLES_ESTIMATE} cycles a record")
+                 f"post-processing period {estimate} with a record for each target")
     errors = []
     if not minimum < period < estimate:
         errors.append(f"stimulus: period {period} is not between {minimum} and {estimate}")
