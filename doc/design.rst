@@ -94,91 +94,246 @@ listed frame.
 Frame period
 ~~~~~~~~~~~~
 
-Post-processing works on one frame at a time. A frame holds it from the start
-of its Doppler pass until its list header has its write response, so at most
-one slot is ever in post-processing. Post-processing keeps up when this time
-fits in one frame period. Without the angle pass, and with
-``CFAR_CTRL.DOPPLER_ENABLE`` set, the shortest frame period P\ :sub:`min` in
-cycles is::
+Post-processing works on one frame at a time. A frame holds it from its
+Doppler grant, the cycle in which the sequencer starts its Doppler pass,
+until its list header has its write response, and the next frame can be
+granted in the cycle after that. Post-processing keeps up when this
+post-processing time fits in one frame period, so the shortest frame period
+P\ :sub:`min` is the longest post-processing time of the profile. Every term
+of it below follows from what the design does in each step, counted in
+cycles of the 400 MHz clock.
 
-    Pmin = LAT + V x L x (K + N) / 2 + 2 x K x (L + TRAIN + GUARD) + K x V + C
+Two terms belong to your memory. READ is the read latency, from the
+handshake of a read burst on AR to its first beat on R. WRITE is the
+write-response latency, from the handshake of a burst's last W beat to its
+response on B. The formula takes the longest of each, with reads returning
+one beat per cycle after their latency and AW and W never held. In the
+top-level testbench READ is 2 cycles and WRITE is 2 or 3 cycles, plus the
+latency each test gives its memory model.
 
-* LAT is the latency of one pass through a pipeline and its reorder, about
-  4,200 cycles for transforms of any size.
-* V x L x K / 2 is the Doppler input on the two pipelines. V x L x N / 2 is
-  the range input of the next frame, which has priority and in the worst case
-  falls inside the Doppler pass.
-* 2 x K x (L + TRAIN + GUARD) is the two CFAR scans of the map at one cell
-  per cycle. The Doppler scan reads TRAIN + GUARD cells of
-  ``CFAR_DOPPLER_WINDOW`` more on each side of every cyclic row.
-* K x V allows about one cycle per Doppler transform for the reads and
-  hand-overs of the Doppler pass.
-* C is about 250 cycles for the first read, the last map writes, the CFAR
-  flush and peak grouping, with a memory that answers within a few cycles.
-  Add the read latency of your memory to it, and twice the write-response
-  latency, because the header waits for the last record's response and the
-  next Doppler pass for the header's.
-
-K x V and C are fitted to the two profiles of the table below, so treat
-P\ :sub:`min` as an estimate for other profiles. With the angle pass, add
-LAT + D x t\ :sub:`det`, where D is the list length and t\ :sub:`det` the
-cycles per detection of the angle pass (about 150 at V = 16, A = 16, E = 8
-with 1 us read latency, from the measured 2.63 detections per microsecond).
-The next frame's Doppler pass waits for the list header's write response.
-No test runs frames at this period with the angle pass, so this term is an
-estimate as well.
+The post-processing time of a frame without the angle pass, with
+``CFAR_CTRL.DOPPLER_ENABLE`` set, is the sum of the steps below. V = T x R
+is the channel count, L the loops, K the kept range bins, TRAIN_DOPPLER
+and GUARD_DOPPLER the CFAR window of the Doppler scan, GUARD_RANGE the guard
+cells of the range scan, and FftLatency is ``mrs_pkg::FftLatency``, 4,150
+cycles.
 
 .. list-table::
    :header-rows: 1
 
-   * - Profile (reset CFAR windows, no angle pass)
-     - P\ :sub:`min` (cycles)
-     - Measured per frame at a period of P\ :sub:`min`
-   * - R = 4, T = 1, N = 16, L = 16, K = 16
-     - 4,200 + 1,024 + 832 + 64 + 250 = 6,370 (15.9 us)
-     - Doppler pass 4,770 and CFAR and peak pass 1,003 cycles, none
-       waiting
-   * - R = 4, T = 1, N = 32, L = 32, K = 32
-     - 4,200 + 4,096 + 2,688 + 128 + 250 = 11,362 (28.4 us)
-     - Doppler pass 6,354 and CFAR and peak pass 2,891 cycles, none
-       waiting
+   * - Step
+     - Cycles
+     - What the design does
+   * - First Doppler sample
+     - READ + 2 x L + 15
+     - The Doppler reader's first burst leaves 4 cycles after the grant. The
+       first block of a channel is L range tiles of 2 beats, which arrive
+       one beat per cycle. The last beat reaches the pipeline input at most
+       12 cycles later, through the buffer's write slot, the bank read, two
+       word stages, the window product, rounding, saturation and the lane's
+       output queue. The buffer banks take writes and reads in alternate
+       cycles, so half of all passes take 11 cycles here.
+   * - Doppler transforms
+     - K x V x L / 2 - 1
+     - K x V transforms of L points, bin k on pipeline k mod 2, follow each
+       other with no idle cycle, so the last sample comes this long after
+       the first.
+   * - Range term
+     - I
+     - Cycles by which range transforms of later frames delay the last
+       Doppler sample, 0 when none enters a pipeline before it (see below).
+   * - Pipeline and reorder
+     - FftLatency + L + 19
+     - The pipeline latency, then the reorder reads the last transform in
+       natural order once its L samples are written. 1 cycle goes to the
+       pipeline input register and 18 to the reorder's write, ring and
+       read stages.
+   * - End of the Doppler pass
+     - max(WRITE, 3) + 23
+     - The last range-Doppler beat leaves the cube writer 3 cycles after the
+       last reorder output and is answered WRITE cycles later. The sequencer
+       sees the answer 4 cycles later and then waits its 16-cycle map drain.
+       The last map write comes 7 cycles after the reorder output, so a
+       response faster than 3 cycles does not end the pass sooner.
+   * - CFAR
+     - 2 x K x (L + TRAIN_DOPPLER + GUARD_DOPPLER) + GUARD_DOPPLER +
+       GUARD_RANGE + 112
+     - The Doppler scan reads K rows of L + 2 x (TRAIN_DOPPLER +
+       GUARD_DOPPLER) cells and the range scan K x L cells, one per cycle.
+       Each scan then flushes its window with 51 + GUARD cells, the 33
+       places of the largest training window and the 18 stages of the
+       statistic. Starting the two scans and handing over between them takes
+       10 cycles.
+   * - Peak grouping
+     - 2 x K + 12
+     - The peak grouping replays the last and the first Doppler column to
+       close its cyclic 3 x 3 neighbourhood, and its decision stages take 12
+       cycles.
+   * - Last record
+     - WRITE + 8
+     - The last record is written 4 cycles after the peak grouping ends, and
+       the detection phase ends 4 cycles after its response.
+   * - List header
+     - WRITE + 9
+     - The header is written 4 cycles later. Its slot is released 3 cycles
+       after its response, and the next grant can come in the cycle after.
 
-The measured figures come from ``make -C dv/tb/top frame_period``
-(``test_period_keeps_up`` and ``_larger``), in which every frame is exact
-and none waits for more than one cycle.
+Added up, the shortest frame period without the angle pass is::
+
+    Pmin = FftLatency + READ + 2 x WRITE + max(WRITE, 3) + 3 x L
+           + K x V x L / 2 + I + 2 x K x (L + TRAIN_DOPPLER + GUARD_DOPPLER + 1)
+           + GUARD_DOPPLER + GUARD_RANGE + 197
+
+With the angle pass, the last three steps are replaced by the detection
+steps below, for a list of D records (D at least 1). The records reach the
+angle unit only once the peak grouping has decided the first Doppler
+column, at the end of its replay. Each pipeline then has 32 detection
+contexts, a context is freed when its record leaves, and the records leave
+in list order. The detections therefore run in m = ceil(D / 64) waves, the
+last of D\ :sub:`last` = D - 64 x (m - 1) detections, and a context takes
+one turnaround TURNAROUND from one detection to its next. A is the azimuth size,
+E the elevation size and ROWS the populated rows of the array map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+     - What the design does
+   * - Peak grouping
+     - 2 x K + 13
+     - The replay as above, and 1 cycle more to the first record's gather
+       request.
+   * - Detection waves
+     - m x TURNAROUND - 5
+     - TURNAROUND = 2 x FftLatency + READ + V + (ROWS + 1) x A + E +
+       2 x (2 x E + 4) + 74. A detection gathers V beats after the read
+       latency, fetches ROWS x A azimuth inputs one per cycle, and passes
+       the pipeline and the reorder (A more). For each of the two azimuth
+       peaks the elevation input is filled from the spectra pool in E
+       cycles and streamed in E, with up to 4 cycles between them, and the
+       elevation transform passes the pipeline and the reorder (E more).
+       The 74 fixed cycles are the pipeline input and reorder stages of the
+       two passes (2 x 19) and 36 cycles in the gather request, the intake,
+       the row-power sum, the peak picks and the record queue. The first
+       record leaves 5 cycles before the first turnaround ends.
+   * - Records of the last wave
+     - (D\ :sub:`last` - 1) x SPACING
+     - The records come SPACING = max(V, 2 x E + 4, (ROWS x A + 2 x E) / 2)
+       cycles apart. The read port takes one beat per cycle, and each
+       pipeline serves every other record with an elevation engine of
+       2 x (2 x E + 4) cycles and an input of ROWS x A + 2 x E samples per
+       detection.
+   * - Last record and list header
+     - 2 x WRITE + 15
+     - The last record's response, then the header and its response as
+       above.
+
+Added up, the shortest frame period with the angle pass is::
+
+    Pmin = FftLatency + READ + 2 x WRITE + max(WRITE, 3) + 3 x L
+           + K x V x L / 2 + I + 2 x K x (L + TRAIN_DOPPLER + GUARD_DOPPLER + 1)
+           + GUARD_DOPPLER + GUARD_RANGE + 191 + m x TURNAROUND
+           + ceil((D_last - 1) x SPACING)
+
+Every count in these tables was measured cycle by cycle in the top-level
+simulation and stays the same at every profile of the frame period tests.
+The 4 cycles to the first burst, the Doppler buffer stages, the CFAR flush,
+the map drain and the blanking flush were also counted stage by stage in the
+RTL. The other stages are named by the units they pass. The 36 cycles of the
+turnaround are the fixed part left over at two profiles with other
+READ, V, A and E.
+
+The angle steps hold while ROWS x A is at most 256, so that the spectra pool
+of 8,192 entries holds 32 detections per pipeline. Above that the pool, not
+the contexts, limits the detections in flight, and these steps do not
+apply. The 4 hand-over cycles of the elevation engine are the longest it
+takes, so the angle steps are an upper bound by up to half a cycle a record.
+
+The range term I comes from range transforms of later frames, which have
+priority over post-processing transforms. At a steady frame period of
+P\ :sub:`min` or more, a post-processing time is shorter than a period, so
+at most one frame's range transforms fall inside it. I is bounded by::
+
+    I <= V x L x N / 2 + 2 x N + 16 x GROUP_COUNT        without the angle pass
+    I <= V x L x N + 2 x N + 16 x GROUP_COUNT            with the angle pass
+
+with the V, L, N and GROUP_COUNT of the frame whose range transforms they
+are. The two input engines take range transforms from one queue as soon as
+their held place is free, so each pipeline carries half of them, and one
+transform more when the split is uneven. The reorder reads a range region
+ahead of the last Doppler region, which can hold that region up to N more
+cycles. Each group's transforms add at most 8 idle cycles on the way in and
+8 on the way out (section Scheduling). With the angle pass the records leave
+in order, so a delay on either pipeline holds the list, and the range
+samples of both pipelines count. P\ :sub:`min` takes I at this bound. The
+bound is argued from these rules, and the frame period tests check it only
+at their own profiles.
+
+Without the angle pass and without range transforms during the Doppler
+pass, the post-processing time is exactly the sum of the steps with the
+latencies your memory gives, except for the read slot (1 cycle) and, when
+the write latency varies, the responses that come sooner than WRITE. When L is
+512, the 64 bursts of the first block exceed the 32 outstanding reads, so
+the block arrives without a gap only while READ stays below about
+490 cycles. That case is read from the RTL and not tested.
 
 A frame is in range processing from its frame-start until every range
 transform of its chirps has left the pipelines and every range write has its
-response. The last chirp group of a frame closes at the latest when the next
-frame starts, and its range transforms then need the minimum range period
-P\ :sub:`range` before the frame can wait or be done::
+response. The last chirp group of a frame closes with the Nth valid of its
+last chirp, at the latest when the next frame starts. Its range transforms
+then need the minimum range period::
 
-    Prange = LAT + G x R x N / 2 + W
+    Prange = FftLatency + ceil(G x R / 2) x N + N + WRITE + 87 + W
 
-* LAT is the pipeline and reorder latency as above, about 4,200 cycles.
-* G x R x N / 2 is the last group's range transforms on the two pipelines.
-* W is the write-response latency of your memory plus the drain of the cube
-  writer, a few tens of cycles behind the reorder.
+* The half closes 2 cycles after the Nth valid and waits 47 cycles for the
+  blanking flush of its last samples. The first range job is offered 4
+  cycles later, and the second pipeline takes its first sample 8 cycles
+  after that offer.
+* ceil(G x R / 2) x N is the last group's G x R range transforms on the two
+  pipelines.
+* The pipeline latency and the reorder of the last transform take
+  FftLatency + N + 17 cycles after its last sample. Its last range tile
+  leaves the cube writer 5 cycles after the reorder, is answered after WRITE,
+  and the frame's range processing ends 5 cycles after that response.
+* W is the largest post-processing transform that the first range transform
+  can find in a pipeline, at most 512 samples (section Scheduling), and 0
+  when post-processing is idle.
 
-P\ :sub:`range` is an estimate read from the RTL, and no test measures it.
-It is shorter when the last chirp of a frame comes well before the next
-frame-start, because the last group can close early.
+P\ :sub:`range` is counted from the Nth valid of the last chirp. A frame cut
+short by the next frame-start closes its group at that frame-start, which
+the frame period tests do not measure. P\ :sub:`range` is shorter than
+P\ :sub:`min`, because the range term of P\ :sub:`min` alone holds the range
+transforms of a whole frame.
+
+A range-only frame never waits, so it is never aborted. It holds its slot
+for at most one period of chirps and P\ :sub:`range`, so its frame-starts
+find a free slot at every period of P\ :sub:`range` / 2 or more. This
+follows from the slot rule and is not tested at that period.
 
 The block behaves as follows for a steady frame period P:
 
 * At P\ :sub:`min` or above, every frame completes and none waits for
-  longer than one frame period.
-* Between P\ :sub:`range` and P\ :sub:`min`, frames queue for
-  post-processing. A frame-start that finds no free slot aborts the waiting
-  frame (the older one if two wait) and takes its slot. The block completes
-  one frame per post-processing time, always the newest frame that was
-  waiting, and no chirp is dropped for want of a slot. Each aborted frame
-  raises FRAME_OVERRUN and is counted in ``FRAMES_ABORTED``.
+  post-processing.
+* Between P\ :sub:`range` and P\ :sub:`min`, frames can queue for
+  post-processing. Once the post-processing times exceed P, each frame
+  waits and is granted in the cycle after the frame before it leaves
+  post-processing, so the waits grow from frame to frame. A frame-start that
+  finds no free slot aborts the waiting frame (the older one if two wait)
+  and takes its slot. The block completes one frame per post-processing
+  time, always the newest frame that was waiting, and no chirp is dropped
+  for want of a slot. Each aborted frame raises FRAME_OVERRUN and is counted
+  in ``FRAMES_ABORTED``.
 * Below P\ :sub:`range`, a frame-start can find two frames in range
   processing and the third slot in post-processing. The new frame is then not
   taken, and its chirps are dropped with cause NO_BUFFER.
 
-At the first profile of the table with frames 2,400 cycles apart, which is
+P\ :sub:`min` and P\ :sub:`range` are upper bounds, so frames a little below
+them still keep up whenever the range term or the post-processing wait that
+they allow for does not occur. The margins measured at each tested profile
+are in the Measured results chapter.
+
+At R = 4, T = 1, L = N = K = 16 with frames 2,400 cycles apart, which is
 below both periods, 10 frames gave 4 done, 4 aborted while waiting and 2 not
 taken, each of the 2 at a frame-start that found one frame in
 post-processing and two in range processing. These counts come from

@@ -284,12 +284,16 @@ review. The first of them changed a rule of the interface.
        thousand cycles queued behind post-processing until frames were
        aborted.
      - medium
-     - The design chapter gives the shortest period as a formula with an
-       example, and what the abort rule does below it.
-     - ``make test``: ``test_period_keeps_up`` and
-       ``test_period_keeps_up_larger`` (six frames at the period of each of
-       two profiles, none aborted, all exact) and ``test_period_below`` in
-       ``test_frame_period``
+     - The design chapter gives the shortest period as a formula whose
+       terms follow the design step by step, and what the abort rule does
+       below it.
+     - ``make test``: ``test_period_keeps_up``, ``test_period_queues``,
+       ``test_period_keeps_up_larger``, ``test_period_slow_memory``,
+       ``test_period_angle`` (frames at P\ :sub:`min` of four profiles, none
+       aborted, all exact, each post-processing time against the formula,
+       frames one cycle faster queueing) and ``test_period_below`` in
+       ``test_frame_period``. ``make acceptance``: ``test_period_keeps_up_4096``
+       and ``test_period_queues_4096`` in ``test_frame_period_long``
    * - A chirp that found no free half and was also short or had a TX slot
        of T or above recorded only NO_BUFFER, so a front-end or TX-slot fault
        stayed hidden while the buffer was overloaded. The other causes also
