@@ -184,6 +184,9 @@ Added up, the shortest frame period without the angle pass is::
            + K x V x L / 2 + I + 2 x K x (L + TRAIN_DOPPLER + GUARD_DOPPLER + 1)
            + GUARD_DOPPLER + GUARD_RANGE + 197
 
+With ``CFAR_CTRL.DOPPLER_ENABLE`` cleared the Doppler scan does not run, so
+the sum is then an upper bound. That case is not measured.
+
 With the angle pass, the last three steps are replaced by the detection
 steps below, for a list of D records (D at least 1). The records reach the
 angle unit only once the peak grouping has decided the first Doppler
@@ -191,8 +194,8 @@ column, at the end of its replay. Each pipeline then has 32 detection
 contexts, a context is freed when its record leaves, and the records leave
 in list order. The detections therefore run in m = ceil(D / 64) waves, the
 last of D\ :sub:`last` = D - 64 x (m - 1) detections, and a context takes
-one turnaround TURNAROUND from one detection to its next. A is the azimuth size,
-E the elevation size and ROWS the populated rows of the array map.
+one turnaround TURNAROUND from one detection to its next. A is the azimuth
+size, E the elevation size and ROWS the populated rows of the array map.
 
 .. list-table::
    :header-rows: 1
@@ -236,13 +239,15 @@ Added up, the shortest frame period with the angle pass is::
            + GUARD_DOPPLER + GUARD_RANGE + 191 + m x TURNAROUND
            + ceil((D_last - 1) x SPACING)
 
-Every count in these tables was measured cycle by cycle in the top-level
-simulation and stays the same at every profile of the frame period tests.
-The 4 cycles to the first burst, the Doppler buffer stages, the CFAR flush,
-the map drain and the blanking flush were also counted stage by stage in the
+Every count without the angle pass was measured cycle by cycle in the
+top-level simulation and is the same at every profile of the frame period
+tests. The angle counts were measured at two angle profiles, the profile of
+``test_period_angle`` and one with T = 4, A = E = 16 and 100 more cycles of
+read latency, in runs that are not kept. The 4
+cycles to the first burst, the Doppler buffer stages, the CFAR flush, the
+map drain and the blanking flush were also counted stage by stage in the
 RTL. The other stages are named by the units they pass. The 36 cycles of the
-turnaround are the fixed part left over at two profiles with other
-READ, V, A and E.
+turnaround are the fixed part left over at those two profiles.
 
 The angle steps hold while ROWS x A is at most 256, so that the spectra pool
 of 8,192 entries holds 32 detections per pipeline. Above that the pool, not
@@ -293,7 +298,8 @@ then need the minimum range period::
 * ceil(G x R / 2) x N is the last group's G x R range transforms on the two
   pipelines.
 * The pipeline latency and the reorder of the last transform take
-  FftLatency + N + 17 cycles after its last sample. Its last range tile
+  FftLatency + N + 17 cycles after its last sample, fewer when its range-bin
+  window ends below N. Its last range tile
   leaves the cube writer 5 cycles after the reorder, is answered after WRITE,
   and the frame's range processing ends 5 cycles after that response.
 * W is the largest post-processing transform that the first range transform

@@ -234,6 +234,9 @@ lengths are not run in CI.
    * - List overflow, header bit 48 at the top
      - ``test_detect`` (overflow in the detection chain testbench)
      - ``test_header_overflow``
+   * - Frames at and one cycle below the shortest frame period
+     - ``test_frame_period`` (16 to 64 points)
+     - ``test_frame_period_long`` (4,096 points, K = 4,096)
    * - Frames faster than post-processing, frame-start swept over an event
      - ``test_overload`` (5 frames a period), ``test_overload_sweep`` (2
        offsets around the last valid, 3 around the Doppler read),
@@ -520,14 +523,37 @@ Test plan
      - ``test_frame_sequence``, ``test_frame_sequence_long`` (``make
        acceptance``)
      - passing in CI and in ``make acceptance``
-   * - Frames at the shortest frame period of two profiles all complete
-       exact in the lowest free slots with no wait of a period; frames below
-       it: every frame-start against the slot rule (lowest free slot, else
-       the oldest waiting frame aborted, else not taken), every frame whose
-       Doppler pass started completes exact, frames aborted while waiting
-       and untaken frames write no header, ``FRAMES_ABORTED`` and
-       ``ABORTED_FRAME``
-     - ``test_frame_period``
+   * - Frames at the shortest frame period P\ :sub:`min` of the design
+       chapter at N = 16, 32 and 64 (the last with 60 and 100 cycles of read
+       and write latency, the Doppler window and CFAR windows of their own),
+       at N = 32 with the angle pass and 125 records, and at N = K = 4,096:
+       every frame-start taken in the lowest free slot, no abort, every frame
+       exact, no frame waits for post-processing, each post-processing time
+       within P\ :sub:`min`, and with no range transform in its Doppler pass
+       the design chapter's sum with the latencies seen, up to the read slot
+       and the spread of the write latency (with the angle pass and no range
+       transform in the pass, at most that sum); the range term within its
+       bound; range processing after the last valid within P\ :sub:`range`
+     - ``test_period_keeps_up``, ``test_period_keeps_up_larger``,
+       ``test_period_slow_memory``, ``test_period_angle_records`` and
+       ``test_period_angle`` in ``test_frame_period``,
+       ``test_period_keeps_up_4096`` in ``test_frame_period_long``
+       (``make acceptance``)
+     - passing in CI and in ``make acceptance``
+   * - Frames one cycle faster than the post-processing time measured at
+       P\ :sub:`min` (N = 16 and N = K = 4,096): every frame after the first
+       granted in the cycle after the one before leaves post-processing, the
+       waits growing, no frame aborted, every frame exact
+     - ``test_period_queues`` in ``test_frame_period``,
+       ``test_period_queues_4096`` in ``test_frame_period_long``
+       (``make acceptance``)
+     - passing in CI and in ``make acceptance``
+   * - Frames 2,400 cycles apart, below both periods: every frame-start
+       against the slot rule (lowest free slot, else the oldest waiting frame
+       aborted, else not taken), every frame whose Doppler pass started
+       completes exact, frames aborted while waiting and untaken frames write
+       no header, ``FRAMES_ABORTED`` and ``ABORTED_FRAME``
+     - ``test_period_below`` in ``test_frame_period``
      - passing
    * - Interference blanking: burst lengths, single and all lanes, chirp
        edges, overlapping ramps, threshold changed by commit, header bit 55
@@ -919,13 +945,13 @@ slot, and the memory, the write bursts, the lists and the counters are
 compared with it as in the other full-frame tests.
 
 The periods of the tests come from the design chapter, section Frame period:
-the minimum range period P\ :sub:`range`, with the longest write response
-latency as W, and the post-processing period P\ :sub:`min` with the angle
-term at 150 cycles a record. Between the two periods at most one frame is
-in range processing, so no frame-start may be refused there. The grant sweep
-checks this around the Doppler grant of a waiting frame, where the frame
-before gives up its slot at its header response and the waiting frame
-starts its pass in the cycles after.
+the minimum range period P\ :sub:`range`, with the largest write latency that
+the test gives its memory as WRITE, and P\ :sub:`min` with the same latencies, a
+record for each target and its range term at the bound. Between the two
+periods at most one frame is in range processing, so no frame-start may be
+refused there. The grant sweep checks this around the Doppler grant of a
+waiting frame, where the frame before gives up its slot at its header
+response and the waiting frame starts its pass in the cycles after.
 
 Point-target scenes
 -------------------

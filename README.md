@@ -279,10 +279,14 @@ specification.
   With one shift in S5 and S6 it is at most 0.0013 LSB at 512 points and
   0.0003 LSB at 4,096 points
   (`make test`, `test_mean_error_late_shift`).
-- The shortest-frame-period formula was measured at two profiles only, and
-  its K x V and C terms were fitted to them. Its angle-pass term is not
-  tested, and the minimum range period is read from the RTL and not measured
-  (`make -C dv/tb/top frame_period`).
+- The shortest frame period P_min is an upper bound. The bound of its range
+  term is argued from the scheduling rules and checked only at the five
+  profiles of the frame period tests. Its angle steps hold only while the
+  populated rows times the azimuth size stay at most 256, and 36 of their
+  fixed cycles are not counted stage by stage. The read-latency limit at
+  512 loops and a last group closed by the next frame-start are read from
+  the RTL and not measured (design chapter, section Frame period;
+  `make -C dv/tb/top frame_period`, `make acceptance`).
 - The 85 % load case and `test_range_sizes` reach 85 % and 4,096 points in
   `make test` only in shortened frames. The full-length runs are
   `test_range_load_long` (80 to 85 %) and `test_range_accept4k`, in
