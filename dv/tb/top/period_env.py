@@ -13,7 +13,7 @@ FFT_LATENCY = 4150
 # Cycles from the grant to the first Doppler sample, besides the read latency and 2 L
 DOPPLER_START_FIXED = 15
 
-# Fixed cycles of the design chapter, section Frame period
+# Fixed cycles of the post-processing and range sums
 POST_FIXED = 197
 ANGLE_POST_FIXED = 191
 RANGE_FIXED = 87
@@ -83,7 +83,7 @@ def angle_cycles(profile, detections, rows, read_latency):
 
 
 def post_period(profile, read_latency, write_latency, interference, detections=0, rows=1):
-    """Return the post-processing time of the design chapter, the shortest frame period P_min when I is its bound."""
+    """Return the post-processing time from its steps, the shortest frame period P_min when I is at its bound."""
     cycles = (FFT_LATENCY + read_latency + 2 * write_latency + max(write_latency, MAP_WRITE_CYCLES)
               + 3 * profile.loops
               + profile.bin_count * profile.channels * profile.loops // 2 + interference + cfar_cycles(profile))
