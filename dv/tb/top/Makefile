@@ -14,7 +14,7 @@ GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change f
   requests_meet angle_numeric angle_traffic drop_causes frame_period write_limit abort_offer frame_sizes abort_command \
   valid_spacing cfar_refusals cfar_cut overload overload_sweep overload_edge end_frame status_timing \
   interface_rules irq_overflow sizes axi_rules frame_loops range_load_85 overload_header eight_points
-LONG_GROUPS := accept4k frame_scenes_long angle_load_long angle_scenes_long header_overflow \
+LONG_GROUPS := accept4k frame_period_long frame_scenes_long angle_load_long angle_scenes_long header_overflow \
   frame_modes_long frame_sequence_long range_load_long review_cases_long overload_long
 
 # cfar_hold fails, because the peak grouping never holds a cell from the top level, so it runs by name
@@ -28,7 +28,7 @@ $(foreach group,$(RANGE_GROUPS),$(eval TB_MODULE_$(group) := test_range_$(group)
 TB_TOPLEVEL := mrs_top_tb
 TB_LISTS := mrs_common.f mrs_fft.f mrs_reorder.f mrs_ingest.f mrs_host.f mrs_cube_writer.f mrs_sequencer.f \
   mrs_doppler_reader.f mrs_nci.f mrs_cfar.f mrs_peak.f mrs_angle.f mrs_top.f mrs_checkers.f
-TB_SOURCES := mrs_load_monitor.sv mrs_top_tb.sv
+TB_SOURCES := mrs_load_monitor.sv mrs_post_monitor.sv mrs_top_tb.sv
 TB_PARAMETERS := -GFftLogMaxSize=$(FFT_LOG_MAX_SIZE) -GAngleLogMaxAzimuth=$(ANGLE_LOG_MAX_AZIMUTH) \
   -GIngestNumLanes=$(INGEST_NUM_LANES)
 TB_PLUSARGS = +player_file=$(BUILD_DIR)/$(GROUP)/player.hex
