@@ -457,3 +457,61 @@ frame in post-processing (``test_abort_without_post``).
 in ``test_abort_offer`` and ``test_angle_abort`` also use it, to reach the
 abort paths of the Doppler reader, the NCI and the angle unit while later
 frames wait.
+
+Review of Release 1.0
+---------------------
+
+Release 1.0 was reviewed once against the requirements, and the rows below
+are its findings with their fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A frame of N = 8 could not be committed, because a range tile held 16
+       bins and the bin count had to be a multiple of 16. The pipelines run 8
+       to 4,096 points, and range processing must work at every size.
+     - high
+     - The bin count is any multiple of 8. A transform whose K mod 16 is 8
+       ends in a half tile, written as a 2-beat burst whose second beat is
+       zero and read whole by the Doppler pass (interface chapter, section
+       Range tiles).
+     - ``make test``: ``test_eight_points`` and
+       ``test_eight_point_read_errors`` in ``test_eight_points`` (8-point
+       frames with the Doppler, detection and angle passes against the
+       model), ``test_range_sizes`` (8 to 4,096 points) and the model tests
+       of ``test_tile_model``
+   * - The minimum frame period had two terms fitted to two measured
+       profiles, so it could not be trusted at another profile.
+     - medium
+     - Every term is derived from the steps of the design (design chapter,
+       section Frame period).
+     - ``make test``: ``test_frame_period`` (four profiles, the angle-pass
+       term among them). ``make acceptance``: ``test_frame_period_long``
+       (4,096 points)
+   * - The gate-level reset check chose the outputs it left out by name, so
+       it counted sample, address and table outputs as control outputs and
+       excused reset outputs such as ``host_seq_profile``.
+     - medium
+     - One table per block in the design chapter (section Gate-level reset)
+       gives each output that may be unknown and its qualifier. The check of
+       it found six outputs unknown after reset with no qualifier, and the
+       RTL now makes them known from the reset.
+     - ``make gate BLOCK=<unit>`` on every synthesized unit and submodule
+   * - The detailed router of a unit with many macros grew to 10 to 15 GB, so
+       five units were stopped for memory.
+     - medium
+     - The cause is the router's batch of up to 1,024 workers of about 12 MB
+       each (design chapter, section Router memory). A block with macros
+       gets a core sized from its macro rows, and such a block is laid out
+       alone.
+     - ``make pnr BLOCK=mrs_peak`` and the probes of the design chapter
+   * - The FFT model test ``test_pipeline_model_order_and_speed`` asserted a
+       wall-clock limit of 10 s and failed at 13 s on a loaded machine.
+     - low
+     - The test bounds the model's calls per output instead of seconds.
+     - ``make test``: ``test_pipeline_model_order_and_speed``
