@@ -629,7 +629,7 @@ and the grid of one worker, with its margin and the fine tracks of M1 to M7,
 holds about 12 MB. The router's memory is therefore about its starting
 figure plus one batch of workers: it grows with the die area while a
 checkerboard group holds fewer than 1,024 workers (a die under about 250 um
-on a side) and is about 14 GB above that, whatever the number of threads or
+on a side) and is 14 to 18 GB above that, whatever the number of threads or
 cells. Two such runs side by side do not fit on a 24 GB machine, which is why
 earlier runs of the reorder, the host port, the peak grouping, the chirp
 buffer and the cube writer were stopped for memory.
@@ -684,9 +684,21 @@ first pass. Memory is the router's resident size.
 The fix follows from it. A block with macros gets a core sized from its macro
 rows, which keeps a small unit's die below the batch limit and cuts the
 number of workers and so the run time of a large one (the peak grouping
-goes from 7,600 to about 4,500 workers per pass). A block whose die stays above
-the limit needs about 14 GB for its detailed routing, so it is laid out
-alone, and with more threads, because threads add no memory.
+goes from 7,744 to 5,376 workers per pass, on a die of 381.0 x 222.5 um). A
+block whose die stays above the limit needs 14 to 18 GB for its detailed
+routing, so it must be laid out alone, and with more threads, because threads
+add no memory.
+
+With the fix, the peak grouping reached +362.1 ps of WC setup slack after
+global routing and ended its first detailed-routing pass in 30.6 minutes at 6
+threads, with 2,926 violations and a peak of 17.6 GB. By type and layer they
+were end-of-line keep-out (930 on M2), rechecks (559 on M2, 267 on M3),
+end-of-line spacing (152 on M2), shorts (120 on M6, 108 on M2), metal spacing
+(30 to 79 on each of M1 to M6) and cut spacing (87 on V3 to V6). The run was
+then stopped by the kernel for memory in its second pass, while the 16-point
+FFT was routed beside it at 8.5 GB. The router writes its list of violations
+with the nets, pins and instances they touch only from the second pass on, so
+that list was not obtained.
 
 Timing constraints
 ~~~~~~~~~~~~~~~~~~
