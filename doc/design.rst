@@ -694,7 +694,7 @@ global routing and ended its first detailed-routing pass in 30.6 minutes at 6
 threads, with 2,926 violations and a peak of 17.6 GB. By type and layer they
 were end-of-line keep-out (930 on M2), rechecks (559 on M2, 267 on M3),
 end-of-line spacing (152 on M2), shorts (120 on M6, 108 on M2), metal spacing
-(30 to 79 on each of M1 to M6) and cut spacing (87 on V3 to V6). The run was
+(26 to 79 on each of M1 to M6) and cut spacing (87 on V3 to V6). The run was
 then stopped by the kernel for memory in its second pass, while the 16-point
 FFT was routed beside it at 8.5 GB. The router writes its list of violations
 with the nets, pins and instances they touch only from the second pass on, so
