@@ -113,10 +113,10 @@ latency each test gives its memory model.
 
 The post-processing time of a frame without the angle pass, with
 ``CFAR_CTRL.DOPPLER_ENABLE`` set, is the sum of the steps below. V = T x R
-is the channel count, L the loops, K the kept range bins, TRAIN_DOPPLER
-and GUARD_DOPPLER the CFAR window of the Doppler scan, GUARD_RANGE the guard
-cells of the range scan, and FftLatency is ``mrs_pkg::FftLatency``, 4,150
-cycles.
+is the channel count, L the loops, K the kept range bins, GUARD_DOPPLER and
+GUARD_RANGE the guard cells of the Doppler and the range scan, TD the
+training cells a side of the Doppler scan (CFAR step below), and FftLatency
+is ``mrs_pkg::FftLatency``, 4,150 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -156,11 +156,15 @@ cycles.
        The last map write comes 7 cycles after the reorder output, so a
        response faster than 3 cycles does not end the pass sooner.
    * - CFAR
-     - 2 x K x (L + TRAIN_DOPPLER + GUARD_DOPPLER) + GUARD_DOPPLER +
-       GUARD_RANGE + 112
-     - The Doppler scan reads K rows of L + 2 x (TRAIN_DOPPLER +
-       GUARD_DOPPLER) cells and the range scan K x L cells, one per cycle.
-       Each scan then flushes its window with 51 + GUARD cells, the 33
+     - 2 x K x (L + TD + GUARD_DOPPLER) + GUARD_DOPPLER + GUARD_RANGE +
+       112
+     - The Doppler scan reads K rows of L + 2 x (TD + GUARD_DOPPLER) cells
+       and the range scan K x L cells, one per cycle. TD is the cut count of
+       the cyclic Doppler window, min(GUARD_DOPPLER + TRAIN_DOPPLER,
+       floor((L - 1) / 2)) - GUARD_DOPPLER (chapter Doppler pass and
+       detection, section CFAR), so it is below TRAIN_DOPPLER when the
+       window would reach past floor((L - 1) / 2) bins. Each scan then
+       flushes its window with 51 + GUARD cells, the 33
        places of the largest training window and the 18 stages of the
        statistic. Starting the two scans and handing over between them takes
        10 cycles.
@@ -181,7 +185,7 @@ cycles.
 Added up, the shortest frame period without the angle pass is::
 
     Pmin = FftLatency + READ + 2 x WRITE + max(WRITE, 3) + 3 x L
-           + K x V x L / 2 + I + 2 x K x (L + TRAIN_DOPPLER + GUARD_DOPPLER + 1)
+           + K x V x L / 2 + I + 2 x K x (L + TD + GUARD_DOPPLER + 1)
            + GUARD_DOPPLER + GUARD_RANGE + 197
 
 With ``CFAR_CTRL.DOPPLER_ENABLE`` cleared the Doppler scan does not run, so
@@ -235,7 +239,7 @@ size, E the elevation size and ROWS the populated rows of the array map.
 Added up, the shortest frame period with the angle pass is::
 
     Pmin = FftLatency + READ + 2 x WRITE + max(WRITE, 3) + 3 x L
-           + K x V x L / 2 + I + 2 x K x (L + TRAIN_DOPPLER + GUARD_DOPPLER + 1)
+           + K x V x L / 2 + I + 2 x K x (L + TD + GUARD_DOPPLER + 1)
            + GUARD_DOPPLER + GUARD_RANGE + 191 + m x TURNAROUND
            + ceil((D_last - 1) x SPACING)
 

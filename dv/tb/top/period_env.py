@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 
 from cocotb.triggers import First, ReadOnly, RisingEdge
 
+from mrs_model import detection as det
 from mrs_model import frame as fm
 
 # Pipeline latency in advancing cycles (mrs_pkg::FftLatency)
@@ -60,10 +61,17 @@ def interference_bound(next_profile):
 
 
 def cfar_cycles(profile):
-    """Return the cycles of the two CFAR scans and the peak grouping's replay that depend on the profile."""
+    """Return the cycles of the two CFAR scans and the peak grouping's replay that depend on the profile.
+
+    The Doppler scan reads TD training cells a side, the cyclic window's cut
+    count, which is below TRAIN when GUARD + TRAIN exceeds floor((L - 1) / 2).
+    """
     doppler, rng = profile.cfar.doppler_window, profile.cfar.range_window
     bins, loops = profile.bin_count, profile.loops
-    return 2 * bins * (loops + doppler.train + doppler.guard) + 2 * bins + doppler.guard + rng.guard
+    train = det.doppler_training(doppler, loops)
+    if train < 1:
+        raise ValueError(f"Doppler GUARD {doppler.guard} leaves no training cell at L = {loops}")
+    return 2 * bins * (loops + train + doppler.guard) + 2 * bins + doppler.guard + rng.guard
 
 
 def angle_cycles(profile, detections, rows, read_latency):
