@@ -245,10 +245,12 @@ Added up, the shortest frame period with the angle pass is::
 
 Every count without the angle pass was measured cycle by cycle in the
 top-level simulation and is the same at every profile of the frame period
-tests. The angle counts were measured at two angle profiles, the profile of
-``test_period_angle`` and one with T = 4, A = E = 16 and 100 more cycles of
-read latency, in runs that are not kept. The 4
-cycles to the first burst, the Doppler buffer stages, the CFAR flush, the
+tests. Since the Doppler window was cut, the sum has been checked again only
+at the profiles of 16 to 64 points, and the 4,096-point profile is refused
+(Mersing-RSP, section Known issues). The angle counts were measured at two
+angle profiles, the profile of ``test_period_angle`` and one with T = 4,
+A = E = 16 and 100 more cycles of read latency, in runs that are not kept.
+The 4 cycles to the first burst, the Doppler buffer stages, the CFAR flush, the
 map drain and the blanking flush were also counted stage by stage in the
 RTL. The other stages are named by the units they pass. The 36 cycles of the
 turnaround are the fixed part left over at those two profiles.

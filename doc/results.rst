@@ -71,24 +71,27 @@ chapter, section Long runs).
      - every frame exact, none aborted or waiting, each post-processing time
        within P\ :sub:`min`, and the design chapter's sum when no range
        transform delays its Doppler pass
-     - all exact, none aborted or waiting. P\ :sub:`min` 6,346, 11,386 and
-       19,683 cycles. Post-processing 5,784, 9,256 and 11,233 cycles against
-       sums of 5,786, 9,258 and 11,235 (read slot and one shorter response),
-       14,855 to 14,857 cycles when the next frame's range transforms, 7,294
-       to 7,296 samples a pipeline, fall in the Doppler pass. Measured
-       margins 562, 2,130 and 4,826 cycles
-     - ``make test`` (``test_period_keeps_up``, ``_larger``,
-       ``test_period_slow_memory``)
+     - all exact, none aborted or waiting. P\ :sub:`min` 6,250, 11,386 and
+       18,851 cycles. Post-processing 5,688, 9,256 and 10,401 cycles against
+       sums of 5,690, 9,258 and 10,403 (read slot and one shorter response),
+       14,513 to 14,516 cycles when the next frame's range transforms, 7,139
+       to 7,144 samples a pipeline, fall in the Doppler pass. Measured
+       margins 562, 2,130 and 4,335 cycles
+     - ``make -C dv/tb/top frame_period`` (``test_period_keeps_up``,
+       ``_larger``, ``test_period_slow_memory``)
    * - Frames at P\ :sub:`min` at N = K = 4,096, L = 16, R = 4, T = 1, groups
        of one chirp, Doppler CFAR window TRAIN 32 and GUARD 8, 3 frames
      - as above
-     - all exact, none aborted or waiting. P\ :sub:`min` 741,952 cycles.
+     - measured before the Doppler window was cut, and not re-run since: all
+       exact, none aborted or waiting. P\ :sub:`min` 741,952 cycles.
        Post-processing 602,430 cycles against a sum of 602,432, the next
        frame's range transforms (98,184 to 98,185 samples a pipeline)
        falling after its Doppler pass. Measured margin 139,522 cycles, 2
        more than the range term's bound. Range processing after the last
        valid 16,527 cycles against P\ :sub:`range` 16,544. 2,137 s for this
-       and the next 4,096-point run
+       and the next 4,096-point run. These figures no longer stand, because
+       GUARD 8 at L = 16 leaves no Doppler training cell, so the profile is
+       refused at commit (Mersing-RSP, section Known issues)
      - ``make acceptance`` (``test_period_keeps_up_4096``)
    * - The same with the angle pass, N = 32, L = 16, K = 32, R = 4, T = 2, A = E
        = 8, linear array, 125 records a frame, 3 frames
@@ -98,36 +101,38 @@ chapter, section Long runs).
        Post-processing 25,865 cycles against a sum of 25,888 without range
        transforms, 26,365 cycles with the next frame's 2,048 range samples a
        pipeline in the pass. Measured margin 3,747 cycles
-     - ``make test`` (``test_period_angle``)
+     - ``make -C dv/tb/top frame_period`` (``test_period_angle``)
    * - Range processing after the last valid of a frame, the four profiles of
        ``make test`` above
      - within P\ :sub:`range` with W the largest post-processing transform
      - 4,767, 6,319, 5,394 to 5,395 and 4,783 cycles against
        4,784, 6,352, 5,444 and 4,800
-     - ``make test`` (``test_frame_period``)
+     - ``make -C dv/tb/top frame_period`` (``test_frame_period``)
    * - Frames one cycle faster than the post-processing time at P\ :sub:`min`,
-       N = L = K = 16, 5 frames 5,783 cycles apart. That is 563 cycles below
+       N = L = K = 16, 5 frames 5,687 cycles apart. That is 563 cycles below
        P\ :sub:`min`: the 560 of the range term's bound, which no range
        transform takes up in these frames, the read slot, one shorter write
        response and the one cycle
      - each frame after the first granted in the cycle after the one before
        leaves post-processing, waits growing, every frame exact
      - as expected, waits of 1, 3, 5, 5 and 7 cycles, none aborted
-     - ``make test`` (``test_period_queues``)
+     - ``make -C dv/tb/top frame_period`` (``test_period_queues``)
    * - The same at N = K = 4,096, 3 frames 602,429 cycles apart, 139,523
        below P\ :sub:`min` (the range term's bound of 139,520, the read slot,
        one shorter write response and the one cycle)
      - as above
-     - as expected, waits of 1, 20,469 and 49,129 cycles, none aborted. The
+     - measured before the Doppler window was cut, and not re-run since: as
+       expected, waits of 1, 20,469 and 49,129 cycles, none aborted. The
        next frame's range transforms delayed the last Doppler samples of the
        first two passes by 16,389 and 24,579 cycles, and those passes took
-       622,898 and 631,088 cycles
+       622,898 and 631,088 cycles. These figures no longer stand, for the
+       reason above
      - ``make acceptance`` (``test_period_queues_4096``)
    * - Frames 2,400 cycles apart, below both periods, N = L = K = 16
      - the slot rule at each frame-start
      - 4 of 10 frames complete, 4 aborted while waiting, 2 not taken, each as
        the rule says
-     - ``make test`` (``test_period_below``)
+     - ``make -C dv/tb/top frame_period`` (``test_period_below``)
    * - Range-only frames at periods of 8,512 and 12,000 cycles
      - every frame done
      - all 5 done, no header, no abort

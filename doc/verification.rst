@@ -547,7 +547,10 @@ Test plan
        ``test_period_angle`` in ``test_frame_period``,
        ``test_period_keeps_up_4096`` in ``test_frame_period_long``
        (``make acceptance``)
-     - passing in CI and in ``make acceptance``
+     - ``test_frame_period`` passing in ``make -C dv/tb/top frame_period``.
+       ``test_period_keeps_up_4096`` cannot run since the Doppler window was
+       cut, because its profile is refused (Mersing-RSP, section Known
+       issues)
    * - Frames one cycle faster than the post-processing time measured at
        P\ :sub:`min` (N = 16 and N = K = 4,096): every frame after the first
        granted in the cycle after the one before leaves post-processing, the
@@ -555,7 +558,8 @@ Test plan
      - ``test_period_queues`` in ``test_frame_period``,
        ``test_period_queues_4096`` in ``test_frame_period_long``
        (``make acceptance``)
-     - passing in CI and in ``make acceptance``
+     - ``test_period_queues`` passing in ``make -C dv/tb/top frame_period``.
+       ``test_period_queues_4096`` cannot run, for the same reason
    * - Frames 2,400 cycles apart, below both periods: every frame-start
        against the slot rule (lowest free slot, else the oldest waiting frame
        aborted, else not taken), every frame whose Doppler pass started

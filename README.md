@@ -229,6 +229,15 @@ specification.
   asserts a wall-clock limit of 10 s. It can fail on a busy machine, and it
   took 13 s in one run.
 
+- `test_frame_period_long` (`make acceptance`, group `frame_period_long`)
+  cannot pass since the cyclic Doppler window was cut. Its Doppler window of
+  GUARD 8 at L = 16 leaves no training cell, so the set is refused at commit,
+  and the test formula stops with an error for it. The group itself has not
+  been run since the cut. A valid window at L = 16 reads
+  at most 7 cells a side, which gives a P_min of 471,614 cycles, below the
+  524,512-cycle chirp span of the profile, so the profile needs new sizes.
+  Its figures in the results chapter were measured before the cut.
+
 ### Verification limits
 
 - `reorder_flow_bmc34` checks only the first outputs of the first 8-point
@@ -294,9 +303,11 @@ specification.
   0.0003 LSB at 4,096 points
   (`make test`, `test_mean_error_late_shift`).
 - The shortest frame period P_min is an upper bound. The bound of its range
-  term is argued from the scheduling rules and checked only at the five
-  profiles of the frame period tests. Its angle steps hold only while the
-  populated rows times the azimuth size stay at most 256, and 36 of their
+  term is argued from the scheduling rules and checked only at the profiles
+  of the frame period tests, with the cut Doppler window at the four of
+  `make -C dv/tb/top frame_period` and at 4,096 points only before the cut.
+  Its angle steps hold only while the populated rows times the azimuth size
+  stay at most 256, and 36 of their
   fixed cycles are not counted stage by stage. The read-latency limit at
   512 loops and a last group closed by the next frame-start are read from
   the RTL and not measured (design chapter, section Frame period;
