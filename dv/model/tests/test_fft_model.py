@@ -22,6 +22,7 @@ DEFAULT_SCHEDULE = [0] * 7
 SCALING_SCHEDULE = [1, 2, 2, 2, 2, 2, 1]
 SQNR_TARGETS = {9: 90.0, 12: 84.0}
 MEAN_ERROR_TARGET = 0.02
+MAX_CALLS_PER_OUTPUT = 4
 
 
 def natural_order(re, im, n):
@@ -334,26 +335,57 @@ def test_saturate_count_scope():
     assert read == 8
 
 
+class CallCounter:
+    """Count the function calls the interpreter makes, Python and built-in."""
+
+    def __init__(self):
+        self.calls = 0
+
+    def _event(self, frame, event, arg):
+        if event in ("call", "c_call"):
+            self.calls += 1
+
+    def __enter__(self):
+        sys.setprofile(self._event)
+        return self
+
+    def __exit__(self, *exc):
+        sys.setprofile(None)
+        return False
+
+
 def test_pipeline_model_order_and_speed():
     rng = np.random.default_rng(12)
     model = reorder.PipelineModel()
     sizes = [3, 12, 5, 9, 4, 12, 7, 10, 11, 6, 8] * 9
+
+    # start from empty twiddle caches so the count does not depend on test order
+    fft._pair_twiddles.cache_clear()
+    fft._radix2_twiddles.cache_clear()
+
     start = time.perf_counter()
-    for count, n in enumerate(sizes):
-        size = 1 << n
-        re = rng.integers(-(2**15), 2**15, size)
-        im = rng.integers(-(2**15), 2**15, size)
-        job = reorder.JOB_DOPPLER if count % 2 else reorder.JOB_RANGE
-        desc = reorder.Descriptor(job=job, index=count, bin_start=1 if job == 0 else 0,
-                                  bin_count=size - 2 if job == 0 else 0, out_shift=count % 9)
-        model.push(re, im, DEFAULT_SCHEDULE, desc)
-    samples = model.expected()
+    with CallCounter() as counter:
+        for count, n in enumerate(sizes):
+            size = 1 << n
+            re = rng.integers(-(2**15), 2**15, size)
+            im = rng.integers(-(2**15), 2**15, size)
+            job = reorder.JOB_DOPPLER if count % 2 else reorder.JOB_RANGE
+            desc = reorder.Descriptor(job=job, index=count, bin_start=1 if job == 0 else 0,
+                                      bin_count=size - 2 if job == 0 else 0, out_shift=count % 9)
+            model.push(re, im, DEFAULT_SCHEDULE, desc)
+        samples = model.expected()
     elapsed = time.perf_counter() - start
-    print(f"{len(sizes)} transforms, {len(samples)} outputs in {elapsed:.2f} s")
+    per_sample = counter.calls / len(samples)
+    print(f"{len(sizes)} transforms, {len(samples)} outputs, {counter.calls} calls "
+          f"({per_sample:.2f} per output) in {elapsed:.2f} s")
 
     # transforms leave in issue order with one first and one last each
     indices = [s.index for s in samples if s.first]
     assert indices == list(range(len(sizes)))
     assert sum(s.last for s in samples) == len(sizes)
     assert len(samples) > 100_000
-    assert elapsed < 10.0
+
+    # Bound the work by calls, not seconds, so a busy machine cannot fail it.
+    # Tagging an output takes two calls, and any per-sample arithmetic in
+    # Python (a butterfly, a rounding or a clamp) would add several more.
+    assert per_sample < MAX_CALLS_PER_OUTPUT
