@@ -246,6 +246,11 @@ lengths are not run in CI.
 Test plan
 ---------
 
+The scene cases count targets by their post-integration SNR. This is the SNR
+per virtual channel in the target's cell after the range and Doppler
+transforms, window and offset losses included, before the non-coherent sum
+over the channels (formula in Point-target scenes).
+
 .. list-table::
    :header-rows: 1
 
@@ -574,7 +579,8 @@ Test plan
        header, 1 us read latency, long AW and W backpressure at the end
      - ``test_frame_exact``
      - passing
-   * - Point-target scenes, targets at 18 dB or more found within one bin
+   * - Point-target scenes, targets at 18 dB post-integration SNR or more
+       found within one bin
      - ``test_frame_scenes``
      - passing
    * - Dropped chirp in a frame that reuses a cube with an old target, no
@@ -933,9 +939,10 @@ Point-target scenes
 A scene holds point targets of amplitude A per channel in complex Gaussian
 noise of variance sigma\ :sup:`2` per part, generated with NumPy. Each target
 sits at a random continuous range, Doppler and azimuth, up to half a bin from
-a bin centre. Its post-integration SNR is its power in its detection-map cell
-(k, d) against the mean noise power of that cell, both per channel, including
-the window losses and the loss of the offset from the cell centre::
+a bin centre. Its post-integration SNR is its power per virtual channel in
+its detection-map cell (k, d) after the range and Doppler transforms, against
+the mean noise power of that cell per channel. The window losses and the loss
+of the offset from the cell centre are included::
 
     SNR = A^2 * Gr * Gd / (2 sigma^2)
     G   = |sum over n of w[n] exp(j 2 pi delta n / M)|^2 / sum over n of w[n]^2
