@@ -1054,6 +1054,35 @@ of the tests.
 Known limits
 ------------
 
+Proof scope
+~~~~~~~~~~~
+
+``reorder_flow_bmc34`` checks only the first outputs of the first 8-point
+transform, with no ring wrap. Its run time grows too fast for the depth of
+two wraps, and no proof covers a window across the ring halves, which only
+the ``reduced`` group of the FFT testbench runs (FFT chapter, section Reorder
+proof).
+
+``fft_flow_desc`` is unbounded only together with ``fft_flow``, whose
+descriptor properties it assumes. Its all-ones descriptor stands for every
+value only because the FFT does not read descriptors, which is argued and not
+proved.
+
+``sequencer_range_wait`` takes range slots of 8 to 32 points and Doppler and
+angle transforms of up to 32 samples. Larger slots are checked by the
+range-wait checker in simulation only (design chapter, section Formal check
+of the range wait).
+
+``ingest_half_reads`` replaces the front end with free strobes that keep its
+rules, and it rests on ``ingest_half_writes`` for its writes. Neither proof
+alone covers the whole ingest (ingest chapter, section Formal check of
+chirp-buffer ownership).
+
+The FFT's RAM delay line and its shared round-and-clamp stage were each
+checked once outside the repository, and the same check of the W8 rotator was
+undecided after 900 s. No make target repeats them. The FFT testbench
+compares every size with the model (FFT chapter, section Known limits).
+
 Proof upkeep
 ~~~~~~~~~~~~
 
@@ -1067,8 +1096,67 @@ can therefore fail ``make formal`` until the helpers are updated.
 the ingest and sequencer harnesses are not run. A cover run of the sequencer
 harness for a wait of a whole largest transform stopped undecided at step 25.
 
+Reduced builds and netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reduced layout builds of the CFAR, cube writer and Doppler reader are
+linted and synthesized, not simulated. In one run outside ``make test`` the
+reduced Doppler reader, 248 cells under the 40,000-cell limit, failed the
+three rate tests of its testbench, which need more than one burst in flight.
+
+The signed-select check of ``make lint`` reads only the full-size ``mrs_top``
+build. Selects at the reduced sizes of ``make pnr`` and ``make gate-top`` are
+not checked (design chapter, section Layout).
+
+``make gate-top`` runs only the 256-point range frame, with no Doppler,
+detection or angle pass and no SDF, on a reduced netlist of 628,324 cells and
+621 macros, about 70 % of the full size. The full-size netlist cannot be
+simulated in a working day on an 8-core, 24 GB machine (design chapter,
+section Top-level test on a netlist).
+
+The gate-level runs have no SDF delays, so hold and clock skew are not
+simulated. The copied flop models add 10 ps to avoid a race through the
+zero-delay clock tree.
+
+``make gate`` does not apply to the FFT stages laid out on their own
+(``mrs_fft_bf``, ``mrs_fft_cmul``). Their outputs, ``valid`` included, come
+from an unreset delay line, so the reset is checked on ``mrs_fft`` only.
+
+The gate-level rule picks data outputs by name, so it also leaves out outputs
+that are reset, such as ``host_seq_profile`` and ``seq_ing_frame_slot``. It
+leaves out 21 of the 49 outputs of the sequencer
+(``make gate BLOCK=mrs_sequencer``), and the routed sequencer netlist (RTL of
+commit f48223c) passed only under an older rule.
+
+The fakeram macros have one typical-corner timing model, used at both WC and
+BC, so slack at a macro pin is not a true corner figure.
+
+Numeric checks
+~~~~~~~~~~~~~~
+
+Under the default schedule the mean rounding error is 0 by construction,
+because with no shift the output errors of a transform sum to exactly 0. With
+one shift in S5 and S6 it is at most 0.0013 LSB at 512 points and 0.0003 LSB
+at 4,096 points (``make test``, ``test_mean_error_late_shift``). No test uses
+a shift in S0 or S1.
+
+A 24-bit clamp in an azimuth transform is reached only at A = 256 and
+V = 192, 0.03 % over the limit. Elevation transforms of at most 32 points
+cannot clamp at 24 bits, so only their 16-bit clamp is tested.
+
+Counter saturation, at a width of 8 bits, and two events on one counter in
+one cycle (single-bit errors of the chirp buffer and both reorder rings in
+``ECC_SINGLE``) are tested only in the counter unit test. No
+top-level test reaches either, and saturation at the full 32 bits would need
+2\ :sup:`32` events.
+
 Range load cases
 ~~~~~~~~~~~~~~~~
+
+In ``make test`` the 85 % load case and ``test_range_sizes`` reach 85 % and
+4,096 points only in shortened frames. Their full-length forms are
+``test_range_load_long`` and ``test_range_accept4k`` in ``make acceptance``
+(see Long runs).
 
 Under 80 to 85 % range load the angle pass moves only 1.06 to 1.78
 detections per microsecond. The load cases in which post-processing fits in
@@ -1077,6 +1165,64 @@ their spare margin without checking it. In the full-length 83, 84 and 85 %
 runs of ``make acceptance`` the loaded frame after the first sees only Doppler
 work, and its angle work arrives in the frame after it. The load cases use
 linear arrays only.
+
+In the load groups the wait of a transform that arrives while its pipeline
+idles is printed, not asserted. ``test_range_start_gap`` asserts it. A range
+job that becomes ready in the cycle after an angle transform ends is hit only
+once or twice per run of ``test_range_start_gap``. With both pipelines idle
+as a group closes, the second starts exactly 8 cycles after the offer, which
+is the limit itself.
+
+The shortest-frame-period formula of the design chapter was measured at two
+profiles only, and its K x V and C terms were fitted to them. Its angle-pass
+term is not tested, and the minimum range period is read from the RTL, not
+measured (``make -C dv/tb/top frame_period``).
+
+Cases checked in part
+~~~~~~~~~~~~~~~~~~~~~
+
+In ``make test`` the grant sweep tries three offsets from the first Doppler
+read (-40, -2 and +12 cycles). Only ``test_grant_sweep_long`` in
+``make acceptance`` sweeps every cycle, and it reaches a frame-start in the
+cycle of a Doppler grant only when the first read comes within 32 cycles of
+the grant. No test asserts that case.
+
+The top-level testbench feeds its slot-rule model from the bus in two ways,
+one for the overload tests and one with a 16-cycle margin for the others.
+Some timelines also assume that a Doppler pass starts at most 64 cycles
+before its first read (see Frame owners of writes and Frame slots under
+overload).
+
+Writes without an owner fail only the tests that check the memory or the
+write bursts. The list-order, angle-throughput and header-timing checks pick
+writes by list base and cycle window, and compare no data.
+
+That Doppler reads wait for the write responses of the range tiles is checked
+only by the bound checkers of the cube writer and sequencer, because the
+testbench memory stores a beat when it is accepted.
+
+``test_angle_abort`` checks that an abort cuts the record writes, not the
+gathers. The frame still issues all 8 of its gathers.
+
+``test_frame_modes`` does not assert that the frame before is still in
+post-processing when the host rewrites its tables.
+
+No test places a frame-start between two uncommitted shadow writes. The
+shadow-write and commit covers at a frame-start are hit only in the host port
+testbench.
+
+The two pipelines writing the detection map in one cycle is a cover point,
+not an assertion.
+
+``test_table_read_wait_angle`` does not check that a host read met a unit
+read of the same bank.
+
+A CFAR set with TRAIN 0 also breaks the RANK rule, so at the ports its
+refusal cannot be told apart from a RANK refusal.
+
+The range cube of each descriptor slot came after the plan review and has
+had no design review of its own. The overload rule built on it was reviewed
+(design review chapter).
 
 Statements read from the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1109,6 +1255,17 @@ test checks them:
 The row of section Requests that meet for a table write meeting a change of
 ``BANK_BUSY`` is not tested at the cycle of the change. Its statement that a
 frame-start makes no free bank busy was read from the RTL.
+
+Mutation and coverage
+~~~~~~~~~~~~~~~~~~~~~
+
+``sequencer-001`` and ``sequencer-002`` survive and are waived. They change
+only which of two free pipelines takes a range job, a choice the
+specification leaves free, and the memory contents, counters and range-job
+wait stay the same (``make mutants``).
+
+The coverage report lists an RTL file without coverage points and does not
+fail on it.
 
 Repeated test code
 ~~~~~~~~~~~~~~~~~~
