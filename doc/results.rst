@@ -201,7 +201,9 @@ Synthesis
 
 Each unit was synthesized at full size with ``make synth BLOCK=<unit>`` at
 one thread. The host port, NCI, ingest and angle unit took commit d1ec300,
-and the other units the RTL of Release 1.0. The slack is the worst setup
+the cube writer and Doppler reader commit bd44809, the CFAR the RTL of its
+cut Doppler window (commit 81604b4), and the other units the RTL of Release
+1.0. The slack is the worst setup
 slack at the slow corner after synthesis, with no wire load.
 
 .. list-table::
@@ -244,17 +246,17 @@ slack at the slow corner after synthesis, with no wire load.
      - +1,012.4
      - 137
    * - ``mrs_doppler_reader``
-     - 52,308
+     - 52,494
      - 69
-     - 30,895.6
-     - +763.1
-     - 199
+     - 30,908.7
+     - +709.4
+     - not recorded
    * - ``mrs_cube_writer``
-     - 48,857
+     - 49,292
      - 1
-     - 7,429.2
-     - +1,016.7
-     - 241
+     - 7,455.1
+     - +1,043.1
+     - not recorded
    * - ``mrs_nci``
      - 24,867
      - 260
@@ -262,11 +264,11 @@ slack at the slow corner after synthesis, with no wire load.
      - +205.4
      - 72
    * - ``mrs_cfar``
-     - 49,328
+     - 49,453
      - 8
-     - 9,091.8
-     - +1,010.7
-     - 349
+     - 9,077.6
+     - +960.1
+     - about 150
    * - ``mrs_peak``
      - 11,852
      - 80
