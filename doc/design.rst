@@ -635,8 +635,12 @@ and the grid of one worker, with its margin and the fine tracks of M1 to M7,
 holds about 12 MB. The router's memory is therefore about its starting
 figure plus one batch of workers: it grows with the die area while a
 checkerboard group holds fewer than 1,024 workers (a die under about 250 um
-on a side) and is 14 to 18 GB above that, whatever the number of threads or
-cells. Two such runs side by side do not fit on a 24 GB machine, which is why
+on a side) and is 14 to 18 GB above that, whatever the number of threads.
+A worker over dense logic holds more than one over macros, so on a small die
+the memory follows the routing held by a quarter of the design at once: the
+16-point FFT (31,424 cells on 116.6 x 175.0 um, 319 workers a batch) and the
+sequencer (20,794 cells on 114.3 um square, 210 workers a batch) reached 10.0
+and 9.0 GB. Two such runs side by side do not fit on a 24 GB machine, which is why
 earlier runs of the reorder, the host port, the peak grouping, the chirp
 buffer and the cube writer were stopped for memory.
 
