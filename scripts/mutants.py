@@ -2,6 +2,7 @@
 """Mutation testing of the RTL with planted test bugs."""
 
 import argparse
+import fcntl
 import hashlib
 import os
 import re
@@ -14,6 +15,7 @@ import tempfile
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
+from contextlib import contextmanager
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -491,6 +493,9 @@ def child_environment(work):
         if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")
     }
 
+    # Build with one thread, the rows already run one per core
+    environment.setdefault("BUILD_THREADS", "1")
+
     # Share compiled objects between mutants, most of the C++ is unchanged
     if shutil.which("ccache"):
         environment["OBJCACHE"] = "ccache"
@@ -571,15 +576,33 @@ def newest_source_time(root=ROOT):
 
 
 def test_job(test):
-    """Name the make test job that runs exactly this row's test, or None."""
+    """Name the make test job that runs this row's test, and the group line its log must hold.
+
+    A unit job runs every group of its testbench, so a named group counts
+    only when the job's log shows that group started.
+    """
     words = shlex.split(test)
     if len(words) != 3 or words[0] != "-C" or not words[1].startswith("dv/tb/"):
-        return None
+        return None, None
     bench = words[1][len("dv/tb/"):]
     group = words[2]
     if bench in ("top", "fft"):
-        return f"{bench}-{group}"
-    return bench if group in (bench, "all") else None
+        return f"{bench}-{group}", None
+    if group == "all":
+        return bench, None
+    return bench, f"=== {bench} group {group}"
+
+
+def job_seconds(test, folders):
+    """Return the seconds make test spent on this row's test, 0 when unknown."""
+    job, _ = test_job(test)
+    for folder in folders:
+        status_file = Path(folder) / f"{job}.status"
+        if job and status_file.is_file():
+            fields = status_file.read_text(encoding="utf-8").split()
+            if len(fields) == 2 and fields[1].isdigit():
+                return int(fields[1])
+    return 0
 
 
 def passed_in_make_test(test, folders):
@@ -588,7 +611,7 @@ def passed_in_make_test(test, folders):
 
 
 def passed_in_folder(test, results):
-    job = test_job(test)
+    job, group_line = test_job(test)
     if job is None:
         return False
     status_file = results / f"{job}.status"
@@ -597,9 +620,61 @@ def passed_in_folder(test, results):
         return False
     if status_file.read_text(encoding="utf-8").split()[:1] != ["0"]:
         return False
-    if not re.search(r"TESTS=\d+ PASS=\d+ FAIL=0\b", log_file.read_text(encoding="utf-8", errors="replace")):
+    text = log_file.read_text(encoding="utf-8", errors="replace")
+    if not re.search(r"TESTS=\d+ PASS=\d+ FAIL=0\b", text) or re.search(r"FAIL=[1-9]", text):
+        return False
+    if group_line is not None and group_line not in text:
         return False
     return status_file.stat().st_mtime > newest_source_time()
+
+
+@contextmanager
+def copy_folder(work, name=None):
+    """Lend a folder for one copy of the tree, a free slot unless a name is given.
+
+    Every copy in a slot has the same paths. The paths end up in the
+    simulator's C++ (assertion messages), so ccache can then serve the
+    unchanged files of one row to the next.
+    """
+    if name is not None:
+        yield Path(work) / name
+        return
+    slots = Path(work) / "slots"
+    slots.mkdir(parents=True, exist_ok=True)
+    index = 0
+    while True:
+        lock = open(slots / f"{index}.lock", "w")
+        try:
+            fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError:
+            lock.close()
+            index += 1
+            continue
+        try:
+            yield slots / str(index)
+        finally:
+            lock.close()
+        return
+
+
+def keep_log(folder, work, name):
+    """Copy the test log of a copy to the work folder."""
+    source = folder / "build" / "test.log"
+    if source.is_file():
+        logs = Path(work) / "logs"
+        logs.mkdir(parents=True, exist_ok=True)
+        shutil.copyfile(source, logs / f"{name}.log")
+
+
+def select_rows(rows, units, ids=""):
+    selected = [row for row in rows if row["unit"] in units]
+    if ids:
+        selected = [row for row in selected if row["id"] in ids.split()]
+    return selected
+
+
+def result_path(work, row):
+    return Path(work) / "results" / f"{row['id']}.tsv"
 
 
 def command_run(args):
@@ -612,12 +687,11 @@ def command_run(args):
     if waivers > MAX_WAIVERS:
         log(f"mutants: {waivers} waived rows, at most {MAX_WAIVERS} are allowed")
         return 1
-    selected = [row for row in rows if row["unit"] in units]
-    if args.ids:
-        selected = [row for row in selected if row["id"] in args.ids.split()]
-    for row in rows:
-        if row["unit"] not in units:
-            log(f"mutants: {row['id']} skipped, unit {row['unit']} is not enabled")
+    selected = select_rows(rows, units, args.ids)
+    if not args.ids:
+        for row in rows:
+            if row["unit"] not in units:
+                log(f"mutants: {row['id']} skipped, unit {row['unit']} is not enabled")
     if not selected:
         log(f"mutants: no rows for units {sorted(units)}, nothing was tested")
         return 1
@@ -630,71 +704,114 @@ def command_run(args):
 
     log(f"mutants: {len(selected)} rows, {args.jobs} jobs, compiler cache "
         + ("ccache" if shutil.which("ccache") else "not found"))
+    for row in selected:
+        result_path(work, row).unlink(missing_ok=True)
+
+    # Start the rows of the longest tests first, top-level rows rebuild the whole block
+    results = [Path(folder) for folder in args.passed_tests]
+    selected.sort(key=lambda row: (not row["test"].startswith("-C dv/tb/top "), -job_seconds(row["test"], results)))
 
     # Run every test on an unchanged copy first, a failing test kills nothing
     tests = sorted({row["test"] for row in selected})
-    baseline = {}
 
-    results = [Path(folder) for folder in args.passed_tests]
-
-    def run_baseline(index_and_test):
-        index, test = index_and_test
+    def run_baseline(index, test):
         if passed_in_make_test(test, results):
             log(f"mutants: baseline {index} passed in make test on these sources: make {test}")
-            return test, "passed"
-        folder = work / f"baseline-{index}"
-        copy_tree(folder)
-        log(f"mutants: baseline {index} started: make {test}")
-        outcome, detail, seconds = run_test(folder, test, args.timeout, work)
+            return "passed"
+        with copy_folder(work) as folder:
+            copy_tree(folder)
+            log(f"mutants: baseline {index} started: make {test}")
+            outcome, detail, seconds = run_test(folder, test, args.timeout, work)
+            keep_log(folder, work, f"baseline-{hashlib.sha256(test.encode()).hexdigest()[:8]}")
         log(f"mutants: baseline {index} {outcome} in {seconds:.0f} s ({detail})")
-        return test, outcome
+        return outcome
 
+    def run_row(row, baseline):
+        # Wait only for the baseline of this row's test, the others may still run
+        if baseline.result() != "passed":
+            status, detail = "error", f"baseline failed for make {row['test']}"
+            log(f"mutants: {row['id']} {status} ({detail})")
+        else:
+            with copy_folder(work, row["id"] if args.keep else None) as folder:
+                copy_tree(folder)
+                apply_row(row, folder)
+                log(f"mutants: {row['id']} started: {row['file']}:{row['line']}")
+                outcome, detail, seconds = run_test(folder, row["test"], args.timeout, work)
+                keep_log(folder, work, row["id"])
+            status = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
+            if status == "survived" and row["waiver"]:
+                status = "waived"
+            log(f"mutants: {row['id']} {status} in {seconds:.0f} s ({detail})")
+        path = result_path(work, row)
+        path.parent.mkdir(parents=True, exist_ok=True)
+        path.write_text(f"{row['id']}\t{status}\t{detail}\n", encoding="utf-8")
+
+    # Queue the baselines ahead of the rows, so a row never waits on a baseline that has not started
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, outcome in pool.map(run_baseline, enumerate(tests)):
-            baseline[test] = outcome
-    broken = [test for test, outcome in baseline.items() if outcome != "passed"]
-    if broken:
-        for test in broken:
+        baselines = {test: pool.submit(run_baseline, index, test) for index, test in enumerate(tests)}
+        finished = [pool.submit(run_row, row, baselines[row["test"]]) for row in selected]
+        for future in finished:
+            future.result()
+    for test, baseline in baselines.items():
+        if baseline.result() != "passed":
             log(f"mutants: baseline failed for make {test}")
-        return 1
 
-    def run_row(row):
-        folder = work / row["id"]
-        copy_tree(folder)
-        apply_row(row, folder)
-        log(f"mutants: {row['id']} started: {row['file']}:{row['line']}")
-        outcome, detail, seconds = run_test(folder, row["test"], args.timeout, work)
-        status = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
-        if status == "survived" and row["waiver"]:
-            status = "waived"
-        log(f"mutants: {row['id']} {status} in {seconds:.0f} s ({detail})")
-        if status == "killed" and not args.keep:
-            shutil.rmtree(folder / "build" / "tb", ignore_errors=True)
-        return row, status, detail
+    return summarize(selected, work, keep_table=not args.ids)
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(run_row, selected))
 
-    # Summarize
+def summarize(selected, work, keep_table=True):
+    """Print the outcome of every selected row, failing on a missing one."""
+    outcomes = []
+    for row in selected:
+        path = result_path(work, row)
+        status, detail = "missing", "no result"
+        if path.is_file():
+            fields = path.read_text(encoding="utf-8").rstrip("\n").split("\t")
+            if len(fields) == 3 and fields[0] == row["id"]:
+                status, detail = fields[1], fields[2]
+        outcomes.append((row, status, detail))
+
     counts = {}
-    with open(work / "results.tsv", "w", encoding="utf-8") as handle:
-        handle.write("id\tunit\tkind\tstatus\tdetail\n")
-        for row, status, detail in results:
-            counts[status] = counts.get(status, 0) + 1
-            handle.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{status}\t{detail}\n")
+    for row, status, detail in outcomes:
+        counts[status] = counts.get(status, 0) + 1
+
+    # Keep the table of a whole run, rows run one by one side by side would overwrite it
+    if keep_table:
+        with open(Path(work) / "results.tsv", "w", encoding="utf-8") as handle:
+            handle.write("id\tunit\tkind\tstatus\tdetail\n")
+            for row, status, detail in outcomes:
+                handle.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{status}\t{detail}\n")
     log("mutants: summary")
-    for row, status, detail in results:
+    for row, status, detail in outcomes:
         waiver = f" (waived: {row['waiver']})" if status == "waived" else ""
         log(f"  {row['id']:<14} {row['kind']:<8} {status:<9} {detail}{waiver}")
     killed = counts.get("killed", 0)
     log(
-        f"mutants: {len(results)} rows: "
+        f"mutants: {len(outcomes)} rows: "
         + ", ".join(f"{count} {status}" for status, count in sorted(counts.items()))
     )
-    bad = len(results) - killed - counts.get("waived", 0)
+    bad = len(outcomes) - killed - counts.get("waived", 0)
     if bad:
         log(f"mutants: {bad} rows neither killed nor waived")
         return 1
+    return 0
+
+
+def command_summary(args):
+    _, rows = read_table(args.table)
+    selected = select_rows(rows, set(args.units.split()))
+    if not selected:
+        log(f"mutants: no rows for units {args.units}, nothing was tested")
+        return 1
+    return summarize(selected, Path(args.work))
+
+
+def command_list(args):
+    """Print each enabled row with the make test job that stands as its baseline."""
+    _, rows = read_table(args.table)
+    for row in select_rows(rows, set(args.units.split())):
+        job, _ = test_job(row["test"])
+        print(f"{row['id']}:{job or '-'}")
     return 0
 
 
@@ -727,13 +844,21 @@ def main():
     run.add_argument("--jobs", type=int, default=2)
     run.add_argument("--timeout", type=int, default=900)
     run.add_argument("--work", default=str(ROOT / "build" / "mutants"))
-    run.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
+    run.add_argument("--keep", action="store_true", help="keep every mutant's copy and build in a folder of its own")
     run.add_argument("--passed-tests", nargs="*", default=[],
                      help="make test results folders; a test that passed in one of them on the present sources is not "
                      "run again as a baseline")
 
+    summary = commands.add_parser("summary", help="report the kept outcome of every enabled row")
+    summary.add_argument("--units", default="fft reorder")
+    summary.add_argument("--work", default=str(ROOT / "build" / "mutants"))
+
+    listing = commands.add_parser("list", help="print every enabled row with its make test job")
+    listing.add_argument("--units", default="fft reorder")
+
     args = parser.parse_args()
-    handlers = {"draw": command_draw, "check": command_check, "run": command_run}
+    handlers = {"draw": command_draw, "check": command_check, "run": command_run,
+                "summary": command_summary, "list": command_list}
     return handlers[args.command](args)
 
 
