@@ -17,6 +17,10 @@ endif
 # Parallel jobs of make test and make mutants, one per core up to eight
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 1); [ $$n -gt 8 ] && n=8; echo $$n)
 
+# Take the job slots of a calling make that runs in parallel, so two targets
+# run side by side share its slots instead of adding their own
+PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(1))
+
 # Shipped builds and their file lists, package first
 TOPS ?= mrs_fft mrs_reorder mrs_ingest mrs_host mrs_cube_writer mrs_sequencer mrs_top \
   mrs_doppler_reader mrs_nci mrs_cfar mrs_peak mrs_angle
@@ -60,7 +64,10 @@ TOP_GROUPS ?= $(shell sed -e ':a' -e '/\\$$/N; s/\\\n *//; ta' $(ROOT)/dv/tb/top
 # (make formal FORMAL_PROOFS=reorder_sample), listed in the known issues
 FORMAL_FAILING := reorder_sample
 FORMAL_PROOFS ?= $(filter-out $(FORMAL_FAILING),$(sort $(basename $(notdir $(wildcard $(ROOT)/dv/formal/*.sby)))))
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
+
+# Proofs by their seconds in one run, longest first, the others after them
+FORMAL_FIRST := reorder_flow_bmc34 fft_flow sequencer_range_wait ingest_half_reads fft_flow_desc ingest_half_writes
 FORMAL_TIMEOUT ?= 600
 
 # Units whose rows of dv/mutants/mutants.tsv make mutants runs
@@ -75,19 +82,22 @@ uniq = $(if $1,$(firstword $1) $(call uniq,$(filter-out $(firstword $1),$1)))
 DESIGN_LISTS := $(call uniq,$(foreach top,$(TOPS),$(LISTS_$(top))))
 COMMON_MODULES := $(basename $(notdir $(shell grep -v -e '^[-+]' -e '^$$' $(ROOT)/rtl/mrs_common.f | grep -v '/pkg/')))
 
-.PHONY: help lint lint-lists lint-generated lint-selects lint-common elab test test-jobs test-summary formal formal-jobs \
-  formal-summary coverage coverage-report mutants mutants-check acceptance synth pnr gate gate-top clean
+.PHONY: help lint lint-lists lint-generated lint-selects lint-common elab lint-elab test test-jobs test-summary formal \
+  formal-jobs formal-summary coverage coverage-report mutants mutants-check ci-checks ci-jobs acceptance synth pnr \
+  gate gate-top clean
 
 help:
 	@echo "Targets:"
 	@echo "  lint           Verilator -Wall and slang on every shipped build, its checkers and the common modules,"
 	@echo "                 and the signed selects of the mrs_top build that synthesis reads"
 	@echo "  elab           Yosys read_slang elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "  lint-elab      lint and elab side by side, JOBS=$(JOBS) in parallel"
 	@echo "  test           model tests, common and ingest unit tests, FFT and top testbench groups, JOBS=$(JOBS) in parallel"
 	@echo "  formal         SymbiYosys proofs of dv/formal/*.sby at reduced sizes, FORMAL_JOBS=$(FORMAL_JOBS) in parallel"
 	@echo "  coverage       make test on coverage builds, then line, branch and cover point figures of rtl/"
 	@echo "  mutants        mutation testing of the units in MUTANT_UNITS ($(MUTANT_UNITS))"
 	@echo "  mutants-check  list mutant rows whose line no longer matches"
+	@echo "  ci-checks      formal, coverage and mutants in one pool of JOBS=$(JOBS) slots, as CI runs them"
 	@echo "  acceptance     long top-level acceptance runs, outside CI"
 	@echo "  synth          synthesis and slow-corner timing of BLOCK (default mrs_fft), outside CI"
 	@echo "  pnr            layout of BLOCK to detailed route, routing, DRC and two-corner timing verdict, outside CI"
@@ -145,6 +155,11 @@ $(LINT_COMMON_TARGETS): lint-common-%:
 	@cd $(ROOT) && scripts/lint.sh $* rtl/mrs_common.f
 	@cd $(ROOT) && scripts/lint.sh --checkers $* $(DESIGN_LISTS) $(CHECKER_LIST)
 
+# Run lint and elab side by side, the longest elaboration first, and keep
+# the output of each target together
+lint-elab:
+	@$(MAKE) --no-print-directory --output-sync=target $(call PARALLEL,$(JOBS)) elab-mrs_top lint elab
+
 # ---------------------------------------------------------------------------
 # Elaboration
 
@@ -195,7 +210,7 @@ endef
 test:
 	@rm -rf $(TEST_DIR)
 	@if [ -z "$(strip $(FFT_GROUPS))" ] || [ -z "$(strip $(TOP_GROUPS))" ]; then echo "test: a testbench has no groups"; exit 1; fi
-	@$(MAKE) --no-print-directory -j$(JOBS) test-jobs
+	@$(MAKE) --no-print-directory $(call PARALLEL,$(JOBS)) test-jobs
 	@$(MAKE) --no-print-directory test-summary
 
 test-jobs: $(addprefix test-job-,$(TEST_JOBS))
@@ -269,10 +284,13 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 formal:
 	@rm -rf $(FORMAL_DIR)
 	@if [ -z "$(strip $(FORMAL_PROOFS))" ]; then echo "formal: no proof in dv/formal"; exit 1; fi
-	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-jobs
+	@$(MAKE) --no-print-directory $(call PARALLEL,$(FORMAL_JOBS)) formal-jobs
 	@$(MAKE) --no-print-directory formal-summary
 
-formal-jobs: $(FORMAL_TARGETS)
+FORMAL_ORDER := $(filter $(FORMAL_TARGETS),$(addprefix formal-,$(FORMAL_FIRST))) \
+  $(filter-out $(addprefix formal-,$(FORMAL_FIRST)),$(FORMAL_TARGETS))
+
+formal-jobs: $(FORMAL_ORDER)
 
 # Run one proof and keep its status, sby runs from the repository root
 $(FORMAL_TARGETS): formal-%:
@@ -328,6 +346,66 @@ mutants:
 
 mutants-check:
 	@cd $(ROOT) && $(PYTHON) scripts/mutants.py check
+
+# ---------------------------------------------------------------------------
+# Formal, coverage and mutants in one pool of job slots, as CI runs them
+
+# Start the long jobs first, so that no core idles at the end behind one of
+# them: the two shared builds, the proofs, the jobs that mutant rows wait for
+# and then the top-level groups, longest first. The order comes from the
+# seconds of each job in one coverage run, and jobs it does not name follow.
+# A proof is a job of its own, although smtbmc runs its base case and its
+# induction step as two solver processes.
+MUTANT_BASE_JOBS := sequencer detect doppler_reader host angle ingest fft-exact fft-ring top-accept top-start_gap \
+  top-drop_causes top-frame_exact top-drops top-regs top-frame_read_error top-frame_end
+LONG_JOBS := top-review_cases top-abort_command top-interface_rules top-end_frame top-overload top-cfar_refusals \
+  top-status_timing top-irq_overflow top-overload_header top-frame_rank top-angle_load top-frame_sequence \
+  top-overload_sweep top-frame_modes top-mode_change top-range_load_85 top-frame_period top-sizes \
+  top-range_load_84 top-range_load_83 top-irq top-range_load top-header_bits top-blanking top-frame_abort \
+  top-angle_exact top-frame_loops top-reset top-ecc_traffic top-range_load_81 top-angle_numeric \
+  top-angle_traffic top-axi_rules top-abort_offer top-angle_abort top-no_buffer top-table_read_wait \
+  top-angle_scenes top-frame_sizes fft-numeric top-angle_read_error top-frame_scenes common top-frame_edges \
+  top-valid_spacing fft-reduced top-write_limit fft-reduced8 top-overload_edge top-frame_drops \
+  top-requests_meet fft-rate top-regs_map model
+CI_TEST_JOBS := $(addprefix test-job-,$(TEST_JOBS))
+CI_HEAD := test-job-top-compile test-job-fft-compile $(FORMAL_ORDER) \
+  $(filter $(CI_TEST_JOBS),$(addprefix test-job-,$(MUTANT_BASE_JOBS)))
+CI_TAIL := $(filter $(CI_TEST_JOBS),$(addprefix test-job-,$(LONG_JOBS)))
+CI_TAIL += $(filter-out $(CI_HEAD) $(CI_TAIL),$(CI_TEST_JOBS))
+
+# One target per mutant row, after the coverage job that stands as its
+# baseline. A row recipe never fails, mutants.py summary reads its outcome.
+# The top-level rows come before the long groups, because each rebuilds the
+# whole block.
+ifneq ($(filter ci-jobs,$(MAKECMDGOALS)),)
+MUTANT_LIST := $(shell cd $(ROOT) && $(PYTHON) scripts/mutants.py list --units "$(MUTANT_UNITS)")
+mutant_targets = $(foreach row,$(1),mutant-$(firstword $(subst :, ,$(row))))
+TOP_MUTANTS := $(call mutant_targets,$(foreach row,$(MUTANT_LIST),$(if $(findstring :top-,$(row)),$(row))))
+UNIT_MUTANTS := $(call mutant_targets,$(foreach row,$(MUTANT_LIST),$(if $(findstring :top-,$(row)),,$(row))))
+.PHONY: $(TOP_MUTANTS) $(UNIT_MUTANTS)
+$(foreach row,$(MUTANT_LIST),$(eval mutant-$(firstword $(subst :, ,$(row))): \
+  $(filter $(CI_TEST_JOBS),test-job-$(lastword $(subst :, ,$(row))))))
+$(TOP_MUTANTS) $(UNIT_MUTANTS): mutant-%:
+	@cd $(ROOT) && { $(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --ids $* --jobs 1 \
+	  --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants --passed-tests $(TEST_DIR) 2>&1 || true; } | sed -u 's/^/[$*] /'
+endif
+
+ci-checks:
+	@rm -rf $(FORMAL_DIR) $(COVERAGE_DIR)/test $(BUILD)/mutants/results
+	@mkdir -p $(COVERAGE_DIR)/tb $(BUILD)/mutants
+	@find $(COVERAGE_DIR)/tb -name 'coverage*.dat' -delete
+	@if [ -z "$(strip $(FORMAL_PROOFS))" ]; then echo "formal: no proof in dv/formal"; exit 1; fi
+	@if [ -z "$(strip $(FFT_GROUPS))" ] || [ -z "$(strip $(TOP_GROUPS))" ]; then echo "test: a testbench has no groups"; exit 1; fi
+	@status=0; \
+	$(MAKE) --no-print-directory $(call PARALLEL,$(JOBS)) ci-jobs RTL_COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory formal-summary || status=1; \
+	$(MAKE) --no-print-directory test-summary RTL_COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	cd $(ROOT) && $(PYTHON) scripts/mutants.py summary --units "$(MUTANT_UNITS)" --work $(BUILD)/mutants || status=1; \
+	if [ $$status -ne 0 ]; then echo "ci-checks: failed"; exit 1; fi; \
+	echo "ci-checks: passed"
+
+ci-jobs: $(CI_HEAD) $(TOP_MUTANTS) $(CI_TAIL) $(UNIT_MUTANTS)
 
 # ---------------------------------------------------------------------------
 # Long acceptance runs, outside CI

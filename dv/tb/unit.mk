@@ -8,8 +8,9 @@ SEED ?= 7
 TB_WARNINGS ?= -Wno-fatal
 TB_MODULE_PREFIX ?= test_
 
-# Threads of the Verilator build
-BUILD_THREADS ?= 2
+# Threads of the Verilator build. Under a parallel make the C++ build takes
+# free job slots of the calling make instead, so it never adds to them.
+BUILD_THREADS ?= $(if $(filter -j%,$(MAKEFLAGS)),,2)
 
 .PHONY: all compile clean $(GROUPS) $(NAMED_GROUPS)
 
@@ -69,7 +70,7 @@ endif
 
 EXTRA_ARGS += --assert --x-assign unique --x-initial unique $(TB_WARNINGS)
 COMPILE_ARGS += $(call pick,TB_PARAMETERS)
-BUILD_ARGS += -j $(BUILD_THREADS)
+BUILD_ARGS += $(if $(BUILD_THREADS),-j $(BUILD_THREADS))
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 COCOTB_PLUSARGS += $(call pick,TB_PLUSARGS)
 export PYTHONPATH := $(REPO_ROOT)/dv/model:$(REPO_ROOT)/dv/tb:$(TB_DIR):$(PYTHONPATH)
