@@ -487,10 +487,11 @@ def command_check(args):
 
 
 def child_environment(work):
+    # Drop the settings of a calling make, make ci-checks runs the rows beside coverage builds
     environment = {
         key: value
         for key, value in os.environ.items()
-        if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")
+        if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "RTL_COVERAGE")
     }
 
     # Build with one thread, the rows already run one per core
