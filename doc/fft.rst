@@ -712,7 +712,8 @@ build).
 
 You run the proofs from the repository root with ``make formal``. It runs
 ``sby`` on every ``dv/formal/*.sby`` file except ``reorder_sample``,
-``FORMAL_JOBS`` (2) at a time, each within ``FORMAL_TIMEOUT`` (600) seconds,
+``FORMAL_JOBS`` (half of ``JOBS``, at least 1) at a time, each within
+``FORMAL_TIMEOUT`` (600) seconds,
 and prints every result with its engine and depth. You run
 ``reorder_sample`` by name (``make formal FORMAL_PROOFS=reorder_sample``).
 Each file holds one task. The target fails unless every

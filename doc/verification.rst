@@ -184,8 +184,25 @@ Make targets
        pass, each against its row's test, after that test has passed on the
        unchanged sources (taken from ``make test`` or ``make coverage`` when
        it passed there on the same sources, otherwise run again)
+   * - ``make lint-elab``
+     - ``make lint`` and ``make elab`` side by side
+   * - ``make ci-checks``
+     - the jobs of ``make formal``, ``make coverage`` and ``make mutants`` in
+       one pool of job slots, each mutant row after the coverage job that
+       passes its test, then the summary of each, as ``bash .ci/run`` runs
+       them
    * - ``make acceptance``
      - the long top-level groups, outside CI
+
+The parallel targets run ``JOBS`` jobs at a time, one per core up to eight.
+Run under a parallel make (``make -j4 formal coverage``), a target takes that
+make's job slots instead, and the Verilator builds of the testbenches take
+free slots for their C++ compiles. ``make ci-checks`` starts the longest jobs
+first, so that the run does not end on one late long job, and the top-level
+groups that mutant rows wait for come early. A mutant row builds its
+testbench with one thread, because rows already run one per slot. A proof
+takes one slot, although smtbmc runs its base case and its induction step as
+two solver processes.
 
 The signed-select check (``scripts/lint_selects.py``) reads the AST that
 slang dumps for ``mrs_top`` with ``SYNTHESIS`` defined. It fails on every
@@ -975,6 +992,11 @@ a register, has no operator in the fixed list. Add
 side replaced by zero. Commit the drawn rows before you run them. Run some
 rows alone with ``scripts/mutants.py run --units UNIT --ids "ID ..."``
 and an absolute ``--work`` folder, or ``make mutants MUTANT_UNITS=UNIT``.
+Each row runs in a copy in a slot folder of the work folder, one slot per
+running job, and its test log is kept in the ``logs`` folder there. A copy
+in a slot keeps the paths of the copy before it, so ccache serves the
+unchanged C++ of its testbench. Add ``--keep`` to give each row a copy of its
+own that stays after the run.
 A row that survives gets a new or a stronger test, and its test column then
 names the test that kills it.
 
