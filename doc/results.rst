@@ -826,6 +826,74 @@ and its second attempt ran CTS and global routing again.
      - 5,669 s, including a first detailed routing at one thread stopped for
        memory at 50 % of its first pass
      - passed
+   * - ``mrs_peak``, first attempt with the core from its macro rows
+     - ``make pnr BLOCK=mrs_peak PNR_CORES=6``
+     - full, commit 3e14130
+     - 11,852, 80 after synthesis
+     - stopped by the kernel for memory at 18.1 GB at 10 % of the second
+       detailed-routing pass, while the 16-point FFT was routed beside it.
+       The first pass ended with 2,926 violations at a peak of 17.6 GB
+     - not reached
+     - not reached
+     - not reached
+     - +362.1
+     - 381.0 x 222.5 um die
+     - 30.6 minutes of the first detailed-routing pass
+     - not routed
+   * - ``mrs_fft``, 16 points
+     - ``make pnr BLOCK=mrs_fft PNR_CORES=2``
+     - 16 points, commit 3e14130
+     - 31,424 after synthesis, none
+     - stopped to free the machine for CI at 60 % of the second
+       detailed-routing pass, 2,344 violations. The first pass ended with
+       4,823 violations at a peak of 10.0 GB
+     - not reached
+     - not reached
+     - not reached
+     - +563.9
+     - 116.6 x 175.0 um die
+     - 21.0 minutes of the first detailed-routing pass
+     - not routed
+   * - ``mrs_sequencer``
+     - ``make pnr BLOCK=mrs_sequencer PNR_CORES=2``
+     - full, commit 3e14130
+     - 20,794 after synthesis, none
+     - stopped to free the machine for CI at 30 % of the second
+       detailed-routing pass, 3,430 violations. The first pass ended with
+       4,712 violations at a peak of 9.0 GB
+     - not reached
+     - not reached
+     - not reached
+     - +768.5
+     - 114.3 um square die
+     - 13.3 minutes of the first detailed-routing pass
+     - not routed
+   * - ``mrs_cube_writer``
+     - ``make pnr BLOCK=mrs_cube_writer PNR_CORES=2``
+     - one packer entry, commit 3e14130
+     - 38,934 after synthesis, 1
+     - detailed routing held at its start for lack of memory and stopped
+       for CI
+     - not reached
+     - not reached
+     - not reached
+     - +829.2
+     - 108.0 x 213.8 um die
+     - not recorded
+     - not routed
+   * - ``mrs_doppler_reader``
+     - ``make pnr BLOCK=mrs_doppler_reader PNR_CORES=2``
+     - one read burst, commit 3e14130
+     - 39,855 after synthesis, 69
+     - stopped in global routing to free memory for the peak grouping and
+       the FFT
+     - not reached
+     - not reached
+     - not reached
+     - not reached, +452.2 after CTS
+     - 225.1 x 395.3 um die
+     - not recorded
+     - not routed
 
 Laid out and passing are the sequencer, the FFT's entry butterfly with its
 RAM delay line and entry multiplier with its 4,096-point twiddle ROM, the
