@@ -783,16 +783,15 @@ ingest and angle submodules named there pass. The butterfly needs the hold
 margin above, and with it ends at +16.4 ps of BC hold slack. The ingest
 front end needs a wider die for its pins (``syn/config.mk``).
 
-The units with many fakeram macros (the reorder, the host port and the peak
-grouping) have no routed layout. Their detailed router's memory grows with
-its progress to 10 to 15 GB and more. The flow's default floorplan places 19
-pairs of the host port's macros only 4 um apart, where no cell rows fit and
-the 75 pins of each macro edge must leave on M5 under the power stripes, and
-on it the host port's first detailed-routing pass leaves 10,400 violations
-(RTL of commit cb1c655). The settings above open every such channel to
-10 um. With them the router reports 1,704 violations at 30 % of the first
-pass (RTL of commit f48223c), so it is not known whether those channels
-cause the violations.
+The units with many fakeram macros (the reorder, the host port, the peak
+grouping, the chirp buffer and the Doppler reader) and the cube writer have
+no routed layout. Their detailed routing needs 14 to 18 GB on its own
+(section Router memory), so only one of them can run at a time on a 24 GB
+machine, and a first pass takes about half an hour at 6 threads, with 2,000
+to 5,000 violations left for the repair passes. The cores from the macro
+rows took the peak grouping's first pass to its end, which no earlier run
+reached, but the run was stopped for memory in its second pass when another
+layout ran beside it.
 
 Reduced sizes
 ~~~~~~~~~~~~~
