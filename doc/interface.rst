@@ -648,8 +648,7 @@ A chirp-start outside a frame with no valids after it sets
    * - 0x134
      - ``CFAR_DOPPLER_WINDOW``
      - 0x0008_0208
-     - as ``CFAR_RANGE_WINDOW``, and GUARD below floor((L - 1) / 2), see
-       the commit check below
+     - as ``CFAR_RANGE_WINDOW``
    * - 0x138
      - ``CFAR_DOPPLER_OFFSET``
      - 0x0000_0300
