@@ -296,8 +296,9 @@ reset with every data input at zero, and checks every output against the
 block's table of outputs that may be unknown (design chapter, section
 Gate-level reset). The runs of ``mrs_host``, ``mrs_nci``, ``mrs_ingest``,
 ``mrs_angle``, ``mrs_ingest_blank``, ``mrs_ingest_lanes`` and
-``mrs_angle_issue`` took commit d1ec300, and the others the RTL of Release
-1.0. Each unit ran on its full-size netlist from
+``mrs_angle_issue`` took commit d1ec300, ``mrs_cube_writer`` and
+``mrs_doppler_reader`` commit bd44809, ``mrs_cfar`` the RTL of its cut Doppler
+window (commit 81604b4), and the others the RTL of Release 1.0. Each unit ran on its full-size netlist from
 ``make synth BLOCK=<unit>``, and each submodule and FFT stage on its netlist
 from ``make -C syn synth-only BLOCK=<module> SIZE=reduced``, the size that
 ``make pnr`` lays out. The FFT stages have the parameters of the 4,096-point

@@ -148,8 +148,8 @@ figures, are in the Measured results chapter of the specification.
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI (commits in the results chapter) | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of the whole block | at least 0 | +205.4 ps on the RTL of Release 1.0, not run again | `make synth BLOCK=mrs_top` |
 | Layout, every net routed, no DRC violation, no negative slack at WC and BC | every unit | not met (see Missed targets) | `make pnr BLOCK=<unit>` |
-| Gate-level reset of the synthesized netlists | every output known, or unknown only while its listed qualifier is inactive | passed in all 11 units and 13 of 14 submodules and stages; `mrs_fft_bf` fails by design | `make gate BLOCK=<unit>` |
-| Unit tests at the reduced sizes of `make pnr` | none | 34 of 35 tests that apply pass | `make reduced-tests` |
+| Gate-level reset of the synthesized netlists | every output known, or unknown only while its listed qualifier is inactive | passed in all 11 units and 13 of 14 submodules and stages; `mrs_fft_bf` fails by design. Every unit on its present RTL (commits in the results chapter) | `make gate BLOCK=<unit>` |
+| Unit tests at the reduced sizes of `make pnr` | none | 34 of 35 tests that apply pass, on commit 4be6fee | `make reduced-tests` |
 | SymbiYosys proofs of the three invariants | every proof passes | 6 of 6 of `make formal`; `reorder_sample` undecided | `make formal` |
 | Line and branch coverage, test-plan cover properties | at least 90 %, every one hit | COVERAGE_FIGURE | `make coverage` |
 | Mutation table of deliberate test bugs | every one killed, at most 2 waived | MUTANT_FIGURE | `make mutants` |
