@@ -165,8 +165,10 @@ specification, section Known limits.
 - Layout of every unit. No unit is routed in this version. A unit with many
   macros needs 14 to 18 GB for its detailed routing alone, and a first pass
   takes about half an hour at 6 threads (design chapter, section Router
-  memory). One attempt each was made after the core fix, with these best
-  figures (`make pnr BLOCK=<unit>`, results chapter, section Layout):
+  memory). The peak grouping, the 16-point FFT, the sequencer, the cube
+  writer and the Doppler reader had one attempt each after the core fix, the
+  others none, with these best figures (`make pnr BLOCK=<unit>`, results
+  chapter, section Layout):
   - `mrs_peak`: first detailed-routing pass ended with 2,926 violations at
     17.6 GB, then stopped by the kernel for memory in the second pass while
     the FFT was routed beside it. WC setup +362.1 ps after global routing.
