@@ -162,7 +162,12 @@ specification, section Known limits.
 
 ### Missed targets
 
-- Layout of every unit. No unit is routed in this version. A unit with many
+- Layout of every unit. No whole unit is routed on its present RTL. The
+  FFT stages `mrs_fft_bf` and `mrs_fft_cmul` and the submodules
+  `mrs_ingest_front`, `_read` and `_jobs` and `mrs_angle_intake`,
+  `_request`, `_pick`, `_spectra` and `_tables` passed on RTL that has not
+  changed since. `mrs_ingest_lanes`, `mrs_ingest_blank` and `mrs_angle_issue`
+  passed before the reset change of this version. A unit with many
   macros needs 14 to 18 GB for its detailed routing alone, and a first pass
   takes about half an hour at 6 threads (design chapter, section Router
   memory). The peak grouping, the 16-point FFT, the sequencer, the cube
@@ -195,6 +200,7 @@ specification, section Known limits.
   not run under the per-block tables.
 - `bash .ci/run` was not timed on two cores. From single-job measurements it
   is estimated at about 6,550 s there, within the two-hour limit.
+
 ### Tests that fail
 
 - `test_frame_period_long` (`make acceptance`) cannot pass since the cyclic
