@@ -11,6 +11,7 @@ Mersing-RSP
    fft
    detection
    angle
+   ddm
    verification
    coverage
    results

@@ -343,7 +343,7 @@ space of ``apb_paddr``.
      - Contents
    * - 0x0000 to 0x0028
      - control and status
-   * - 0x0100 to 0x0144, 0x0150 to 0x017C
+   * - 0x0100 to 0x0144, 0x0150 to 0x0188
      - shadowed profile
    * - 0x0200 to 0x0254
      - counters
@@ -690,6 +690,19 @@ A chirp-start outside a frame with no valids after it sets
      - ``LIST_BASE_1``
      - 0
      - as above
+   * - 0x180
+     - ``DDM_CTRL``
+     - 0x0000_0120
+     - ENABLE [0] (1 for a DDM frame), LOG_BANDS m [6:4] (1 to 4, M =
+       2\ :sup:`m` sub-bands), TX_COUNT T [11:8] (1 to 12, below M)
+   * - 0x184
+     - ``DDM_BANDS_LO``
+     - 0
+     - band b\ :sub:`t` of transmitter t = 0 to 7 in bits [4 t + 3:4 t]
+   * - 0x188
+     - ``DDM_BANDS_HI``
+     - 0
+     - band b\ :sub:`t` of transmitter t = 8 to 11 in bits [4 t - 29:4 t - 32]
 
 Bits [11:0] of every base register read 0. Every base resets to 0, so write
 the bases and commit them before the first frame. A frame with
@@ -719,6 +732,10 @@ the mask, N = 2\ :sup:`n`, L = 2\ :sup:`LOG_LOOPS`):
   times the azimuth size exceed 4,096.
 * the GUARD of ``CFAR_DOPPLER_WINDOW`` is floor((L - 1) / 2) or more, so
   the cyclic Doppler window has no training cell (L = 16 with GUARD 7 or 8).
+* ``DDM_CTRL.ENABLE`` is set and the set breaks a limit of a DDM frame, as
+  the chapter on Doppler-division MIMO gives in section Profile. In a DDM
+  frame T is 1 and V is R in the rules above, the K x L rule is replaced by
+  K x L / M <= 65,536, and the Doppler window rule takes L / M in place of L.
 
 The Doppler window rule holds whatever ``POST_ENABLE`` and
 ``CFAR_CTRL.DOPPLER_ENABLE`` hold, like the field ranges. A Doppler window
@@ -994,7 +1011,7 @@ header gives the slot, so the host finds the range cube of every listed frame.
    * - 15:0
      - range bin (BIN_START + k)
    * - 31:16
-     - Doppler bin d (0 to L - 1)
+     - Doppler bin d (0 to L - 1), the resolved bin in a DDM frame
    * - 47:32
      - map value, unsigned Q8.8 log2 of the integrated power
    * - 63:48
@@ -1018,7 +1035,9 @@ header gives the slot, so the host finds the range cube of every listed frame.
      - ``FIRST_VALID``, the first peak is reported
    * - 194
      - ``SECOND_VALID``, the second peak is reported
-   * - 255:195
+   * - 198:195
+     - ``ROTATION`` s\ :sup:`*` of a DDM frame's cell, 0 in a TDM frame
+   * - 255:199
      - 0
 
 Records are written in the order of the CFAR range pass, by Doppler bin and

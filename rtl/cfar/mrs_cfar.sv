@@ -358,6 +358,7 @@ module mrs_cfar
           d: out_bin_q,
           value: test_q.value,
           statistic: test_statistic_q,
+          rotation: '0,
           detected: pass && (test_q.flag || !doppler_enable_q),
           last: (out_key_q == key_last_q) && (out_bin_q == bin_last_q)
       };

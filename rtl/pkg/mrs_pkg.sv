@@ -71,6 +71,15 @@ package mrs_pkg;
   localparam int unsigned CfarGuardWidth = 4;
   localparam int unsigned CfarRankWidth = 7;
 
+  // Doppler-division MIMO: M = 2**log_bands sub-bands, T transmitters
+  localparam int unsigned DdmMaxTx = 12;
+  localparam int unsigned DdmMaxBands = 16;
+  localparam int unsigned DdmBandWidth = 4;
+  localparam int unsigned DdmLogBandsWidth = 3;
+  localparam int unsigned DdmTxWidth = 4;
+  localparam int unsigned RotationWidth = 4;
+  localparam int unsigned DdmMinFoldedBins = 8;
+
   typedef logic signed [SampleWidth-1:0] sample_word_t;
   typedef logic signed [FftWidth-1:0] fft_word_t;
   typedef logic [SizeCodeWidth-1:0] size_code_t;
@@ -169,6 +178,14 @@ package mrs_pkg;
     logic [15:0] offset;
   } cfar_window_t;
 
+  // Doppler-division MIMO fields of a profile
+  typedef struct packed {
+    logic enable;
+    logic [DdmLogBandsWidth-1:0] log_bands;
+    logic [DdmTxWidth-1:0] tx_count;
+    logic [DdmMaxTx-1:0][DdmBandWidth-1:0] bands;
+  } ddm_profile_t;
+
   // Profile taken from the committed shadow set at frame-start
   typedef struct packed {
     logic [NumLanes-1:0] lane_mask;
@@ -213,6 +230,7 @@ package mrs_pkg;
     logic [AxiAddrWidth-BaseAlignBits-1:0] doppler_cube_base;
     logic [AxiAddrWidth-BaseAlignBits-1:0] list_base_0;
     logic [AxiAddrWidth-BaseAlignBits-1:0] list_base_1;
+    ddm_profile_t ddm;
   } frame_desc_t;
 
   localparam int unsigned NumFrameSlots = 3;
@@ -267,6 +285,7 @@ package mrs_pkg;
     logic [DopplerBinWidth-1:0] d;
     logic [MapValueWidth-1:0] value;
     logic [MapValueWidth-1:0] statistic;
+    logic [RotationWidth-1:0] rotation;
     logic detected;
     logic last;
   } cfar_cell_t;
@@ -292,7 +311,8 @@ package mrs_pkg;
 
   // Detection record, one list beat
   typedef struct packed {
-    logic [60:0] reserved;
+    logic [56:0] reserved;
+    logic [RotationWidth-1:0] rotation;
     logic second_valid;
     logic first_valid;
     logic read_error;
@@ -393,7 +413,8 @@ package mrs_pkg;
         range_cube_base_2: '0,
         doppler_cube_base: '0,
         list_base_0: '0,
-        list_base_1: '0
+        list_base_1: '0,
+        ddm: '{enable: 1'b0, log_bands: 3'd2, tx_count: 4'd1, bands: '0}
     };
   endfunction
 
