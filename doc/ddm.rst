@@ -24,7 +24,8 @@ table ``DDM_BANDS_LO`` and ``DDM_BANDS_HI`` (entries b\ :sub:`0` to
 b\ :sub:`11`, 4 bits each), see the interface chapter, section Registers. They
 are shadowed and committed with the rest of the profile, and each frame keeps
 the fields of its own descriptor. In a DDM frame ``CHIRP_PROFILE.TX_SLOTS`` and
-``PHASE_STEP`` are not used.
+``PHASE_STEP`` are neither used nor checked. In a TDM frame the DDM fields are
+neither used nor checked.
 
 With ENABLE set, the limit check refuses the set (previous profile kept,
 ``CONFIG_ERRORS`` counted, ``IRQ_STATUS.CONFIG_ERROR`` raised) when any of

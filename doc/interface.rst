@@ -722,7 +722,8 @@ the mask, N = 2\ :sup:`n`, L = 2\ :sup:`LOG_LOOPS`):
 
 * a field is outside its range above, or above the largest size of a
   reduced build (see Parameters), or the lane mask is 0 or has a bit at or
-  above ``IngestNumLanes``,
+  above ``IngestNumLanes``, where the fields of ``DDM_CTRL`` and the band
+  table count only in a DDM set and ``TX_SLOTS`` only in a TDM set,
 * R x N > 16,384, or G x R x N > 16,384, or G = 0,
 * G x GROUP_COUNT differs from T x L,
 * BIN_START + K > N, or K x L > 65,536,
