@@ -44,22 +44,47 @@ def read_size(lef_dir, name):
     sys.exit(f"core_area: no SIZE in {lef_dir}/{name}.lef")
 
 
-def macro_rows_height(macros, width, halo_x, halo_y):
+def macro_rows_height(macros, width, halo_x, halo_y, origin_x=0.0):
     """Height taken by the macro rows of macro_grid.tcl in a core of this width."""
-    x_first = snap_up(halo_x, X_STEP)
+    x_first = snap_up(origin_x + halo_x, X_STEP)
+    x_end = origin_x + width
     x = x_first
     row_top = -halo_y
     row_bottom = row_top
     for macro_width, macro_height in macros:
-        if x != x_first and x + macro_width + halo_x > width:
+        if x != x_first and x + macro_width + halo_x > x_end:
             x = x_first
             row_top = row_bottom - 2 * halo_y
             row_bottom = row_top
-        if x + macro_width + halo_x > width:
+        if x + macro_width + halo_x > x_end:
             return None
         row_bottom = min(row_bottom, row_top - snap_up(macro_height, Y_STEP))
         x = snap_up(x + macro_width + 2 * halo_x, X_STEP)
     return -row_bottom + halo_y
+
+
+def snap_down(value, step):
+    return math.floor(value / step + 1e-9) * step
+
+
+def grid_fits(macros, core, halo_x, halo_y):
+    """Place the macros as macro_grid.tcl does in this core and tell whether they fit."""
+    x_min, y_min, x_max, y_max = core
+    x_first = snap_up(x_min + halo_x, X_STEP)
+    x = x_first
+    row_top = y_max - halo_y
+    row_bottom = row_top
+    for macro_width, macro_height in macros:
+        if x != x_first and x + macro_width + halo_x > x_max + 1e-9:
+            x = x_first
+            row_top = row_bottom - 2 * halo_y
+            row_bottom = row_top
+        y = snap_down(row_top - macro_height, Y_STEP)
+        if y - halo_y < y_min - 1e-9 or x + macro_width + halo_x > x_max + 1e-9:
+            return False
+        row_bottom = min(row_bottom, y)
+        x = snap_up(x + macro_width + 2 * halo_x, X_STEP)
+    return True
 
 
 def main():
@@ -92,7 +117,7 @@ def main():
     width = snap_up(max(widest + 2 * halo_x + X_STEP, args.min_side), X_STEP)
     best = None
     while width < 4000.0:
-        rows = macro_rows_height(macros, width, halo_x, halo_y)
+        rows = macro_rows_height(macros, width, halo_x, halo_y, snap_up(CORE_MARGIN, SITE_WIDTH))
         if rows is not None:
             height = max(rows + cell_room / width, args.min_side)
             height = snap_up(height, Y_STEP)
@@ -110,6 +135,17 @@ def main():
     _, width, height = best
     core_x = snap_up(CORE_MARGIN, SITE_WIDTH)
     core_y = snap_up(CORE_MARGIN, ROW_HEIGHT)
+
+    # Grow the core by grid steps until the placement on the absolute grid fits,
+    # because the core edge is not on the macro grid and each row can lose a step
+    for _ in range(64):
+        if grid_fits(macros, (core_x, core_y, core_x + width, core_y + height), halo_x, halo_y):
+            break
+        height = snap_up(height + Y_STEP, Y_STEP)
+        if not grid_fits(macros, (core_x, core_y, core_x + width, core_y + height), halo_x, halo_y):
+            width = snap_up(width + X_STEP, X_STEP)
+    else:
+        sys.exit("core_area: no core fits the macro grid")
     die_width = width + 2 * core_x
     die_height = height + 2 * core_y
     print(f"DIE_AREA=0 0 {die_width:.3f} {die_height:.3f}")
