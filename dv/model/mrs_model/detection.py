@@ -159,16 +159,16 @@ def integrate(doppler_i, doppler_q):
     return total
 
 
-def log2_q88(acc):
-    """Return the Q8.8 map value of an accumulator, or of an array of them."""
+def log2_q88(acc, width: int = ACC_WIDTH):
+    """Return the Q8.8 map value of an accumulator of the given width, or of an array of them."""
     scalar = not isinstance(acc, np.ndarray)
     acc = np.asarray(acc, dtype=np.int64)
-    if (acc < 0).any() or (acc >> ACC_WIDTH).any():
+    if (acc < 0).any() or (acc >> width).any():
         raise ValueError("accumulator out of range")
 
     # find the leading one
     exponent = np.zeros(acc.shape, dtype=np.int64)
-    for bit in range(1, ACC_WIDTH):
+    for bit in range(1, width):
         exponent = np.where(acc >> bit != 0, bit, exponent)
 
     # take the 8 bits below it
