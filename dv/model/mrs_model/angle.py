@@ -37,6 +37,10 @@ RECORD_READ_ERROR = 1 << 192
 RECORD_FIRST_VALID = 1 << 193
 RECORD_SECOND_VALID = 1 << 194
 RECORD_BASE_MASK = (1 << 64) - 1
+RECORD_ROTATION_SHIFT = 195
+ROTATION_WIDTH = 4
+RECORD_ROTATION_FIELD = (1 << ROTATION_WIDTH) - 1
+RECORD_ROTATION_MASK = RECORD_ROTATION_FIELD << RECORD_ROTATION_SHIFT
 INDEX_MASK = (1 << 12) - 1
 
 
@@ -94,12 +98,18 @@ def phase_step(tx_slots: int, loops: int) -> int:
 
 @dataclass
 class Gather:
-    """Reads of one record's cell: V beats, element ``lane`` of each."""
+    """Reads of one record's cell: V beats, element ``lane`` of each.
+
+    A DDM record has T gathers of R beats, one per transmitter in order, which
+    ``starts`` lists. ``beats`` holds the beat of every channel v and
+    ``bursts`` every burst in issue order.
+    """
 
     address: int
     lane: int
     beats: list
     bursts: list
+    starts: list = field(default_factory=list)
 
 
 @dataclass
@@ -276,6 +286,11 @@ class AngleSetup:
     Only entries v below V are channels of the frame. Every enabled entry of
     the bank, V or above included, populates its row.
 
+    For a DDM frame give ``ddm``, the frame's DDM profile, with ``tx_slots``
+    set to its T and ``lanes`` to R. The record's Doppler field is then the
+    resolved bin, the gathers read the R-channel range-Doppler cube at every
+    transmitter's bin and no phase compensation is applied.
+
     ``calibration`` and ``array_map`` are the 192 raw 32-bit words of the
     calibration and array-map banks that the profile names. Schedules are
     7-entry tuples of stage shifts, S0 first. ``frame`` is the descriptor
@@ -298,6 +313,7 @@ class AngleSetup:
     elevation_out_shift: int = 8
     doppler_cube_base: int = 0
     frame: int = 0
+    ddm: object = None
 
     def __post_init__(self):
         if len(self.calibration) != MAX_CHANNELS or len(self.array_map) != MAX_CHANNELS:
@@ -308,6 +324,8 @@ class AngleSetup:
             raise ValueError(f"ELEVATION_LOG_SIZE {self.elevation_log_size} out of range")
         if self.channels > MAX_CHANNELS:
             raise ValueError(f"{self.channels} channels exceed 192")
+        if self.ddm_enabled and self.tx_slots != self.ddm.tx_count:
+            raise ValueError(f"a DDM setup needs tx_slots = T = {self.ddm.tx_count}, got {self.tx_slots}")
         self.calibration = [int(word) & 0xFFFF_FFFF for word in self.calibration]
         self.array_map = [int(word) & 0xFFFF_FFFF for word in self.array_map]
 
@@ -336,6 +354,21 @@ class AngleSetup:
         return 1 << self.log_loops
 
     @property
+    def ddm_enabled(self) -> bool:
+        return self.ddm is not None and bool(self.ddm.enable)
+
+    @property
+    def cube_channels(self) -> int:
+        """Return the channels per range bin in the range-Doppler cube, R in a DDM frame."""
+        return self.lanes if self.ddm_enabled else self.channels
+
+    def channel_bins(self, d: int) -> list[int]:
+        """Return the range-Doppler bin read for every channel v of a record at Doppler bin d."""
+        if not self.ddm_enabled:
+            return [d] * self.channels
+        return [bin_ for bin_ in self.ddm.transmitter_bins(d, self.loops) for _ in range(self.lanes)]
+
+    @property
     def channels(self) -> int:
         return self.tx_slots * self.lanes
 
@@ -362,20 +395,24 @@ class AngleSetup:
         kept = range_bin - self.bin_start
         if not 0 <= kept < self.bin_count or not 0 <= d < self.loops:
             raise ValueError(f"record cell ({range_bin}, {d}) outside the cube")
-        address = self.doppler_cube_base + (kept * self.loops // BEAT_ELEMENTS + d // BEAT_ELEMENTS) * (
-            self.channels * BEAT_BYTES)
-        beats = [address + BEAT_BYTES * v for v in range(self.channels)]
+        channels = self.cube_channels
+        starts = []
+        for bin_ in self.channel_bins(d)[::channels]:
+            starts.append(self.doppler_cube_base + (kept * self.loops // BEAT_ELEMENTS + bin_ // BEAT_ELEMENTS) * (
+                channels * BEAT_BYTES))
+        beats = [start + BEAT_BYTES * v for start in starts for v in range(channels)]
 
-        # split at 512-byte boundaries, 16 beats at most
+        # split each gather at 512-byte boundaries, 16 beats at most
         bursts = []
-        start, left = address, self.channels
-        while left:
-            room = (BURST_BOUNDARY - start % BURST_BOUNDARY) // BEAT_BYTES
-            length = min(left, room, BURST_BEATS)
-            bursts.append((start, length))
-            start += length * BEAT_BYTES
-            left -= length
-        return Gather(address=address, lane=d % BEAT_ELEMENTS, beats=beats, bursts=bursts)
+        for address in starts:
+            start, left = address, channels
+            while left:
+                room = (BURST_BOUNDARY - start % BURST_BOUNDARY) // BEAT_BYTES
+                length = min(left, room, BURST_BEATS)
+                bursts.append((start, length))
+                start += length * BEAT_BYTES
+                left -= length
+        return Gather(address=starts[0], lane=d % BEAT_ELEMENTS, beats=beats, bursts=bursts, starts=starts)
 
     def gather_from_cube(self, record: int, doppler_i, doppler_q, error_beats=()) -> list:
         """Return ``gathered`` of a record from a range-Doppler cube [k, v, d].
@@ -387,7 +424,9 @@ class AngleSetup:
         kept = range_bin - self.bin_start
         failed = set(error_beats)
         beats = self.gather(record).beats
-        return [(int(doppler_i[kept, v, d]), int(doppler_q[kept, v, d]), beats[v] in failed)
+        bins = self.channel_bins(d)
+        rank = [v % self.cube_channels for v in range(self.channels)]
+        return [(int(doppler_i[kept, rank[v], bins[v]]), int(doppler_q[kept, rank[v], bins[v]]), beats[v] in failed)
                 for v in range(self.channels)]
 
     # steps
@@ -400,10 +439,13 @@ class AngleSetup:
         x_i = np.where(error, 0, np.array([int(entry[0]) for entry in gathered], dtype=np.int64))
         x_q = np.where(error, 0, np.array([int(entry[1]) for entry in gathered], dtype=np.int64))
 
-        # rotate each channel by its TX slot's Doppler phase
-        slots = np.arange(self.channels) // self.lanes
-        w_r, w_i = fft.twiddle(fft.TABLE_RESOLUTION, self._exponents[slots, d])
-        y_i, y_q = rotate16(x_i, x_q, w_r, w_i, fft.TWIDDLE_FRAC_BITS)
+        # rotate each channel by its TX slot's Doppler phase, none in a DDM frame
+        if self.ddm_enabled:
+            y_i, y_q = x_i, x_q
+        else:
+            slots = np.arange(self.channels) // self.lanes
+            w_r, w_i = fft.twiddle(fft.TABLE_RESOLUTION, self._exponents[slots, d])
+            y_i, y_q = rotate16(x_i, x_q, w_r, w_i, fft.TWIDDLE_FRAC_BITS)
 
         # apply the calibration
         z_i, z_q = rotate16(y_i, y_q, self._cal_real, self._cal_imag, CALIBRATION_FRAC_BITS)
@@ -495,7 +537,7 @@ class AngleSetup:
 
 def pack_record(record: int, peaks, read_error: bool) -> int:
     """Fill the angle fields of a detection table record."""
-    word = record & RECORD_BASE_MASK
+    word = record & (RECORD_BASE_MASK | RECORD_ROTATION_MASK)
     for shift, peak in zip((RECORD_FIRST_SHIFT, RECORD_SECOND_SHIFT), peaks):
         word |= (peak.azimuth & 0xFFFF) << shift
         word |= (peak.elevation & 0xFFFF) << (shift + 16)

@@ -1,10 +1,12 @@
 """Doppler-division MIMO model"""
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 import numpy as np
 
+from . import angle
 from . import detection as det
+from . import ingest
 
 MAX_TX = 12
 MAX_LOG_BANDS = 4
@@ -79,6 +81,16 @@ class DdmProfile:
         """Return Ld = L / M."""
         return loops >> self.log_bands
 
+    def resolved_bin(self, j: int, rotation: int, loops: int) -> int:
+        """Return r = j + s* x Ld."""
+        return int(j) + int(rotation) * self.folded_bins(loops)
+
+    def transmitter_bins(self, resolved: int, loops: int) -> list[int]:
+        """Return d[t] of every transmitter t below T for a detection at resolved bin r."""
+        folded = self.folded_bins(loops)
+        j, rotation = resolved % folded, resolved // folded
+        return [j + ((rotation + band) % self.bands_count) * folded for band in self.bands[:self.tx_count]]
+
     def empty_mask(self) -> np.ndarray:
         """Return empty[s, n], set when band n is empty at rotation s."""
         bands = self.bands_count
@@ -133,7 +145,8 @@ def ddm_refusals(profile: DdmProfile, log_loops: int, bin_count: int, doppler_gu
                  group_count=None) -> list[str]:
     """Return the DDM limits that a set with ENABLE set breaks, empty when it is taken.
 
-    The G x GROUP_COUNT rule is checked only when both group fields are given.
+    The G x GROUP_COUNT rule is checked only when both group fields are given,
+    and the Doppler window rule only when doppler_guard is not None.
     """
     problems = []
     m, tx_count = profile.log_bands, profile.tx_count
@@ -166,7 +179,7 @@ def ddm_refusals(profile: DdmProfile, log_loops: int, bin_count: int, doppler_gu
         problems.append(REFUSE_GROUPS)
     if bin_count * folded > MAX_FOLDED_CELLS:
         problems.append(REFUSE_CELLS)
-    if doppler_guard >= det.doppler_reach(folded):
+    if doppler_guard is not None and doppler_guard >= det.doppler_reach(folded):
         problems.append(REFUSE_GUARD)
     return problems
 
@@ -228,12 +241,214 @@ def fold_map(acc, profile: DdmProfile):
 
 def resolved_bin(j: int, rotation: int, profile: DdmProfile, loops: int) -> int:
     """Return r = j + s* x Ld."""
-    return int(j) + int(rotation) * profile.folded_bins(loops)
+    return profile.resolved_bin(j, rotation, loops)
 
 
 def transmitter_bins(resolved: int, profile: DdmProfile, loops: int) -> list[int]:
     """Return d[t] of every transmitter t below T for a detection at resolved bin r."""
-    folded = profile.folded_bins(loops)
+    return profile.transmitter_bins(resolved, loops)
+
+
+# ---------------------------------------------------------------------------
+# Detection on the folded map
+
+
+def resolved_map(rotation, loops: int) -> np.ndarray:
+    """Return r(k, j) of every folded cell."""
+    rotation = np.asarray(rotation, dtype=np.int64)
+    folded = rotation.shape[1]
+    if folded * (int(rotation.max(initial=0)) + 1) > loops:
+        raise ValueError("rotation beyond L / Ld")
+    return np.arange(folded, dtype=np.int64)[None, :] + rotation * folded
+
+
+def detect_ddm(value, rotation, settings: det.CfarSettings, profile: DdmProfile, loops: int) -> det.Detection:
+    """Run the CFAR and peak pass over a folded map [k, j] with its rotations."""
+    value = np.asarray(value, dtype=np.int64)
+    rotation = np.asarray(rotation, dtype=np.int64)
+    if value.shape != rotation.shape or value.shape[1] != profile.folded_bins(loops):
+        raise ValueError(f"map {value.shape} and rotation {rotation.shape} do not have L / M = "
+                         f"{profile.folded_bins(loops)} columns")
+    range_bits, doppler_bits, detected, statistic, count = det.cfar(value, settings)
+    peak = det.peak_mask(value, detected, resolved_map(rotation, loops), loops)
+    peaks = det.peak_list(peak)
+    return det.Detection(
+        value=value,
+        statistic=statistic,
+        training=count,
+        range_pass=range_bits,
+        doppler_pass=doppler_bits,
+        detected=detected,
+        peak=peak,
+        peaks=peaks,
+        table=peaks[:det.MAX_DETECTIONS],
+        overflow=max(0, len(peaks) - det.MAX_DETECTIONS),
+        rotation=rotation,
+        loops=loops,
+    )
+
+
+# ---------------------------------------------------------------------------
+# Float check of band resolution
+
+
+@dataclass
+class FloatResolution:
+    """Band resolution of float powers: log2 of the occupied sum, s*, r and the tie margin per folded cell."""
+
+    log2_occupied: np.ndarray
+    rotation: np.ndarray
+    resolved: np.ndarray
+    scores: np.ndarray
+    margin: np.ndarray
+
+
+def float_resolution(powers, profile: DdmProfile) -> FloatResolution:
+    """Resolve the bands of float powers[k, d] in float64, with no fixed point.
+
+    The margin of a cell is the gap between its two smallest scores over the
+    sum of its M powers, so a margin near 0 marks a near tie.
+    """
+    powers = np.asarray(powers, dtype=np.float64)
+    bins, loops = powers.shape
     bands = profile.bands_count
-    j, rotation = resolved % folded, resolved // folded
-    return [j + ((rotation + band) % bands) * folded for band in profile.bands[:profile.tx_count]]
+    folded = loops // bands
+    totals = powers.reshape(bins, bands, folded)
+    empty = profile.empty_mask().astype(np.float64)
+    scores = np.einsum("sn,knj->ksj", empty, totals)
+
+    # smallest score and its gap to the next
+    rotation = np.argmin(scores, axis=1)
+    ordered = np.sort(scores, axis=1)
+    total = totals.sum(axis=1)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        margin = np.where(total > 0, (ordered[:, 1, :] - ordered[:, 0, :]) / total, 0.0)
+        occupied = total - ordered[:, 0, :]
+        log2_occupied = np.where(occupied > 0, np.log2(np.where(occupied > 0, occupied, 1.0)), -np.inf)
+    resolved = np.arange(folded)[None, :] + rotation * folded
+    return FloatResolution(log2_occupied, rotation, resolved, scores, margin)
+
+
+# ---------------------------------------------------------------------------
+# Front-end scenes
+
+
+@dataclass
+class DdmTarget:
+    """Point target at kept range bin k and Doppler bin d of 0 to L - 1, as the TDM scenes give them."""
+
+    k: int
+    d: int
+    snr_db: float
+    range_offset: float = 0.0
+    doppler_offset: float = 0.0
+    azimuth: int | None = None
+    azimuth_offset: float = 0.0
+    elevation: float = 0.0
+
+
+def window_float(table, size: int) -> np.ndarray:
+    """Return a window of a size as floats, ones without a table."""
+    if table is None:
+        return np.ones(size)
+    index = np.arange(size)
+    return np.asarray(table, dtype=np.float64)[np.minimum(index, size - 1 - index)] / det.WINDOW_UNITY
+
+
+def window_gain(weights, offset: float) -> float:
+    """Return the power gain of a tone offset from its bin over the noise gain of the window."""
+    n = np.arange(len(weights))
+    coherent = abs(np.sum(weights * np.exp(2j * np.pi * offset * n / len(weights)))) ** 2
+    return float(coherent / np.sum(weights**2))
+
+
+def copy_amplitude(profile, target, noise: float, range_table=None, doppler_table=None) -> float:
+    """Return the tone amplitude of one transmitter's copy per lane for the target's SNR.
+
+    The SNR is the power of one copy in its range-Doppler cell over the noise
+    power of that cell, per channel, as the TDM scenes define it.
+    """
+    gain = window_gain(window_float(range_table, profile.points), target.range_offset)
+    gain *= window_gain(window_float(doppler_table, profile.loops), target.doppler_offset)
+    return float(np.sqrt(10 ** (target.snr_db / 10) * 2 * noise**2 / gain))
+
+
+def virtual_positions(array_map, channels: int) -> list[tuple[int, int]]:
+    """Return (azimuth position, row) of each virtual channel, (0, 0) where the entry is disabled."""
+    positions = []
+    for word in list(array_map)[:channels]:
+        enable, azimuth, row = angle.array_map_entry(word)
+        positions.append((azimuth, row) if enable else (0, 0))
+    return positions
+
+
+def scene_chirps(rng, profile, targets, noise: float = 300.0, dc: int = 2000, array_map=None, range_table=None,
+                 doppler_table=None, spacing: int = 8):
+    """Return the L chirps of a DDM frame with point targets.
+
+    Every transmitter t below T sends every chirp, so each target gives T
+    copies whose Doppler phase advances by (d + offset) / L plus b[t] / M
+    turns per chirp. With an array map, copy t on lane rank r carries the
+    steering phase of virtual channel v = t x R + r. Without one every copy
+    and lane has a random phase. The TX-slot input of each chirp is random,
+    because a DDM frame ignores it.
+    """
+    ddm = profile.ddm
+    points, loops, lanes = profile.points, profile.loops, ingest.NUM_LANES
+    ranks = ingest.lane_ranks(profile.lane_mask)
+    rx_count, tx_count, bands = len(ranks), ddm.tx_count, ddm.bands_count
+    channels = tx_count * rx_count
+    lane_dc = rng.integers(-dc, dc + 1, (2, lanes))
+    phases = rng.uniform(0, 2 * np.pi, (len(targets), channels))
+    if array_map is not None:
+        positions = virtual_positions(array_map, channels)
+        for index, target in enumerate(targets):
+            azimuth = (target.azimuth + target.azimuth_offset) / (1 << profile.azimuth_log_size)
+            elevation = target.elevation / (1 << profile.elevation_log_size)
+            phases[index] = phases[index, 0] + np.array(
+                [2 * np.pi * (azimuth * column + elevation * row) for column, row in positions])
+    amplitudes = [copy_amplitude(profile, target, noise, range_table, doppler_table) for target in targets]
+    n = np.arange(points)
+    chirps = []
+    for loop in range(loops):
+        signal = rng.normal(0, noise, (lanes, points)) + 1j * rng.normal(0, noise, (lanes, points))
+        signal += lane_dc[0][:, None] + 1j * lane_dc[1][:, None]
+
+        # add every copy of every target
+        for index, target in enumerate(targets):
+            cycles = (profile.bin_start + target.k + target.range_offset) / points
+            for t in range(tx_count):
+                turns = (target.d + target.doppler_offset) / loops * loop + ddm.bands[t] * loop / bands
+                for rank, lane in enumerate(ranks):
+                    phase = 2 * np.pi * (cycles * n + turns) + phases[index, t * rx_count + rank]
+                    signal[lane] += amplitudes[index] * np.exp(1j * phase)
+        parts = [np.clip(np.rint(part), -30000, 30000).astype(np.int64) for part in (signal.real, signal.imag)]
+        gaps = np.concatenate([[rng.integers(2, 6)], rng.integers(spacing, spacing + 4, points - 1)])
+        chirps.append(ingest.Chirp(tx_slot=int(rng.integers(0, MAX_TX)), i=parts[0], q=parts[1],
+                                   gaps=gaps.astype(np.int64)))
+    return chirps
+
+
+def random_targets(rng, profile, count: int, snr_db=(18.0, 24.0), margin: int = 2, spacing: int = 3,
+                   offset: float = 0.5, angle: bool = False) -> list[DdmTarget]:
+    """Pick targets over the whole Doppler span that the fold keeps apart.
+
+    Two targets closer than spacing bins in range are kept spacing folded
+    bins apart as well, so no two share a folded cell or its neighbours.
+    """
+    folded = profile.ddm.folded_bins(profile.loops)
+    targets = []
+    while len(targets) < count:
+        k = int(rng.integers(margin, profile.bin_count - margin))
+        d = int(rng.integers(0, profile.loops))
+        if any(abs(k - other.k) < spacing and min((d - other.d) % folded, (other.d - d) % folded) < spacing
+               for other in targets):
+            continue
+        target = DdmTarget(k, d, float(rng.uniform(*snr_db)), float(rng.uniform(-offset, offset)),
+                           float(rng.uniform(-offset, offset)))
+        if angle:
+            target.azimuth = int(rng.integers(0, 1 << profile.azimuth_log_size))
+            target.azimuth_offset = float(rng.uniform(-offset, offset))
+            target.elevation = float(rng.uniform(0, 1 << profile.elevation_log_size))
+        targets.append(target)
+    return targets

@@ -80,6 +80,18 @@ class Detection:
     peaks: list
     table: list
     overflow: int
+    # DDM frames: s* of every folded cell and the frame's L, None in a TDM frame
+    rotation: np.ndarray | None = None
+    loops: int | None = None
+
+    def resolved(self, k: int, d: int) -> int:
+        """Return the Doppler bin a record reports for cell (k, d), r = j + s* x Ld in a DDM frame."""
+        if self.rotation is None:
+            return d
+        return d + int(self.rotation[k, d]) * self.value.shape[1]
+
+    def cell_rotation(self, k: int, d: int) -> int:
+        return 0 if self.rotation is None else int(self.rotation[k, d])
 
 
 # ---------------------------------------------------------------------------
@@ -275,8 +287,13 @@ def cfar(value, settings: CfarSettings):
 # Peak grouping
 
 
-def peak_mask(value, detected):
-    """Mark the detected cells that win their 3 x 3 neighbourhood."""
+def peak_mask(value, detected, resolved=None, span: int = 0):
+    """Mark the detected cells that win their 3 x 3 neighbourhood.
+
+    With resolved[k, d] of a DDM map and its span L, a neighbour takes part
+    only when its resolved bin is within one bin of the cell's, cyclically
+    over L.
+    """
     value = np.asarray(value, dtype=np.int64)
     bins, loops = value.shape
     order = np.arange(loops)[None, :] * bins + np.arange(bins)[:, None]
@@ -293,7 +310,11 @@ def peak_mask(value, detected):
             near_order = order[k_near[:, None], d_near[None, :]]
             earlier = near_order < order
             wins = np.where(earlier, value > near, value >= near)
-            peak &= wins | ~exists[:, None]
+            present = np.broadcast_to(exists[:, None], value.shape)
+            if resolved is not None:
+                step = (resolved[k_near[:, None], d_near[None, :]] - resolved) % span
+                present = present & ((step == 0) | (step == 1) | (step == span - 1))
+            peak &= wins | ~present
     return peak
 
 
@@ -327,25 +348,30 @@ def detect(value, settings: CfarSettings) -> Detection:
 # Records and header
 
 
-def record(bin_start: int, k: int, d: int, value: int, statistic: int) -> int:
-    """Pack one detection record, angle fields 0."""
+def record(bin_start: int, k: int, d: int, value: int, statistic: int, rotation: int = 0) -> int:
+    """Pack one detection record, angle fields 0.
+
+    d is the resolved bin and rotation s* in a DDM frame.
+    """
     word = (bin_start + k) & 0xFFFF
     word |= (d & 0xFFFF) << 16
     word |= (value & MAP_VALUE_MASK) << 32
     word |= (statistic & MAP_VALUE_MASK) << 48
+    word |= (rotation & angle.RECORD_ROTATION_FIELD) << angle.RECORD_ROTATION_SHIFT
     return word
 
 
 def records(result: Detection, bin_start: int) -> list:
     """Return the records of the detection table in order."""
     return [
-        record(bin_start, k, d, int(result.value[k, d]), int(result.statistic[k, d]))
+        record(bin_start, k, result.resolved(k, d), int(result.value[k, d]), int(result.statistic[k, d]),
+               result.cell_rotation(k, d))
         for k, d in result.table
     ]
 
 
 def unpack_record(word: int) -> dict:
-    """Split a record into its fields, the angle fields included."""
+    """Split a record into its fields, the angle fields and ROTATION included."""
     fields = {
         "range_bin": word & 0xFFFF,
         "doppler_bin": (word >> 16) & 0xFFFF,
@@ -353,6 +379,8 @@ def unpack_record(word: int) -> dict:
         "statistic": (word >> 48) & 0xFFFF,
     }
     fields.update(angle.unpack_angle(word))
+    fields["rotation"] = word >> angle.RECORD_ROTATION_SHIFT & angle.RECORD_ROTATION_FIELD
+    fields["rest"] = word >> (angle.RECORD_ROTATION_SHIFT + angle.ROTATION_WIDTH)
     return fields
 
 
@@ -411,3 +439,9 @@ def cell_stream(result: Detection) -> list:
                 )
             )
     return cells
+
+
+def ddm_cell_stream(result: Detection) -> list:
+    """Return the CFAR cells of a DDM map (k, j, value, statistic, rotation, detected, last) in pass order."""
+    return [(k, d, value, statistic, result.cell_rotation(k, d), detected, last)
+            for k, d, value, statistic, detected, last in cell_stream(result)]

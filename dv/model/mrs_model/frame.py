@@ -6,6 +6,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import angle
+from . import ddm as ddm_model
 from . import detection as det
 from . import fft, reorder
 from . import range_path as rp
@@ -91,7 +92,7 @@ class FrameProfile(rp.Profile):
         """Return the angle model of this profile with the words of its named banks."""
         return angle.AngleSetup(
             lanes=self.lanes,
-            tx_slots=self.tx_slots,
+            tx_slots=self.ddm.tx_count if self.ddm_enabled else self.tx_slots,
             log_loops=self.log_loops,
             bin_start=self.bin_start,
             bin_count=self.bin_count,
@@ -106,6 +107,7 @@ class FrameProfile(rp.Profile):
             elevation_out_shift=self.elevation_out_shift,
             doppler_cube_base=self.doppler_cube_base,
             frame=frame,
+            ddm=self.ddm if self.ddm_enabled else None,
         )
 
     def registers(self) -> list[tuple[int, int]]:
@@ -149,8 +151,9 @@ class FrameProfile(rp.Profile):
                 window.check()
             except ValueError as error:
                 problems.append(str(error))
-        if self.cfar.doppler_window.guard >= det.doppler_reach(self.loops):
-            problems.append("Doppler GUARD leaves no training cell")
+        doppler_bins = self.ddm.folded_bins(self.loops) if self.ddm_enabled else self.loops
+        if self.cfar.doppler_window.guard >= det.doppler_reach(doppler_bins):
+            problems.append(ddm_model.REFUSE_GUARD)
         if self.azimuth_log_size not in angle.LOG_AZIMUTH_SIZES:
             problems.append("azimuth size out of range")
         if self.elevation_log_size not in angle.LOG_ELEVATION_SIZES:
@@ -300,6 +303,9 @@ class PostResult:
     # Doppler passes started since reset before this one, and the descriptor slot
     list_index: int | None = None
     slot: int = 0
+    # DDM frames: acc(k, d) of the NCI and s* of every folded cell
+    totals: np.ndarray | None = None
+    rotation: np.ndarray | None = None
 
     @property
     def list_base(self) -> int:
@@ -370,9 +376,15 @@ def post_process(frame: rp.FrameResult, image, doppler_tables, error_beats=(), w
                 words[doppler_address(profile, profile.doppler_cube_base, k, v, d)] = rp.pack_word(
                     int(out_i[k, v, d]), int(out_q[k, v, d]))
 
-    # integrate, detect and list
-    value = det.detection_map(out_i, out_q)
-    found = det.detect(value, profile.cfar)
+    # integrate, fold in a DDM frame, detect and list
+    totals, rotation = None, None
+    if profile.ddm_enabled:
+        totals = det.integrate(out_i, out_q)
+        value, rotation = ddm_model.fold_map(totals, profile.ddm)
+        found = ddm_model.detect_ddm(value, rotation, profile.cfar, profile.ddm, loops)
+    else:
+        value = det.detection_map(out_i, out_q)
+        found = det.detect(value, profile.cfar)
     records = det.records(found, profile.bin_start)
 
     # fill the angle fields
@@ -423,6 +435,8 @@ def post_process(frame: rp.FrameResult, image, doppler_tables, error_beats=(), w
         angle_read_errors=angle_read_errors,
         list_index=list_index,
         slot=slot,
+        totals=totals,
+        rotation=rotation,
     )
 
 

@@ -189,10 +189,12 @@ class IngestModel:
     def take(self, chirp: Chirp, position: int, profile, table, no_buffer: bool = False) -> ChirpFate:
         """Classify a chirp at a position and condition its stored lanes."""
         n_points = 1 << profile.log_size
+        ddm = getattr(profile, "ddm_enabled", False)
+        slots = 1 if ddm else profile.tx_slots
         fate = ChirpFate(
             position=position,
-            loop=position // profile.tx_slots,
-            tx_slot=chirp.tx_slot,
+            loop=position // slots,
+            tx_slot=0 if ddm else chirp.tx_slot,
             stored=False,
         )
 
@@ -209,14 +211,16 @@ class IngestModel:
             b_i, b_q, changed = d_i, d_q, np.zeros(d_i.shape, dtype=bool)
 
         # Find the drop causes of the chirp itself, a loop's first position clearing its slots
-        if position % profile.tx_slots == 0:
+        if position % slots == 0:
             self.loop_slots.clear()
         if no_buffer:
             fate.causes.add(CAUSE_NO_BUFFER)
-        if chirp.tx_slot >= profile.tx_slots or chirp.tx_slot in self.loop_slots:
-            fate.causes.add(CAUSE_TX_SLOT)
-        else:
-            self.loop_slots.add(chirp.tx_slot)
+        # A DDM frame ignores the TX-slot input, so every chirp is its own loop.
+        if not ddm:
+            if chirp.tx_slot >= slots or chirp.tx_slot in self.loop_slots:
+                fate.causes.add(CAUSE_TX_SLOT)
+            else:
+                self.loop_slots.add(chirp.tx_slot)
         if first_close_valid(chirp, n_points) is not None:
             fate.causes.add(CAUSE_SPACING)
 

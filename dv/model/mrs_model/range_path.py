@@ -3,6 +3,7 @@
 import os
 from dataclasses import dataclass, field, replace
 
+from . import ddm as ddm_model
 from . import ingest
 from .reorder import JOB_RANGE, Descriptor, transform_output
 
@@ -100,6 +101,16 @@ class Profile:
     range_window_bank: int = 0
     post_enable: bool = True
     range_cube_bases: tuple = (0, 0, 0)
+    # None leaves the DDM registers alone, TDM from reset
+    ddm: ddm_model.DdmProfile | None = None
+
+    @property
+    def ddm_enabled(self) -> bool:
+        return self.ddm is not None and self.ddm.enable
+
+    def descriptor(self) -> "Profile":
+        """Return the profile that a taken set gives the frame, one TX slot in a DDM frame."""
+        return replace(self, tx_slots=1) if self.ddm_enabled else replace(self)
 
     @property
     def points(self) -> int:
@@ -164,6 +175,8 @@ class Profile:
         for address, base in zip(REG_RANGE_CUBE_BASE, self.range_cube_bases):
             writes.append((address, base & 0xFFFF_F000))
             writes.append((address + 4, base >> 32))
+        if self.ddm is not None:
+            writes += self.ddm.registers()
         return writes
 
     def violations(self, fft_log_max_size: int | None = None) -> list[str]:
@@ -172,11 +185,14 @@ class Profile:
         log_max = FFT_LOG_MAX_SIZE if fft_log_max_size is None else fft_log_max_size
         problems = []
         lanes, points, loops = self.lanes, self.points, self.loops
+
+        # A DDM set is checked with T = 1, its own K x L rule and the DDM rules.
+        tx_slots = 1 if self.ddm_enabled else self.tx_slots
         if self.lane_mask == 0:
             problems.append("lane mask is 0")
         if not LOG_MIN_SIZE <= self.log_size <= log_max:
             problems.append("range size out of range")
-        if not 1 <= self.tx_slots <= 12:
+        if not 1 <= tx_slots <= 12:
             problems.append("TX slots out of range")
         if not MIN_LOG_LOOPS <= self.log_loops <= min(LOOP_LOG_LIMIT, log_max):
             problems.append("loops out of range")
@@ -190,14 +206,17 @@ class Profile:
             problems.append("R x N exceeds a half")
         if self.group_chirps == 0 or self.group_chirps * lanes * points > CHIRP_HALF_SAMPLES:
             problems.append("group does not fit a half")
-        if self.group_chirps * self.group_count != self.positions:
+        if not self.ddm_enabled and self.group_chirps * self.group_count != tx_slots * loops:
             problems.append("G x GROUP_COUNT differs from T x L")
         if self.bin_start + self.bin_count > points:
             problems.append("bin window exceeds N")
-        if self.bin_count * loops > MAX_RANGE_ELEMENTS:
+        if not self.ddm_enabled and self.bin_count * loops > MAX_RANGE_ELEMENTS:
             problems.append("K x L exceeds 65,536")
         if 3 in self.range_schedule:
             problems.append("stage shift 3")
+        if self.ddm_enabled:
+            problems += ddm_model.ddm_refusals(self.ddm, self.log_loops, self.bin_count, None, self.group_chirps,
+                                               self.group_count)
         return problems
 
 
@@ -229,6 +248,8 @@ def reset_registers(fft_log_max_size: int | None = None, angle_log_max_azimuth: 
         REG_FRAME_CTRL: 0x0000_0001,
     }
     registers.update({address: 0 for address in range(0x150, 0x180, 4)})
+    registers.update({ddm_model.REG_DDM_CTRL: ddm_model.CTRL_RESET, ddm_model.REG_DDM_BANDS_LO: 0,
+                      ddm_model.REG_DDM_BANDS_HI: 0})
     return registers
 
 
@@ -331,7 +352,7 @@ class RangePathModel:
                 self.counters["config_errors"] += 1
                 self.irq_status |= IRQ_CONFIG_ERROR
             else:
-                self.profile = self.pending
+                self.profile = self.pending.descriptor()
             self.pending = None
         number = self.frame_count
         self.frame_count += 1
