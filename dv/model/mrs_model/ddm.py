@@ -208,6 +208,12 @@ def fold_cell(totals_of_cell, profile: DdmProfile):
     return value, rotation, scores
 
 
+def fold_read_order(profile: DdmProfile, loops: int) -> list[int]:
+    """Return the Doppler bins d of a range bin's totals in the order the fold engine takes them."""
+    folded = profile.folded_bins(loops)
+    return [j + n * folded for j in range(folded) for n in range(profile.bands_count)]
+
+
 def fold_scores(acc, profile: DdmProfile) -> np.ndarray:
     """Return score[k, s, j] of every folded cell of acc[k, d]."""
     acc = np.asarray(acc, dtype=np.int64)

@@ -255,6 +255,32 @@ def test_fold_map_against_naive(log_bands, tx_count):
     assert (rotation[3] == 0).all()
 
 
+def test_largest_folded_map():
+    """K = 2,048, L = 512, M = 16 fills the 65,536 cells of the map, with rotations up to 15."""
+    print("fold and detection of 65,536 folded cells")
+    profile = ddm.DdmProfile(4, 3, band_table(0, 1, 5))
+    assert refusals(profile, log_loops=9, bin_count=2048) == []
+    assert ddm.REFUSE_CELLS in refusals(profile, log_loops=9, bin_count=2056)
+    rng = np.random.default_rng(21)
+    acc = rng.integers(1000, 2000, (2048, 512))
+    for t in range(3):
+        acc[2000, (31 + 15 * 32 + profile.bands[t] * 32) % 512] += 1 << 30
+    value, rotation = ddm.fold_map(acc, profile)
+    assert value.shape == (2048, 32) and rotation[2000, 31] == 15
+    settings = det.CfarSettings(range_window=det.Window(train=8, guard=2), doppler_window=det.Window(train=8, guard=2))
+    found = ddm.detect_ddm(value, rotation, settings, profile, 512)
+    words = det.records(found, 0)
+    fields = det.unpack_record(words[found.table.index((2000, 31))])
+    assert (fields["doppler_bin"], fields["rotation"]) == (511, 15)
+
+
+def test_fold_read_order():
+    print("the fold engine takes acc(k, j + n x Ld), n fastest")
+    profile = ddm.DdmProfile(2, 3, band_table(0, 1, 2))
+    order = ddm.fold_read_order(profile, 32)
+    assert order[:8] == [0, 8, 16, 24, 1, 9, 17, 25] and sorted(order) == list(range(32))
+
+
 def test_resolved_and_transmitter_bins():
     print("resolved bins and the bins of every transmitter")
     profile = ddm.DdmProfile(2, 3, band_table(0, 1, 2))
