@@ -513,8 +513,10 @@ def float_powers(profile, chirps):
 def test_float_bound_of_integer_totals():
     print("bit-exact fold bounded by float64 resolution of the same totals")
     rng = np.random.default_rng(55)
-    for log_bands, tx_count, table in ((1, 1, (1,)), (2, 3, (0, 1, 2)), (3, 3, (0, 1, 3)), (4, 7, (0, 2, 3, 7, 8, 9, 12))):
+    sets = ((1, 1, (1,)), (2, 3, (0, 1, 2)), (3, 3, (0, 1, 3)), (4, 7, (0, 2, 3, 7, 8, 9, 12)))
+    for log_bands, tx_count, table in sets:
         profile = ddm.DdmProfile(log_bands, tx_count, band_table(*table))
+        assert refusals(profile, log_loops=log_bands + 3, doppler_guard=0) == []
         loops = 8 << log_bands
         acc = rng.integers(0, 1 << 34, (32, loops))
         # near ties: copy one band over another in some rows
