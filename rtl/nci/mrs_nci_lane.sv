@@ -17,7 +17,8 @@ module mrs_nci_lane #(
     output logic                                              lane_map_write_valid,
     output logic                 [        MapColumnWidth-1:0] lane_map_write_column,
     output logic                 [          MapAddrWidth-1:0] lane_map_write_addr,
-    output logic                 [mrs_pkg::MapValueWidth-1:0] lane_map_write_value
+    output logic                 [mrs_pkg::MapValueWidth-1:0] lane_map_write_value,
+    output logic                 [mrs_pkg::RotationWidth-1:0] lane_map_write_rotation
 );
 
   import mrs_pkg::*;
@@ -26,6 +27,10 @@ module mrs_nci_lane #(
 
   // Enough for MaxChannels powers of full scale
   localparam int unsigned AccWidth = 39;
+
+  // A DDM frame has at most 16 channels, and its fold adds M <= 16 totals
+  localparam int unsigned TotalWidth = 36;
+  localparam int unsigned SumWidth = 40;
 
   localparam int unsigned BlockBinWidth = 3;
   localparam int unsigned AccAddrWidth = BlockBinWidth + DopplerBinWidth;
@@ -47,6 +52,11 @@ module mrs_nci_lane #(
   logic [ChannelWidth-1:0] channel_s1;
   logic [ChannelWidth-1:0] channel_count_s1;
   logic [LogLoopsWidth-1:0] log_loops_s1;
+  logic [DdmLogBandsWidth-1:0] log_bands_s1;
+  logic ddm_s1;
+  logic [FrameIdWidth-1:0] frame_s1;
+  logic [LogLoopsWidth-1:0] row_shift_s1;
+  logic bin_last_s1;
   logic first_s1;
   logic last_s1;
   logic [PowerWidth-1:0] square_i_s1;
@@ -56,6 +66,9 @@ module mrs_nci_lane #(
   logic valid_s2;
   logic first_s2;
   logic last_s2;
+  logic ddm_s2;
+  logic bin_last_s2;
+  logic [FrameIdWidth-1:0] frame_s2;
   logic [PowerWidth-1:0] square_i_s2;
   logic [PowerWidth-1:0] square_q_s2;
   logic [AccAddrWidth-1:0] acc_addr_s2;
@@ -65,6 +78,9 @@ module mrs_nci_lane #(
 
   logic valid_s3;
   logic last_s3;
+  logic ddm_s3;
+  logic bin_last_s3;
+  logic [FrameIdWidth-1:0] frame_s3;
   logic [PowerWidth-1:0] power_s3;
   logic [AccWidth-1:0] acc_prior_s3;
   logic [AccAddrWidth-1:0] acc_addr_s3;
@@ -73,19 +89,32 @@ module mrs_nci_lane #(
 
   logic valid_s4;
   logic last_s4;
+  logic ddm_s4;
+  logic bin_last_s4;
+  logic [FrameIdWidth-1:0] frame_s4;
   logic [AccWidth-1:0] acc_s4;
   logic [AccAddrWidth-1:0] acc_addr_s4;
   logic [MapColumnWidth-1:0] map_column_s4;
   logic [MapAddrWidth-1:0] map_addr_s4;
+  logic lane_fold_valid;
+  logic fold_lane_valid;
+  logic [SumWidth-1:0] fold_lane_sum;
+  logic [RotationWidth-1:0] fold_lane_rotation;
+  logic [MapColumnWidth-1:0] fold_lane_column;
+  logic [MapAddrWidth-1:0] fold_lane_addr;
+  logic tdm_convert_s4;
+  logic convert_s4;
+  logic [SumWidth-1:0] sum_s4;
   logic [ExponentWidth-1:0] exponent_s4;
 
   logic convert_s5;
-  logic [AccWidth-1:0] acc_s5;
+  logic [SumWidth-1:0] sum_s5;
   logic [ExponentWidth-1:0] exponent_s5;
   logic zero_s5;
   logic [MapColumnWidth-1:0] map_column_s5;
   logic [MapAddrWidth-1:0] map_addr_s5;
-  logic [AccWidth+MantissaWidth-1:0] acc_padded_s5;
+  logic [RotationWidth-1:0] rotation_s5;
+  logic [SumWidth+MantissaWidth-1:0] sum_padded_s5;
 
   logic convert_s6;
   logic [MantissaWidth-1:0] mantissa_s6;
@@ -93,6 +122,7 @@ module mrs_nci_lane #(
   logic zero_s6;
   logic [MapColumnWidth-1:0] map_column_s6;
   logic [MapAddrWidth-1:0] map_addr_s6;
+  logic [RotationWidth-1:0] rotation_s6;
 
   logic convert_s7;
   logic [FractionWidth-1:0] fraction_s7;
@@ -100,6 +130,7 @@ module mrs_nci_lane #(
   logic zero_s7;
   logic [MapColumnWidth-1:0] map_column_s7;
   logic [MapAddrWidth-1:0] map_addr_s7;
+  logic [RotationWidth-1:0] rotation_s7;
 
   // Take one sample per cycle once out of reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -130,6 +161,9 @@ module mrs_nci_lane #(
       channel_s1 <= route_nci_tag.channel;
       channel_count_s1 <= seq_frames[route_nci_tag.frame].channel_count;
       log_loops_s1 <= seq_frames[route_nci_tag.frame].log_loops;
+      log_bands_s1 <= seq_frames[route_nci_tag.frame].ddm.log_bands;
+      ddm_s1 <= seq_frames[route_nci_tag.frame].ddm.enable;
+      frame_s1 <= route_nci_tag.frame;
     end
   end
 
@@ -138,8 +172,13 @@ module mrs_nci_lane #(
   assign square_q_s1 = $signed(sample_s1.q) * $signed(sample_s1.q);
   assign first_s1 = (channel_s1 == '0);
   assign last_s1 = (channel_s1 == channel_count_s1 - 1'b1);
-  assign map_addr_s1 = (MapAddrWidth'(map_row_s1) << (log_loops_s1 - LogLoopsWidth'(MapColumnWidth))) |
-      MapAddrWidth'(doppler_s1 >> MapColumnWidth);
+  assign bin_last_s1 = (doppler_s1 == DopplerBinWidth'((32'd1 << log_loops_s1) - 32'd1));
+
+  // A DDM frame maps L / M folded bins per range bin, its fold adds the bin
+  assign row_shift_s1 = log_loops_s1 - (ddm_s1 ? LogLoopsWidth'(log_bands_s1) : '0) -
+      LogLoopsWidth'(MapColumnWidth);
+  assign map_addr_s1 = (MapAddrWidth'(map_row_s1) << row_shift_s1) |
+      (ddm_s1 ? '0 : MapAddrWidth'(doppler_s1 >> MapColumnWidth));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,6 +192,9 @@ module mrs_nci_lane #(
     if (valid_s1) begin
       first_s2 <= first_s1;
       last_s2 <= last_s1;
+      ddm_s2 <= ddm_s1;
+      bin_last_s2 <= bin_last_s1;
+      frame_s2 <= frame_s1;
       square_i_s2 <= square_i_s1;
       square_q_s2 <= square_q_s1;
       acc_addr_s2 <= {block_bin_s1, doppler_s1};
@@ -191,6 +233,9 @@ module mrs_nci_lane #(
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       last_s3 <= last_s2;
+      ddm_s3 <= ddm_s2;
+      bin_last_s3 <= bin_last_s2;
+      frame_s3 <= frame_s2;
       power_s3 <= square_i_s2 + square_q_s2;
       acc_prior_s3 <= first_s2 ? '0 : acc_rdata_s2;
       acc_addr_s3 <= acc_addr_s2;
@@ -211,6 +256,9 @@ module mrs_nci_lane #(
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       last_s4 <= last_s3;
+      ddm_s4 <= ddm_s3;
+      bin_last_s4 <= bin_last_s3;
+      frame_s4 <= frame_s3;
       acc_s4 <= acc_prior_s3 + AccWidth'(power_s3);
       acc_addr_s4 <= acc_addr_s3;
       map_column_s4 <= map_column_s3;
@@ -218,11 +266,37 @@ module mrs_nci_lane #(
     end
   end
 
-  // Find the leading one of the last channel's sum
+  // Fold the totals of a DDM frame's range bin
+  assign lane_fold_valid = valid_s4 && last_s4 && ddm_s4;
+
+  mrs_nci_fold u_fold (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_frames        (seq_frames),
+      .lane_fold_valid   (lane_fold_valid),
+      .lane_fold_total   (acc_s4[TotalWidth-1:0]),
+      .lane_fold_bin     (acc_addr_s4[DopplerBinWidth-1:0]),
+      .lane_fold_bin_last(bin_last_s4),
+      .lane_fold_addr    (map_addr_s4),
+      .lane_fold_frame   (frame_s4),
+      .fold_lane_valid   (fold_lane_valid),
+      .fold_lane_sum     (fold_lane_sum),
+      .fold_lane_rotation(fold_lane_rotation),
+      .fold_lane_column  (fold_lane_column),
+      .fold_lane_addr    (fold_lane_addr)
+  );
+
+  // Convert a TDM frame's last-channel sum or a folded sum. Only one frame is
+  // in the Doppler pass at a time, so the two never meet.
+  assign tdm_convert_s4 = valid_s4 && last_s4 && !ddm_s4;
+  assign convert_s4 = tdm_convert_s4 || fold_lane_valid;
+  assign sum_s4 = fold_lane_valid ? fold_lane_sum : SumWidth'(acc_s4);
+
+  // Find the leading one
   always_comb begin
     exponent_s4 = '0;
-    for (int unsigned bit_index = 0; bit_index < AccWidth; bit_index++) begin
-      if (acc_s4[bit_index]) begin
+    for (int unsigned bit_index = 0; bit_index < SumWidth; bit_index++) begin
+      if (sum_s4[bit_index]) begin
         exponent_s4 = ExponentWidth'(bit_index);
       end
     end
@@ -232,22 +306,23 @@ module mrs_nci_lane #(
     if (!rst_n) begin
       convert_s5 <= 1'b0;
     end else begin
-      convert_s5 <= valid_s4 && last_s4;
+      convert_s5 <= convert_s4;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s4 && last_s4) begin
-      acc_s5 <= acc_s4;
+    if (convert_s4) begin
+      sum_s5 <= sum_s4;
       exponent_s5 <= exponent_s4;
-      zero_s5 <= (acc_s4 == '0);
-      map_column_s5 <= map_column_s4;
-      map_addr_s5 <= map_addr_s4;
+      zero_s5 <= (sum_s4 == '0);
+      map_column_s5 <= fold_lane_valid ? fold_lane_column : map_column_s4;
+      map_addr_s5 <= fold_lane_valid ? fold_lane_addr : map_addr_s4;
+      rotation_s5 <= fold_lane_valid ? fold_lane_rotation : '0;
     end
   end
 
   // Take the 8 bits below the leading one
-  assign acc_padded_s5 = {acc_s5, MantissaWidth'(0)};
+  assign sum_padded_s5 = {sum_s5, MantissaWidth'(0)};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,11 +334,12 @@ module mrs_nci_lane #(
 
   always_ff @(posedge clk) begin
     if (convert_s5) begin
-      mantissa_s6 <= acc_padded_s5[exponent_s5+:MantissaWidth];
+      mantissa_s6 <= sum_padded_s5[exponent_s5+:MantissaWidth];
       exponent_s6 <= exponent_s5;
       zero_s6 <= zero_s5;
       map_column_s6 <= map_column_s5;
       map_addr_s6 <= map_addr_s5;
+      rotation_s6 <= rotation_s5;
     end
   end
 
@@ -289,13 +365,15 @@ module mrs_nci_lane #(
       zero_s7 <= zero_s6;
       map_column_s7 <= map_column_s6;
       map_addr_s7 <= map_addr_s6;
+      rotation_s7 <= rotation_s6;
     end
   end
 
   // Write the map cell
-  assign lane_map_write_valid  = convert_s7;
+  assign lane_map_write_valid = convert_s7;
   assign lane_map_write_column = map_column_s7;
-  assign lane_map_write_addr   = map_addr_s7;
-  assign lane_map_write_value  = zero_s7 ? '0 : {ExponentPad'(0), exponent_s7, fraction_s7};
+  assign lane_map_write_addr = map_addr_s7;
+  assign lane_map_write_value = zero_s7 ? '0 : {ExponentPad'(0), exponent_s7, fraction_s7};
+  assign lane_map_write_rotation = rotation_s7;
 
 endmodule

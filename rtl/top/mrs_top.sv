@@ -264,6 +264,10 @@ module mrs_top
   logic [MapKeyWidth-1:0] cfar_nci_read_k;
   logic [DopplerBinWidth-1:0] cfar_nci_read_d;
   logic [MapValueWidth-1:0] nci_cfar_read_value;
+  // The CFAR does not take the rotation yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RotationWidth-1:0] nci_cfar_read_rotation;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cfar_pk_valid;
   logic cfar_pk_ready;
   cfar_cell_t cfar_pk_cell;
@@ -777,23 +781,24 @@ module mrs_top
   );
 
   mrs_nci u_nci (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .route0_nci_valid   (route0_nci_valid),
-      .route0_nci_ready   (route0_nci_ready),
-      .route0_nci_sample  (route0_nci_sample),
-      .route0_nci_tag     (route0_nci_tag),
-      .route1_nci_valid   (route1_nci_valid),
-      .route1_nci_ready   (route1_nci_ready),
-      .route1_nci_sample  (route1_nci_sample),
-      .route1_nci_tag     (route1_nci_tag),
-      .seq_frames         (seq_frames),
-      .seq_nci_frame      (seq_nci_frame),
-      .cfar_nci_read_valid(cfar_nci_read_valid),
-      .cfar_nci_read_k    (cfar_nci_read_k),
-      .cfar_nci_read_d    (cfar_nci_read_d),
-      .nci_cfar_read_value(nci_cfar_read_value),
-      .nci_seq_map_writes (nci_seq_map_writes)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .route0_nci_valid      (route0_nci_valid),
+      .route0_nci_ready      (route0_nci_ready),
+      .route0_nci_sample     (route0_nci_sample),
+      .route0_nci_tag        (route0_nci_tag),
+      .route1_nci_valid      (route1_nci_valid),
+      .route1_nci_ready      (route1_nci_ready),
+      .route1_nci_sample     (route1_nci_sample),
+      .route1_nci_tag        (route1_nci_tag),
+      .seq_frames            (seq_frames),
+      .seq_nci_frame         (seq_nci_frame),
+      .cfar_nci_read_valid   (cfar_nci_read_valid),
+      .cfar_nci_read_k       (cfar_nci_read_k),
+      .cfar_nci_read_d       (cfar_nci_read_d),
+      .nci_cfar_read_value   (nci_cfar_read_value),
+      .nci_cfar_read_rotation(nci_cfar_read_rotation),
+      .nci_seq_map_writes    (nci_seq_map_writes)
   );
 
   mrs_cfar u_cfar (
