@@ -193,7 +193,7 @@ FFT_BUILD := $(TB_ROOT)/fft
 FFT_JOBS := $(addprefix fft-,$(FFT_GROUPS))
 TOP_BUILD := $(TB_ROOT)/top
 TOP_JOBS := $(addprefix top-,$(TOP_GROUPS))
-TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect sequencer doppler_reader host ingest angle
+TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect nci sequencer doppler_reader host ingest angle
 .PHONY: $(addprefix test-job-,$(TEST_JOBS))
 
 # Run one test job, prefix its output and keep its status for the summary
@@ -234,6 +234,9 @@ test-job-ingest:
 
 test-job-detect:
 	$(call run_test,detect,$(MAKE) --no-print-directory -C dv/tb/detect BUILD_DIR=$(TB_ROOT)/detect)
+
+test-job-nci:
+	$(call run_test,nci,$(MAKE) --no-print-directory -C dv/tb/nci BUILD_DIR=$(TB_ROOT)/nci)
 
 test-job-sequencer:
 	$(call run_test,sequencer,$(MAKE) --no-print-directory -C dv/tb/sequencer BUILD_DIR=$(TB_ROOT)/sequencer)
