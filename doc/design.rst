@@ -1817,8 +1817,10 @@ The angle unit is the largest unit, at 243,031 cells after synthesis against
 elevation buffers and its power lines are flop arrays, and its grid map is
 held once per pipeline.
 
-The detection map holds 16-bit values in 32-bit macros, so half of its macro
-bits are unused.
+The detection map holds 20-bit words (the 16-bit value and the 4-bit DDM
+rotation) in 32-bit macros, so 12 of every 32 macro bits are unused. The DDM
+totals buffers of the NCI hold 36-bit totals in 256x32 macros, two macros
+wide, so 28 of every 64 of their macro bits are unused.
 
 Some logic is repeated where one shared module could serve, for example the
 element counters of the cube writer's tiles and beats and the first-found

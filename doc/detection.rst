@@ -82,6 +82,24 @@ K x L cells of 16 bits. A cell is written only by the last channel of its range
 bin, so the map needs no clearing and an aborted pass leaves no state that a
 later frame reads.
 
+In a DDM frame the last channel's totals are not converted one by one. The
+NCI folds the M bands of each range bin into L / M cells, each holding the
+map value of its occupied sum and the rotation s*, as the chapter on
+Doppler-division MIMO gives in section Band resolution. The map then has
+K x L / M cells, and the rotation of every cell of a TDM frame is 0.
+
+Each NCI stream keeps the totals to be folded in a buffer of three range
+bins, one ``mrs_ram_sp`` of 512 x 36 bits per bin, because the 16 channels of
+a DDM frame at most keep acc(k, d) below 2\ :sup:`36`. A bin is handed to the fold
+engine when its last total is written, and the engine starts reading it in
+the next cycle, M totals per folded bin, one per cycle. The score adders work
+on 20-bit halves over two cycles, the minimum over the M scores is a tree of
+four levels with two cycles each, and the occupied sum is formed in two more
+cycles. The last map cell of a DDM frame is therefore written L + 21 cycles
+after its last Doppler sample is taken, where a TDM frame takes 7 cycles. The
+NCI testbench (``make -C dv/tb/nci``) checks both figures on every frame. A
+map word holds the value in bits 15:0 and s* in bits 19:16.
+
 CFAR
 ----
 

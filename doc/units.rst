@@ -361,7 +361,8 @@ drained. Gathers are not affected by the abort.
 Post-processing units
 ---------------------
 
-The detection map lives in ``mrs_nci`` as 8 banks by (k mod 2, d mod 4). The
+The detection map lives in ``mrs_nci`` as 8 banks by (k mod 2, d mod 4). In
+a DDM frame d is the folded bin j. The
 NCI writes it during the Doppler pass, and the CFAR reads it afterwards, so
 writes and reads never meet. The map read port answers exactly two cycles
 after its request and is never stalled. The peak grouping takes every cell
@@ -390,10 +391,13 @@ would fall into one bank.
    * - ``nci_cfar_read_value``
      - 16 bits
      - the cell, two cycles after the request
+   * - ``nci_cfar_read_rotation``
+     - 4 bits
+     - the rotation s* of the cell, with the value (0 in a TDM frame)
    * - ``nci_seq_map_writes``
      - 2 bits
      - one bit per pipeline for each map cell written, so the sequencer can
-       count K x L per pass
+       count K x L per pass, or K x L / M folded cells in a DDM frame
 
 .. list-table:: mrs_cfar
    :header-rows: 1
