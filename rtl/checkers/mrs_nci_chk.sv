@@ -107,7 +107,8 @@ module mrs_nci_chk #(
     assign tag_index_ok[pipe] = (BinCountWidth'(route_tag[pipe].index) < bin_count);
     assign acc_addr[pipe] = {route_tag[pipe].index[3:1], route_tag[pipe].bin[DopplerBinWidth-1:0]};
     assign ddm_enable = tag_slot_ok[pipe] && seq_frames[route_tag[pipe].frame].ddm.enable;
-    assign frame_log_bands = tag_slot_ok[pipe] ? seq_frames[route_tag[pipe].frame].ddm.log_bands : '0;
+    assign frame_log_bands = tag_slot_ok[pipe] ?
+        seq_frames[route_tag[pipe].frame].ddm.log_bands : '0;
     assign frame_tx_count = tag_slot_ok[pipe] ? seq_frames[route_tag[pipe].frame].ddm.tx_count : '0;
     assign frame_log_loops = tag_slot_ok[pipe] ? seq_frames[route_tag[pipe].frame].log_loops : '0;
 
@@ -218,7 +219,8 @@ module mrs_nci_chk #(
       );
 
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-        fold_read[pipe] |-> 32'(fold_slot[pipe]) < NumSlots && fold_slot_full[pipe][fold_slot[pipe]])
+        fold_read[pipe] |-> 32'(fold_slot[pipe]) < NumSlots &&
+        fold_slot_full[pipe][fold_slot[pipe]])
     else
       $error(
           "mrs_nci_chk: pipeline %0d fold read slot %0d before it was full", pipe, fold_slot[pipe]
@@ -247,7 +249,8 @@ module mrs_nci_chk #(
       if (!rst_n) begin
         slots_waiting_q[pipe] <= '0;
       end else begin
-        slots_waiting_q[pipe] <= slots_waiting_q[pipe] + 2'(fold_bin_done[pipe]) - 2'(fold_end[pipe]);
+        slots_waiting_q[pipe] <= slots_waiting_q[pipe] + 2'(fold_bin_done[pipe]) -
+            2'(fold_end[pipe]);
       end
     end
 

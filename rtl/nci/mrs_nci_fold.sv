@@ -65,6 +65,8 @@ module mrs_nci_fold #(
 
   logic bin_done;
   logic [DdmMaxBands-1:0] bin_occupancy;
+  logic [DdmLogBandsWidth-1:0] bin_log_bands;
+  logic [RotationWidth-1:0] bin_last_band;
   logic [DdmMaxBands-1:0] bin_band_mask;
   slot_info_t bin_info;
   logic [NumSlots-1:0] slot_set;
@@ -125,6 +127,7 @@ module mrs_nci_fold #(
   logic [SumWidth-1:0] level_total[NumLevels+1];
   fold_cell_t level_cell[NumLevels+1];
 
+  logic [SumWidth-1:0] best_score;
   logic diff_valid_s13;
   logic borrow_s13;
   logic [LowWidth-1:0] low_diff_s13;
@@ -151,9 +154,13 @@ module mrs_nci_fold #(
 
   // Find the empty bands of a finished range bin
   assign bin_done = lane_fold_valid && lane_fold_bin_last;
-  assign bin_band_mask = DdmMaxBands'((32'd1 << (32'd1 << seq_frames[lane_fold_frame].ddm.log_bands)) - 32'd1);
+  assign bin_log_bands = seq_frames[lane_fold_frame].ddm.log_bands;
+  assign bin_last_band = RotationWidth'((32'd1 << bin_log_bands) - 32'd1);
 
   always_comb begin
+    for (int unsigned band = 0; band < DdmMaxBands; band++) begin
+      bin_band_mask[band] = (RotationWidth'(band) <= bin_last_band);
+    end
     bin_occupancy = '0;
     for (int unsigned tx = 0; tx < DdmMaxTx; tx++) begin
       if (DdmTxWidth'(tx) < seq_frames[lane_fold_frame].ddm.tx_count) begin
@@ -164,9 +171,8 @@ module mrs_nci_fold #(
 
   assign bin_info.addr = lane_fold_addr;
   assign bin_info.log_folded = seq_frames[lane_fold_frame].log_loops -
-      LogLoopsWidth'(seq_frames[lane_fold_frame].ddm.log_bands);
-  assign bin_info.last_band = RotationWidth'(
-      (32'd1 << seq_frames[lane_fold_frame].ddm.log_bands) - 32'd1);
+      LogLoopsWidth'(bin_log_bands);
+  assign bin_info.last_band = bin_last_band;
   assign bin_info.empty = ~bin_occupancy & bin_band_mask;
 
   // Hand a finished bin to the engine and take the next slot
@@ -425,6 +431,8 @@ module mrs_nci_fold #(
   end
 
   // Subtract the smallest score from the total in two halves
+  assign best_score = node[NumNodes-1].score;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       diff_valid_s13 <= 1'b0;
@@ -436,8 +444,9 @@ module mrs_nci_fold #(
   always_ff @(posedge clk) begin
     if (level_pulse[NumLevels]) begin
       {borrow_s13, low_diff_s13} <= {1'b0, level_total[NumLevels][LowWidth-1:0]} -
-          {1'b0, node[NumNodes-1].score[LowWidth-1:0]};
-      high_diff_s13 <= level_total[NumLevels][SumWidth-1:LowWidth] - node[NumNodes-1].score[SumWidth-1:LowWidth];
+          {1'b0, best_score[LowWidth-1:0]};
+      high_diff_s13 <= level_total[NumLevels][SumWidth-1:LowWidth] -
+          best_score[SumWidth-1:LowWidth];
       rotation_s13 <= node[NumNodes-1].rotation;
       column_s13 <= level_cell[NumLevels].column;
       addr_s13 <= level_cell[NumLevels].addr;

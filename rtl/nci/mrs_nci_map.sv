@@ -39,6 +39,7 @@ module mrs_nci_map #(
   logic [NumMapBanks-1:0] map_cfar_hit;
   logic [LogLoopsWidth-1:0] read_row_shift_q;
   logic [LogLoopsWidth-1:0] read_log_folded;
+  logic [LogLoopsWidth-1:0] read_log_bands;
 
   map_bank_t cfar_bank;
   map_addr_t cfar_addr;
@@ -58,8 +59,9 @@ module mrs_nci_map #(
   endfunction
 
   // Register the geometry of the frame in post-processing, L / M bins in DDM
-  assign read_log_folded = seq_frames[seq_nci_frame].log_loops -
-      (seq_frames[seq_nci_frame].ddm.enable ? LogLoopsWidth'(seq_frames[seq_nci_frame].ddm.log_bands) : '0);
+  assign read_log_bands = seq_frames[seq_nci_frame].ddm.enable ?
+      LogLoopsWidth'(seq_frames[seq_nci_frame].ddm.log_bands) : '0;
+  assign read_log_folded = seq_frames[seq_nci_frame].log_loops - read_log_bands;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
