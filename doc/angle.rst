@@ -65,6 +65,10 @@ A beat with a response other than OKAY gives the value 0 for its channel. It
 is counted and captured as every read error is, marks the frame's header
 (bit 51) and sets the record's ``READ_ERROR`` bit.
 
+A DDM frame reads each transmitter's R channels as a gather of its own and
+applies no phase compensation, as the chapter on Doppler-division MIMO
+describes in section Angle pass.
+
 Phase compensation and calibration
 ----------------------------------
 

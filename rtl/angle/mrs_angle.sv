@@ -60,7 +60,9 @@ module mrs_angle
   localparam int unsigned GridAddrWidth = ReorderAddrWidth - 1;
   localparam int unsigned BaseWidth = 64;
   localparam int unsigned CountWidth = $clog2(MaxDetections + 1);
-  localparam int unsigned OutstandingWidth = 5;
+  localparam int unsigned NumChannelSlots = 8;
+  localparam int unsigned MaxGathers = NumPipelines * NumChannelSlots * DdmMaxTx;
+  localparam int unsigned OutstandingWidth = $clog2(MaxGathers + 1);
 
   // The power line takes four banks of at least two bins
   localparam bit AzimuthValid = LogMaxAzimuth >= LogMinFftSize &&
@@ -79,7 +81,9 @@ module mrs_angle
   typedef struct packed {
     logic [FrameIdWidth-1:0] frame;
     logic [3:0] log_loops;
+    logic [3:0] log_folded;
     logic [ChannelWidth-1:0] channels;
+    logic [ChannelWidth-1:0] virtual_channels;
     logic [4:0] rx_count;
     logic [BinWidth-1:0] bin_start;
     logic [AxiAddrWidth-BaseAlignBits-1:0] cube_base;
@@ -92,6 +96,9 @@ module mrs_angle
     logic [OutShiftWidth-1:0] elevation_out_shift;
     logic [1:0] calibration_bank;
     logic [1:0] array_map_bank;
+    logic [DdmBandWidth-1:0] band_mask;
+    logic [DdmTxWidth-1:0] last_transmitter;
+    logic [DdmMaxTx-1:0][DdmBandWidth-1:0] bands;
   } pass_t;
 
   pass_t pass_q;
@@ -104,7 +111,13 @@ module mrs_angle
   logic list_ended_q;
   logic [CountWidth-1:0] taken_q;
   logic [CountWidth-1:0] sent_q;
-  logic [OutstandingWidth:0] outstanding_q;
+  logic [OutstandingWidth-1:0] outstanding_q;
+  // The gathers read the bins and the rotation of the record
+  /* verilator lint_off UNUSEDSIGNAL */
+  detection_record_t pk_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic start_ddm;
+  logic [ChannelWidth-1:0] start_virtual_channels;
   logic pass_abort;
   logic pass_halt;
   logic tables_ready;
@@ -160,19 +173,25 @@ module mrs_angle
   sample_t lane_route_sample[NumPipelines];
   xform_tag_t lane_route_tag[NumPipelines];
 
-  // Latch the profile at the start of the pass
+  // Latch the profile at the start of the pass. A DDM frame gathers R beats
+  // per transmitter, places T x R channels and has no phase compensation.
   assign start_desc = seq_frames[seq_ang_frame];
+  assign start_ddm = start_desc.ddm.enable;
+  assign start_virtual_channels = start_ddm ?
+      start_desc.channel_count * ChannelWidth'(start_desc.ddm.tx_count) : start_desc.channel_count;
 
   always_ff @(posedge clk) begin
     if (seq_ang_start) begin
       pass_q <= '{
           frame: seq_ang_frame,
           log_loops: start_desc.log_loops,
+          log_folded: start_desc.log_loops - (start_ddm ? 4'(start_desc.ddm.log_bands) : 4'd0),
           channels: start_desc.channel_count,
+          virtual_channels: start_virtual_channels,
           rx_count: start_desc.rx_count,
           bin_start: start_desc.bin_start,
           cube_base: start_desc.doppler_cube_base,
-          phase_step: start_desc.phase_step,
+          phase_step: start_ddm ? '0 : start_desc.phase_step,
           log_azimuth: start_desc.azimuth_size,
           log_elevation: start_desc.elevation_size,
           azimuth_fft_shift: fft_shift_total(start_desc.azimuth_size, start_desc.azimuth_schedule),
@@ -184,7 +203,10 @@ module mrs_angle
           azimuth_out_shift: start_desc.azimuth_out_shift,
           elevation_out_shift: start_desc.elevation_out_shift,
           calibration_bank: start_desc.calibration_bank,
-          array_map_bank: start_desc.array_map_bank
+          array_map_bank: start_desc.array_map_bank,
+          band_mask: start_ddm ? DdmBandWidth'((1 << start_desc.ddm.log_bands) - 1) : '0,
+          last_transmitter: start_ddm ? start_desc.ddm.tx_count - 1'b1 : '0,
+          bands: start_desc.ddm.bands
       };
     end
   end
@@ -231,7 +253,7 @@ module mrs_angle
       .pass_calibration_bank (pass_q.calibration_bank),
       .pass_array_map_bank   (pass_q.array_map_bank),
       .pass_log_azimuth      (pass_q.log_azimuth),
-      .pass_channels         (pass_q.channels),
+      .pass_channels         (pass_q.virtual_channels),
       .ang_host_table_valid  (ang_host_table_valid),
       .ang_host_table_bank   (ang_host_table_bank),
       .ang_host_table_channel(ang_host_table_channel),
@@ -273,29 +295,36 @@ module mrs_angle
     end
   end
 
-  // Request the gathers
+  // Request the gathers, T per detection in a DDM frame
+  assign pk_record = pk_ang_record;
+
   mrs_angle_request u_request (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .pass_frame         (pass_q.frame),
-      .pass_log_loops     (pass_q.log_loops),
-      .pass_channels      (pass_q.channels),
-      .pass_bin_start     (pass_q.bin_start),
-      .pass_cube_base     (pass_q.cube_base),
-      .pass_phase_step    (pass_q.phase_step),
-      .pass_abort         (pass_halt),
-      .in_valid           (take),
-      .in_ready           (request_ready),
-      .in_range           (pk_ang_record[15:0]),
-      .in_doppler         (pk_ang_record[31:16]),
-      .in_tag             ({take_lane, lane_take_context[take_lane]}),
-      .ang_dr_gather_valid(ang_dr_gather_valid),
-      .ang_dr_gather_ready(ang_dr_gather_ready),
-      .ang_dr_gather      (ang_dr_gather),
-      .out_delta_write    (delta_write),
-      .out_delta_tag      (delta_tag),
-      .out_delta          (delta),
-      .out_busy           (request_busy)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pass_frame           (pass_q.frame),
+      .pass_log_loops       (pass_q.log_loops),
+      .pass_log_folded      (pass_q.log_folded),
+      .pass_channels        (pass_q.channels),
+      .pass_bin_start       (pass_q.bin_start),
+      .pass_cube_base       (pass_q.cube_base),
+      .pass_phase_step      (pass_q.phase_step),
+      .pass_band_mask       (pass_q.band_mask),
+      .pass_last_transmitter(pass_q.last_transmitter),
+      .pass_bands           (pass_q.bands),
+      .pass_abort           (pass_halt),
+      .in_valid             (take),
+      .in_ready             (request_ready),
+      .in_range             (pk_record.range),
+      .in_doppler           (pk_record.doppler),
+      .in_rotation          (pk_record.rotation),
+      .in_tag               ({take_lane, lane_take_context[take_lane]}),
+      .ang_dr_gather_valid  (ang_dr_gather_valid),
+      .ang_dr_gather_ready  (ang_dr_gather_ready),
+      .ang_dr_gather        (ang_dr_gather),
+      .out_delta_write      (delta_write),
+      .out_delta_tag        (delta_tag),
+      .out_delta            (delta),
+      .out_busy             (request_busy)
   );
 
   // Count the gathers in flight
@@ -316,6 +345,7 @@ module mrs_angle
       .rst_n              (rst_n),
       .pass_start         (seq_ang_start),
       .pass_rx_count      (pass_q.rx_count),
+      .pass_channels      (pass_q.virtual_channels),
       .delta_write        (delta_write),
       .delta_tag          (delta_tag),
       .delta              (delta),
@@ -369,6 +399,7 @@ module mrs_angle
         .take_ready              (lane_take_ready[lane]),
         .take_valid              (take_here),
         .take_base               (pk_ang_record[BaseWidth-1:0]),
+        .take_rotation           (pk_record.rotation),
         .take_index              (IndexWidth'(taken_q)),
         .take_context            (lane_take_context[lane]),
         .beat_valid              (beat_here),

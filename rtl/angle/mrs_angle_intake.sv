@@ -7,6 +7,7 @@ module mrs_angle_intake
     input  logic                              rst_n,
     input  logic                              pass_start,
     input  logic         [               4:0] pass_rx_count,
+    input  logic         [  ChannelWidth-1:0] pass_channels,
     input  logic                              delta_write,
     input  logic         [GatherTagWidth-1:0] delta_tag,
     input  logic         [PhaseStepWidth-1:0] delta,
@@ -83,6 +84,7 @@ module mrs_angle_intake
   logic calibration_read;
   logic [2*TwiddleDelay-1:0] beats_q;
   logic [ChannelWidth-1:0] calibration_addr;
+  logic detection_last;
 
   // Keep the phase step of every gather slot
   assign beat_slot = {dr_ang_gather.tag[GatherTagWidth-1], dr_ang_gather.tag[SlotWidth-2:0]};
@@ -93,7 +95,11 @@ module mrs_angle_intake
     end
   end
 
-  // Count channels, RX lanes and TX slots as the beats arrive
+  // Count channels, RX lanes and TX slots as the beats arrive. A DDM
+  // detection comes as T gathers of R beats, so the channel count runs on
+  // over its gathers and the detection ends with the beat of channel V - 1.
+  assign detection_last = dr_ang_gather.last && channel_q == pass_channels - 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       channel_q <= '0;
@@ -104,7 +110,7 @@ module mrs_angle_intake
       rx_q <= '0;
       phase_q <= '0;
     end else if (dr_ang_gather_valid) begin
-      if (dr_ang_gather.last) begin
+      if (detection_last) begin
         channel_q <= '0;
         rx_q <= '0;
         phase_q <= '0;
@@ -141,7 +147,7 @@ module mrs_angle_intake
           tag: dr_ang_gather.tag,
           channel: channel_q,
           error: dr_ang_gather.error,
-          last: dr_ang_gather.last
+          last: detection_last
       };
       sample_s1 <= dr_ang_gather.error ? '0 : dr_ang_gather.data;
       phase_s1 <= phase_q;

@@ -35,6 +35,7 @@ module mrs_angle_lane
     output logic take_ready,
     input logic take_valid,
     input logic [BaseWidth-1:0] take_base,
+    input logic [RotationWidth-1:0] take_rotation,
     input logic [IndexWidth-1:0] take_index,
     output logic [ContextWidth-1:0] take_context,
     input logic beat_valid,
@@ -66,6 +67,7 @@ module mrs_angle_lane
   logic [SeqWidth-1:0] fetch_seq;
   logic [ContextWidth-1:0] out_context;
   logic [BaseWidth-1:0] base_q[NumContexts];
+  logic [NumContexts-1:0][RotationWidth-1:0] rotation_q;
   logic [NumContexts-1:0][IndexWidth-1:0] index_q;
   logic [NumContexts-1:0] error_q;
   logic [NumContexts-1:0] gathered_q;
@@ -138,7 +140,8 @@ module mrs_angle_lane
 
   always_ff @(posedge clk) begin
     if (take_valid) begin
-      base_q[take_context]  <= take_base;
+      base_q[take_context] <= take_base;
+      rotation_q[take_context] <= take_rotation;
       index_q[take_context] <= take_index;
     end
   end
@@ -329,6 +332,7 @@ module mrs_angle_lane
     record_data = '0;
     {record_data.statistic, record_data.value, record_data.doppler, record_data.range} =
         base_q[out_context];
+    record_data.rotation = rotation_q[out_context];
     record_data.read_error = error_q[out_context];
     record_data.first_valid = first_valid_q[out_context];
     record_data.second_valid = second_valid_q[out_context];

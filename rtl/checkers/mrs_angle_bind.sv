@@ -58,5 +58,9 @@ bind mrs_angle mrs_angle_chk u_angle_chk (
       g_lane[0].u_lane.pool_read_grant && g_lane[0].u_lane.pool_write &&
           g_lane[0].u_lane.pool_read_addr[0] == g_lane[0].u_lane.pool_write_addr[0]
     }),
-    .gathers_outstanding(outstanding_q)
+    .gathers_outstanding(outstanding_q),
+    .pass_ddm(pass_q.band_mask != '0),
+    .pass_rx_count(pass_q.rx_count),
+    .pass_last_transmitter(pass_q.last_transmitter),
+    .gather_transmitter(u_request.gather_transmitter_q)
 );

@@ -10,48 +10,53 @@ module mrs_angle_chk
     localparam int unsigned NumPipelines = 2,
     localparam int unsigned PoolWidth = ReorderAddrWidth
 ) (
-    input logic                                                                clk,
-    input logic                                                                rst_n,
-    input logic                                                                seq_ang_start,
-    input logic                                                                ang_seq_done,
-    input logic                                                                pk_ang_valid,
-    input logic                                                                pk_ang_ready,
-    input logic         [                        RecordWidth-1:0]              pk_ang_record,
-    input logic         [                       FrameIdWidth-1:0]              pk_ang_frame,
-    input logic                                                                ang_cw_valid,
-    input logic                                                                ang_cw_ready,
-    input logic         [                        RecordWidth-1:0]              ang_cw_record,
-    input logic         [                       FrameIdWidth-1:0]              ang_cw_frame,
-    input logic                                                                ang_dr_gather_valid,
-    input logic                                                                ang_dr_gather_ready,
-    input gather_req_t                                                         ang_dr_gather,
-    input logic                                                                dr_ang_gather_valid,
+    input logic clk,
+    input logic rst_n,
+    input logic seq_ang_start,
+    input logic ang_seq_done,
+    input logic pk_ang_valid,
+    input logic pk_ang_ready,
+    input logic [RecordWidth-1:0] pk_ang_record,
+    input logic [FrameIdWidth-1:0] pk_ang_frame,
+    input logic ang_cw_valid,
+    input logic ang_cw_ready,
+    input logic [RecordWidth-1:0] ang_cw_record,
+    input logic [FrameIdWidth-1:0] ang_cw_frame,
+    input logic ang_dr_gather_valid,
+    input logic ang_dr_gather_ready,
+    input gather_req_t ang_dr_gather,
+    input logic dr_ang_gather_valid,
     // The beat data is checked by the testbench
     /* verilator lint_off UNUSEDSIGNAL */
-    input gather_beat_t                                                        dr_ang_gather,
+    input gather_beat_t dr_ang_gather,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         [                       NumPipelines-1:0]              ang_seq_valid,
-    input logic         [                       NumPipelines-1:0]              ang_seq_ready,
-    input logic         [$bits(sample_t)+$bits(xform_desc_t)+1:0]              ang_seq0_payload,
-    input logic         [$bits(sample_t)+$bits(xform_desc_t)+1:0]              ang_seq1_payload,
-    input logic         [                       NumPipelines-1:0]              ang_seq_azimuth,
-    input logic         [                       NumPipelines-1:0]              route_ang_ready,
-    input logic                                                                pass_active,
-    input logic                                                                record_take,
-    input logic                                                                record_send,
-    input logic                                                                record_through,
-    input logic         [                       NumPipelines-1:0][PoolWidth:0] pool_reserved,
-    input logic         [                            PoolWidth:0]              pool_region,
-    input logic         [                       NumPipelines-1:0]              azimuth_start,
-    input logic         [                       NumPipelines-1:0]              channel_collision,
-    input logic         [                       NumPipelines-1:0]              line_collision,
-    input logic         [                       NumPipelines-1:0]              pool_collision,
-    input logic         [                                    5:0]              gathers_outstanding
+    input logic [NumPipelines-1:0] ang_seq_valid,
+    input logic [NumPipelines-1:0] ang_seq_ready,
+    input logic [$bits(sample_t)+$bits(xform_desc_t)+1:0] ang_seq0_payload,
+    input logic [$bits(sample_t)+$bits(xform_desc_t)+1:0] ang_seq1_payload,
+    input logic [NumPipelines-1:0] ang_seq_azimuth,
+    input logic [NumPipelines-1:0] route_ang_ready,
+    input logic pass_active,
+    input logic record_take,
+    input logic record_send,
+    input logic record_through,
+    input logic [NumPipelines-1:0][PoolWidth:0] pool_reserved,
+    input logic [PoolWidth:0] pool_region,
+    input logic [NumPipelines-1:0] azimuth_start,
+    input logic [NumPipelines-1:0] channel_collision,
+    input logic [NumPipelines-1:0] line_collision,
+    input logic [NumPipelines-1:0] pool_collision,
+    input logic [7:0] gathers_outstanding,
+    input logic pass_ddm,
+    input logic [4:0] pass_rx_count,
+    input logic [DdmTxWidth-1:0] pass_last_transmitter,
+    input logic [DdmTxWidth-1:0] gather_transmitter
 );
 
   localparam int unsigned CountWidth = $clog2(MaxDetections + 1);
   localparam int unsigned BaseWidth = 64;
-  localparam int unsigned MaxGathers = 16;
+  localparam int unsigned DetectionGathers = 16;
+  localparam int unsigned BurstBeats = 16;
 
   // Count the first clock edges
   bit [1:0] edge_count = 2'd0;
@@ -199,10 +204,16 @@ module mrs_angle_chk
     else $error("mrs_angle_chk: pool read granted against a write on %0d", pipe);
   end
 
-  // Check the gathers in flight
+  // Check the gathers in flight, T per detection in a DDM frame
+  logic [8:0] gathers_allowed;
+  assign gathers_allowed = 9'(DetectionGathers) * (9'(pass_last_transmitter) + 9'd1);
+
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      gathers_outstanding <= 6'(MaxGathers))
-  else $error("mrs_angle_chk: more than %0d gathers in flight", MaxGathers);
+      9'(gathers_outstanding) <= gathers_allowed)
+  else
+    $error(
+        "mrs_angle_chk: %0d gathers in flight, at most %0d", gathers_outstanding, gathers_allowed
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       dr_ang_gather_valid |-> gathers_outstanding != '0)
@@ -229,6 +240,57 @@ module mrs_angle_chk
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       dr_ang_gather_valid && beat_open_q |-> dr_ang_gather.tag == beat_tag_q)
   else $error("mrs_angle_chk: gathered beat of another gather inside a gather");
+
+  // Check the DDM gathers of a detection, R beats each and in t order
+  logic gather_fire;
+  logic [DdmTxWidth-1:0] transmitter_next_q;
+  logic [GatherTagWidth-1:0] gather_tag_q;
+
+  assign gather_fire = ang_dr_gather_valid && ang_dr_gather_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transmitter_next_q <= '0;
+    end else if (seq_ang_start) begin
+      transmitter_next_q <= '0;
+    end else if (gather_fire) begin
+      transmitter_next_q <= (gather_transmitter == pass_last_transmitter) ? '0 :
+          gather_transmitter + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gather_fire) begin
+      gather_tag_q <= ang_dr_gather.tag;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      ang_dr_gather_valid && pass_ddm |-> ang_dr_gather.beats != '0 &&
+      ang_dr_gather.beats <= ChannelWidth'(pass_rx_count))
+  else
+    $error("mrs_angle_chk: DDM gather of %0d beats, R is %0d", ang_dr_gather.beats, pass_rx_count);
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      gather_fire |-> gather_transmitter == transmitter_next_q &&
+      (transmitter_next_q == '0 || ang_dr_gather.tag == gather_tag_q))
+  else
+    $error(
+        "mrs_angle_chk: gather of transmitter %0d tag %0d, expected transmitter %0d",
+        gather_transmitter,
+        ang_dr_gather.tag,
+        transmitter_next_q
+    );
+
+  // Cover a DDM gather over a 512-byte boundary and a DDM frame of 12 transmitters
+  c_ddm_gather_split :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      gather_fire && pass_ddm &&
+      ChannelWidth'(ang_dr_gather.addr[8:5]) + ang_dr_gather.beats > ChannelWidth'(BurstBeats));
+
+  c_ddm_twelve_transmitters :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      gather_fire && pass_ddm && gather_transmitter == DdmTxWidth'(DdmMaxTx - 1));
 
   // Cover a held record, an abort-free pass end and both pipelines busy
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) ang_cw_valid && !ang_cw_ready);
