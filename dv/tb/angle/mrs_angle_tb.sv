@@ -11,6 +11,7 @@ module mrs_angle_tb
     // Profile, one set for every slot except the enables
     input logic [NumFrameSlots-1:0] frame_post_enable,
     input logic [NumFrameSlots-1:0] frame_angle_enable,
+    input logic [NumFrameSlots-1:0] frame_ddm_enable,
     input logic [3:0] prof_log_loops,
     input logic [4:0] prof_rx_count,
     input logic [TxSlotWidth-1:0] prof_tx_slots,
@@ -27,6 +28,9 @@ module mrs_angle_tb
     input logic [OutShiftWidth-1:0] prof_elevation_out_shift,
     input logic [1:0] prof_calibration_bank,
     input logic [1:0] prof_array_map_bank,
+    input logic [DdmLogBandsWidth-1:0] prof_ddm_log_bands,
+    input logic [DdmTxWidth-1:0] prof_ddm_tx_count,
+    input logic [DdmMaxTx*DdmBandWidth-1:0] prof_ddm_bands,
 
     // Pass control
     input logic seq_ang_start,
@@ -101,7 +105,7 @@ module mrs_angle_tb
   xform_desc_t seq0_desc_s;
   xform_desc_t seq1_desc_s;
 
-  // Fill every slot from the one profile
+  // Fill every slot from the one profile, the DDM mode is set per slot
   always_comb begin
     for (int unsigned slot = 0; slot < NumFrameSlots; slot++) begin
       seq_frames[slot] = '0;
@@ -123,6 +127,12 @@ module mrs_angle_tb
       seq_frames[slot].elevation_out_shift = prof_elevation_out_shift;
       seq_frames[slot].calibration_bank = prof_calibration_bank;
       seq_frames[slot].array_map_bank = prof_array_map_bank;
+      seq_frames[slot].ddm = '{
+          enable: frame_ddm_enable[slot],
+          log_bands: prof_ddm_log_bands,
+          tx_count: prof_ddm_tx_count,
+          bands: prof_ddm_bands
+      };
     end
   end
 

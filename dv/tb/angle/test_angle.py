@@ -10,7 +10,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from mrs_model import angle as ang
-from mrs_model import fft, reorder
+from mrs_model import ddm, fft, reorder
 from unit_bench import load_package, reset_after_falling_edge
 
 CLOCK_PERIOD_PS = 2500
@@ -105,14 +105,28 @@ class Scene:
     def channels(self):
         return self.setup.channels
 
+    @property
+    def ddm_enabled(self):
+        return self.setup.ddm_enabled
+
     def gathered(self, record):
-        """Return (i, q, error) per channel of a record's cell."""
-        kept = (record & 0xFFFF) - self.setup.bin_start
-        d = record >> 16 & 0xFFFF
-        return [
-            (int(self.doppler_i[kept, v, d]), int(self.doppler_q[kept, v, d]), (kept, d, v) in self.error_cells)
-            for v in range(self.channels)
-        ]
+        """Return (i, q, error) per channel of a record, read where the model places each channel.
+
+        Error cells are (kept bin, cube Doppler bin, cube channel) of the beats with a failed read.
+        """
+        setup = self.setup
+        kept = (record & 0xFFFF) - setup.bin_start
+        bins = setup.channel_bins(record >> 16 & 0xFFFF)
+        values = []
+        for v in range(self.channels):
+            rank = v % setup.cube_channels
+            values.append((int(self.doppler_i[kept, rank, bins[v]]), int(self.doppler_q[kept, rank, bins[v]]),
+                           (kept, bins[v], rank) in self.error_cells))
+        return values
+
+    def gather_starts(self):
+        """Return the model's gather start addresses of every record in table order."""
+        return [start for record in self.records for start in self.setup.gather(record).starts]
 
     def expected(self):
         """Return the model's detection of every record."""
@@ -151,10 +165,15 @@ def make_scene(
     error_cells=(),
     tones=True,
     step=None,
+    ddm_profile=None,
 ):
-    """Build a scene with a random cube and a random detection table."""
+    """Build a scene with a random cube and a random detection table.
+
+    With ``ddm_profile`` the scene is a DDM frame: ``tx_slots`` must be its T,
+    the cube holds R = ``lanes`` channels and each record carries a resolved
+    Doppler bin with its rotation.
+    """
     loops = 1 << log_loops
-    channels = lanes * tx_slots
     setup = ang.AngleSetup(
         lanes=lanes,
         tx_slots=tx_slots,
@@ -172,7 +191,9 @@ def make_scene(
         elevation_out_shift=elevation_out_shift,
         doppler_cube_base=0x3_2000_0000 + 0x5000,
         frame=slot,
+        ddm=ddm_profile,
     )
+    channels = setup.cube_channels
 
     # noise plus a plane wave per cell, so most cells have clear peaks
     shape = (bins, channels, loops)
@@ -189,10 +210,17 @@ def make_scene(
     records = []
     for _ in range(detections):
         k = int(rng.integers(0, bins))
-        d = int(rng.integers(0, loops))
+        if setup.ddm_enabled:
+            folded_bin = int(rng.integers(0, ddm_profile.folded_bins(loops)))
+            rotation = int(rng.integers(0, ddm_profile.bands_count))
+        else:
+            d = int(rng.integers(0, loops))
         value = int(rng.integers(0, 1 << 16))
         statistic = int(rng.integers(0, 1 << 16))
-        records.append(statistic << 48 | value << 32 | d << 16 | (bin_start + k))
+        if setup.ddm_enabled:
+            records.append(ddm_record(setup, bin_start + k, folded_bin, rotation, value, statistic))
+        else:
+            records.append(make_record(bin_start + k, d, value, statistic))
     return Scene(
         label=label,
         setup=setup,
@@ -202,6 +230,18 @@ def make_scene(
         slot=slot,
         error_cells=set(error_cells),
     )
+
+
+def make_record(range_bin, doppler, value=0x1234, statistic=0x0567, rotation=0):
+    """Return a detection table record."""
+    return (rotation << ang.RECORD_ROTATION_SHIFT | statistic << 48 | value << 32 | doppler << 16
+            | range_bin)
+
+
+def ddm_record(setup, range_bin, folded_bin, rotation, value=0x1234, statistic=0x0567):
+    """Return the record of a DDM peak at folded bin j with rotation s*, its Doppler field the model's r."""
+    resolved = setup.ddm.resolved_bin(folded_bin, rotation, setup.loops)
+    return make_record(range_bin, resolved, value, statistic, rotation)
 
 
 def grid_map(channels, rows, columns, *, disabled=(), beyond=(), extra_rows=(), duplicates=()):
@@ -277,22 +317,35 @@ class AngleEnv:
             "pk_seq_done", "ang_cw_ready", "gather_ready", "beat_valid", "beat_i", "beat_q", "beat_error",
             "beat_last", "beat_tag", "seq_ready", "route_valid", "route0_i", "route0_q", "route1_i", "route1_q",
             "route0_tag", "route1_tag", "table_calibration", "table_array_map", "frame_post_enable",
-            "frame_angle_enable",
+            "frame_angle_enable", "frame_ddm_enable", "prof_ddm_log_bands", "prof_ddm_tx_count", "prof_ddm_bands",
         ):
             getattr(dut, name).value = 0
 
-    def load_profile(self, scene: Scene, angle_slots):
-        """Write the scene's profile, banks and the slot enables."""
+    def load_profile(self, scene: Scene, angle_slots, ddm_slots=None):
+        """Write the scene's profile, banks and the slot enables.
+
+        ``ddm_slots`` are the slots whose descriptor has DDM enabled, by default
+        the scene's own slot when it is a DDM scene. The DDM fields of every slot
+        are the last DDM scene's.
+        """
         dut = self.dut
         setup = scene.setup
+        if ddm_slots is None:
+            ddm_slots = [scene.slot] if scene.ddm_enabled else []
         self.calibration_banks[scene.calibration_bank] = list(setup.calibration)
         self.array_map_banks[scene.array_map_bank] = list(setup.array_map)
         dut.frame_post_enable.value = (1 << NUM_SLOTS) - 1
         dut.frame_angle_enable.value = sum(1 << slot for slot in angle_slots)
+        dut.frame_ddm_enable.value = sum(1 << slot for slot in ddm_slots)
+        if scene.ddm_enabled:
+            profile = setup.ddm
+            dut.prof_ddm_log_bands.value = profile.log_bands
+            dut.prof_ddm_tx_count.value = profile.tx_count
+            dut.prof_ddm_bands.value = sum(band << (4 * t) for t, band in enumerate(profile.bands))
         dut.prof_log_loops.value = setup.log_loops
         dut.prof_rx_count.value = setup.lanes
         dut.prof_tx_slots.value = setup.tx_slots
-        dut.prof_channels.value = setup.channels
+        dut.prof_channels.value = setup.cube_channels
         dut.prof_bin_start.value = setup.bin_start
         dut.prof_bin_count.value = setup.bin_count
         dut.prof_cube_base.value = setup.doppler_cube_base >> 12
@@ -306,22 +359,26 @@ class AngleEnv:
         dut.prof_calibration_bank.value = scene.calibration_bank
         dut.prof_array_map_bank.value = scene.array_map_bank
 
-    async def run(self, scene: Scene, options: Options = Options(), angle=True):
+    async def run(self, scene: Scene, options: Options = Options(), angle=True, ddm_slots=None):
         """Run one pass (or pass one list through) and check every record."""
         dut = self.dut
         rng = self.rng
         setup = scene.setup
         expected = scene.expected() if angle else None
+        starts = scene.gather_starts() if angle else []
         count = len(scene.records)
+        beats = setup.cube_channels
         self.log.info(
-            "%s: V %d (R %d, T %d), L %d, A %d, E %d, rows %s, %d detections, gather latency %d, angle %s",
-            scene.label, setup.channels, setup.lanes, setup.tx_slots, setup.loops, setup.azimuth_size,
+            "%s: %s, V %d (R %d, T %d), L %d, A %d, E %d, rows %s, %d detections, gather latency %d, angle %s",
+            scene.label,
+            f"DDM M {setup.ddm.bands_count} bands {setup.ddm.bands[:setup.ddm.tx_count]}" if scene.ddm_enabled
+            else "TDM", setup.channels, setup.lanes, setup.tx_slots, setup.loops, setup.azimuth_size,
             setup.elevation_size, setup.rows, count, options.gather_latency, "on" if angle else "off",
         )
         if angle:
             assert setup.azimuth_log_size <= LOG_MAX_AZIMUTH, (
                 f"{scene.label}: {setup.azimuth_size}-point azimuth on a build of {1 << LOG_MAX_AZIMUTH} points")
-        self.load_profile(scene, [scene.slot] if angle else [])
+        self.load_profile(scene, [scene.slot] if angle else [], ddm_slots)
 
         # expected transform inputs by (index, job, channel)
         transforms = {}
@@ -448,13 +505,20 @@ class AngleEnv:
                 if abort_cycle is not None and cycle > abort_cycle + 1:
                     gathers_after_abort += 1
                 address = dut.gather_addr.value.to_unsigned()
-                beats = int(dut.gather_beats.value)
+                gather_beats = int(dut.gather_beats.value)
                 lane = int(dut.gather_lane.value)
                 frame = int(dut.gather_frame.value)
                 tag = int(dut.gather_tag.value)
-                if beats != setup.channels or frame != scene.slot:
-                    errors.append(f"gather at cycle {cycle}: {beats} beats of frame {frame}")
-                row_bytes = setup.channels * ang.BEAT_BYTES
+                if gather_beats != beats or frame != scene.slot:
+                    errors.append(f"gather at cycle {cycle}: {gather_beats} beats of frame {frame}")
+                if abort_cycle is None:
+                    if gather_count > len(starts):
+                        errors.append(f"gather {gather_count - 1} at {address:#x} beyond the model's "
+                                      f"{len(starts)} gathers")
+                    elif address != starts[gather_count - 1]:
+                        errors.append(f"gather {gather_count - 1} at {address:#x}, the model gives "
+                                      f"{starts[gather_count - 1]:#x}")
+                row_bytes = beats * ang.BEAT_BYTES
                 offset = address - setup.doppler_cube_base
                 if offset < 0 or offset % row_bytes:
                     errors.append(f"gather address {address:#x} is not on a cube row")
@@ -466,16 +530,17 @@ class AngleEnv:
                     errors.append(f"gather address {address:#x} beyond the cube")
                     kept = 0
                 data = []
-                for v in range(setup.channels):
-                    error = (kept, d, v) in scene.error_cells
+                for rank in range(beats):
+                    error = (kept, d, rank) in scene.error_cells
                     if error:
                         i_value, q_value = int(rng.integers(-32768, 32768)), int(rng.integers(-32768, 32768))
                     else:
-                        i_value, q_value = int(scene.doppler_i[kept, v, d]), int(scene.doppler_q[kept, v, d])
-                    data.append((i_value, q_value, error, v == setup.channels - 1, tag))
+                        i_value = int(scene.doppler_i[kept, rank, d])
+                        q_value = int(scene.doppler_q[kept, rank, d])
+                    data.append((i_value, q_value, error, rank == beats - 1, tag))
                 delay = options.gather_latency - int(rng.integers(0, options.gather_jitter + 1))
                 start = max(cycle + max(delay, 2), gather_free)
-                gather_free = start + setup.channels
+                gather_free = start + beats
                 gathers.append((start, data))
 
             # transform inputs
@@ -574,8 +639,8 @@ class AngleEnv:
             if abort_cycle is None:
                 if len(outputs) != count:
                     errors.append(f"{len(outputs)} records out, expected {count}")
-                if gather_count != count:
-                    errors.append(f"{gather_count} gathers, expected {count}")
+                if gather_count != len(starts):
+                    errors.append(f"{gather_count} gathers, the model gives {len(starts)}")
                 want = sum(len(detection.transforms) for detection in expected)
                 if transform_count != want:
                     errors.append(f"{transform_count} transforms, expected {want}")
@@ -620,6 +685,7 @@ class AngleEnv:
             if count >= 8 and out_cycles[third] > out_cycles[quarter]:
                 steady = (third - quarter) / ((out_cycles[third] - out_cycles[quarter]) / CYCLES_PER_US)
                 result["steady"] = steady
+                result["steady_span"] = (third - quarter, out_cycles[third] - out_cycles[quarter])
                 self.log.info("%s: steady state %.2f detections per microsecond (records %d to %d)",
                               scene.label, steady, quarter, third)
         else:
@@ -864,3 +930,136 @@ async def test_throughput_large_array(dut):
     result = await env.run(scene, Options(gather_latency=CYCLES_PER_US))
     env.log.info("throughput V 192, A 64, 3 rows, E 8: %.2f detections per microsecond end to end, %.2f in steady "
                  "state", result["rate"], result["steady"])
+
+
+# ---------------------------------------------------------------------------
+# DDM frames
+
+
+def ddm_profile(log_bands, bands, *, log_loops, bins):
+    """Return a DDM profile that the limit check takes, T from the band list."""
+    profile = ddm.DdmProfile(log_bands=log_bands, tx_count=len(bands), bands=tuple(bands))
+    refusals = ddm.ddm_refusals(profile, log_loops, bins, doppler_guard=0)
+    assert not refusals, f"DDM profile {bands} at M {1 << log_bands}, L {1 << log_loops} refused: {refusals}"
+    return profile
+
+
+@cocotb.test()
+async def test_ddm_small(dut):
+    """DDM with R 4, T 3, M 4, L 64: three gathers of four beats per detection and no phase compensation.
+
+    Entry 17 is at or above V = 12, so it populates row 5 and places nothing.
+    """
+    env, rng = make_env(dut, 401)
+    await env.reset()
+    profile = ddm_profile(2, (2, 0, 3), log_loops=6, bins=16)
+    array_map = grid_map(12, rows=[0, 1, 2], columns=4)
+    array_map[17] = ang.array_map_word(True, 2, 5)
+    scene = make_scene(rng, "DDM small", lanes=4, tx_slots=3, log_loops=6, bins=16, log_azimuth=3,
+                       log_elevation=3, array_map=array_map, detections=40, ddm_profile=profile,
+                       step=ang.phase_step(3, 64))
+    await env.run(scene, Options(gather_latency=150, gather_jitter=100, pipeline_latency=200, route_gap=0.3,
+                                 gather_ready=0.7))
+
+
+@cocotb.test()
+async def test_ddm_twelve_transmitters(dut):
+    """DDM with T 12, R 16 and M 16: 192 virtual channels from twelve gathers, at 1 us read latency.
+
+    The twelve gathers must not space the records further apart than one
+    gather of V beats does, so the steady state must keep the spacing of the
+    design chapter, SPACING = max(V, 2 x E + 4, (ROWS x A + 2 x E) / 2).
+    """
+    env, rng = make_env(dut, 402)
+    await env.reset()
+    bands = (5, 0, 9, 12, 1, 7, 3, 10, 2, 8, 6, 4)
+    profile = ddm_profile(4, bands, log_loops=7, bins=4)
+    array_map = grid_map(192, rows=[0, 1, 2], columns=64)
+    scene = make_scene(rng, "DDM T12", lanes=16, tx_slots=12, log_loops=7, bins=4, log_azimuth=6,
+                       log_elevation=3, array_map=array_map, detections=96, azimuth_out_shift=5,
+                       ddm_profile=profile)
+    result = await env.run(scene, Options(gather_latency=CYCLES_PER_US))
+    env.log.info("DDM T 12, R 16, A 64, 3 rows, E 8: %.2f detections per microsecond end to end, %.2f in steady "
+                 "state", result["rate"], result["steady"])
+
+    # records of the steady state against the design's spacing
+    setup = scene.setup
+    rows = len(setup.rows)
+    spacing = max(setup.channels, 2 * setup.elevation_size + 4,
+                  (rows * setup.azimuth_size + 2 * setup.elevation_size) / 2)
+    records, cycles = result["steady_span"]
+    env.log.info("DDM T 12: %d records in %d cycles, %.1f cycles apart, SPACING is %.1f", records, cycles,
+                 cycles / records, spacing)
+    assert cycles <= records * spacing, f"records {cycles / records:.1f} cycles apart, SPACING is {spacing:.1f}"
+
+
+@cocotb.test()
+async def test_ddm_gather_boundary(dut):
+    """DDM with R 3, L 64, M 4: transmitter gathers at range-Doppler group 42 run over a 512-byte boundary."""
+    env, rng = make_env(dut, 403)
+    await env.reset()
+    profile = ddm_profile(2, (0, 1, 2), log_loops=6, bins=8)
+    array_map = grid_map(9, rows=[0, 1, 2], columns=3)
+    scene = make_scene(rng, "DDM group 42", lanes=3, tx_slots=3, log_loops=6, bins=8, log_azimuth=3,
+                       log_elevation=3, array_map=array_map, detections=16, ddm_profile=profile)
+
+    # records at k 5 whose transmitter with band 1 lands on group 5 x 8 + 2
+    setup = scene.setup
+    crossing = [ddm_record(setup, setup.bin_start + 5, j, rotation) for rotation in (0, 1, 3) for j in (0, 5, 7)]
+    scene.records[4:4] = crossing
+
+    # the case holds only if the model splits those gathers at the boundary
+    for record in crossing:
+        gather = setup.gather(record)
+        offsets = [start - setup.doppler_cube_base for start in gather.starts]
+        assert 42 * 3 * ang.BEAT_BYTES in offsets, f"record {record:#x}: gathers at {offsets}"
+        assert len(gather.bursts) == len(gather.starts) + 1, f"record {record:#x}: bursts {gather.bursts}"
+    env.log.info("DDM group 42: %d records with a gather from offset %d over the 4,096-byte boundary",
+                 len(crossing), 42 * 3 * ang.BEAT_BYTES)
+    await env.run(scene, Options(gather_latency=120, gather_jitter=60, pipeline_latency=150))
+
+
+@cocotb.test()
+async def test_ddm_read_error_second_transmitter(dut):
+    """A failed beat in the gather of transmitter 1 sets READ_ERROR and reads as zero."""
+    env, rng = make_env(dut, 404)
+    await env.reset()
+    profile = ddm_profile(2, (1, 3, 0), log_loops=6, bins=16)
+    array_map = grid_map(12, rows=[0, 1, 2], columns=4)
+    scene = make_scene(rng, "DDM read error", lanes=4, tx_slots=3, log_loops=6, bins=16, log_azimuth=3,
+                       log_elevation=3, array_map=array_map, detections=24, ddm_profile=profile)
+    setup = scene.setup
+    marked = scene.records[::4]
+    for record in marked:
+        kept = (record & 0xFFFF) - setup.bin_start
+        second = profile.transmitter_bins(record >> 16 & 0xFFFF, setup.loops)[1]
+        scene.error_cells.add((kept, second, int(rng.integers(0, 4))))
+
+    # the model must flag every marked record, or the case tests nothing
+    flagged = [detection.record for detection in scene.expected() if detection.read_error]
+    assert all(record in flagged for record in marked), "a marked record has no read error in the model"
+    env.log.info("DDM read error: %d of %d records have a failed beat in the second gather", len(marked),
+                 len(scene.records))
+    await env.run(scene, Options(gather_latency=100, gather_jitter=90, pipeline_latency=150))
+
+
+@cocotb.test()
+async def test_ddm_tdm_between(dut):
+    """A DDM frame, a TDM frame while the other slots are DDM, and a DDM frame of another band table."""
+    env, rng = make_env(dut, 405)
+    await env.reset()
+    profile = ddm_profile(2, (2, 0, 3), log_loops=6, bins=16)
+    scene = make_scene(rng, "DDM before", lanes=4, tx_slots=3, log_loops=6, bins=16, log_azimuth=3,
+                       log_elevation=3, array_map=grid_map(12, rows=[0, 1, 2], columns=4), detections=20,
+                       ddm_profile=profile, slot=0)
+    await env.run(scene, Options(gather_latency=90, pipeline_latency=120))
+
+    scene = make_scene(rng, "TDM between", lanes=4, tx_slots=3, log_loops=5, bins=16, log_azimuth=3,
+                       log_elevation=3, array_map=grid_map(12, rows=[0, 1, 3], columns=4), detections=20, slot=1)
+    await env.run(scene, Options(gather_latency=90, pipeline_latency=120), ddm_slots=[0, 2])
+
+    profile = ddm_profile(3, (0, 1, 2, 4, 7), log_loops=6, bins=16)
+    scene = make_scene(rng, "DDM after", lanes=2, tx_slots=5, log_loops=6, bins=16, log_azimuth=3,
+                       log_elevation=3, array_map=grid_map(10, rows=[0, 1], columns=5), detections=20,
+                       ddm_profile=profile, slot=2, step=ang.phase_step(5, 64))
+    await env.run(scene, Options(gather_latency=90, pipeline_latency=120), ddm_slots=[0, 2])
