@@ -40,4 +40,4 @@ coverage_off -file "*rtl/fft/mrs_fft_twiddle_rom_4096.sv" -lines 1042
 // encoding
 // first: default: begin
 // last: end
-coverage_off -file "*rtl/cfar/mrs_cfar.sv" -lines 187-189
+coverage_off -file "*rtl/cfar/mrs_cfar.sv" -lines 200-202

@@ -14,6 +14,7 @@ module mrs_cfar
     output logic        [    MapKeyWidth-1:0] cfar_nci_read_k,
     output logic        [DopplerBinWidth-1:0] cfar_nci_read_d,
     input  logic        [  MapValueWidth-1:0] nci_cfar_read_value,
+    input  logic        [  RotationWidth-1:0] nci_cfar_read_rotation,
     output logic                              cfar_pk_valid,
     input  logic                              cfar_pk_ready,
     output cfar_cell_t                        cfar_pk_cell,
@@ -52,6 +53,7 @@ module mrs_cfar
   typedef struct packed {
     logic occupied;
     logic flag;
+    logic [RotationWidth-1:0] rotation;
     logic [ValueWidth-1:0] value;
   } cut_meta_t;
 
@@ -61,6 +63,10 @@ module mrs_cfar
   logic [DopplerBinWidth-1:0] bin_last_q;
   cfar_mode_t mode_q;
   logic doppler_enable_q;
+  // Read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ddm_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   cfar_window_t range_window_q;
   cfar_window_t doppler_window_q;
   // Only the CFAR fields of a frame are read here
@@ -68,6 +74,8 @@ module mrs_cfar
   frame_desc_t frame;
   /* verilator lint_on UNUSEDSIGNAL */
   cfar_window_t window;
+  logic [3:0] log_doppler;
+  logic [DopplerBinWidth-1:0] doppler_last;
   logic [DopplerBinWidth-1:0] doppler_half;
   logic [DopplerBinWidth-1:0] doppler_reach;
   logic [TrainWidth-1:0] doppler_train;
@@ -120,9 +128,13 @@ module mrs_cfar
   // Take the frame settings at start
   assign frame = seq_frames[seq_cfar_frame];
 
-  // Cut the Doppler training cells at floor((L - 1) / 2) bins from the cell
+  // Size the map, Ld = L / M Doppler bins in a DDM frame
+  assign log_doppler = frame.log_loops - (frame.ddm.enable ? 4'(frame.ddm.log_bands) : 4'd0);
+  assign doppler_last = DopplerBinWidth'((1 << log_doppler) - 1);
+
+  // Cut the Doppler training cells at floor((Ld - 1) / 2) bins from the cell
   // under test. The commit check refuses a GUARD that leaves none.
-  assign doppler_half = DopplerBinWidth'((1 << frame.log_loops) - 1) >> 1;
+  assign doppler_half = doppler_last >> 1;
   assign doppler_reach = DopplerBinWidth'(frame.cfar_doppler.guard) +
       DopplerBinWidth'(frame.cfar_doppler.train);
   assign doppler_train = (doppler_reach > doppler_half) ?
@@ -139,9 +151,10 @@ module mrs_cfar
   always_ff @(posedge clk) begin
     if (state_q == CtrlIdle && seq_cfar_start) begin
       key_last_q <= MapKeyWidth'(frame.bin_count - 1'b1);
-      bin_last_q <= DopplerBinWidth'((1 << frame.log_loops) - 1);
+      bin_last_q <= doppler_last;
       mode_q <= frame.cfar_mode;
       doppler_enable_q <= frame.cfar_doppler_enable;
+      ddm_q <= frame.ddm.enable;
       range_window_q <= frame.cfar_range;
       doppler_window_q <= doppler_window;
     end
@@ -247,12 +260,14 @@ module mrs_cfar
       .scan_window_rank    (window.rank),
       .scan_window_shift   (shift_s2),
       .scan_window_value   (nci_cfar_read_value),
+      .scan_window_rotation(nci_cfar_read_rotation),
       .scan_window_cut     (cut_s2),
       .scan_window_flag    (flag_s2),
       .window_main_value   (main_value),
       .window_left_value   (left_value),
       .window_valid_s0     (valid_s0),
       .window_value_s0     (meta_s0.value),
+      .window_rotation_s0  (meta_s0.rotation),
       .window_flag_s0      (meta_s0.flag),
       .window_occupied_s0  (meta_s0.occupied),
       .window_right_mask_s0(right_mask_s0),
@@ -358,7 +373,7 @@ module mrs_cfar
           d: out_bin_q,
           value: test_q.value,
           statistic: test_statistic_q,
-          rotation: '0,
+          rotation: test_q.rotation,
           detected: pass && (test_q.flag || !doppler_enable_q),
           last: (out_key_q == key_last_q) && (out_bin_q == bin_last_q)
       };

@@ -11,6 +11,7 @@ module mrs_cfar_window #(
     localparam int unsigned GuardWidth = 4,
     localparam int unsigned RankWidth = 7,
     localparam int unsigned KeyWidth = mrs_pkg::MapKeyWidth,
+    localparam int unsigned RotationWidth = mrs_pkg::RotationWidth,
     localparam int unsigned ReciprocalWidth = 17
 ) (
     input  logic                                       clk,
@@ -23,12 +24,14 @@ module mrs_cfar_window #(
     input  logic [      RankWidth-1:0]                 scan_window_rank,
     input  logic                                       scan_window_shift,
     input  logic [     ValueWidth-1:0]                 scan_window_value,
+    input  logic [  RotationWidth-1:0]                 scan_window_rotation,
     input  logic                                       scan_window_cut,
     input  logic                                       scan_window_flag,
     output logic [     MainLength-1:0][ValueWidth-1:0] window_main_value,
     output logic [     LeftLength-1:0][ValueWidth-1:0] window_left_value,
     output logic                                       window_valid_s0,
     output logic [     ValueWidth-1:0]                 window_value_s0,
+    output logic [  RotationWidth-1:0]                 window_rotation_s0,
     output logic                                       window_flag_s0,
     output logic                                       window_occupied_s0,
     output logic [       MaxTrain-1:0]                 window_right_mask_s0,
@@ -44,6 +47,7 @@ module mrs_cfar_window #(
   localparam int unsigned IndexWidth = $clog2(MainLength);
 
   logic [MainLength-1:0][ValueWidth-1:0] main_value_q;
+  logic [TagLength-1:0][RotationWidth-1:0] main_rotation_q;
   logic [TagLength-1:0] main_cut_q;
   logic [TagLength-1:0] main_flag_q;
   logic [IndexWidth-1:0] enter_index;
@@ -67,10 +71,11 @@ module mrs_cfar_window #(
   assign cut_index   = IndexWidth'(RightBase) + IndexWidth'(scan_window_guard);
   assign feed_index  = IndexWidth'(RightBase + 1) + IndexWidth'(2 * scan_window_guard);
 
-  // Shift the lines
+  // Shift the lines, the rotation only as far as the cell under test
   always_ff @(posedge clk) begin
     if (scan_window_shift) begin
       main_value_q <= {main_value_q[MainLength-2:0], scan_window_value};
+      main_rotation_q <= {main_rotation_q[TagLength-2:0], scan_window_rotation};
       left_value_q <= {left_value_q[LeftLength-2:0], main_value_q[feed_index]};
     end
   end
@@ -149,6 +154,7 @@ module mrs_cfar_window #(
   always_ff @(posedge clk) begin
     if (scan_window_shift) begin
       window_value_s0 <= main_value_q[cut_index];
+      window_rotation_s0 <= main_rotation_q[cut_index];
       window_flag_s0 <= main_flag_q[cut_index];
       window_occupied_s0 <= (cell_count != '0);
       window_rank_s0 <= (cell_count < scan_window_rank) ? cell_count : scan_window_rank;

@@ -10,42 +10,48 @@ module mrs_cfar_chk #(
     parameter int unsigned OutDepth = 4,
     parameter int unsigned OutLevelWidth = 3
 ) (
-    input logic                                                               clk,
-    input logic                                                               rst_n,
-    input logic                                                               seq_cfar_start,
-    input logic                                                               idle,
-    input logic                                                               scanning,
-    input logic                                                               doppler_done,
-    input logic                                                               pass_doppler,
-    input logic                                                               order_mode,
-    input logic                [     mrs_pkg::MapKeyWidth-1:0]                key_last,
-    input logic                [ mrs_pkg::DopplerBinWidth-1:0]                bin_last,
-    input logic                                                               cfar_nci_read_valid,
-    input logic                [     mrs_pkg::MapKeyWidth-1:0]                cfar_nci_read_k,
-    input logic                [ mrs_pkg::DopplerBinWidth-1:0]                cfar_nci_read_d,
-    input logic                                                               cfar_pk_valid,
-    input logic                                                               cfar_pk_ready,
-    input mrs_pkg::cfar_cell_t                                                cfar_pk_cell,
-    input logic                                                               cfar_seq_done,
-    input logic                                                               out_push,
-    input logic                                                               out_in_ready,
-    input logic                [            OutLevelWidth-1:0]                out_level,
-    input logic                                                               flags_write,
-    input logic                                                               flags_read,
-    input logic                [$clog2(mrs_pkg::MapCells)-1:0]                flags_cells,
-    input logic                                                               window_shift,
-    input logic                                                               valid_s0,
-    input logic                [                 MaxTrain-1:0]                right_mask_s0,
-    input logic                [                 MaxTrain-1:0]                left_mask_s0,
-    input logic                [                RankWidth-1:0]                rank_s0,
-    input logic                                                               occupied_s0,
-    input logic                                                               launch,
-    input logic                [                          3:0]                window_guard,
-    input logic                [                RankWidth-1:0]                window_rank,
-    input logic                [                          5:0]                order_train,
-    input logic                [                 MaxTrain-1:0][RankWidth-1:0] order_right_rank,
-    input logic                [                 MaxTrain-1:0][RankWidth-1:0] order_left_rank,
-    input logic                [                RankWidth-1:0]                order_target
+    input logic clk,
+    input logic rst_n,
+    input logic seq_cfar_start,
+    input logic idle,
+    input logic scanning,
+    input logic doppler_done,
+    input logic pass_doppler,
+    input logic order_mode,
+    input logic [mrs_pkg::MapKeyWidth-1:0] key_last,
+    input logic [mrs_pkg::DopplerBinWidth-1:0] bin_last,
+    input logic ddm,
+    input logic [3:0] start_log_loops,
+    input logic start_ddm,
+    input logic [mrs_pkg::DdmLogBandsWidth-1:0] start_log_bands,
+    input logic cfar_nci_read_valid,
+    input logic [mrs_pkg::MapKeyWidth-1:0] cfar_nci_read_k,
+    input logic [mrs_pkg::DopplerBinWidth-1:0] cfar_nci_read_d,
+    input logic [mrs_pkg::RotationWidth-1:0] nci_cfar_read_rotation,
+    input logic cfar_pk_valid,
+    input logic cfar_pk_ready,
+    input mrs_pkg::cfar_cell_t cfar_pk_cell,
+    input logic cfar_seq_done,
+    input logic out_push,
+    input logic out_in_ready,
+    input logic [OutLevelWidth-1:0] out_level,
+    input logic flags_write,
+    input logic flags_read,
+    input logic [$clog2(mrs_pkg::MapCells)-1:0] flags_cells,
+    input logic window_shift,
+    input logic valid_s0,
+    input logic [MaxTrain-1:0] right_mask_s0,
+    input logic [MaxTrain-1:0] left_mask_s0,
+    input logic [RankWidth-1:0] rank_s0,
+    input logic [mrs_pkg::RotationWidth-1:0] rotation_s0,
+    input logic occupied_s0,
+    input logic launch,
+    input logic [3:0] window_guard,
+    input logic [RankWidth-1:0] window_rank,
+    input logic [5:0] order_train,
+    input logic [MaxTrain-1:0][RankWidth-1:0] order_right_rank,
+    input logic [MaxTrain-1:0][RankWidth-1:0] order_left_rank,
+    input logic [RankWidth-1:0] order_target
 );
 
   // Count the first clock edges
@@ -61,6 +67,7 @@ module mrs_cfar_chk #(
   localparam int unsigned AddrWidth = $clog2(mrs_pkg::MapCells);
   localparam int unsigned KeyWidth = mrs_pkg::MapKeyWidth;
   localparam int unsigned BinWidth = mrs_pkg::DopplerBinWidth;
+  localparam int unsigned RotationWidth = mrs_pkg::RotationWidth;
   localparam int unsigned MaxGuard = 8;
   localparam int unsigned RightBase = MaxTrain;
   localparam int unsigned MainLength = MaxTrain + 2 * MaxGuard + 2;
@@ -71,6 +78,7 @@ module mrs_cfar_chk #(
     logic valid;
     logic [KeyWidth-1:0] k;
     logic [BinWidth-1:0] d;
+    logic [RotationWidth-1:0] rotation;
   } cell_id_t;
 
   logic [mrs_pkg::MapKeyWidth-1:0] expect_k_q;
@@ -82,7 +90,9 @@ module mrs_cfar_chk #(
 
   cell_id_t read_id_s1;
   cell_id_t read_id_s2;
+  cell_id_t enter_id;
   cell_id_t [MainLength-1:0] main_id_q;
+  logic [3:0] start_log_doppler;
   cell_id_t [MaxTrain-1:0] left_id_q;
   cell_id_t cut_id;
   cell_id_t [Slots-1:0] train_id;
@@ -206,9 +216,20 @@ module mrs_cfar_chk #(
       read_id_s1 <= '0;
       read_id_s2 <= '0;
     end else begin
-      read_id_s1 <= '{valid: cfar_nci_read_valid, k: cfar_nci_read_k, d: cfar_nci_read_d};
+      read_id_s1 <= '{
+          valid: cfar_nci_read_valid,
+          k: cfar_nci_read_k,
+          d: cfar_nci_read_d,
+          rotation: '0
+      };
       read_id_s2 <= read_id_s1;
     end
+  end
+
+  // Take the rotation that the map returns with the value
+  always_comb begin
+    enter_id = read_id_s2;
+    enter_id.rotation = nci_cfar_read_rotation;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,7 +237,7 @@ module mrs_cfar_chk #(
       main_id_q <= '0;
       left_id_q <= '0;
     end else if (window_shift) begin
-      main_id_q <= {main_id_q[MainLength-2:0], read_id_s2};
+      main_id_q <= {main_id_q[MainLength-2:0], enter_id};
       left_id_q <= {left_id_q[MaxTrain-2:0], main_id_q[RightBase+1+2*32'(window_guard)]};
     end
   end
@@ -278,6 +299,40 @@ module mrs_cfar_chk #(
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) valid_s0 |-> cut_id.valid)
   else $error("mrs_cfar_chk: cell under test was never read");
+
+  // Check that the cell under test keeps the rotation read with its value
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 |-> rotation_s0 == cut_id.rotation)
+  else
+    $error(
+        "mrs_cfar_chk: cell (%0d, %0d) has rotation %0d, read with %0d",
+        cut_id.k,
+        cut_id.d,
+        rotation_s0,
+        cut_id.rotation
+    );
+
+  // Check that a TDM map returns rotation 0, and the map size of the frame,
+  // Ld = L / M Doppler bins in a DDM frame
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      read_id_s2.valid && !ddm |-> nci_cfar_read_rotation == '0)
+  else
+    $error(
+        "mrs_cfar_chk: TDM map cell (%0d, %0d) read with rotation %0d",
+        read_id_s2.k,
+        read_id_s2.d,
+        nci_cfar_read_rotation
+    );
+
+  assign start_log_doppler = start_log_loops - (start_ddm ? 4'(start_log_bands) : 4'd0);
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      seq_cfar_start && idle |=> ddm == $past(
+      start_ddm
+  ) && 32'(bin_last) + 1 == 32'd1 << $past(
+      start_log_doppler
+  ))
+  else $error("mrs_cfar_chk: map of %0d Doppler bins taken for the frame", 32'(bin_last) + 1);
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       valid_s0 |-> train_offset_error == '0)
@@ -390,6 +445,25 @@ module mrs_cfar_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       cfar_pk_valid |-> cfar_pk_cell.last == (cfar_pk_cell.k == key_last && cfar_pk_cell.d == bin_last))
   else $error("mrs_cfar_chk: last flag on the wrong cell");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cfar_pk_valid && !ddm |-> cfar_pk_cell.rotation == '0)
+  else
+    $error(
+        "mrs_cfar_chk: TDM cell (%0d, %0d) with rotation %0d",
+        cfar_pk_cell.k,
+        cfar_pk_cell.d,
+        cfar_pk_cell.rotation
+    );
+
+  // Cover a DDM cell of a rotation other than 0 and a DDM detection
+  c_ddm_rotation :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cfar_pk_valid && ddm && cfar_pk_cell.rotation != '0);
+
+  c_ddm_detection :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      cfar_pk_valid && cfar_pk_ready && ddm && cfar_pk_cell.detected);
 
   // Check that a detection beats its statistic
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)

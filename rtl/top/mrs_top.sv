@@ -264,6 +264,7 @@ module mrs_top
   logic [MapKeyWidth-1:0] cfar_nci_read_k;
   logic [DopplerBinWidth-1:0] cfar_nci_read_d;
   logic [MapValueWidth-1:0] nci_cfar_read_value;
+  logic [RotationWidth-1:0] nci_cfar_read_rotation;
   logic cfar_pk_valid;
   logic cfar_pk_ready;
   cfar_cell_t cfar_pk_cell;
@@ -796,20 +797,24 @@ module mrs_top
       .nci_seq_map_writes (nci_seq_map_writes)
   );
 
+  // The map holds no rotation until the NCI resolves the DDM bands
+  assign nci_cfar_read_rotation = '0;
+
   mrs_cfar u_cfar (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .seq_cfar_start     (seq_cfar_start),
-      .seq_cfar_frame     (seq_cfar_frame),
-      .seq_frames         (seq_frames),
-      .cfar_nci_read_valid(cfar_nci_read_valid),
-      .cfar_nci_read_k    (cfar_nci_read_k),
-      .cfar_nci_read_d    (cfar_nci_read_d),
-      .nci_cfar_read_value(nci_cfar_read_value),
-      .cfar_pk_valid      (cfar_pk_valid),
-      .cfar_pk_ready      (cfar_pk_ready),
-      .cfar_pk_cell       (cfar_pk_cell),
-      .cfar_seq_done      (cfar_seq_done)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .seq_cfar_start        (seq_cfar_start),
+      .seq_cfar_frame        (seq_cfar_frame),
+      .seq_frames            (seq_frames),
+      .cfar_nci_read_valid   (cfar_nci_read_valid),
+      .cfar_nci_read_k       (cfar_nci_read_k),
+      .cfar_nci_read_d       (cfar_nci_read_d),
+      .nci_cfar_read_value   (nci_cfar_read_value),
+      .nci_cfar_read_rotation(nci_cfar_read_rotation),
+      .cfar_pk_valid         (cfar_pk_valid),
+      .cfar_pk_ready         (cfar_pk_ready),
+      .cfar_pk_cell          (cfar_pk_cell),
+      .cfar_seq_done         (cfar_seq_done)
   );
 
 
