@@ -22,6 +22,8 @@ module mrs_peak (
   import mrs_pkg::FrameIdWidth;
   import mrs_pkg::MapKeyWidth;
   import mrs_pkg::MapValueWidth;
+  import mrs_pkg::RotationWidth;
+  import mrs_pkg::frame_desc_t;
 
   logic accept;
   logic started_q;
@@ -31,6 +33,14 @@ module mrs_peak (
   logic [BinWidth-1:0] bin_start_q;
   logic [MapKeyWidth-1:0] bin_last_q;
   logic [DopplerBinWidth-1:0] doppler_last_q;
+  logic [3:0] log_doppler_q;
+  logic ddm_q;
+  logic [RotationWidth-1:0] band_last_q;
+  // Only the size, range and DDM fields of a frame are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  frame_desc_t frame;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [3:0] log_doppler;
   logic window_table_valid;
   logic window_table_peak;
   logic window_table_front;
@@ -38,6 +48,7 @@ module mrs_peak (
   logic [MapKeyWidth-1:0] window_table_k;
   logic [DopplerBinWidth-1:0] window_table_d;
   logic [MapValueWidth-1:0] window_table_value;
+  logic [RotationWidth-1:0] window_table_rotation;
   logic [MapValueWidth-1:0] window_table_statistic;
 
   // Take cells until the last one, then hold off until the list is sent
@@ -61,18 +72,28 @@ module mrs_peak (
     end
   end
 
-  // Capture the frame settings with the first cell
+  // Capture the frame settings with the first cell, the map of a DDM frame
+  // has Ld = L / M Doppler bins
+  assign frame = seq_frames[seq_pk_frame];
+  assign log_doppler = frame.log_loops - (frame.ddm.enable ? 4'(frame.ddm.log_bands) : 4'd0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_q <= '0;
       bin_start_q <= '0;
       bin_last_q <= '0;
       doppler_last_q <= '0;
+      log_doppler_q <= '0;
+      ddm_q <= 1'b0;
+      band_last_q <= '0;
     end else if (pass_start) begin
       frame_q <= seq_pk_frame;
-      bin_start_q <= seq_frames[seq_pk_frame].bin_start;
-      bin_last_q <= MapKeyWidth'(seq_frames[seq_pk_frame].bin_count - 1'b1);
-      doppler_last_q <= DopplerBinWidth'((1 << seq_frames[seq_pk_frame].log_loops) - 1);
+      bin_start_q <= frame.bin_start;
+      bin_last_q <= MapKeyWidth'(frame.bin_count - 1'b1);
+      doppler_last_q <= DopplerBinWidth'((1 << log_doppler) - 1);
+      log_doppler_q <= log_doppler;
+      ddm_q <= frame.ddm.enable;
+      band_last_q <= frame.ddm.enable ? RotationWidth'((1 << frame.ddm.log_bands) - 1) : '0;
     end
   end
 
@@ -86,6 +107,8 @@ module mrs_peak (
       .cfar_window_cell        (cfar_pk_cell),
       .pass_window_bin_last    (bin_last_q),
       .pass_window_doppler_last(doppler_last_q),
+      .pass_window_ddm         (ddm_q),
+      .pass_window_band_last   (band_last_q),
       .window_table_valid      (window_table_valid),
       .window_table_peak       (window_table_peak),
       .window_table_front      (window_table_front),
@@ -93,6 +116,7 @@ module mrs_peak (
       .window_table_k          (window_table_k),
       .window_table_d          (window_table_d),
       .window_table_value      (window_table_value),
+      .window_table_rotation   (window_table_rotation),
       .window_table_statistic  (window_table_statistic)
   );
 
@@ -103,6 +127,7 @@ module mrs_peak (
       .pass_table_start      (pass_start),
       .pass_table_bin_start  (bin_start_q),
       .pass_table_bin_last   (bin_last_q),
+      .pass_table_log_doppler(log_doppler_q),
       .window_table_valid    (window_table_valid),
       .window_table_peak     (window_table_peak),
       .window_table_front    (window_table_front),
@@ -110,6 +135,7 @@ module mrs_peak (
       .window_table_k        (window_table_k),
       .window_table_d        (window_table_d),
       .window_table_value    (window_table_value),
+      .window_table_rotation (window_table_rotation),
       .window_table_statistic(window_table_statistic),
       .pk_ang_valid          (pk_ang_valid),
       .pk_ang_ready          (pk_ang_ready),

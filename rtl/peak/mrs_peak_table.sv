@@ -6,6 +6,7 @@ module mrs_peak_table (
     input  logic                                        pass_table_start,
     input  logic [               mrs_pkg::BinWidth-1:0] pass_table_bin_start,
     input  logic [            mrs_pkg::MapKeyWidth-1:0] pass_table_bin_last,
+    input  logic [                                 3:0] pass_table_log_doppler,
     input  logic                                        window_table_valid,
     input  logic                                        window_table_peak,
     input  logic                                        window_table_front,
@@ -13,6 +14,7 @@ module mrs_peak_table (
     input  logic [            mrs_pkg::MapKeyWidth-1:0] window_table_k,
     input  logic [        mrs_pkg::DopplerBinWidth-1:0] window_table_d,
     input  logic [          mrs_pkg::MapValueWidth-1:0] window_table_value,
+    input  logic [          mrs_pkg::RotationWidth-1:0] window_table_rotation,
     input  logic [          mrs_pkg::MapValueWidth-1:0] window_table_statistic,
     output logic                                        pk_ang_valid,
     input  logic                                        pk_ang_ready,
@@ -28,6 +30,8 @@ module mrs_peak_table (
   import mrs_pkg::MapKeyWidth;
   import mrs_pkg::MapValueWidth;
   import mrs_pkg::MaxDetections;
+  import mrs_pkg::RotationWidth;
+  import mrs_pkg::detection_record_t;
 
   localparam int unsigned AddrWidth = $clog2(MaxDetections);
   localparam int unsigned CountWidth = $clog2(MaxDetections + 1);
@@ -43,25 +47,18 @@ module mrs_peak_table (
   typedef struct packed {
     logic [MapKeyWidth-1:0] k;
     logic [DopplerBinWidth-1:0] d;
+    logic [RotationWidth-1:0] rotation;
     logic [MapValueWidth-1:0] value;
     logic [MapValueWidth-1:0] statistic;
   } entry_t;
 
   typedef struct packed {
     logic [RangeBinWidth-1:0]   range_bin;
-    logic [DopplerBinWidth-1:0] d;
+    logic [DopplerBinWidth-1:0] doppler_bin;
+    logic [RotationWidth-1:0]   rotation;
     logic [MapValueWidth-1:0]   value;
     logic [MapValueWidth-1:0]   statistic;
   } beat_t;
-
-  // Detection record, peak fields left at 0
-  typedef struct packed {
-    logic [AxiDataWidth-4*FieldWidth-1:0] peaks;
-    logic [FieldWidth-1:0] statistic;
-    logic [FieldWidth-1:0] value;
-    logic [FieldWidth-1:0] doppler_bin;
-    logic [FieldWidth-1:0] range_bin;
-  } record_t;
 
   logic [CountWidth-1:0] count_q;
   logic [OverflowWidth-1:0] overflow_q;
@@ -97,7 +94,7 @@ module mrs_peak_table (
   beat_t out_beat;
   logic pop;
   logic done_q;
-  record_t record;
+  detection_record_t record;
 
   // Count the peaks of the pass, the first 4,096 in pass order are kept
   assign full = (count_q == CountFull);
@@ -153,6 +150,7 @@ module mrs_peak_table (
   assign write_entry = '{
           k: window_table_k,
           d: window_table_d,
+          rotation: window_table_rotation,
           value: window_table_value,
           statistic: window_table_statistic
       };
@@ -233,9 +231,15 @@ module mrs_peak_table (
     end
   end
 
+  // Resolve the Doppler bin r = j + s x Ld, which is d itself in a TDM frame
   assign beat_s2 = '{
           range_bin: RangeBinWidth'(pass_table_bin_start) + RangeBinWidth'(entry_s2.k),
-          d: entry_s2.d,
+          doppler_bin:
+          entry_s2.d
+          | (
+          DopplerBinWidth'(entry_s2.rotation) << pass_table_log_doppler
+          ),
+          rotation: entry_s2.rotation,
           value: entry_s2.value,
           statistic: entry_s2.statistic
       };
@@ -260,10 +264,11 @@ module mrs_peak_table (
 
   always_comb begin
     record = '0;
-    record.range_bin = FieldWidth'(out_beat.range_bin);
-    record.doppler_bin = FieldWidth'(out_beat.d);
+    record.range = FieldWidth'(out_beat.range_bin);
+    record.doppler = FieldWidth'(out_beat.doppler_bin);
     record.value = out_beat.value;
     record.statistic = out_beat.statistic;
+    record.rotation = out_beat.rotation;
   end
 
   assign pk_ang_record = record;

@@ -7,6 +7,8 @@ module mrs_peak_window (
     input  mrs_pkg::cfar_cell_t                                cfar_window_cell,
     input  logic                [    mrs_pkg::MapKeyWidth-1:0] pass_window_bin_last,
     input  logic                [mrs_pkg::DopplerBinWidth-1:0] pass_window_doppler_last,
+    input  logic                                               pass_window_ddm,
+    input  logic                [  mrs_pkg::RotationWidth-1:0] pass_window_band_last,
     output logic                                               window_table_valid,
     output logic                                               window_table_peak,
     output logic                                               window_table_front,
@@ -14,12 +16,14 @@ module mrs_peak_window (
     output logic                [    mrs_pkg::MapKeyWidth-1:0] window_table_k,
     output logic                [mrs_pkg::DopplerBinWidth-1:0] window_table_d,
     output logic                [  mrs_pkg::MapValueWidth-1:0] window_table_value,
+    output logic                [  mrs_pkg::RotationWidth-1:0] window_table_rotation,
     output logic                [  mrs_pkg::MapValueWidth-1:0] window_table_statistic
 );
 
   import mrs_pkg::DopplerBinWidth;
   import mrs_pkg::MapKeyWidth;
   import mrs_pkg::MapValueWidth;
+  import mrs_pkg::RotationWidth;
 
   localparam int unsigned MaxBins = 1 << MapKeyWidth;
   localparam int unsigned RingWidth = MapKeyWidth;
@@ -27,25 +31,32 @@ module mrs_peak_window (
   typedef logic [RingWidth-1:0] ring_t;
 
   typedef logic [MapValueWidth-1:0] value_t;
+  typedef logic [RotationWidth-1:0] rotation_t;
+
+  // Map value and band rotation of one cell
+  typedef struct packed {
+    rotation_t rotation;
+    value_t value;
+  } cell_t;
 
   // Cells (k, d - 1), (k, d) and (k, d + 1)
   typedef struct packed {
-    value_t below;
-    value_t centre;
-    value_t above;
+    cell_t below;
+    cell_t centre;
+    cell_t above;
   } row_t;
 
-  // Ring entry of a cell, its own fields and the value of the cell K earlier
+  // Ring entry of a cell, its own fields and the cell K earlier
   typedef struct packed {
-    value_t value;
+    cell_t  current;
     value_t statistic;
     logic   detected;
-    value_t below;
+    cell_t  below;
   } line_t;
 
   // Column 0 after its comparison with columns 0 and 1
   typedef struct packed {
-    value_t value;
+    cell_t  current;
     value_t statistic;
     logic   survivor;
   } front_t;
@@ -83,6 +94,7 @@ module mrs_peak_window (
     logic [MapKeyWidth-1:0] k;
     logic [DopplerBinWidth-1:0] d;
     value_t value;
+    rotation_t rotation;
     value_t statistic;
   } entry_t;
 
@@ -128,7 +140,7 @@ module mrs_peak_window (
   logic valid_s1;
   source_t source_s1;
   logic [MapKeyWidth-1:0] k_s1;
-  value_t cell_value_s1;
+  cell_t cell_s1;
   value_t cell_statistic_s1;
   logic cell_detected_s1;
   logic [DopplerBinWidth-1:0] cell_d_s1;
@@ -141,12 +153,19 @@ module mrs_peak_window (
   row_t prev_row_q;
   row_t own_row_q;
   info_t own_info_q;
+  rotation_t own_below_rotation_q;
+  rotation_t own_above_rotation_q;
   logic own_valid_q;
   logic flush;
   logic decide;
   value_t [NumNeighbours-1:0] neighbour;
+  rotation_t [NumNeighbours-1:0] neighbour_rotation;
+  rotation_t [NumNeighbours-1:0] expected_rotation;
+  logic [NumNeighbours-1:0] placed;
+  logic [NumNeighbours-1:0] near;
   logic [NumNeighbours-1:0] exists;
   logic [NumNeighbours-1:0] earlier;
+  logic [NumNeighbours-1:0] outranked;
   logic [NumNeighbours-1:0] beaten;
   logic [NumNeighbours-1:0] beaten_s3;
   logic detected_s3;
@@ -225,7 +244,7 @@ module mrs_peak_window (
 
   always_ff @(posedge clk) begin
     if (cfar_window_valid) begin
-      cell_value_s1 <= cfar_window_cell.value;
+      cell_s1 <= '{rotation: cfar_window_cell.rotation, value: cfar_window_cell.value};
       cell_statistic_s1 <= cfar_window_cell.statistic;
       cell_detected_s1 <= cfar_window_cell.detected;
       cell_d_s1 <= cfar_window_cell.d;
@@ -269,10 +288,10 @@ module mrs_peak_window (
   assign line_write = valid_s1 && (source_s1 == SourceStream);
   assign line_write_ring = ring_s1;
   assign line_write_entry = '{
-          value: cell_value_s1,
+          current: cell_s1,
           statistic: cell_statistic_s1,
           detected: cell_detected_s1,
-          below: line_read_s1.value
+          below: line_read_s1.current
       };
 
   // Keep column 0, written by its partial decisions and read by the tail only
@@ -291,7 +310,7 @@ module mrs_peak_window (
   // Form the row whose centre is one column behind the stream
   always_comb begin
     row_valid_s1 = valid_s1;
-    row_s1 = '{below: line_read_s1.below, centre: line_read_s1.value, above: cell_value_s1};
+    row_s1 = '{below: line_read_s1.below, centre: line_read_s1.current, above: cell_s1};
     info_s1 = '{
         k: k_s1,
         d: cell_d_s1 - 1'b1,
@@ -311,7 +330,7 @@ module mrs_peak_window (
 
     case (source_s1)
       SourceLastColumn: begin
-        row_s1.above = front_read_s1.value;
+        row_s1.above = front_read_s1.current;
         info_s1.d = pass_window_doppler_last;
         info_s1.partial = 1'b0;
         info_s1.has_below = 1'b1;
@@ -320,7 +339,7 @@ module mrs_peak_window (
       end
       // Column 0 meets the last column here, rows run from k = K - 1 down
       SourceFirstColumn: begin
-        row_s1 = '{below: line_read_s1.value, centre: front_read_s1.value, above: '0};
+        row_s1 = '{below: line_read_s1.current, centre: front_read_s1.current, above: '0};
         info_s1.d = '0;
         info_s1.statistic = front_read_s1.statistic;
         info_s1.detected = front_read_s1.survivor;
@@ -377,25 +396,60 @@ module mrs_peak_window (
     end
   end
 
+  // Find the rotation that puts a neighbour within one resolved bin of the
+  // cell. Column Ld - 1 beside column 0 lies in the band below, because
+  // r = j + s x Ld. With Ld at 8 or more no neighbour of another rotation can
+  // come that close, so an equal rotation stands for the cyclic distance test.
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      own_below_rotation_q <= row_s2.centre.rotation;
+      own_above_rotation_q <= row_s2.centre.rotation;
+      if (info_s2.first_column) begin
+        own_below_rotation_q <= (row_s2.centre.rotation - 1'b1) & pass_window_band_last;
+      end
+      if (info_s2.last_column) begin
+        own_above_rotation_q <= (row_s2.centre.rotation + 1'b1) & pass_window_band_last;
+      end
+    end
+  end
+
   // Gather the neighbours with their existence and order
   always_comb begin
-    neighbour[PrevBelow] = prev_row_q.below;
-    neighbour[PrevCentre] = prev_row_q.centre;
-    neighbour[PrevAbove] = prev_row_q.above;
-    neighbour[OwnBelow] = own_row_q.below;
-    neighbour[OwnAbove] = own_row_q.above;
-    neighbour[NextBelow] = row_s2.below;
-    neighbour[NextCentre] = row_s2.centre;
-    neighbour[NextAbove] = row_s2.above;
+    neighbour[PrevBelow] = prev_row_q.below.value;
+    neighbour[PrevCentre] = prev_row_q.centre.value;
+    neighbour[PrevAbove] = prev_row_q.above.value;
+    neighbour[OwnBelow] = own_row_q.below.value;
+    neighbour[OwnAbove] = own_row_q.above.value;
+    neighbour[NextBelow] = row_s2.below.value;
+    neighbour[NextCentre] = row_s2.centre.value;
+    neighbour[NextAbove] = row_s2.above.value;
 
-    exists[PrevBelow] = own_info_q.has_prev_row && own_info_q.has_below;
-    exists[PrevCentre] = own_info_q.has_prev_row && own_info_q.has_centre;
-    exists[PrevAbove] = own_info_q.has_prev_row && own_info_q.has_above;
-    exists[OwnBelow] = own_info_q.has_below;
-    exists[OwnAbove] = own_info_q.has_above;
-    exists[NextBelow] = own_info_q.has_next_row && own_info_q.has_below;
-    exists[NextCentre] = own_info_q.has_next_row && own_info_q.has_centre;
-    exists[NextAbove] = own_info_q.has_next_row && own_info_q.has_above;
+    neighbour_rotation[PrevBelow] = prev_row_q.below.rotation;
+    neighbour_rotation[PrevCentre] = prev_row_q.centre.rotation;
+    neighbour_rotation[PrevAbove] = prev_row_q.above.rotation;
+    neighbour_rotation[OwnBelow] = own_row_q.below.rotation;
+    neighbour_rotation[OwnAbove] = own_row_q.above.rotation;
+    neighbour_rotation[NextBelow] = row_s2.below.rotation;
+    neighbour_rotation[NextCentre] = row_s2.centre.rotation;
+    neighbour_rotation[NextAbove] = row_s2.above.rotation;
+
+    expected_rotation[PrevBelow] = own_below_rotation_q;
+    expected_rotation[PrevCentre] = own_row_q.centre.rotation;
+    expected_rotation[PrevAbove] = own_above_rotation_q;
+    expected_rotation[OwnBelow] = own_below_rotation_q;
+    expected_rotation[OwnAbove] = own_above_rotation_q;
+    expected_rotation[NextBelow] = own_below_rotation_q;
+    expected_rotation[NextCentre] = own_row_q.centre.rotation;
+    expected_rotation[NextAbove] = own_above_rotation_q;
+
+    placed[PrevBelow] = own_info_q.has_prev_row && own_info_q.has_below;
+    placed[PrevCentre] = own_info_q.has_prev_row && own_info_q.has_centre;
+    placed[PrevAbove] = own_info_q.has_prev_row && own_info_q.has_above;
+    placed[OwnBelow] = own_info_q.has_below;
+    placed[OwnAbove] = own_info_q.has_above;
+    placed[NextBelow] = own_info_q.has_next_row && own_info_q.has_below;
+    placed[NextCentre] = own_info_q.has_next_row && own_info_q.has_centre;
+    placed[NextAbove] = own_info_q.has_next_row && own_info_q.has_above;
 
     // The wrap neighbour of d = 0 is d = L - 1, which comes later in the pass,
     // and the wrap neighbour of d = L - 1 is d = 0, which came earlier
@@ -409,10 +463,14 @@ module mrs_peak_window (
     earlier[NextAbove] = own_info_q.last_column;
   end
 
-  // Compare the cell with every neighbour
+  // Compare the cell with every neighbour. In a DDM frame a neighbour whose
+  // resolved bin is not within one bin of the cell's does not exist.
   for (genvar index = 0; index < NumNeighbours; index++) begin : g_neighbour
-    assign beaten[index] = exists[index] && (earlier[index] ?
-        (neighbour[index] >= own_row_q.centre) : (neighbour[index] > own_row_q.centre));
+    assign near[index] = !pass_window_ddm || (neighbour_rotation[index] == expected_rotation[index]);
+    assign exists[index] = placed[index] && near[index];
+    assign outranked[index] = earlier[index] ? (neighbour[index] >= own_row_q.centre.value) :
+        (neighbour[index] > own_row_q.centre.value);
+    assign beaten[index] = exists[index] && outranked[index];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -433,7 +491,8 @@ module mrs_peak_window (
           front: own_info_q.front,
           k: own_info_q.k,
           d: own_info_q.d,
-          value: own_row_q.centre,
+          value: own_row_q.centre.value,
+          rotation: own_row_q.centre.rotation,
           statistic: own_info_q.statistic
       };
     end
@@ -459,7 +518,7 @@ module mrs_peak_window (
   assign front_write = valid_s4 && entry_s4.partial;
   assign front_write_k = entry_s4.k;
   assign front_write_entry = '{
-          value: entry_s4.value,
+          current: '{rotation: entry_s4.rotation, value: entry_s4.value},
           statistic: entry_s4.statistic,
           survivor: peak_s4
       };
@@ -471,6 +530,7 @@ module mrs_peak_window (
   assign window_table_k = entry_s4.k;
   assign window_table_d = entry_s4.d;
   assign window_table_value = entry_s4.value;
+  assign window_table_rotation = entry_s4.rotation;
   assign window_table_statistic = entry_s4.statistic;
 
 endmodule
