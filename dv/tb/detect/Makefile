@@ -2,6 +2,10 @@
 
 GROUPS := detect
 
+# DDM frames, run by name until the NCI resolves the bands of a DDM map
+NAMED_GROUPS := ddm
+TB_MODULE_ddm := test_detect_ddm
+
 TB_TOPLEVEL := mrs_detect_tb
 TB_LISTS := mrs_common.f mrs_nci.f mrs_cfar.f mrs_peak.f
 TB_CHECKERS := mrs_handshake_chk mrs_fifo_chk mrs_ram_1r1w_chk mrs_common_bind mrs_nci_chk mrs_nci_bind \

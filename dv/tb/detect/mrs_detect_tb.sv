@@ -19,6 +19,10 @@ module mrs_detect_tb
     input logic [NumFrameSlots-1:0] frame_cfar_doppler_enable,
     input logic [NumFrameSlots-1:0][$bits(cfar_window_t)-1:0] frame_cfar_range,
     input logic [NumFrameSlots-1:0][$bits(cfar_window_t)-1:0] frame_cfar_doppler,
+    input logic [NumFrameSlots-1:0] frame_ddm_enable,
+    input logic [NumFrameSlots-1:0][DdmLogBandsWidth-1:0] frame_ddm_log_bands,
+    input logic [NumFrameSlots-1:0][DdmTxWidth-1:0] frame_ddm_tx_count,
+    input logic [NumFrameSlots-1:0][DdmMaxTx*DdmBandWidth-1:0] frame_ddm_bands,
 
     // Sequencer commands
     input logic [FrameIdWidth-1:0] post_frame,
@@ -58,6 +62,7 @@ module mrs_detect_tb
     output logic [DopplerBinWidth-1:0] cell_d,
     output logic [MapValueWidth-1:0] cell_value,
     output logic [MapValueWidth-1:0] cell_statistic,
+    output logic [RotationWidth-1:0] cell_rotation,
     output logic cell_detected,
     output logic cell_last,
 
@@ -92,6 +97,7 @@ module mrs_detect_tb
   logic [MapKeyWidth-1:0] cfar_nci_read_k;
   logic [DopplerBinWidth-1:0] cfar_nci_read_d;
   logic [MapValueWidth-1:0] nci_cfar_read_value;
+  logic [RotationWidth-1:0] nci_cfar_read_rotation;
   logic [1:0] nci_seq_map_writes;
   cfar_cell_t cfar_pk_cell;
   logic [$clog2(MaxDetections+1)-1:0] pk_seq_count;
@@ -114,6 +120,10 @@ module mrs_detect_tb
       seq_frames[slot].cfar_doppler_enable = frame_cfar_doppler_enable[slot];
       seq_frames[slot].cfar_range = cfar_window_t'(frame_cfar_range[slot]);
       seq_frames[slot].cfar_doppler = cfar_window_t'(frame_cfar_doppler[slot]);
+      seq_frames[slot].ddm.enable = frame_ddm_enable[slot];
+      seq_frames[slot].ddm.log_bands = frame_ddm_log_bands[slot];
+      seq_frames[slot].ddm.tx_count = frame_ddm_tx_count[slot];
+      seq_frames[slot].ddm.bands = frame_ddm_bands[slot];
     end
   end
 
@@ -163,6 +173,9 @@ module mrs_detect_tb
       .nci_seq_map_writes(nci_seq_map_writes)
   );
 
+  // The map holds no rotation until the NCI resolves the DDM bands
+  assign nci_cfar_read_rotation = '0;
+
   mrs_cfar #(
       .MaxTrain(CfarMaxTrain)
   ) u_cfar (
@@ -175,6 +188,7 @@ module mrs_detect_tb
       .cfar_nci_read_k(cfar_nci_read_k),
       .cfar_nci_read_d(cfar_nci_read_d),
       .nci_cfar_read_value(nci_cfar_read_value),
+      .nci_cfar_read_rotation(nci_cfar_read_rotation),
       .cfar_pk_valid(cell_valid),
       .cfar_pk_ready(cell_ready),
       .cfar_pk_cell(cfar_pk_cell),
@@ -203,6 +217,7 @@ module mrs_detect_tb
   assign cell_d = cfar_pk_cell.d;
   assign cell_value = cfar_pk_cell.value;
   assign cell_statistic = cfar_pk_cell.statistic;
+  assign cell_rotation = cfar_pk_cell.rotation;
   assign cell_detected = cfar_pk_cell.detected;
   assign cell_last = cfar_pk_cell.last;
   assign peak_count = 32'(pk_seq_count);

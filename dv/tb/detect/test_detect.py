@@ -7,6 +7,7 @@ import numpy as np
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from mrs_model import ddm as ddm_model
 from mrs_model import detection as det
 from unit_bench import load_package, reset_after_falling_edge
 
@@ -38,6 +39,10 @@ SLOT_FIELDS = {
     "cfar_doppler_enable": 1,
     "cfar_range": WINDOW_WIDTH,
     "cfar_doppler": WINDOW_WIDTH,
+    "ddm_enable": 1,
+    "ddm_log_bands": PKG["DdmLogBandsWidth"],
+    "ddm_tx_count": PKG["DdmTxWidth"],
+    "ddm_bands": PKG["DdmMaxTx"] * PKG["DdmBandWidth"],
 }
 SAMPLE_MASK = (1 << PKG["SampleWidth"]) - 1
 
@@ -52,7 +57,7 @@ def window_code(window: det.Window) -> int:
 
 @dataclass
 class Profile:
-    """Detection fields of one frame descriptor."""
+    """Detection fields of one frame descriptor, a DDM frame with one TX slot."""
 
     bins: int
     loops: int
@@ -60,10 +65,16 @@ class Profile:
     tx_slots: int
     bin_start: int
     settings: det.CfarSettings
+    ddm: ddm_model.DdmProfile = None
 
     @property
     def channels(self):
         return self.rx_count * self.tx_slots
+
+    @property
+    def folded_loops(self):
+        """Doppler bins of the map, Ld = L / M in a DDM frame."""
+        return self.loops >> self.ddm.log_bands if self.ddm else self.loops
 
     def slot_values(self):
         return {
@@ -77,6 +88,10 @@ class Profile:
             "cfar_doppler_enable": int(self.settings.doppler_enable),
             "cfar_range": window_code(self.settings.range_window),
             "cfar_doppler": window_code(self.settings.doppler_window),
+            "ddm_enable": int(self.ddm is not None),
+            "ddm_log_bands": self.ddm.log_bands if self.ddm else 0,
+            "ddm_tx_count": self.ddm.tx_count if self.ddm else 0,
+            "ddm_bands": ddm_bands_code(self.ddm) if self.ddm else 0,
         }
 
 
@@ -93,6 +108,7 @@ DECOY = Profile(
         range_window=det.Window(train=3, guard=5, rank=2, offset=0x1234),
         doppler_window=det.Window(train=7, guard=1, rank=9, offset=0x0777),
     ),
+    ddm=ddm_model.DdmProfile(log_bands=3, tx_count=3, bands=(0, 1, 3)),
 )
 
 
@@ -103,6 +119,25 @@ def settings_of(mode, doppler_enable, range_window, doppler_window):
         range_window=det.Window(*range_window),
         doppler_window=det.Window(*doppler_window),
     )
+
+
+def ddm_bands_code(ddm):
+    """Pack the band table, b[t] in bits 4 t + 3 to 4 t."""
+    low, high = ddm.bands_words()
+    return low | high << 32
+
+
+def ddm_expectation(profile, doppler_i, doppler_q):
+    """Return the model's detection, records and cells (k, j, value, statistic, detected, last, rotation) of a DDM frame."""
+    refusals = ddm_model.ddm_refusals(profile.ddm, profile.loops.bit_length() - 1, profile.bins,
+                                      profile.settings.doppler_window.guard)
+    assert not refusals, f"the DDM profile would be refused: {refusals}"
+    value, rotation = ddm_model.fold_map(det.integrate(doppler_i, doppler_q), profile.ddm)
+    result = ddm_model.detect_ddm(value, rotation, profile.settings, profile.ddm, profile.loops)
+    records = det.records(result, profile.bin_start)
+    cells = [(k, j, value, statistic, detected, last, rotation)
+             for k, j, value, statistic, rotation, detected, last in det.ddm_cell_stream(result)]
+    return result, records, cells
 
 
 # ---------------------------------------------------------------------------
@@ -123,10 +158,13 @@ class Scene:
     cells: list = field(default_factory=list)
 
     def __post_init__(self):
+        if self.profile.ddm:
+            self.result, self.records, self.cells = ddm_expectation(self.profile, self.doppler_i, self.doppler_q)
+            return
         value = det.detection_map(self.doppler_i, self.doppler_q)
         self.result = det.detect(value, self.profile.settings)
         self.records = det.records(self.result, self.profile.bin_start)
-        self.cells = det.cell_stream(self.result)
+        self.cells = [cell + (0,) for cell in det.cell_stream(self.result)]
 
     def pipeline_samples(self, pipeline):
         """Return the stream of one pipeline as (k, v, d) in issue order, the last block of 8 bins when K mod 16 is 8."""
@@ -224,7 +262,7 @@ class FrameRun:
 
     @property
     def cells_expected(self):
-        return self.scene.profile.bins * self.scene.profile.loops
+        return self.scene.profile.bins * self.scene.profile.folded_loops
 
 
 # ---------------------------------------------------------------------------
@@ -299,10 +337,11 @@ class DetectEnv:
                 assert window.train <= max_train, (
                     f"{scene.label}: TRAIN {window.train} on a build of MaxTrain {max_train}")
             self.log.info(
-                "%s: K %d, L %d, V %d, slot %d, mode %s, Doppler CFAR %s, %d peaks, %d records expected",
+                "%s: K %d, L %d, %s, V %d, slot %d, mode %s, Doppler CFAR %s, %d peaks, %d records expected",
                 scene.label,
                 profile.bins,
                 profile.loops,
+                f"DDM M {profile.ddm.bands_count} b {profile.ddm.occupied}" if profile.ddm else "TDM",
                 profile.channels,
                 scene.slot,
                 "OS" if profile.settings.mode == OS else "CA",
@@ -345,7 +384,7 @@ class DetectEnv:
         doppler_reads = 0
         for scene in scenes:
             window = scene.profile.settings.doppler_window
-            doppler_reads = max(doppler_reads, scene.profile.bins * (scene.profile.loops + 2 * (window.guard + window.train)))
+            doppler_reads = max(doppler_reads, scene.profile.bins * (scene.profile.folded_loops + 2 * (window.guard + window.train)))
         idle_limit = WATCHDOG_CYCLES + doppler_reads
 
         while True:
@@ -432,6 +471,7 @@ class DetectEnv:
                         int(dut.cell_statistic.value),
                         bool(int(dut.cell_detected.value)),
                         bool(int(dut.cell_last.value)),
+                        int(dut.cell_rotation.value),
                     )
                 )
                 moved = True
@@ -524,7 +564,7 @@ class DetectEnv:
             scene = run.scene
             problems = []
             if run.map_writes != run.cells_expected:
-                problems.append(f"nci_seq_map_writes counted {run.map_writes}, expected K x L = {run.cells_expected}")
+                problems.append(f"nci_seq_map_writes counted {run.map_writes}, expected K x Ld = {run.cells_expected}")
             count, overflow, sent = run.peak_result
             if count != len(scene.records):
                 problems.append(f"pk_seq_count {count}, expected {len(scene.records)}")
@@ -562,7 +602,7 @@ def compare_cells(scene, cells):
     expected = scene.cells
     if len(cells) != len(expected):
         errors.append(f"{len(cells)} cells, expected {len(expected)}")
-    names = ("k", "d", "value", "statistic", "detected", "last")
+    names = ("k", "d", "value", "statistic", "detected", "last", "rotation")
     for index, (seen, want) in enumerate(zip(cells, expected)):
         if seen != want:
             k, d = want[0], want[1]
