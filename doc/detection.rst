@@ -88,6 +88,9 @@ CFAR
 The CFAR runs two passes over the map of the frame, each with its own window
 of ``TRAIN`` training cells and ``GUARD`` guard cells on each side of the cell
 under test. The cells at distance 1 to GUARD are guard cells and never count.
+In a DDM frame the map has L / M Doppler bins, which take the place of L
+everywhere in this section (see the chapter on Doppler-division MIMO, section
+Detection).
 
 * The Doppler pass works along d for every k. The window is cyclic over the
   L Doppler bins, and on each side it reaches at most floor((L - 1) / 2) bins
@@ -149,6 +152,10 @@ strictly greater than every neighbour with a smaller order index and at least
 equal to every neighbour with a larger order index. A plateau therefore gives
 one peak at its first cell in that order when each of its other cells has a
 neighbour of the plateau earlier in the order.
+
+In a DDM frame a neighbour takes part in the comparison only when its resolved
+Doppler bin is within one bin of the cell's, as the chapter on
+Doppler-division MIMO gives in section Detection.
 
 Peaks go to the detection table in the order of the range pass (d, then k)
 until it holds 4,096. Further peaks are counted for the header and raise LIST_OVERFLOW.
