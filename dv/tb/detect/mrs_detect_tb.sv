@@ -24,6 +24,13 @@ module mrs_detect_tb
     input logic [NumFrameSlots-1:0][DdmTxWidth-1:0] frame_ddm_tx_count,
     input logic [NumFrameSlots-1:0][DdmMaxTx*DdmBandWidth-1:0] frame_ddm_bands,
 
+    // Map written by the testbench, read by the CFAR in place of the NCI map
+    input logic map_inject,
+    input logic map_load_valid,
+    input logic [$clog2(MapCells)-1:0] map_load_addr,
+    input logic [MapValueWidth-1:0] map_load_value,
+    input logic [RotationWidth-1:0] map_load_rotation,
+
     // Sequencer commands
     input logic [FrameIdWidth-1:0] post_frame,
     input logic [FrameIdWidth-1:0] peak_frame,
@@ -98,6 +105,13 @@ module mrs_detect_tb
   logic [DopplerBinWidth-1:0] cfar_nci_read_d;
   logic [MapValueWidth-1:0] nci_cfar_read_value;
   logic [RotationWidth-1:0] nci_cfar_read_rotation;
+  logic [MapValueWidth-1:0] nci_map_value;
+  logic [RotationWidth-1:0] nci_map_rotation;
+  logic [MapValueWidth+RotationWidth-1:0] loaded_map[MapCells];
+  logic [3:0] loaded_log_doppler;
+  logic [$clog2(MapCells)-1:0] loaded_addr_s1;
+  logic [MapValueWidth-1:0] loaded_value_s2;
+  logic [RotationWidth-1:0] loaded_rotation_s2;
   logic [1:0] nci_seq_map_writes;
   cfar_cell_t cfar_pk_cell;
   logic [$clog2(MaxDetections+1)-1:0] pk_seq_count;
@@ -169,12 +183,27 @@ module mrs_detect_tb
       .cfar_nci_read_valid(cfar_nci_read_valid),
       .cfar_nci_read_k(cfar_nci_read_k),
       .cfar_nci_read_d(cfar_nci_read_d),
-      .nci_cfar_read_value(nci_cfar_read_value),
+      .nci_cfar_read_value(nci_map_value),
       .nci_seq_map_writes(nci_seq_map_writes)
   );
 
-  // The map holds no rotation until the NCI resolves the DDM bands
-  assign nci_cfar_read_rotation = '0;
+  // The NCI map holds no rotation until the NCI resolves the DDM bands
+  assign nci_map_rotation = '0;
+
+  // Keep the loaded map at k x Ld + d and answer a read two cycles later, as the NCI does
+  assign loaded_log_doppler = seq_frames[post_frame].log_loops -
+      (seq_frames[post_frame].ddm.enable ? 4'(seq_frames[post_frame].ddm.log_bands) : 4'd0);
+
+  always_ff @(posedge clk) begin
+    if (map_load_valid) begin
+      loaded_map[map_load_addr] <= {map_load_rotation, map_load_value};
+    end
+    loaded_addr_s1 <= ($clog2(MapCells))'((32'(cfar_nci_read_k) << loaded_log_doppler) + 32'(cfar_nci_read_d));
+    {loaded_rotation_s2, loaded_value_s2} <= loaded_map[loaded_addr_s1];
+  end
+
+  assign nci_cfar_read_value = map_inject ? loaded_value_s2 : nci_map_value;
+  assign nci_cfar_read_rotation = map_inject ? loaded_rotation_s2 : nci_map_rotation;
 
   mrs_cfar #(
       .MaxTrain(CfarMaxTrain)

@@ -291,6 +291,8 @@ class DetectEnv:
         dut.peak_frame.value = 0
         dut.cfar_start.value = 0
         dut.record_ready.value = 0
+        for name in ("inject", "load_valid", "load_addr", "load_value", "load_rotation"):
+            getattr(dut, f"map_{name}").value = 0
         for pipeline in (0, 1):
             for name in ("valid", "i", "q", "frame", "channel", "index", "bin", "size", "first", "last"):
                 getattr(dut, f"route{pipeline}_{name}").value = 0
@@ -307,18 +309,35 @@ class DetectEnv:
     def counter(self, name):
         return int(getattr(self.dut, name).value)
 
-    async def run(self, scene: Scene, record_ready=1.0, input_rate=1.0):
+    async def run(self, scene: Scene, record_ready=1.0, input_rate=1.0, inject=False):
         """Feed one frame, start the CFAR and collect the cells and records."""
-        runs = await self.run_frames([scene], record_ready, input_rate)
+        runs = await self.run_frames([scene], record_ready, input_rate, inject=inject)
         return runs[0]
 
-    async def run_frames(self, scenes, record_ready=1.0, input_rate=1.0, hold=0):
+    async def load_map(self, scene: Scene):
+        """Write the model's map of a frame, value and rotation, to the testbench map at k x Ld + d."""
+        dut = self.dut
+        result = scene.result
+        bins, folded = result.value.shape
+        dut.map_load_valid.value = 1
+        for k in range(bins):
+            for d in range(folded):
+                dut.map_load_addr.value = k * folded + d
+                dut.map_load_value.value = int(result.value[k, d])
+                dut.map_load_rotation.value = result.cell_rotation(k, d)
+                await RisingEdge(dut.clk)
+        dut.map_load_valid.value = 0
+        self.log.info("%s: %d map cells loaded into the testbench map", scene.label, bins * folded)
+
+    async def run_frames(self, scenes, record_ready=1.0, input_rate=1.0, hold=0, inject=False):
         """Run frames one after the other and check each against the model.
 
         The next frame is fed once the peak grouping has taken the last cell of
         the one before. With hold set, records are refused from then on until
         the next frame's first cell has waited that many cycles at the peak
-        grouping, which is still busy with the list of the frame before.
+        grouping, which is still busy with the list of the frame before. With
+        inject set, the CFAR reads the model's map from the testbench instead
+        of the NCI map, and no Doppler sample is sent.
         """
         dut = self.dut
         rng = self.rng
@@ -356,6 +375,10 @@ class DetectEnv:
             assert self.profiles[scene.slot] in (DECOY, scene.profile), f"{scene.label}: slot {scene.slot} taken"
             self.profiles[scene.slot] = scene.profile
         self.write_slots()
+        if inject:
+            assert len(scenes) == 1, "a loaded map holds one frame"
+            await self.load_map(scenes[0])
+            dut.map_inject.value = 1
         ports = [
             {name: getattr(dut, f"route{p}_{name}") for name in ("valid", "ready", "i", "q", "channel", "index", "bin", "first", "last")}
             for p in (0, 1)
@@ -398,7 +421,7 @@ class DetectEnv:
                 for pipeline in (0, 1):
                     getattr(dut, f"route{pipeline}_frame").value = scene.slot
                     getattr(dut, f"route{pipeline}_size").value = scene.profile.loops.bit_length() - 1
-                streams = [scene.pipeline_samples(pipeline) for pipeline in (0, 1)]
+                streams = [[] if inject else scene.pipeline_samples(pipeline) for pipeline in (0, 1)]
                 position = [0, 0]
                 shown = [False, False]
                 run.map_writes_start = self.counter("map_write_count")
@@ -433,7 +456,8 @@ class DetectEnv:
 
             # start the CFAR once the whole map is written
             map_writes = self.counter("map_write_count") - run.map_writes_start
-            if run.start_cycle is None and map_writes >= run.cells_expected and run.input_done_cycle is not None:
+            map_done = inject or map_writes >= run.cells_expected
+            if run.start_cycle is None and map_done and run.input_done_cycle is not None:
                 dut.cfar_start.value = 1
                 run.start_cycle = cycle
                 self.log.info("%s: map written (%d cells) by cycle %d, CFAR started", scene.label, map_writes, cycle)
@@ -551,6 +575,7 @@ class DetectEnv:
         for pipeline in (0, 1):
             ports[pipeline]["valid"].value = 0
         dut.record_ready.value = 0
+        dut.map_inject.value = 0
         runs[-1].map_writes = self.counter("map_write_count") - runs[-1].map_writes_start
 
         # completion counts
@@ -563,7 +588,7 @@ class DetectEnv:
         for run in runs:
             scene = run.scene
             problems = []
-            if run.map_writes != run.cells_expected:
+            if run.map_writes != run.cells_expected and not inject:
                 problems.append(f"nci_seq_map_writes counted {run.map_writes}, expected K x Ld = {run.cells_expected}")
             count, overflow, sent = run.peak_result
             if count != len(scene.records):

@@ -9,6 +9,10 @@ from mrs_model import detection as det
 from test_detect import CA, NUM_SLOTS, OS, DetectEnv, Profile, Scene, clip16, noise_scene, settings_of
 
 
+# The CFAR reads the NCI map of the Doppler outputs, or the model's map loaded into the testbench
+MAP_SOURCES = ["nci", "loaded"]
+
+
 def band_table(log_bands, bands):
     """DDM fields with transmitter t in band bands[t]."""
     return ddm_model.DdmProfile(log_bands=log_bands, tx_count=len(bands), bands=tuple(bands))
@@ -56,7 +60,8 @@ def reported(scene):
 
 
 @cocotb.test()
-async def test_ddm_short_maps(dut):
+@cocotb.parametrize(map_source=MAP_SOURCES)
+async def test_ddm_short_maps(dut, map_source):
     """TRAIN 32 on maps of Ld = 8 and 16 bins: TDM at L = 16, DDM at Ld = 8 and 16, range GUARD 8 and the largest Doppler GUARD."""
     rng = np.random.default_rng(301)
     env = DetectEnv(dut, rng)
@@ -85,11 +90,12 @@ async def test_ddm_short_maps(dut):
             per_side = min(guard + 32, (folded - 1) // 2) - guard
             dut._log.info("%s: %d Doppler training cells per side, %d records expected", name, per_side,
                           len(scene.records))
-            await env.run(scene, record_ready=0.8)
+            await env.run(scene, record_ready=0.8, inject=map_source == "loaded")
 
 
 @cocotb.test()
-async def test_ddm_neighbouring_folded_cells(dut):
+@cocotb.parametrize(map_source=MAP_SOURCES)
+async def test_ddm_neighbouring_folded_cells(dut, map_source):
     """L = 128, M = 4, T = 3, b = (0, 1, 2): targets 33 bins apart in neighbouring folded cells are both reported."""
     rng = np.random.default_rng(302)
     env = DetectEnv(dut, rng)
@@ -108,11 +114,12 @@ async def test_ddm_neighbouring_folded_cells(dut):
         assert any(r[0] == k and r[1] == d0 for r in seen), f"the model does not report ({k}, {d0}): {seen}"
     assert not any(r[0] == 30 and r[1] == 32 for r in seen), f"the model reports (30, 32) beside (30, 31): {seen}"
     dut._log.info("model reports (100, 10), (100, 43), (60, 20) and (61, 84), and drops (30, 32) beside (30, 31)")
-    await env.run(scene, record_ready=0.7, input_rate=0.9)
+    await env.run(scene, record_ready=0.7, input_rate=0.9, inject=map_source == "loaded")
 
 
 @cocotb.test()
-async def test_ddm_random_maps(dut):
+@cocotb.parametrize(map_source=MAP_SOURCES)
+async def test_ddm_random_maps(dut, map_source):
     """Random DDM maps at M = 2, 4 and 16 with a target in every band, so every rotation is reported."""
     rng = np.random.default_rng(303)
     env = DetectEnv(dut, rng)
@@ -140,11 +147,12 @@ async def test_ddm_random_maps(dut):
         rotations = sorted({r[2] for r in reported(scene)})
         assert rotations == list(range(bands)), f"{scene.label}: rotations {rotations} reported, not all of {bands}"
         dut._log.info("%s: records with every rotation 0 to %d expected", scene.label, bands - 1)
-        await env.run(scene, record_ready=0.8, input_rate=0.9)
+        await env.run(scene, record_ready=0.8, input_rate=0.9, inject=map_source == "loaded")
 
 
 @cocotb.test()
-async def test_ddm_plateaus_across_rotations(dut):
+@cocotb.parametrize(map_source=MAP_SOURCES)
+async def test_ddm_plateaus_across_rotations(dut, map_source):
     """Equal map values in neighbouring folded cells: ties inside one rotation give one peak, across rotations two."""
     rng = np.random.default_rng(304)
     env = DetectEnv(dut, rng)
@@ -178,8 +186,8 @@ async def test_ddm_plateaus_across_rotations(dut):
     wanted = {(5, 6), (5, 7 + 2 * folded), (10, 3 + folded), (10, 4 + 3 * folded), (13, 9 + folded), (2, folded)}
     assert seen == wanted, f"the model reports {sorted(seen)}, the scene is built for {sorted(wanted)}"
     dut._log.info("model reports the plateau peaks %s", sorted(wanted))
-    await env.run(scene, record_ready=0.6)
+    await env.run(scene, record_ready=0.6, inject=map_source == "loaded")
 
     # the same map with the peak grouping stalled and in another slot
     scene = Scene("plateaus across rotations, slot 2", profile, 2, doppler_i, doppler_q)
-    await env.run(scene, record_ready=0.3, input_rate=0.7)
+    await env.run(scene, record_ready=0.3, input_rate=0.7, inject=map_source == "loaded")
