@@ -778,27 +778,25 @@ module mrs_top
   );
 
   mrs_nci u_nci (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .route0_nci_valid   (route0_nci_valid),
-      .route0_nci_ready   (route0_nci_ready),
-      .route0_nci_sample  (route0_nci_sample),
-      .route0_nci_tag     (route0_nci_tag),
-      .route1_nci_valid   (route1_nci_valid),
-      .route1_nci_ready   (route1_nci_ready),
-      .route1_nci_sample  (route1_nci_sample),
-      .route1_nci_tag     (route1_nci_tag),
-      .seq_frames         (seq_frames),
-      .seq_nci_frame      (seq_nci_frame),
-      .cfar_nci_read_valid(cfar_nci_read_valid),
-      .cfar_nci_read_k    (cfar_nci_read_k),
-      .cfar_nci_read_d    (cfar_nci_read_d),
-      .nci_cfar_read_value(nci_cfar_read_value),
-      .nci_seq_map_writes (nci_seq_map_writes)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .route0_nci_valid      (route0_nci_valid),
+      .route0_nci_ready      (route0_nci_ready),
+      .route0_nci_sample     (route0_nci_sample),
+      .route0_nci_tag        (route0_nci_tag),
+      .route1_nci_valid      (route1_nci_valid),
+      .route1_nci_ready      (route1_nci_ready),
+      .route1_nci_sample     (route1_nci_sample),
+      .route1_nci_tag        (route1_nci_tag),
+      .seq_frames            (seq_frames),
+      .seq_nci_frame         (seq_nci_frame),
+      .cfar_nci_read_valid   (cfar_nci_read_valid),
+      .cfar_nci_read_k       (cfar_nci_read_k),
+      .cfar_nci_read_d       (cfar_nci_read_d),
+      .nci_cfar_read_value   (nci_cfar_read_value),
+      .nci_cfar_read_rotation(nci_cfar_read_rotation),
+      .nci_seq_map_writes    (nci_seq_map_writes)
   );
-
-  // The map holds no rotation until the NCI resolves the DDM bands
-  assign nci_cfar_read_rotation = '0;
 
   mrs_cfar u_cfar (
       .clk                   (clk),
