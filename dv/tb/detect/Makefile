@@ -1,9 +1,6 @@
 # NCI, CFAR and peak cocotb testbench
 
-GROUPS := detect
-
-# DDM frames, run by name until the NCI resolves the bands of a DDM map
-NAMED_GROUPS := ddm
+GROUPS := detect ddm
 TB_MODULE_ddm := test_detect_ddm
 
 TB_TOPLEVEL := mrs_detect_tb

@@ -184,11 +184,9 @@ module mrs_detect_tb
       .cfar_nci_read_k(cfar_nci_read_k),
       .cfar_nci_read_d(cfar_nci_read_d),
       .nci_cfar_read_value(nci_map_value),
+      .nci_cfar_read_rotation(nci_map_rotation),
       .nci_seq_map_writes(nci_seq_map_writes)
   );
-
-  // The NCI map holds no rotation until the NCI resolves the DDM bands
-  assign nci_map_rotation = '0;
 
   // Keep the loaded map at k x Ld + d and answer a read two cycles later, as the NCI does
   assign loaded_log_doppler = seq_frames[post_frame].log_loops -
