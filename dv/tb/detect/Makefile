@@ -1,6 +1,7 @@
 # NCI, CFAR and peak cocotb testbench
 
-GROUPS := detect
+GROUPS := detect ddm
+TB_MODULE_ddm := test_detect_ddm
 
 TB_TOPLEVEL := mrs_detect_tb
 TB_LISTS := mrs_common.f mrs_nci.f mrs_cfar.f mrs_peak.f

@@ -19,6 +19,17 @@ module mrs_detect_tb
     input logic [NumFrameSlots-1:0] frame_cfar_doppler_enable,
     input logic [NumFrameSlots-1:0][$bits(cfar_window_t)-1:0] frame_cfar_range,
     input logic [NumFrameSlots-1:0][$bits(cfar_window_t)-1:0] frame_cfar_doppler,
+    input logic [NumFrameSlots-1:0] frame_ddm_enable,
+    input logic [NumFrameSlots-1:0][DdmLogBandsWidth-1:0] frame_ddm_log_bands,
+    input logic [NumFrameSlots-1:0][DdmTxWidth-1:0] frame_ddm_tx_count,
+    input logic [NumFrameSlots-1:0][DdmMaxTx*DdmBandWidth-1:0] frame_ddm_bands,
+
+    // Map written by the testbench, read by the CFAR in place of the NCI map
+    input logic map_inject,
+    input logic map_load_valid,
+    input logic [$clog2(MapCells)-1:0] map_load_addr,
+    input logic [MapValueWidth-1:0] map_load_value,
+    input logic [RotationWidth-1:0] map_load_rotation,
 
     // Sequencer commands
     input logic [FrameIdWidth-1:0] post_frame,
@@ -58,6 +69,7 @@ module mrs_detect_tb
     output logic [DopplerBinWidth-1:0] cell_d,
     output logic [MapValueWidth-1:0] cell_value,
     output logic [MapValueWidth-1:0] cell_statistic,
+    output logic [RotationWidth-1:0] cell_rotation,
     output logic cell_detected,
     output logic cell_last,
 
@@ -92,6 +104,14 @@ module mrs_detect_tb
   logic [MapKeyWidth-1:0] cfar_nci_read_k;
   logic [DopplerBinWidth-1:0] cfar_nci_read_d;
   logic [MapValueWidth-1:0] nci_cfar_read_value;
+  logic [RotationWidth-1:0] nci_cfar_read_rotation;
+  logic [MapValueWidth-1:0] nci_map_value;
+  logic [RotationWidth-1:0] nci_map_rotation;
+  logic [MapValueWidth+RotationWidth-1:0] loaded_map[MapCells];
+  logic [3:0] loaded_log_doppler;
+  logic [$clog2(MapCells)-1:0] loaded_addr_s1;
+  logic [MapValueWidth-1:0] loaded_value_s2;
+  logic [RotationWidth-1:0] loaded_rotation_s2;
   logic [1:0] nci_seq_map_writes;
   cfar_cell_t cfar_pk_cell;
   logic [$clog2(MaxDetections+1)-1:0] pk_seq_count;
@@ -114,6 +134,10 @@ module mrs_detect_tb
       seq_frames[slot].cfar_doppler_enable = frame_cfar_doppler_enable[slot];
       seq_frames[slot].cfar_range = cfar_window_t'(frame_cfar_range[slot]);
       seq_frames[slot].cfar_doppler = cfar_window_t'(frame_cfar_doppler[slot]);
+      seq_frames[slot].ddm.enable = frame_ddm_enable[slot];
+      seq_frames[slot].ddm.log_bands = frame_ddm_log_bands[slot];
+      seq_frames[slot].ddm.tx_count = frame_ddm_tx_count[slot];
+      seq_frames[slot].ddm.bands = frame_ddm_bands[slot];
     end
   end
 
@@ -159,9 +183,25 @@ module mrs_detect_tb
       .cfar_nci_read_valid(cfar_nci_read_valid),
       .cfar_nci_read_k(cfar_nci_read_k),
       .cfar_nci_read_d(cfar_nci_read_d),
-      .nci_cfar_read_value(nci_cfar_read_value),
+      .nci_cfar_read_value(nci_map_value),
+      .nci_cfar_read_rotation(nci_map_rotation),
       .nci_seq_map_writes(nci_seq_map_writes)
   );
+
+  // Keep the loaded map at k x Ld + d and answer a read two cycles later, as the NCI does
+  assign loaded_log_doppler = seq_frames[post_frame].log_loops -
+      (seq_frames[post_frame].ddm.enable ? 4'(seq_frames[post_frame].ddm.log_bands) : 4'd0);
+
+  always_ff @(posedge clk) begin
+    if (map_load_valid) begin
+      loaded_map[map_load_addr] <= {map_load_rotation, map_load_value};
+    end
+    loaded_addr_s1 <= ($clog2(MapCells))'((32'(cfar_nci_read_k) << loaded_log_doppler) + 32'(cfar_nci_read_d));
+    {loaded_rotation_s2, loaded_value_s2} <= loaded_map[loaded_addr_s1];
+  end
+
+  assign nci_cfar_read_value = map_inject ? loaded_value_s2 : nci_map_value;
+  assign nci_cfar_read_rotation = map_inject ? loaded_rotation_s2 : nci_map_rotation;
 
   mrs_cfar #(
       .MaxTrain(CfarMaxTrain)
@@ -175,6 +215,7 @@ module mrs_detect_tb
       .cfar_nci_read_k(cfar_nci_read_k),
       .cfar_nci_read_d(cfar_nci_read_d),
       .nci_cfar_read_value(nci_cfar_read_value),
+      .nci_cfar_read_rotation(nci_cfar_read_rotation),
       .cfar_pk_valid(cell_valid),
       .cfar_pk_ready(cell_ready),
       .cfar_pk_cell(cfar_pk_cell),
@@ -203,6 +244,7 @@ module mrs_detect_tb
   assign cell_d = cfar_pk_cell.d;
   assign cell_value = cfar_pk_cell.value;
   assign cell_statistic = cfar_pk_cell.statistic;
+  assign cell_rotation = cfar_pk_cell.rotation;
   assign cell_detected = cfar_pk_cell.detected;
   assign cell_last = cfar_pk_cell.last;
   assign peak_count = 32'(pk_seq_count);

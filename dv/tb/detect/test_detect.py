@@ -7,6 +7,7 @@ import numpy as np
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from mrs_model import ddm as ddm_model
 from mrs_model import detection as det
 from unit_bench import load_package, reset_after_falling_edge
 
@@ -38,6 +39,10 @@ SLOT_FIELDS = {
     "cfar_doppler_enable": 1,
     "cfar_range": WINDOW_WIDTH,
     "cfar_doppler": WINDOW_WIDTH,
+    "ddm_enable": 1,
+    "ddm_log_bands": PKG["DdmLogBandsWidth"],
+    "ddm_tx_count": PKG["DdmTxWidth"],
+    "ddm_bands": PKG["DdmMaxTx"] * PKG["DdmBandWidth"],
 }
 SAMPLE_MASK = (1 << PKG["SampleWidth"]) - 1
 
@@ -52,7 +57,7 @@ def window_code(window: det.Window) -> int:
 
 @dataclass
 class Profile:
-    """Detection fields of one frame descriptor."""
+    """Detection fields of one frame descriptor, a DDM frame with one TX slot."""
 
     bins: int
     loops: int
@@ -60,10 +65,16 @@ class Profile:
     tx_slots: int
     bin_start: int
     settings: det.CfarSettings
+    ddm: ddm_model.DdmProfile = None
 
     @property
     def channels(self):
         return self.rx_count * self.tx_slots
+
+    @property
+    def folded_loops(self):
+        """Doppler bins of the map, Ld = L / M in a DDM frame."""
+        return self.loops >> self.ddm.log_bands if self.ddm else self.loops
 
     def slot_values(self):
         return {
@@ -77,6 +88,10 @@ class Profile:
             "cfar_doppler_enable": int(self.settings.doppler_enable),
             "cfar_range": window_code(self.settings.range_window),
             "cfar_doppler": window_code(self.settings.doppler_window),
+            "ddm_enable": int(self.ddm is not None),
+            "ddm_log_bands": self.ddm.log_bands if self.ddm else 0,
+            "ddm_tx_count": self.ddm.tx_count if self.ddm else 0,
+            "ddm_bands": ddm_bands_code(self.ddm) if self.ddm else 0,
         }
 
 
@@ -93,6 +108,7 @@ DECOY = Profile(
         range_window=det.Window(train=3, guard=5, rank=2, offset=0x1234),
         doppler_window=det.Window(train=7, guard=1, rank=9, offset=0x0777),
     ),
+    ddm=ddm_model.DdmProfile(log_bands=3, tx_count=3, bands=(0, 1, 3)),
 )
 
 
@@ -103,6 +119,25 @@ def settings_of(mode, doppler_enable, range_window, doppler_window):
         range_window=det.Window(*range_window),
         doppler_window=det.Window(*doppler_window),
     )
+
+
+def ddm_bands_code(ddm):
+    """Pack the band table, b[t] in bits 4 t + 3 to 4 t."""
+    low, high = ddm.bands_words()
+    return low | high << 32
+
+
+def ddm_expectation(profile, doppler_i, doppler_q):
+    """Return the model's detection, records and cells (k, j, value, statistic, detected, last, rotation) of a DDM frame."""
+    refusals = ddm_model.ddm_refusals(profile.ddm, profile.loops.bit_length() - 1, profile.bins,
+                                      profile.settings.doppler_window.guard)
+    assert not refusals, f"the DDM profile would be refused: {refusals}"
+    value, rotation = ddm_model.fold_map(det.integrate(doppler_i, doppler_q), profile.ddm)
+    result = ddm_model.detect_ddm(value, rotation, profile.settings, profile.ddm, profile.loops)
+    records = det.records(result, profile.bin_start)
+    cells = [(k, j, value, statistic, detected, last, rotation)
+             for k, j, value, statistic, rotation, detected, last in det.ddm_cell_stream(result)]
+    return result, records, cells
 
 
 # ---------------------------------------------------------------------------
@@ -123,10 +158,13 @@ class Scene:
     cells: list = field(default_factory=list)
 
     def __post_init__(self):
+        if self.profile.ddm:
+            self.result, self.records, self.cells = ddm_expectation(self.profile, self.doppler_i, self.doppler_q)
+            return
         value = det.detection_map(self.doppler_i, self.doppler_q)
         self.result = det.detect(value, self.profile.settings)
         self.records = det.records(self.result, self.profile.bin_start)
-        self.cells = det.cell_stream(self.result)
+        self.cells = [cell + (0,) for cell in det.cell_stream(self.result)]
 
     def pipeline_samples(self, pipeline):
         """Return the stream of one pipeline as (k, v, d) in issue order, the last block of 8 bins when K mod 16 is 8."""
@@ -224,7 +262,7 @@ class FrameRun:
 
     @property
     def cells_expected(self):
-        return self.scene.profile.bins * self.scene.profile.loops
+        return self.scene.profile.bins * self.scene.profile.folded_loops
 
 
 # ---------------------------------------------------------------------------
@@ -253,6 +291,8 @@ class DetectEnv:
         dut.peak_frame.value = 0
         dut.cfar_start.value = 0
         dut.record_ready.value = 0
+        for name in ("inject", "load_valid", "load_addr", "load_value", "load_rotation"):
+            getattr(dut, f"map_{name}").value = 0
         for pipeline in (0, 1):
             for name in ("valid", "i", "q", "frame", "channel", "index", "bin", "size", "first", "last"):
                 getattr(dut, f"route{pipeline}_{name}").value = 0
@@ -269,18 +309,35 @@ class DetectEnv:
     def counter(self, name):
         return int(getattr(self.dut, name).value)
 
-    async def run(self, scene: Scene, record_ready=1.0, input_rate=1.0):
+    async def run(self, scene: Scene, record_ready=1.0, input_rate=1.0, inject=False):
         """Feed one frame, start the CFAR and collect the cells and records."""
-        runs = await self.run_frames([scene], record_ready, input_rate)
+        runs = await self.run_frames([scene], record_ready, input_rate, inject=inject)
         return runs[0]
 
-    async def run_frames(self, scenes, record_ready=1.0, input_rate=1.0, hold=0):
+    async def load_map(self, scene: Scene):
+        """Write the model's map of a frame, value and rotation, to the testbench map at k x Ld + d."""
+        dut = self.dut
+        result = scene.result
+        bins, folded = result.value.shape
+        dut.map_load_valid.value = 1
+        for k in range(bins):
+            for d in range(folded):
+                dut.map_load_addr.value = k * folded + d
+                dut.map_load_value.value = int(result.value[k, d])
+                dut.map_load_rotation.value = result.cell_rotation(k, d)
+                await RisingEdge(dut.clk)
+        dut.map_load_valid.value = 0
+        self.log.info("%s: %d map cells loaded into the testbench map", scene.label, bins * folded)
+
+    async def run_frames(self, scenes, record_ready=1.0, input_rate=1.0, hold=0, inject=False):
         """Run frames one after the other and check each against the model.
 
         The next frame is fed once the peak grouping has taken the last cell of
         the one before. With hold set, records are refused from then on until
         the next frame's first cell has waited that many cycles at the peak
-        grouping, which is still busy with the list of the frame before.
+        grouping, which is still busy with the list of the frame before. With
+        inject set, the CFAR reads the model's map from the testbench instead
+        of the NCI map, and no Doppler sample is sent.
         """
         dut = self.dut
         rng = self.rng
@@ -299,10 +356,11 @@ class DetectEnv:
                 assert window.train <= max_train, (
                     f"{scene.label}: TRAIN {window.train} on a build of MaxTrain {max_train}")
             self.log.info(
-                "%s: K %d, L %d, V %d, slot %d, mode %s, Doppler CFAR %s, %d peaks, %d records expected",
+                "%s: K %d, L %d, %s, V %d, slot %d, mode %s, Doppler CFAR %s, %d peaks, %d records expected",
                 scene.label,
                 profile.bins,
                 profile.loops,
+                f"DDM M {profile.ddm.bands_count} b {profile.ddm.occupied}" if profile.ddm else "TDM",
                 profile.channels,
                 scene.slot,
                 "OS" if profile.settings.mode == OS else "CA",
@@ -317,6 +375,10 @@ class DetectEnv:
             assert self.profiles[scene.slot] in (DECOY, scene.profile), f"{scene.label}: slot {scene.slot} taken"
             self.profiles[scene.slot] = scene.profile
         self.write_slots()
+        if inject:
+            assert len(scenes) == 1, "a loaded map holds one frame"
+            await self.load_map(scenes[0])
+            dut.map_inject.value = 1
         ports = [
             {name: getattr(dut, f"route{p}_{name}") for name in ("valid", "ready", "i", "q", "channel", "index", "bin", "first", "last")}
             for p in (0, 1)
@@ -345,7 +407,7 @@ class DetectEnv:
         doppler_reads = 0
         for scene in scenes:
             window = scene.profile.settings.doppler_window
-            doppler_reads = max(doppler_reads, scene.profile.bins * (scene.profile.loops + 2 * (window.guard + window.train)))
+            doppler_reads = max(doppler_reads, scene.profile.bins * (scene.profile.folded_loops + 2 * (window.guard + window.train)))
         idle_limit = WATCHDOG_CYCLES + doppler_reads
 
         while True:
@@ -359,7 +421,7 @@ class DetectEnv:
                 for pipeline in (0, 1):
                     getattr(dut, f"route{pipeline}_frame").value = scene.slot
                     getattr(dut, f"route{pipeline}_size").value = scene.profile.loops.bit_length() - 1
-                streams = [scene.pipeline_samples(pipeline) for pipeline in (0, 1)]
+                streams = [[] if inject else scene.pipeline_samples(pipeline) for pipeline in (0, 1)]
                 position = [0, 0]
                 shown = [False, False]
                 run.map_writes_start = self.counter("map_write_count")
@@ -394,7 +456,8 @@ class DetectEnv:
 
             # start the CFAR once the whole map is written
             map_writes = self.counter("map_write_count") - run.map_writes_start
-            if run.start_cycle is None and map_writes >= run.cells_expected and run.input_done_cycle is not None:
+            map_done = inject or map_writes >= run.cells_expected
+            if run.start_cycle is None and map_done and run.input_done_cycle is not None:
                 dut.cfar_start.value = 1
                 run.start_cycle = cycle
                 self.log.info("%s: map written (%d cells) by cycle %d, CFAR started", scene.label, map_writes, cycle)
@@ -432,6 +495,7 @@ class DetectEnv:
                         int(dut.cell_statistic.value),
                         bool(int(dut.cell_detected.value)),
                         bool(int(dut.cell_last.value)),
+                        int(dut.cell_rotation.value),
                     )
                 )
                 moved = True
@@ -511,6 +575,7 @@ class DetectEnv:
         for pipeline in (0, 1):
             ports[pipeline]["valid"].value = 0
         dut.record_ready.value = 0
+        dut.map_inject.value = 0
         runs[-1].map_writes = self.counter("map_write_count") - runs[-1].map_writes_start
 
         # completion counts
@@ -523,8 +588,8 @@ class DetectEnv:
         for run in runs:
             scene = run.scene
             problems = []
-            if run.map_writes != run.cells_expected:
-                problems.append(f"nci_seq_map_writes counted {run.map_writes}, expected K x L = {run.cells_expected}")
+            if run.map_writes != run.cells_expected and not inject:
+                problems.append(f"nci_seq_map_writes counted {run.map_writes}, expected K x Ld = {run.cells_expected}")
             count, overflow, sent = run.peak_result
             if count != len(scene.records):
                 problems.append(f"pk_seq_count {count}, expected {len(scene.records)}")
@@ -562,7 +627,7 @@ def compare_cells(scene, cells):
     expected = scene.cells
     if len(cells) != len(expected):
         errors.append(f"{len(cells)} cells, expected {len(expected)}")
-    names = ("k", "d", "value", "statistic", "detected", "last")
+    names = ("k", "d", "value", "statistic", "detected", "last", "rotation")
     for index, (seen, want) in enumerate(zip(cells, expected)):
         if seen != want:
             k, d = want[0], want[1]
