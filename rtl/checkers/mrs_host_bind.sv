@@ -29,7 +29,7 @@ bind mrs_host mrs_host_chk u_host_chk (
     .table_write_bank       ({apb_decode_q.table_select, apb_decode_q.table_bank}),
     .seq_host_bank_busy     (seq_host_bank_busy),
     .ctrl_write             (apb_write && apb_decode_q.region == RegionControl &&
-                             apb_decode_q.word == 5'(WordCtrl)),
+                             apb_decode_q.word == WordWidth'(WordCtrl)),
     .host_seq_abort_post    (host_seq_abort_post),
     .host_ing_end_frame     (host_ing_end_frame),
     .seq_host_aborted_frame (seq_host_aborted_frame),

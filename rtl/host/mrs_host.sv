@@ -63,8 +63,8 @@ module mrs_host
     input  logic                              ro1_host_ecc_double
 );
 
-  localparam int unsigned WordWidth = 5;
-  localparam int unsigned NumShadowWords = 32;
+  localparam int unsigned WordWidth = 6;
+  localparam int unsigned NumShadowWords = 35;
   localparam int unsigned NumIrqBits = 11;
   localparam int unsigned NumBankBits = 16;
   localparam int unsigned TableIndexWidth = 11;
@@ -97,6 +97,7 @@ module mrs_host
   localparam int unsigned WordAbortedFrame = 10;
   localparam int unsigned NumControlWords = 11;
   localparam int unsigned NumCounterWords = 22;
+  localparam int unsigned CounterWordWidth = 5;
   localparam int unsigned NumMapBanks = 4;
   localparam int unsigned NumElevationRows = 1 << ElevationRowWidth;
 
@@ -139,6 +140,10 @@ module mrs_host
   localparam int unsigned ShadowDopplerCubeBase = 26;
   localparam int unsigned ShadowListBase0 = 28;
   localparam int unsigned ShadowListBase1 = 30;
+  localparam int unsigned ShadowDdmCtrl = 32;
+  localparam int unsigned ShadowDdmBandsLow = 33;
+  localparam int unsigned ShadowDdmBandsHigh = 34;
+  localparam int unsigned BandsLowWidth = ApbDataWidth / DdmBandWidth;
 
   // Reset set, shared with the sequencer. Its sizes are cut to the largest
   // that the check in mrs_host_check accepts, so a reduced build leaves reset
@@ -184,6 +189,11 @@ module mrs_host
       ResetProfile.elevation_size, ResetProfile.azimuth_size, 3'd0, ResetProfile.angle_enable});
   localparam logic [ApbDataWidth-1:0] PhaseStepReset = ApbDataWidth'(ResetProfile.phase_step);
   localparam logic [ApbDataWidth-1:0] FrameCtrlReset = ApbDataWidth'(ResetProfile.post_enable);
+  localparam logic [ApbDataWidth-1:0] DdmCtrlReset = ApbDataWidth'({
+      ResetProfile.ddm.tx_count, 1'b0, ResetProfile.ddm.log_bands, 3'd0, ResetProfile.ddm.enable});
+  localparam logic [ApbDataWidth-1:0] DdmBandsLowReset = ResetProfile.ddm.bands[BandsLowWidth-1:0];
+  localparam logic [ApbDataWidth-1:0] DdmBandsHighReset = ApbDataWidth'(
+      ResetProfile.ddm.bands[DdmMaxTx-1:BandsLowWidth]);
 
   // Bases with their low bits, the low word first
   localparam int unsigned NumBases = 6;
@@ -233,7 +243,10 @@ module mrs_host
       BaseLowMask,
       BaseHighMask,
       BaseLowMask,
-      BaseHighMask
+      BaseHighMask,
+      32'h0000_0F71,
+      32'hFFFF_FFFF,
+      32'h0000_FFFF
   };
   localparam logic [ApbDataWidth-1:0] ShadowReset[NumShadowWords] = '{
       ShadowLaneMask: LaneMaskReset,
@@ -266,6 +279,9 @@ module mrs_host
       ShadowListBase0 + 1: BaseReset[4][2*ApbDataWidth-1:ApbDataWidth],
       ShadowListBase1: BaseReset[5][ApbDataWidth-1:0],
       ShadowListBase1 + 1: BaseReset[5][2*ApbDataWidth-1:ApbDataWidth],
+      ShadowDdmCtrl: DdmCtrlReset,
+      ShadowDdmBandsLow: DdmBandsLowReset,
+      ShadowDdmBandsHigh: DdmBandsHighReset,
       default: 32'h0000_0000
   };
 
@@ -332,6 +348,18 @@ module mrs_host
   /* verilator lint_on UNUSEDSIGNAL */
   assign apb_unused = {apb_pstrb, apb_pprot};
 
+  // Find the shadow words that hold a field
+  function automatic logic shadow_mapped(logic [WordWidth-1:0] word);
+    logic mapped;
+    mapped = 1'b0;
+    for (int unsigned index = 0; index < NumShadowWords; index++) begin
+      if (word == WordWidth'(index) && ShadowMask[index] != '0) begin
+        mapped = 1'b1;
+      end
+    end
+    return mapped;
+  endfunction
+
   // Decode the address
   always_comb begin
     decode = '{
@@ -347,11 +375,11 @@ module mrs_host
     decode.table_index = TableIndexWidth'(apb_paddr[9:2]);
     if (apb_paddr[15:7] == 9'h000 && apb_paddr[6:2] < 5'(NumControlWords)) begin
       decode.region = RegionControl;
-      decode.error = apb_pwrite && (decode.word == 5'(WordId) ||
-          decode.word == 5'(WordVersion) || decode.word == 5'(WordStatus) ||
-          decode.word == 5'(WordBankBusy) || decode.word == 5'(WordFrameNumber) ||
-          decode.word == 5'(WordAbortedFrame));
-    end else if (apb_paddr[15:7] == 9'h002 && ShadowMask[apb_paddr[6:2]] != '0) begin
+      decode.error = apb_pwrite && (decode.word == WordWidth'(WordId) ||
+          decode.word == WordWidth'(WordVersion) || decode.word == WordWidth'(WordStatus) ||
+          decode.word == WordWidth'(WordBankBusy) || decode.word == WordWidth'(WordFrameNumber) ||
+          decode.word == WordWidth'(WordAbortedFrame));
+    end else if (apb_paddr[15:8] == 8'h01 && shadow_mapped(decode.word)) begin
       decode.region = RegionShadow;
     end else if (apb_paddr[15:7] == 9'h004 && apb_paddr[6:2] < 5'(NumCounterWords)) begin
       decode.region = RegionCounter;
@@ -432,7 +460,7 @@ module mrs_host
 
   assign profile_write = apb_pwrite && !apb_decode_q.error &&
       (apb_decode_q.region == RegionShadow ||
-      (apb_decode_q.region == RegionControl && apb_decode_q.word == 5'(WordCommit)));
+      (apb_decode_q.region == RegionControl && apb_decode_q.word == WordWidth'(WordCommit)));
   assign profile_write_hold = profile_write && (!apb_waited_q || frame_start_hold_q);
 
   // Complete registers at once and table reads when their data is out
@@ -501,10 +529,10 @@ module mrs_host
       ctrl_enable_q <= 1'b0;
       irq_enable_q  <= '0;
     end else if (apb_write && apb_decode_q.region == RegionControl) begin
-      if (apb_decode_q.word == 5'(WordCtrl)) begin
+      if (apb_decode_q.word == WordWidth'(WordCtrl)) begin
         ctrl_enable_q <= apb_pwdata[CtrlEnableBit];
       end
-      if (apb_decode_q.word == 5'(WordIrqEnable)) begin
+      if (apb_decode_q.word == WordWidth'(WordIrqEnable)) begin
         irq_enable_q <= apb_pwdata[NumIrqBits-1:0];
       end
     end
@@ -525,14 +553,14 @@ module mrs_host
       host_ro1_inject <= '0;
     end else begin
       host_ing_end_frame <= apb_write && apb_decode_q.region == RegionControl &&
-          apb_decode_q.word == 5'(WordCtrl) && apb_pwdata[CtrlEndFrameBit];
+          apb_decode_q.word == WordWidth'(WordCtrl) && apb_pwdata[CtrlEndFrameBit];
       host_seq_abort_post <= apb_write && apb_decode_q.region == RegionControl &&
-          apb_decode_q.word == 5'(WordCtrl) && apb_pwdata[CtrlAbortPostBit];
+          apb_decode_q.word == WordWidth'(WordCtrl) && apb_pwdata[CtrlAbortPostBit];
       host_ing_inject <= '0;
       host_ro0_inject <= '0;
       host_ro1_inject <= '0;
       if (apb_write && apb_decode_q.region == RegionControl &&
-          apb_decode_q.word == 5'(WordErrInject)) begin
+          apb_decode_q.word == WordWidth'(WordErrInject)) begin
         if (apb_pwdata[InjectChirpBufferBit]) begin
           host_ing_inject <= inject_kind(apb_pwdata);
         end
@@ -567,7 +595,7 @@ module mrs_host
 
   // Clear the commit on a shadow write, set it on a COMMIT write
   assign commit_write = apb_write && apb_decode_q.region == RegionControl &&
-      apb_decode_q.word == 5'(WordCommit) && apb_pwdata[CommitPendingBit];
+      apb_decode_q.word == WordWidth'(WordCommit) && apb_pwdata[CommitPendingBit];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -653,6 +681,13 @@ module mrs_host
     shadow_profile.doppler_cube_base = base_of(ShadowDopplerCubeBase);
     shadow_profile.list_base_0 = base_of(ShadowListBase0);
     shadow_profile.list_base_1 = base_of(ShadowListBase1);
+    shadow_profile.ddm.enable = shadow_q[ShadowDdmCtrl][0];
+    shadow_profile.ddm.log_bands = shadow_q[ShadowDdmCtrl][6:4];
+    shadow_profile.ddm.tx_count = shadow_q[ShadowDdmCtrl][11:8];
+    shadow_profile.ddm.bands = {
+      shadow_q[ShadowDdmBandsHigh][(DdmMaxTx-BandsLowWidth)*DdmBandWidth-1:0],
+      shadow_q[ShadowDdmBandsLow]
+    };
   end
 
   // Check the set at every change
@@ -675,15 +710,19 @@ module mrs_host
       .check_settled      (check_settled)
   );
 
+  // Hand a DDM set on as a frame of one TX slot and R channels
   always_comb begin
     host_seq_profile = shadow_profile;
+    if (shadow_profile.ddm.enable) begin
+      host_seq_profile.tx_slots = TxSlotWidth'(1);
+    end
     host_seq_profile.rx_count = check_rx_count;
     host_seq_profile.channel_count = check_channel_count;
   end
 
   // Counters and interrupts
   mrs_host_events #(
-      .WordWidth (WordWidth),
+      .WordWidth (CounterWordWidth),
       .NumIrqBits(NumIrqBits)
   ) u_events (
       .clk(clk),
@@ -700,10 +739,10 @@ module mrs_host
       .ro1_host_ecc_double(ro1_host_ecc_double),
       .seq_host_commit_refused(seq_host_commit_refused),
       .apb_counter_write(apb_write && apb_decode_q.region == RegionCounter),
-      .apb_counter_word(apb_decode_q.word),
+      .apb_counter_word(apb_decode_q.word[CounterWordWidth-1:0]),
       .counter_apb_rdata(counter_rdata),
       .apb_irq_write          (apb_write && apb_decode_q.region == RegionControl &&
-                               apb_decode_q.word == 5'(WordIrqStatus)),
+                               apb_decode_q.word == WordWidth'(WordIrqStatus)),
       .apb_irq_clear(apb_pwdata[NumIrqBits-1:0]),
       .apb_irq_enable(irq_enable_q),
       .irq_status(irq_status),
@@ -713,19 +752,19 @@ module mrs_host
   // Select the control word read
   always_comb begin
     case (apb_decode_q.word)
-      5'(WordId): control_rdata = BlockId;
-      5'(WordVersion): control_rdata = BlockVersion;
-      5'(WordCtrl): control_rdata = ApbDataWidth'(ctrl_enable_q);
-      5'(WordCommit): control_rdata = ApbDataWidth'(commit_pending_q);
-      5'(WordStatus):
+      WordWidth'(WordId): control_rdata = BlockId;
+      WordWidth'(WordVersion): control_rdata = BlockVersion;
+      WordWidth'(WordCtrl): control_rdata = ApbDataWidth'(ctrl_enable_q);
+      WordWidth'(WordCommit): control_rdata = ApbDataWidth'(commit_pending_q);
+      WordWidth'(WordStatus):
       control_rdata = ApbDataWidth'({
         seq_host_frames_live, seq_host_post_active, seq_host_range_active
       });
-      5'(WordIrqStatus): control_rdata = ApbDataWidth'(irq_status);
-      5'(WordIrqEnable): control_rdata = ApbDataWidth'(irq_enable_q);
-      5'(WordBankBusy): control_rdata = ApbDataWidth'(bank_busy);
-      5'(WordFrameNumber): control_rdata = seq_host_frame_number;
-      5'(WordAbortedFrame): control_rdata = seq_host_aborted_frame;
+      WordWidth'(WordIrqStatus): control_rdata = ApbDataWidth'(irq_status);
+      WordWidth'(WordIrqEnable): control_rdata = ApbDataWidth'(irq_enable_q);
+      WordWidth'(WordBankBusy): control_rdata = ApbDataWidth'(bank_busy);
+      WordWidth'(WordFrameNumber): control_rdata = seq_host_frame_number;
+      WordWidth'(WordAbortedFrame): control_rdata = seq_host_aborted_frame;
       default: control_rdata = '0;
     endcase
   end

@@ -62,6 +62,13 @@ module mrs_host_check
   localparam int unsigned RowCountWidth = $clog2(NumElevationRows + 1);
   localparam int unsigned LogMaxAngleCells = $clog2(MaxAngleCells);
 
+  // DDM limits
+  localparam int unsigned MinLogBands = 1;
+  localparam int unsigned MaxLogBands = $clog2(DdmMaxBands);
+  localparam int unsigned MinDdmTx = 1;
+  localparam int unsigned LogMinFoldedBins = $clog2(DdmMinFoldedBins);
+  localparam int unsigned FoldWidth = 5;
+
   // Refuse a build whose Doppler or azimuth range would be empty
   localparam bit SizesValid = FftLogMaxSize >= MinLogLoops && FftLogMaxSize <= LogMaxFftSize &&
       AngleLogMaxAzimuth >= MinAzimuthLog && AngleLogMaxAzimuth <= LogMaxAzimuthSize;
@@ -85,17 +92,30 @@ module mrs_host_check
   logic field_error;
   logic shift_error;
   logic [RxCountWidth-1:0] rx_count;
-  logic [BinsWidth-1:0] bins_loops;
-  logic [CompareWidth-1:0] loops_half;
-  logic doppler_guard_error;
+  ddm_profile_t ddm;
+  logic tx_slots_error;
+  logic ddm_field_error;
+  logic ddm_count_error;
+  logic [DdmMaxTx-1:0] band_active;
+  logic [DdmMaxTx-1:0] band_high;
+  logic band_repeat;
+  logic fold_short;
+  logic [DdmMaxBands-1:0] occupancy;
+  logic [3:0] log_fold;
+  logic [TxSlotWidth-1:0] tx_slots;
 
   logic field_error_s1;
   logic [RxCountWidth-1:0] rx_count_s1;
   logic [ProductWidth-1:0] group_product_s1;
   logic [ChirpsWidth-1:0] chirps_s1;
   logic [BinCountWidth:0] bin_end_s1;
-  logic bins_error_s1;
-  logic doppler_guard_error_s1;
+  logic [BinCountWidth-1:0] bin_count_s1;
+  logic [3:0] log_fold_s1;
+  logic [CfarGuardWidth-1:0] doppler_guard_s1;
+  logic ddm_enable_s1;
+  logic ddm_error_s1;
+  logic [DdmMaxBands-1:0] occupancy_s1;
+  logic [DdmLogBandsWidth-1:0] log_bands_s1;
   logic group_zero_s1;
   logic [GroupChirpsWidth-1:0] group_chirps_s1;
   logic [TxSlotWidth-1:0] tx_slots_s1;
@@ -103,6 +123,12 @@ module mrs_host_check
   logic [RowCountWidth-1:0] map_rows_s1;
   logic angle_check_s1;
   size_code_t azimuth_size_s1;
+
+  logic [BinsWidth-1:0] bins_folded;
+  logic [CompareWidth-1:0] folded_half;
+  logic doppler_guard_error;
+  logic [MaxLogBands:1] mirrored;
+  logic occupancy_symmetric;
 
   logic field_error_s2;
   logic [GroupRxWidth-1:0] group_rx_s2;
@@ -117,6 +143,50 @@ module mrs_host_check
   logic [SettleWidth-1:0] settle_count_q;
 
   assign profile = shadow_profile;
+
+  assign ddm = profile.ddm;
+
+  // Ignore TX_SLOTS in a DDM set, whose frames have one TX slot
+  assign tx_slots_error = !ddm.enable && ((profile.tx_slots < TxSlotWidth'(MinTxSlots)) ||
+      (profile.tx_slots > TxSlotWidth'(MaxTxSlots)));
+  assign tx_slots = ddm.enable ? TxSlotWidth'(1) : profile.tx_slots;
+
+  // Check the DDM fields against their ranges
+  assign ddm_field_error = ddm.enable && ((ddm.log_bands < DdmLogBandsWidth'(MinLogBands)) ||
+      (ddm.log_bands > DdmLogBandsWidth'(MaxLogBands)) ||
+      (ddm.tx_count < DdmTxWidth'(MinDdmTx)) || (ddm.tx_count > DdmTxWidth'(DdmMaxTx)));
+
+  // Refuse T at or above M
+  assign ddm_count_error = (CompareWidth'(ddm.tx_count) >> ddm.log_bands) != '0;
+
+  // Mark the bands of the transmitters below T, and those at or above M
+  always_comb begin
+    occupancy = '0;
+    for (int unsigned tx = 0; tx < DdmMaxTx; tx++) begin
+      band_active[tx] = DdmTxWidth'(tx) < ddm.tx_count;
+      band_high[tx]   = (ddm.bands[tx] >> ddm.log_bands) != '0;
+      if (band_active[tx]) begin
+        occupancy[ddm.bands[tx]] = 1'b1;
+      end
+    end
+  end
+
+  // Find a band used twice
+  always_comb begin
+    band_repeat = 1'b0;
+    for (int unsigned tx = 1; tx < DdmMaxTx; tx++) begin
+      for (int unsigned other = 0; other < tx; other++) begin
+        band_repeat |= band_active[tx] && ddm.bands[tx] == ddm.bands[other];
+      end
+    end
+  end
+
+  // Refuse fewer than eight folded bins, L / M < 8
+  assign fold_short = FoldWidth'(profile.log_loops) <
+      FoldWidth'(ddm.log_bands) + FoldWidth'(LogMinFoldedBins);
+
+  // Size the map by the folded bins in a DDM set
+  assign log_fold = ddm.enable ? profile.log_loops - 4'(ddm.log_bands) : profile.log_loops;
 
   // Check every field against its range
   /* verilator lint_off UNUSEDSIGNAL */
@@ -134,8 +204,7 @@ module mrs_host_check
     field_error = (profile.lane_mask == '0) || ((profile.lane_mask & ~BuiltLanes) != '0) ||
         (profile.range_size < SizeCodeWidth'(MinRangeLog)) ||
         (profile.range_size > SizeCodeWidth'(MaxRangeLog)) ||
-        (profile.tx_slots < TxSlotWidth'(MinTxSlots)) ||
-        (profile.tx_slots > TxSlotWidth'(MaxTxSlots)) ||
+        tx_slots_error || ddm_field_error ||
         (profile.log_loops < 4'(MinLogLoops)) || (profile.log_loops > 4'(MaxLogLoops)) ||
         (profile.bin_count < BinCountWidth'(MinBinCount)) ||
         (profile.bin_count > BinCountWidth'(MaxBinCount)) ||
@@ -170,12 +239,6 @@ module mrs_host_check
     end
   end
 
-  assign bins_loops = BinsWidth'(profile.bin_count) << profile.log_loops;
-
-  // Refuse a Doppler GUARD that leaves the cyclic window no training cell
-  assign loops_half = ((CompareWidth'(1'b1) << profile.log_loops) - CompareWidth'(1'b1)) >> 1;
-  assign doppler_guard_error = loops_half <= CompareWidth'(profile.cfar_doppler.guard);
-
   // Count the populated rows of the named array-map bank
   always_comb begin
     map_rows = '0;
@@ -184,7 +247,7 @@ module mrs_host_check
     end
   end
 
-  // Stage 1, lane count, group product and shifts
+  // Stage 1, lane count, group product, shifts and the DDM band table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       field_error_s1 <= 1'b1;
@@ -192,8 +255,13 @@ module mrs_host_check
       group_product_s1 <= '0;
       chirps_s1 <= '0;
       bin_end_s1 <= '0;
-      bins_error_s1 <= 1'b0;
-      doppler_guard_error_s1 <= 1'b0;
+      bin_count_s1 <= '0;
+      log_fold_s1 <= '0;
+      doppler_guard_s1 <= '0;
+      ddm_enable_s1 <= 1'b0;
+      ddm_error_s1 <= 1'b0;
+      occupancy_s1 <= '0;
+      log_bands_s1 <= '0;
       group_zero_s1 <= 1'b1;
       group_chirps_s1 <= '0;
       tx_slots_s1 <= '0;
@@ -205,17 +273,48 @@ module mrs_host_check
       field_error_s1 <= field_error || shift_error;
       rx_count_s1 <= rx_count;
       group_product_s1 <= ProductWidth'(profile.group_chirps) * ProductWidth'(profile.group_count);
-      chirps_s1 <= ChirpsWidth'(profile.tx_slots) << profile.log_loops;
+      chirps_s1 <= ChirpsWidth'(tx_slots) << profile.log_loops;
       bin_end_s1 <= (BinCountWidth + 1)'(profile.bin_start) + (BinCountWidth + 1)'(profile.bin_count);
-      bins_error_s1 <= bins_loops > BinsWidth'(1 << LogMaxCubeCells);
-      doppler_guard_error_s1 <= doppler_guard_error;
+      bin_count_s1 <= profile.bin_count;
+      log_fold_s1 <= log_fold;
+      doppler_guard_s1 <= profile.cfar_doppler.guard;
+      ddm_enable_s1 <= ddm.enable;
+      ddm_error_s1 <= ddm.enable && (ddm_count_error || ((band_active & band_high) != '0) ||
+          band_repeat || fold_short);
+      occupancy_s1 <= occupancy;
+      log_bands_s1 <= ddm.log_bands;
       group_zero_s1 <= profile.group_chirps == '0;
       group_chirps_s1 <= profile.group_chirps;
-      tx_slots_s1 <= profile.tx_slots;
+      tx_slots_s1 <= tx_slots;
       range_size_s1 <= profile.range_size;
       map_rows_s1 <= map_rows;
       angle_check_s1 <= profile.post_enable && profile.angle_enable;
       azimuth_size_s1 <= profile.azimuth_size;
+    end
+  end
+
+  // Refuse more than 65,536 map cells, K x L or K x L / M
+  assign bins_folded = BinsWidth'(bin_count_s1) << log_fold_s1;
+
+  // Refuse a Doppler GUARD that leaves the cyclic window no training cell,
+  // floor((L - 1) / 2) of the folded L
+  assign folded_half = ~(CompareWidth'('1) << log_fold_s1) >> 1;
+  assign doppler_guard_error = folded_half <= CompareWidth'(doppler_guard_s1);
+
+  // Refuse an occupancy mask equal to one of its rotations. Such a mask
+  // repeats with a period that divides M, and every proper divisor of a power
+  // of two divides M / 2, so the two halves of the M bits are compared.
+  for (genvar log_bands = 1; log_bands <= MaxLogBands; log_bands++) begin : g_mirror
+    localparam int unsigned Half = 1 << (log_bands - 1);
+    assign mirrored[log_bands] = occupancy_s1[Half-1:0] == occupancy_s1[2*Half-1:Half];
+  end
+
+  always_comb begin
+    occupancy_symmetric = 1'b0;
+    for (int unsigned log_bands = 1; log_bands <= MaxLogBands; log_bands++) begin
+      if (log_bands_s1 == DdmLogBandsWidth'(log_bands)) begin
+        occupancy_symmetric = mirrored[log_bands];
+      end
     end
   end
 
@@ -232,7 +331,9 @@ module mrs_host_check
       check_rx_count <= '0;
       check_channel_count <= '0;
     end else begin
-      field_error_s2 <= field_error_s1 || bins_error_s1 || doppler_guard_error_s1 || group_zero_s1;
+      field_error_s2 <= field_error_s1 || group_zero_s1 ||
+          (bins_folded > BinsWidth'(1 << LogMaxCubeCells)) || doppler_guard_error ||
+          (ddm_enable_s1 && (ddm_error_s1 || occupancy_symmetric));
       group_rx_s2 <= GroupRxWidth'(group_chirps_s1) * GroupRxWidth'(rx_count_s1);
       rx_error_s2 <= (CompareWidth'(rx_count_s1) << range_size_s1) >
           (CompareWidth'(1'b1) << LogBufferSamples);
