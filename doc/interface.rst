@@ -698,11 +698,13 @@ A chirp-start outside a frame with no valids after it sets
    * - 0x184
      - ``DDM_BANDS_LO``
      - 0
-     - band b\ :sub:`t` of transmitter t = 0 to 7 in bits [4 t + 3:4 t]
+     - bands B0 [3:0] to B7 [31:28], band b\ :sub:`t` of transmitter t in
+       bits 4 t + 3 to 4 t
    * - 0x188
      - ``DDM_BANDS_HI``
      - 0
-     - band b\ :sub:`t` of transmitter t = 8 to 11 in bits [4 t - 29:4 t - 32]
+     - bands B8 [3:0] to B11 [15:12], band b\ :sub:`t` of transmitter t in
+       bits 4 t - 29 to 4 t - 32
 
 Bits [11:0] of every base register read 0. Every base resets to 0, so write
 the bases and commit them before the first frame. A frame with
@@ -710,10 +712,10 @@ the bases and commit them before the first frame. A frame with
 its range cube has its response, ``FRAME_DONE`` is raised then, and no list
 is written. The reset profile is 4 lanes, 256 points, 3 TX slots and 16
 loops with all 256 bins kept, groups of 16 chirps, DC removal on, both
-windows off, no FFT shift and an output shift of 8. It names bank 0 of every
-table, so bank 0 stays busy until a committed set names other banks. Load a
-window into bank 1, name it in ``TABLE_SELECT`` with the window enabled and
-commit, and bank 0 becomes free from the next frame on.
+windows off, no FFT shift and an output shift of 8, in TDM mode. It names
+bank 0 of every table, so bank 0 stays busy until a committed set names other
+banks. Load a window into bank 1, name it in ``TABLE_SELECT`` with the window
+enabled and commit, and bank 0 becomes free from the next frame on.
 
 A pending commit is checked at the frame-start that would take it. The set is
 refused, ``CONFIG_ERRORS`` counted and ``IRQ_STATUS.CONFIG_ERROR`` raised, and
@@ -734,7 +736,8 @@ the mask, N = 2\ :sup:`n`, L = 2\ :sup:`LOG_LOOPS`):
   the cyclic Doppler window has no training cell (L = 16 with GUARD 7 or 8).
 * ``DDM_CTRL.ENABLE`` is set and the set breaks a limit of a DDM frame, as
   the chapter on Doppler-division MIMO gives in section Profile. In a DDM
-  frame T is 1 and V is R in the rules above, the K x L rule is replaced by
+  frame T is 1 and V is R in the rules above, whatever ``TX_SLOTS`` holds, so
+  the range of ``TX_SLOTS`` is not checked. The K x L rule is replaced by
   K x L / M <= 65,536, and the Doppler window rule takes L / M in place of L.
 
 The Doppler window rule holds whatever ``POST_ENABLE`` and

@@ -93,6 +93,9 @@
 #define MRS_LIST_BASE_0_HI          0x174u
 #define MRS_LIST_BASE_1_LO          0x178u
 #define MRS_LIST_BASE_1_HI          0x17Cu
+#define MRS_DDM_CTRL                0x180u
+#define MRS_DDM_BANDS_LO            0x184u
+#define MRS_DDM_BANDS_HI            0x188u
 
 /* Profile fields */
 #define MRS_LANE_MASK_MASK_SHIFT                 0
@@ -149,6 +152,16 @@
 #define MRS_PHASE_STEP_MASK                      (0xFFFFFFu << 0)
 #define MRS_FRAME_POST_ENABLE                    (1u << 0)
 #define MRS_BASE_LO_MASK                         0xFFFFF000u
+#define MRS_DDM_ENABLE                           (1u << 0)
+#define MRS_DDM_LOG_BANDS_SHIFT                  4
+#define MRS_DDM_LOG_BANDS_MASK                   (0x7u << 4)
+#define MRS_DDM_TX_COUNT_SHIFT                   8
+#define MRS_DDM_TX_COUNT_MASK                    (0xFu << 8)
+
+/* Band of transmitter t, in DDM_BANDS_LO for t below 8 and in DDM_BANDS_HI above */
+#define MRS_DDM_BANDS(t)                         (0x184u + 4u * ((t) >> 3))
+#define MRS_DDM_BAND_SHIFT(t)                    (4u * ((t) & 7u))
+#define MRS_DDM_BAND_MASK(t)                     (0xFu << (4u * ((t) & 7u)))
 
 /* Reset values at the default parameters */
 #define MRS_VERSION_RESET                   0x00010000u
@@ -191,6 +204,9 @@
 #define MRS_LIST_BASE_0_HI_RESET            0x00000000u
 #define MRS_LIST_BASE_1_LO_RESET            0x00000000u
 #define MRS_LIST_BASE_1_HI_RESET            0x00000000u
+#define MRS_DDM_CTRL_RESET                  0x00000120u
+#define MRS_DDM_BANDS_LO_RESET              0x00000000u
+#define MRS_DDM_BANDS_HI_RESET              0x00000000u
 #define MRS_COUNTER_RESET                   0x00000000u
 
 /* Counters, any write clears */
@@ -275,5 +291,7 @@
 #define MRS_RECORD_READ_ERROR_BIT       192
 #define MRS_RECORD_FIRST_VALID_BIT      193
 #define MRS_RECORD_SECOND_VALID_BIT     194
+#define MRS_RECORD_ROTATION_BIT         195
+#define MRS_RECORD_ROTATION_WIDTH       4
 
 #endif

@@ -9,7 +9,7 @@ from mrs_model import frame as fm
 from top_env import RESET_VALUES, TopEnv, frame_budget, frame_events, report, seed_for, start_range, CUBE_BASES
 
 READ_ONLY = (rp.REG_ID, rp.REG_VERSION, rp.REG_STATUS, rp.REG_BANK_BUSY, rp.REG_FRAME_NUMBER, fm.REG_ABORTED_FRAME)
-UNMAPPED = (0x02C, 0x0FC, 0x148, 0x14C, 0x180, 0x1FC, 0x258, 0x300, 0x1000, 0x3FFC,
+UNMAPPED = (0x02C, 0x0FC, 0x148, 0x14C, 0x18C, 0x1FC, 0x258, 0x300, 0x1000, 0x3FFC,
             0x9000 + 4 * 192, 0x9000 + 4 * 255, 0xA000 + 4 * 200, 0xB000, 0xFFFC)
 MISALIGNED = (0x002, 0x101, 0x4003)
 BUSY_RANGE_WINDOW_BANK_0 = 0x4000

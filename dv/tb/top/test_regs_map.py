@@ -68,7 +68,7 @@ def check_header(registers) -> list:
                 "RANGE_BINS": "MRS_RANGE_BINS_", "GROUP": "MRS_", "RANGE_SCHEDULE": "MRS_SCHEDULE_",
                 "INGEST_CTRL": "MRS_INGEST_", "TABLE_SELECT": "MRS_TABLE_", "CFAR_CTRL": "MRS_CFAR_",
                 "CFAR_RANGE_WINDOW": "MRS_CFAR_", "CFAR_RANGE_OFFSET": "MRS_CFAR_", "ANGLE_CTRL": "MRS_ANGLE_",
-                "PHASE_STEP": "MRS_PHASE_", "FRAME_CTRL": "MRS_FRAME_"}
+                "PHASE_STEP": "MRS_PHASE_", "FRAME_CTRL": "MRS_FRAME_", "DDM_CTRL": "MRS_DDM_"}
     by_name = {register.name: register for register in registers.values()}
     checked = 0
     for register_name, prefix in prefixes.items():
