@@ -224,6 +224,79 @@ module mrs_host_chk
       !(seq_host_commit_taken && seq_host_commit_refused))
   else $error("mrs_host_chk: commit both taken and refused");
 
+  // Rebuild the DDM limits of a set, every rotation of the occupancy mask
+  // compared, as a second reading of the rules the check applies
+  function automatic logic ddm_limits_kept(frame_desc_t profile);
+    int unsigned bands;
+    int unsigned folded_bins;
+    logic kept;
+    logic [DdmMaxBands-1:0] occupancy;
+    logic [DdmMaxBands-1:0] rotated;
+    bands = 1 << profile.ddm.log_bands;
+    kept = profile.ddm.log_bands inside {[1 : 4]} && profile.ddm.tx_count inside {[1 : DdmMaxTx]} &&
+        int'(profile.ddm.tx_count) < bands &&
+        int'(profile.log_loops) >= int'(profile.ddm.log_bands) + $clog2(DdmMinFoldedBins);
+    if (kept) begin
+      folded_bins = 1 << (profile.log_loops - 4'(profile.ddm.log_bands));
+      kept = int'(profile.bin_count) * folded_bins <= MapCells &&
+          int'(profile.cfar_doppler.guard) < (folded_bins - 1) >> 1;
+      occupancy = '0;
+      for (int unsigned tx = 0; tx < DdmMaxTx; tx++) begin
+        if (tx < profile.ddm.tx_count) begin
+          if (int'(profile.ddm.bands[tx]) >= bands || occupancy[profile.ddm.bands[tx]]) begin
+            kept = 1'b0;
+          end else begin
+            occupancy[profile.ddm.bands[tx]] = 1'b1;
+          end
+        end
+      end
+      for (int unsigned step = 1; step < DdmMaxBands; step++) begin
+        if (step < bands) begin
+          rotated = '0;
+          for (int unsigned band = 0; band < DdmMaxBands; band++) begin
+            if (band < bands && occupancy[band]) begin
+              rotated[(band+step)%bands] = 1'b1;
+            end
+          end
+          if (rotated == occupancy) begin
+            kept = 1'b0;
+          end
+        end
+      end
+    end
+    return kept;
+  endfunction
+
+  // Check that an offered DDM set keeps the DDM limits and reaches the units
+  // as one TX slot of R channels
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      host_seq_commit_pending && host_seq_profile_valid && host_seq_profile.ddm.enable |->
+      ddm_limits_kept(
+      host_seq_profile
+  ))
+  else $error("mrs_host_chk: DDM set offered as valid breaks a DDM limit");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      host_seq_commit_pending && host_seq_profile.ddm.enable |->
+      host_seq_profile.tx_slots == TxSlotWidth'(1) &&
+      host_seq_profile.channel_count == ChannelWidth'(host_seq_profile.rx_count))
+  else $error("mrs_host_chk: DDM set offered with more than one TX slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      host_seq_commit_pending && !host_seq_profile.ddm.enable |->
+      host_seq_profile.channel_count ==
+      ChannelWidth'(host_seq_profile.tx_slots) * ChannelWidth'(host_seq_profile.rx_count))
+  else $error("mrs_host_chk: channel count of a TDM set is not T x R");
+
+  // Cover an offered DDM set, valid and refused
+  c_ddm_set_valid :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      host_seq_commit_pending && host_seq_profile_valid && host_seq_profile.ddm.enable);
+
+  c_ddm_set_refused :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      seq_host_commit_refused && host_seq_profile.ddm.enable);
+
   // Check that units never read a bank that the host writes
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       table_write && table_write_bank[3:2] == TableRangeWindow |->

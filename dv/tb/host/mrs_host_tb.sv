@@ -21,6 +21,14 @@ module mrs_host_tb
     output logic                         commit_pending,
     output logic                         profile_valid,
     output logic [                  1:0] profile_array_map_bank,
+    output logic [                  3:0] profile_tx_slots,
+    output logic [                  4:0] profile_rx_count,
+    output logic [                  7:0] profile_channel_count,
+    output logic [                  3:0] profile_log_loops,
+    output logic                         profile_ddm_enable,
+    output logic [                  2:0] profile_ddm_log_bands,
+    output logic [                  3:0] profile_ddm_tx_count,
+    output logic [                 47:0] profile_ddm_bands,
     input  logic                         commit_taken,
     input  logic                         commit_refused,
     input  logic [                 15:0] bank_busy,
@@ -69,6 +77,14 @@ module mrs_host_tb
   end
 
   assign profile_array_map_bank = profile.array_map_bank;
+  assign profile_tx_slots = profile.tx_slots;
+  assign profile_rx_count = profile.rx_count;
+  assign profile_channel_count = profile.channel_count;
+  assign profile_log_loops = profile.log_loops;
+  assign profile_ddm_enable = profile.ddm.enable;
+  assign profile_ddm_log_bands = profile.ddm.log_bands;
+  assign profile_ddm_tx_count = profile.ddm.tx_count;
+  assign profile_ddm_bands = profile.ddm.bands;
 
   mrs_host #(
       .FftLogMaxSize     (FftLogMaxSize),

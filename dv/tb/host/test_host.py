@@ -1,4 +1,5 @@
-"""Host port: table read waits, array-map rows, profile write waits, blanking counter, CTRL commands, size limits"""
+"""Host port: table read waits, array-map rows, profile write waits, blanking counter, CTRL commands, size limits,
+DDM registers and limits"""
 
 import random
 
@@ -896,15 +897,12 @@ def rule_cases():
     return cases
 
 
-@cocotb.test()
-async def test_commit_rules(dut):
-    """Every rule of the commit check, with a set just inside and just outside each limit."""
-    env = HostEnv(dut, 0xC0417)
-    env.start_watchdog(60_000, "commit rules")
-    await env.reset()
-    errors = []
-    cases = rule_cases()
+async def commit_cases(env, cases, errors):
+    """Commit every (label, shadow writes, accepted) set, act on the offer as the sequencer does and check the
+    refusal count and interrupt. Return the number of sets refused."""
+    dut = env.dut
     await env.write(REG_IRQ_STATUS, IRQ_CONFIG_ERROR)
+    start = await env.read(REG_CONFIG_ERRORS)
     refused = 0
     for label, writes, accepted in cases:
         for address, value in writes:
@@ -932,12 +930,348 @@ async def test_commit_rules(dut):
             errors.append(f"{label}: COMMIT still pending after the frame-start")
         count = await env.read(REG_CONFIG_ERRORS)
         status = await env.read(REG_IRQ_STATUS)
-        if count != refused:
-            errors.append(f"{label}: CONFIG_ERRORS {count}, expected {refused}")
+        if count != start + refused:
+            errors.append(f"{label}: CONFIG_ERRORS {count}, expected {start + refused}")
         if bool(status & IRQ_CONFIG_ERROR) != (not valid):
             errors.append(f"{label}: IRQ_STATUS {status:#x} after a {'refused' if not valid else 'taken'} commit")
         await env.write(REG_IRQ_STATUS, IRQ_CONFIG_ERROR)
+    return refused
+
+
+@cocotb.test()
+async def test_commit_rules(dut):
+    """Every rule of the commit check, with a set just inside and just outside each limit."""
+    env = HostEnv(dut, 0xC0417)
+    env.start_watchdog(60_000, "commit rules")
+    await env.reset()
+    errors = []
+    cases = rule_cases()
+    refused = await commit_cases(env, cases, errors)
     env.progress(f"{len(cases)} sets committed, {sum(not accepted for _, _, accepted in cases)} to be refused, "
                  f"{refused} refused")
     env.stop_watchdog()
     report(errors, "commit rules")
+
+
+# ---------------------------------------------------------------------------
+# Doppler-division MIMO profile
+
+
+REG_DDM_CTRL = 0x180
+REG_DDM_BANDS_LO = 0x184
+REG_DDM_BANDS_HI = 0x188
+DDM_CTRL_RESET = 0x0000_0120
+DDM_CTRL_MASK = 0x0000_0F71
+DDM_BANDS_LO_MASK = 0xFFFF_FFFF
+DDM_BANDS_HI_MASK = 0x0000_FFFF
+DDM_MAX_TX = 12
+DDM_MIN_FOLDED_BINS = 8
+MAP_CELLS = 65536
+
+
+def ddm_ctrl(enable=True, log_bands=2, tx_count=1):
+    return int(enable) | log_bands << 4 | tx_count << 8
+
+
+def ddm_band_words(bands):
+    """DDM_BANDS_LO and DDM_BANDS_HI of up to twelve band entries, 0 for the entries not given."""
+    entries = list(bands) + [0] * (DDM_MAX_TX - len(bands))
+    low = sum(band << 4 * t for t, band in enumerate(entries[:8]))
+    high = sum(band << 4 * t for t, band in enumerate(entries[8:]))
+    return low, high
+
+
+def ddm_set(bands=(0, 1, 3), log_bands=2, tx_count=None, enable=True, loops_log=6, group=1, group_count=None,
+            tx_slots=3, **fields):
+    """Shadow writes of a DDM set that keeps every limit unless a field is given outside it.
+
+    T defaults to the number of bands given. GROUP_COUNT follows L / G in a DDM set and T x L / G in a TDM one,
+    with T from TX_SLOTS, unless given.
+    """
+    if tx_count is None:
+        tx_count = len(bands)
+    if group_count is None:
+        chirps = (1 << loops_log) * (1 if enable else tx_slots)
+        group_count = chirps // group
+    low, high = ddm_band_words(bands)
+    writes = rule_set(tx_slots=tx_slots, loops_log=loops_log, group=group, group_count=group_count, **fields)
+    return writes + [
+        (REG_DDM_CTRL, ddm_ctrl(enable, log_bands, tx_count)),
+        (REG_DDM_BANDS_LO, low),
+        (REG_DDM_BANDS_HI, high),
+    ]
+
+
+def rotate(mask, step, width):
+    whole = (1 << width) - 1
+    return ((mask << step) | (mask >> (width - step))) & whole
+
+
+def ddm_reference(log_bands, tx_count, bands, loops_log, bins=32, guard=2):
+    """Return the DDM rules of the Profile section that a set breaks, every rotation of the mask compared."""
+    broken = []
+    if not 1 <= log_bands <= 4:
+        broken.append("LOG_BANDS out of range")
+    if not 1 <= tx_count <= DDM_MAX_TX:
+        broken.append("TX_COUNT out of range")
+    if broken:
+        return broken
+    count = 1 << log_bands
+    active = bands[:tx_count]
+    if tx_count >= count:
+        broken.append("T not below M")
+    if any(band >= count for band in active):
+        broken.append("band M or above")
+    if len(set(active)) != len(active):
+        broken.append("band repeated")
+    if (1 << loops_log) // count < DDM_MIN_FOLDED_BINS:
+        broken.append("L / M below 8")
+    occupancy = sum(1 << band for band in set(active) if band < count)
+    if any(rotate(occupancy, step, count) == occupancy for step in range(1, count)):
+        broken.append("occupancy mask equals a rotation")
+    folded = (1 << loops_log) >> log_bands
+    if folded and bins * folded > MAP_CELLS:
+        broken.append("K x L / M above 65,536")
+    if folded and guard >= (folded - 1) // 2:
+        broken.append("Doppler GUARD without a training cell")
+    return broken
+
+
+def ddm_cases():
+    """(label, shadow writes, accepted) at and just past each DDM rule of the limit check."""
+    twelve = tuple(range(12))
+    return [
+        ("DDM base set, M 4, b = (0, 1, 3), L 64", ddm_set(), True),
+        ("DDM fields out of range with ENABLE 0", ddm_set(enable=False, log_bands=0, tx_count=0, bands=(5, 5)),
+         True),
+        ("LOG_BANDS 0", ddm_set(log_bands=0, bands=(0,)), False),
+        ("LOG_BANDS 5", ddm_set(log_bands=5, loops_log=9, bins=8, bands=(0, 1, 3)), False),
+        ("LOG_BANDS 7", ddm_set(log_bands=7, loops_log=9, bins=8, bands=(0, 1, 3)), False),
+        ("M 2, T 1, b = (1)", ddm_set(log_bands=1, bands=(1,)), True),
+        ("M 16, T 12, b = (0 to 11), L 128, Ld 8", ddm_set(log_bands=4, loops_log=7, bands=twelve), True),
+        ("TX_COUNT 0", ddm_set(tx_count=0), False),
+        ("TX_COUNT 13 at M 16", ddm_set(log_bands=4, loops_log=7, tx_count=13, bands=twelve), False),
+        ("T = M, M 4, b = (0, 1, 2, 3)", ddm_set(bands=(0, 1, 2, 3)), False),
+        ("T = M, M 2, b = (0, 1)", ddm_set(log_bands=1, bands=(0, 1)), False),
+        ("T above M, T 5 at M 4", ddm_set(tx_count=5, bands=(0, 1, 3, 2, 1)), False),
+        ("repeated band b = (0, 1, 1)", ddm_set(bands=(0, 1, 1)), False),
+        ("repeated band in entries 0 and 11, M 16",
+         ddm_set(log_bands=4, loops_log=7, bands=(11,) + tuple(range(11))[:10] + (11,)), False),
+        ("band 4 at M 4", ddm_set(bands=(0, 1, 4)), False),
+        ("band 15 at M 8, entry 2", ddm_set(log_bands=3, bands=(0, 1, 15)), False),
+        ("entries at and above T out of range and repeated, not checked",
+         ddm_set(tx_count=3, bands=(0, 1, 3, 15, 15, 3, 0, 9, 1, 14, 14, 2)), True),
+        ("symmetric b = (0, 2) at M 4", ddm_set(bands=(0, 2)), False),
+        ("b = (0, 1) at M 4", ddm_set(bands=(0, 1)), True),
+        ("symmetric b = (0, 4) at M 8", ddm_set(log_bands=3, bands=(0, 4)), False),
+        ("symmetric b = (6, 0, 2, 4) at M 8, period 2", ddm_set(log_bands=3, bands=(6, 0, 2, 4)), False),
+        ("symmetric b = (0, 1, 4, 5) at M 8, period 4", ddm_set(log_bands=3, bands=(0, 1, 4, 5)), False),
+        ("b = (0, 1, 4) at M 8", ddm_set(log_bands=3, bands=(0, 1, 4)), True),
+        ("symmetric b = (1, 9) at M 16", ddm_set(log_bands=4, loops_log=7, bands=(1, 9)), False),
+        ("symmetric b = (3, 7, 11, 15) at M 16", ddm_set(log_bands=4, loops_log=7, bands=(3, 7, 11, 15)), False),
+        ("b = (3, 7, 11, 14) at M 16", ddm_set(log_bands=4, loops_log=7, bands=(3, 7, 11, 14)), True),
+        ("L 16 at M 4, Ld 4", ddm_set(loops_log=4, doppler_window=(1, 0, 1)), False),
+        ("L 32 at M 4, Ld 8", ddm_set(loops_log=5), True),
+        ("L 64 at M 16, Ld 4", ddm_set(log_bands=4, loops_log=6, bands=(0, 1), doppler_window=(1, 0, 1)), False),
+        ("G x GROUP_COUNT = L with G 4", ddm_set(group=4), True),
+        ("G x GROUP_COUNT = T x L with TX_SLOTS 3", ddm_set(group_count=192), False),
+        ("G x GROUP_COUNT below L", ddm_set(group_count=63), False),
+        ("TX_SLOTS 0 in a DDM set, not used", ddm_set(tx_slots=0), True),
+        ("TX_SLOTS 13 in a DDM set, not used", ddm_set(tx_slots=13), True),
+        ("TDM K x L = 262,144 (4,096 bins, 64 loops)",
+         ddm_set(enable=False, tx_slots=1, range_log=12, bins=4096), False),
+        ("DDM K x L / M = 65,536 (4,096 bins, 64 loops, M 4)", ddm_set(range_log=12, bins=4096), True),
+        ("DDM K x L / M = 131,072 (4,096 bins, 128 loops, M 4)",
+         ddm_set(range_log=12, loops_log=7, bins=4096), False),
+        ("DDM K x L / M = 65,536 (2,048 bins, 512 loops, M 16)",
+         ddm_set(log_bands=4, loops_log=9, range_log=11, bins=2048, bands=(0, 1, 3)), True),
+        ("DDM K x L / M = 131,072 (2,048 bins, 512 loops, M 8)",
+         ddm_set(log_bands=3, loops_log=9, range_log=11, bins=2048, bands=(0, 1, 3)), False),
+        ("Doppler GUARD 6 at Ld 16", ddm_set(doppler_window=(8, 6, 8)), True),
+        ("Doppler GUARD 7 at Ld 16", ddm_set(doppler_window=(8, 7, 8)), False),
+        ("TDM Doppler GUARD 7 at L 64", ddm_set(enable=False, doppler_window=(8, 7, 8)), True),
+        ("Doppler GUARD 2 at Ld 8", ddm_set(loops_log=5, doppler_window=(32, 2, 64)), True),
+        ("Doppler GUARD 3 at Ld 8", ddm_set(loops_log=5, doppler_window=(8, 3, 8)), False),
+        ("Doppler GUARD 3 at Ld 8, POST_ENABLE and DOPPLER_ENABLE 0",
+         ddm_set(loops_log=5, doppler_window=(8, 3, 8), doppler_enable=False, post_enable=False), False),
+    ]
+
+
+def read_descriptor(dut):
+    return {
+        "tx_slots": int(dut.profile_tx_slots.value),
+        "rx_count": int(dut.profile_rx_count.value),
+        "channel_count": int(dut.profile_channel_count.value),
+        "log_loops": int(dut.profile_log_loops.value),
+        "ddm_enable": int(dut.profile_ddm_enable.value),
+        "ddm_log_bands": int(dut.profile_ddm_log_bands.value),
+        "ddm_tx_count": int(dut.profile_ddm_tx_count.value),
+        "ddm_bands": int(dut.profile_ddm_bands.value),
+    }
+
+
+@cocotb.test()
+async def test_ddm_registers(dut):
+    """DDM_CTRL, DDM_BANDS_LO and DDM_BANDS_HI: reset, reserved bits, the shadow rule and the offered descriptor."""
+    env = HostEnv(dut, 0xDD301)
+    env.start_watchdog(30_000, "DDM registers")
+    await env.reset()
+    errors = []
+    rng = env.rng
+    registers = ((REG_DDM_CTRL, DDM_CTRL_RESET, DDM_CTRL_MASK), (REG_DDM_BANDS_LO, 0, DDM_BANDS_LO_MASK),
+                 (REG_DDM_BANDS_HI, 0, DDM_BANDS_HI_MASK))
+
+    # Reset values and the reset descriptor
+    env.progress("reset values of the DDM registers")
+    for address, reset, _ in registers:
+        seen = await env.read(address)
+        if seen != reset:
+            errors.append(f"register {address:#05x} reads {seen:#010x} after reset, expected {reset:#010x}")
+    seen = read_descriptor(dut)
+    want = {"ddm_enable": 0, "ddm_log_bands": 2, "ddm_tx_count": 1, "ddm_bands": 0, "tx_slots": 3,
+            "channel_count": 12, "rx_count": 4}
+    for name, value in want.items():
+        if seen[name] != value:
+            errors.append(f"reset descriptor {name} {seen[name]}, expected {value}")
+
+    # Ones, zeros and random words, reserved bits read 0
+    env.progress("ones, zeros and random words written to the DDM registers")
+    for address, _, mask in registers:
+        for value in (0xFFFF_FFFF, 0, *(rng.randrange(1 << 32) for _ in range(6))):
+            await env.write(address, value)
+            seen = await env.read(address)
+            if seen != value & mask:
+                errors.append(f"register {address:#05x} reads {seen:#010x} after {value:#010x}, "
+                              f"expected {value & mask:#010x}")
+
+    # Unmapped neighbours
+    for address in (0x18C, 0x190, 0x1FC):
+        _, slave_error, _, _ = await env.access(address)
+        if not slave_error:
+            errors.append(f"read of unmapped {address:#05x} completed without PSLVERR")
+
+    # A shadow write clears the commit, so no frame-start takes the set until COMMIT is written again
+    env.progress("DDM writes against COMMIT")
+    base = ddm_set(bands=(2, 0, 1), log_bands=2, lanes=0x0707)
+    for address, value in base:
+        await env.write(address, value)
+    await env.write(REG_COMMIT, 1)
+    await env.idle(6)
+    if int(dut.commit_pending.value) != 1 or int(dut.profile_valid.value) != 1:
+        errors.append("valid DDM set not offered after COMMIT")
+    seen = read_descriptor(dut)
+    low, high = ddm_band_words((2, 0, 1))
+    want = {"ddm_enable": 1, "ddm_log_bands": 2, "ddm_tx_count": 3, "ddm_bands": low | high << 32, "tx_slots": 1,
+            "rx_count": 6, "channel_count": 6, "log_loops": 6}
+    for name, value in want.items():
+        if seen[name] != value:
+            errors.append(f"offered DDM descriptor {name} {seen[name]:#x}, expected {value:#x}")
+    for address, value in ((REG_DDM_CTRL, ddm_ctrl(True, 3, 5)), (REG_DDM_BANDS_LO, 0x7654_3210),
+                           (REG_DDM_BANDS_HI, 0xBA98)):
+        await env.write(address, value)
+        if await env.read(REG_COMMIT) != 0 or int(dut.commit_pending.value):
+            errors.append(f"write of {address:#05x} left the commit pending")
+    await env.write(REG_COMMIT, 1)
+    await env.idle(6)
+    seen = read_descriptor(dut)
+    want = {"ddm_enable": 1, "ddm_log_bands": 3, "ddm_tx_count": 5, "ddm_bands": 0xBA98_7654_3210,
+            "tx_slots": 1, "channel_count": 6}
+    for name, value in want.items():
+        if seen[name] != value:
+            errors.append(f"second DDM descriptor {name} {seen[name]:#x}, expected {value:#x}")
+    if int(dut.commit_pending.value) != 1:
+        errors.append("second DDM set not offered after COMMIT")
+
+    # Back to TDM, the descriptor has T x R channels again
+    await env.write(REG_DDM_CTRL, ddm_ctrl(False, 3, 5))
+    await env.write(REG_COMMIT, 1)
+    await env.idle(6)
+    seen = read_descriptor(dut)
+    if (seen["ddm_enable"], seen["tx_slots"], seen["channel_count"]) != (0, 3, 18):
+        errors.append(f"TDM descriptor after DDM: {seen}, expected ENABLE 0, 3 TX slots, 18 channels")
+    env.progress(f"descriptor fields compared, {len(errors)} errors")
+    env.stop_watchdog()
+    report(errors, "DDM registers")
+
+
+@cocotb.test()
+async def test_ddm_rules(dut):
+    """Every DDM rule of the limit check just inside and just outside, with CONFIG_ERROR and CONFIG_ERRORS."""
+    env = HostEnv(dut, 0xDD302)
+    env.start_watchdog(80_000, "DDM rules")
+    await env.reset()
+    errors = []
+    cases = ddm_cases()
+    refused = await commit_cases(env, cases, errors)
+
+    # A refused set stays in the shadow registers and is refused again
+    env.progress("refused symmetric table committed a second time")
+    again = [("symmetric b = (0, 2) at M 4", ddm_set(bands=(0, 2)), False)]
+    refused += await commit_cases(env, again, errors)
+    await env.write(REG_COMMIT, 1)
+    await env.idle(6)
+    if int(dut.commit_pending.value) != 1 or int(dut.profile_valid.value) != 0:
+        errors.append("a third commit of the symmetric table was not offered as invalid")
+    low, high = ddm_band_words((0, 2))
+    if (await env.read(REG_DDM_BANDS_LO), await env.read(REG_DDM_BANDS_HI)) != (low, high):
+        errors.append("refused band table not kept in the shadow registers")
+    expected = sum(not accepted for _, _, accepted in cases) + 1
+    env.progress(f"{len(cases) + 1} sets committed, {expected} to be refused, {refused} refused")
+    env.stop_watchdog()
+    report(errors, "DDM rules")
+
+
+@cocotb.test()
+async def test_ddm_tables(dut):
+    """Random DDM band tables at every M against a reference that compares every rotation of the mask."""
+    env = HostEnv(dut, 0xDD303)
+    env.start_watchdog(120_000, "DDM tables")
+    await env.reset()
+    errors = []
+    rng = env.rng
+    loops_log = 7
+
+    # Keep every other field of a valid set, so the DDM words alone decide
+    for address, value in ddm_set(loops_log=loops_log):
+        await env.write(address, value)
+    tables = 600
+    accepted = 0
+    symmetric = 0
+    for count in range(tables):
+        log_bands = rng.choice((1, 2, 3, 4, 4, 3, 2, 0, 5))
+        bands_count = 1 << min(log_bands, 4)
+        tx_count = rng.randrange(1, min(bands_count, DDM_MAX_TX) + 1) if rng.random() < 0.9 else rng.randrange(16)
+        if rng.random() < 0.85:
+            # Distinct bands below M, and a periodic mask now and then
+            if rng.random() < 0.3 and bands_count > 2:
+                period = rng.choice([p for p in (1, 2, 4, 8) if p < bands_count])
+                shape = [n for n in range(period) if rng.random() < 0.5] or [0]
+                active = [n + period * k for k in range(bands_count // period) for n in shape]
+                rng.shuffle(active)
+                tx_count = min(len(active), 15)
+            else:
+                active = rng.sample(range(bands_count), min(tx_count, bands_count))
+        else:
+            active = [rng.randrange(16) for _ in range(tx_count)]
+        bands = (list(active) + [rng.randrange(16) for _ in range(DDM_MAX_TX)])[:DDM_MAX_TX]
+        low, high = ddm_band_words(bands)
+        await env.write(REG_DDM_CTRL, ddm_ctrl(True, log_bands, tx_count))
+        await env.write(REG_DDM_BANDS_LO, low)
+        await env.write(REG_DDM_BANDS_HI, high)
+        await env.write(REG_COMMIT, 1)
+        await env.idle(4)
+        broken = ddm_reference(log_bands, tx_count, bands, loops_log)
+        valid = int(dut.profile_valid.value)
+        accepted += valid
+        symmetric += "occupancy mask equals a rotation" in broken
+        if int(dut.commit_pending.value) != 1:
+            errors.append(f"table {count}: commit not offered")
+        if valid != int(not broken):
+            errors.append(f"table {count}: m {log_bands}, T {tx_count}, bands {bands}: valid {valid}, "
+                          f"the reference breaks {broken or 'nothing'}")
+        if count % 100 == 99:
+            env.progress(f"{count + 1} tables, {accepted} accepted, {symmetric} symmetric")
+    if symmetric < 20 or accepted < 100:
+        errors.append(f"only {symmetric} symmetric and {accepted} accepted tables, the sweep missed a rule")
+    env.stop_watchdog()
+    report(errors, "DDM tables")
