@@ -164,6 +164,12 @@ cause TX_SLOT at its ``fe_chirp_start``. The checker ``mrs_ingest_chk``
 asserts in the ingest and top-level testbenches that no two stored chirps of
 a frame share a loop and a TX slot.
 
+In a DDM frame the ingest ignores ``fe_tx_slot`` and takes every chirp as TX
+slot 0. The descriptor of a DDM frame has one TX slot, so chirp l of the frame
+is loop l, its channels are the lane ranks (v = r), and no chirp is dropped
+with cause TX_SLOT. The mode comes from the frame's descriptor, like the
+rest of its profile.
+
 When a half closes, the ingest offers one range job per stored chirp of the
 group and per stored lane, in order of chirp and then lane rank. Every range
 transform has size N, the frame's range schedule and this descriptor:

@@ -105,6 +105,7 @@ module mrs_ingest_front #(
   logic [LaneCountWidth-1:0] lane_count_q;
   logic [NumLanes-1:0] lane_mask_q;
   logic [TxSlotWidth-1:0] tx_slots_q;
+  logic ddm_enable_q;
   logic [ChirpPositionWidth-1:0] total_q;
   logic [IndexWidth-1:0] index_last_q;
   logic [GroupWidth-1:0] group_last_q;
@@ -156,6 +157,7 @@ module mrs_ingest_front #(
   logic frame_cut;
   logic positions_left;
   logic chirp_take;
+  logic [TxSlotWidth-1:0] chirp_tx_slot;
   logic [MaxTxSlots-1:0] slot_bit;
   logic slot_high;
   logic slot_repeat;
@@ -201,9 +203,12 @@ module mrs_ingest_front #(
       !fe_frame_start_s1 && !host_end_frame_s1 && positions_left;
   assign chirp_short = chirp_active_q && (frame_cut || fe_chirp_start_s1);
 
+  // Take every chirp of a DDM frame as slot 0, so each one is the next loop
+  assign chirp_tx_slot = ddm_enable_q ? '0 : fe_tx_slot_s1;
+
   // Check the TX slot against T and the slots taken in this loop
-  assign slot_bit = MaxTxSlots'(1) << fe_tx_slot_s1;
-  assign slot_high = fe_tx_slot_s1 >= tx_slots_q;
+  assign slot_bit = MaxTxSlots'(1) << chirp_tx_slot;
+  assign slot_high = chirp_tx_slot >= tx_slots_q;
   assign slot_repeat = (loop_slots_q & slot_bit) != '0;
 
   // Place the valid in its chirp
@@ -346,6 +351,7 @@ module mrs_ingest_front #(
       lane_count_q <= '0;
       lane_mask_q <= '0;
       tx_slots_q <= '0;
+      ddm_enable_q <= 1'b0;
       total_q <= '0;
       index_last_q <= '1;
       group_last_q <= '0;
@@ -360,6 +366,7 @@ module mrs_ingest_front #(
       lane_count_q <= desc_lane_count;
       lane_mask_q <= desc.lane_mask[NumLanes-1:0];
       tx_slots_q <= desc.tx_slots;
+      ddm_enable_q <= desc.ddm.enable;
       total_q <= ChirpPositionWidth'(desc.tx_slots) << desc.log_loops;
       index_last_q <= IndexWidth'((1 << desc.range_size) - 1);
       group_last_q <= desc.group_chirps - 1'b1;
@@ -444,7 +451,7 @@ module mrs_ingest_front #(
       chirp_final_q <= 1'b0;
     end else begin
       if (chirp_take) begin
-        chirp_tx_q <= fe_tx_slot_s1;
+        chirp_tx_q <= chirp_tx_slot;
         chirp_loop_q <= loop_q;
         chirp_slot_q <= slot_base_take;
         chirp_group_last_q <= (group_position_take == group_last_q);

@@ -1,6 +1,6 @@
 # Ingest unit cocotb testbench
 
-GROUPS := ingest_blank
+GROUPS := ingest_blank ingest_ddm
 
 TB_TOPLEVEL := mrs_ingest_tb
 TB_LISTS := mrs_common.f mrs_ingest.f mrs_checkers.f

@@ -15,6 +15,7 @@ module mrs_ingest_tb #(
     input  logic [                               15:0] lane_mask,
     input  logic [                                3:0] range_size,
     input  logic [                                3:0] tx_slots,
+    input  logic                                       ddm_enable,
     input  logic [                                3:0] log_loops,
     input  logic [                               11:0] group_chirps,
     input  logic                                       dc_enable,
@@ -99,6 +100,7 @@ module mrs_ingest_tb #(
     desc = '0;
     desc.lane_mask = lane_mask;
     desc.tx_slots = tx_slots;
+    desc.ddm.enable = ddm_enable;
     desc.log_loops = log_loops;
     desc.range_size = range_size;
     desc.group_chirps = group_chirps;

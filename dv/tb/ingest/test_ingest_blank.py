@@ -226,6 +226,7 @@ class Bench:
         dut.lane_mask.value = profile["lane_mask"]
         dut.range_size.value = profile["log_size"]
         dut.tx_slots.value = profile["tx_slots"]
+        dut.ddm_enable.value = int(profile.get("ddm", False))
         dut.log_loops.value = profile["log_loops"]
         dut.group_chirps.value = profile["group"]
         dut.dc_enable.value = int(profile["dc_enable"])
@@ -326,9 +327,10 @@ class Bench:
         """Drive one frame and queue what its range transforms and drop events must hold.
 
         A chirp may carry "cut" (valids before the next chirp-start or the
-        frame's end), "tx" (its TX slot) and "gaps" (cycles from valid n - 1
-        to valid n, by n). A frame of fewer than T x L chirps must end with
-        END_FRAME or the next frame-start.
+        frame's end), "tx" (its TX slot input) and "gaps" (cycles from valid
+        n - 1 to valid n, by n). A frame of fewer than T x L chirps must end
+        with END_FRAME or the next frame-start. A profile with "ddm" set is a
+        DDM frame, whose descriptor has one TX slot.
         """
         dut = self.dut
         size = 1 << profile["log_size"]
@@ -342,9 +344,10 @@ class Bench:
         dut.fe_frame_start.value = 0
         await ClockCycles(dut.clk, 2 * MIN_SPACING)
 
+        # A DDM frame takes every chirp as TX slot 0, whatever its slot input
         loop_slots = set()
         for position, chirp in enumerate(chirps):
-            tx = chirp.get("tx", position % profile["tx_slots"])
+            tx = 0 if profile.get("ddm") else chirp.get("tx", position % profile["tx_slots"])
             loop = position // profile["tx_slots"]
             if position % profile["tx_slots"] == 0:
                 loop_slots = set()
