@@ -20,7 +20,7 @@ module mrs_sequencer_post
     output frame_phase_t                                                  post_frames_advance_phase,
     output logic                                                          post_frames_finish,
     output logic         [           FrameIdWidth-1:0]                    post_frames_finish_slot,
-    // Only the chirp count, map size, pass enables and number of a frame are read here
+    // Only the chirp count, map size, mode, pass enables and number of a frame are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_desc_t  [          NumFrameSlots-1:0]                    seq_frames,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -127,6 +127,7 @@ module mrs_sequencer_post
   logic dr_done_seen_q;
   logic [MapCountWidth-1:0] map_count_q;
   logic [MapCountWidth-1:0] map_target_q;
+  logic [3:0] post_log_fold;
   logic [DrainWidth-1:0] drain_q;
   logic cfar_start_q;
   logic cfar_done_seen_q;
@@ -307,11 +308,16 @@ module mrs_sequencer_post
     end
   end
 
-  // Expect K x L map cells
+  // Expect K x L map cells, K x L / M in a DDM frame. The target is set in
+  // the cycle after the start, from the registered slot, long before the
+  // reader can report its end.
+  assign post_log_fold = seq_frames[post_slot_q].ddm.enable ?
+      seq_frames[post_slot_q].log_loops - 4'(seq_frames[post_slot_q].ddm.log_bands) :
+      seq_frames[post_slot_q].log_loops;
+
   always_ff @(posedge clk) begin
-    if (start_post) begin
-      map_target_q <= MapCountWidth'(seq_frames[start_slot].bin_count) <<
-          seq_frames[start_slot].log_loops;
+    if (dr_start_q) begin
+      map_target_q <= MapCountWidth'(seq_frames[post_slot_q].bin_count) << post_log_fold;
     end
   end
 

@@ -12,12 +12,16 @@ module mrs_sequencer_tb
     input  logic                         profile_angle_enable,
     input  logic [                  1:0] profile_calibration_bank,
     input  logic [                  1:0] profile_array_map_bank,
+    input  logic                         profile_ddm_enable,
+    input  logic [                  2:0] profile_ddm_log_bands,
+    input  logic                         profile_valid,
     input  logic                         commit_pending,
     input  logic                         abort_post,
     output logic [                 31:0] aborted_number,
     output logic [    NumFrameSlots-1:0] frame_lists,
     output logic                         dr_abort,
     output logic                         commit_taken,
+    output logic                         commit_refused,
     output logic                         range_active,
     output logic [                  1:0] frames_live,
     output logic [                 15:0] bank_busy,
@@ -80,7 +84,8 @@ module mrs_sequencer_tb
   localparam int unsigned RouteDelay = 16;
   localparam int unsigned SampleCountWidth = 4;
 
-  // Small frames: one lane, one TX slot, L = 8, K = 2, A = 8, E = 4
+  // Small frames: one lane, one TX slot, L = 8, K = 2, A = 8, E = 4, TDM or
+  // DDM with M = 2 or 4
   frame_desc_t profile;
   always_comb begin
     profile = '0;
@@ -100,6 +105,8 @@ module mrs_sequencer_tb
     profile.angle_enable = profile_angle_enable;
     profile.calibration_bank = profile_calibration_bank;
     profile.array_map_bank = profile_array_map_bank;
+    profile.ddm.enable = profile_ddm_enable;
+    profile.ddm.log_bands = profile_ddm_log_bands;
   end
 
   range_job_t job;
@@ -200,10 +207,10 @@ module mrs_sequencer_tb
       .rst_n                   (rst_n),
       .host_seq_profile        (profile),
       .host_seq_commit_pending (commit_pending),
-      .host_seq_profile_valid  (1'b1),
+      .host_seq_profile_valid  (profile_valid),
       .host_seq_abort_post     (abort_post),
       .seq_host_commit_taken   (commit_taken),
-      .seq_host_commit_refused (),
+      .seq_host_commit_refused (commit_refused),
       .seq_host_bank_busy      (bank_busy),
       .seq_host_frame_number   (),
       .seq_host_aborted_frame  (aborted_number),

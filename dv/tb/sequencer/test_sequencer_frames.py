@@ -1,4 +1,5 @@
-"""Sequencer frame flow: reset profile, pass order, slot rule at frame-starts, ABORT_POST, busy banks and list header"""
+"""Sequencer frame flow: reset profile, pass order, slot rule at frame-starts, ABORT_POST, busy banks, list header
+and the map of DDM frames"""
 
 import random
 
@@ -46,7 +47,14 @@ DESCRIPTOR_FIELDS = (
     ("azimuth_size", 4), ("elevation_size", 4), ("angle_enable", 1), ("phase_step", 24), ("post_enable", 1),
     ("range_cube_base_0", BASE_BITS), ("range_cube_base_1", BASE_BITS), ("range_cube_base_2", BASE_BITS),
     ("doppler_cube_base", BASE_BITS), ("list_base_0", BASE_BITS), ("list_base_1", BASE_BITS),
+    ("ddm_enable", 1), ("ddm_log_bands", 3), ("ddm_tx_count", 4), ("ddm_bands", 48),
 )
+
+# DDM registers, Interface, Registers
+REG_DDM_CTRL = 0x180
+REG_DDM_BANDS_LO = 0x184
+REG_DDM_BANDS_HI = 0x188
+DDM_CTRL_RESET = 0x0000_0120
 DESCRIPTOR_WIDTH = sum(width for _, width in DESCRIPTOR_FIELDS)
 
 
@@ -117,6 +125,16 @@ def profile_of_registers(registers):
              ("list_base_0", fp.REG_LIST_BASE[0]), ("list_base_1", fp.REG_LIST_BASE[1]))
     for name, address in bases:
         profile[name] = field(registers[address], 12, 20) | registers[address + 4] << 20
+    ddm_ctrl = registers.get(REG_DDM_CTRL, DDM_CTRL_RESET)
+    profile.update({
+        "ddm_enable": field(ddm_ctrl, 0, 1),
+        "ddm_log_bands": field(ddm_ctrl, 4, 3),
+        "ddm_tx_count": field(ddm_ctrl, 8, 4),
+        "ddm_bands": registers.get(REG_DDM_BANDS_LO, 0) | field(registers.get(REG_DDM_BANDS_HI, 0), 0, 16) << 32,
+    })
+    if profile["ddm_enable"]:
+        profile["tx_slots"] = 1
+        profile["channel_count"] = lanes
     return profile
 
 
@@ -155,6 +173,10 @@ class Partners:
         self.hold_pending = {}
         self.hold_angle_done = 0
         self.next_chirp_slot = 0
+        self.map_cells = {}
+        self.hold_last_map = 0
+        # DDM fields of the profile the sequencer keeps, (enable, LOG_BANDS)
+        self.kept_ddm = (0, 2)
 
     def log(self, message):
         self.dut._log.info(f"[cycle {self.cycle}] {message}")
@@ -172,7 +194,10 @@ class Partners:
     async def start(self):
         dut = self.dut
         dut.header_ready.value = 1
+        dut.profile_valid.value = 1
+        dut.profile_ddm_log_bands.value = 2
         await start_in_reset(dut, CLOCK_NS, 3, (
+            "profile_ddm_enable",
             "profile_post_enable", "profile_angle_enable", "profile_calibration_bank", "profile_array_map_bank",
             "commit_pending", "abort_post", "frame_start", "frame_end", "chirp_stored", "chirp_frame", "blanked",
             "blanked_frame", "job_valid", "job_frame", "job_slot", "job_loop", "cw_pending", "dr_valid", "dr_first",
@@ -211,13 +236,20 @@ class Partners:
 
     # Ingest: a frame-start, the chirps with their range jobs, blanking and the frame end
     async def frame(self, post, angle, calibration_bank, array_map_bank, blanked=(), hold_range=None,
-                    abort_at_decision=False):
+                    abort_at_decision=False, ddm=(0, 2), commit=True, valid=True):
+        """Offer a set with the given DDM fields (enable, LOG_BANDS) and start a frame. The frame takes the
+        set when it is committed and valid, and keeps the DDM fields of the last set taken otherwise."""
         dut = self.dut
         dut.profile_post_enable.value = post
         dut.profile_angle_enable.value = angle
         dut.profile_calibration_bank.value = calibration_bank
         dut.profile_array_map_bank.value = array_map_bank
-        dut.commit_pending.value = 1
+        dut.profile_ddm_enable.value = ddm[0]
+        dut.profile_ddm_log_bands.value = ddm[1]
+        dut.profile_valid.value = int(valid)
+        dut.commit_pending.value = int(commit)
+        if commit and valid:
+            self.kept_ddm = ddm
         await self.pulse(dut.frame_start)
 
         # Raise ABORT_POST in the cycle in which the sequencer decides the frame-start
@@ -232,7 +264,11 @@ class Partners:
             await RisingEdge(dut.clk)
             return None
         slot = int(dut.frame_slot.value)
-        self.mark("frame taken", slot=slot)
+        descriptor = decode_descriptor(int(dut.frame_profile.value))
+        taken_ddm = (descriptor["ddm_enable"], descriptor["ddm_log_bands"])
+        enable, log_bands = self.kept_ddm
+        self.map_cells[slot] = BINS * (LOOPS >> log_bands if enable else LOOPS)
+        self.mark("frame taken", slot=slot, ddm=taken_ddm)
         if angle:
             self.angle_frames.add(slot)
         else:
@@ -293,7 +329,11 @@ class Partners:
                     position += taken
                 dut.dr_valid.value = 0
             await self.pulse(dut.dr_done)
-            for cell in range(BINS * LOOPS):
+            cells = self.map_cells.get(frame, BINS * LOOPS)
+            for cell in range(cells):
+                if cell == cells - 1 and self.hold_last_map:
+                    await ClockCycles(dut.clk, self.hold_last_map)
+                    self.mark("last map write", slot=frame, cells=cells)
                 await self.pulse(dut.map_writes, 1 << (cell % 2))
 
     # CFAR, and the peak grouping for frames without the angle pass
@@ -918,3 +958,58 @@ async def test_end_near_start(dut):
         errors.append(f"last frame: header {header} on slot {frame}, expected slot {slot} with {DETECTIONS} records")
     finish(dut, errors, "end near start")
     partners.log("end near start: passed")
+
+
+@cocotb.test()
+async def test_ddm_map_count(dut):
+    """A DDM frame ends its Doppler pass after K x L / M map writes, and takes DDM fields only from a valid commit."""
+    partners = Partners(dut)
+    await partners.start()
+    errors = []
+    answers = {"taken": 0, "refused": 0}
+
+    async def count_answers():
+        while True:
+            await ReadOnly()
+            answers["taken"] += int(dut.commit_taken.value)
+            answers["refused"] += int(dut.commit_refused.value)
+            await RisingEdge(dut.clk)
+
+    # Hold back the last map write of every frame, so an early CFAR start shows
+    partners.hold_last_map = 80
+    cocotb.start_soon(count_answers())
+    steps = (
+        ("DDM M 2 committed", {"ddm": (1, 1)}, (1, 1), BINS * LOOPS // 2),
+        ("DDM M 4 offered without a commit", {"ddm": (1, 2), "commit": False}, (1, 1), BINS * LOOPS // 2),
+        ("DDM M 4 committed and refused", {"ddm": (1, 2), "valid": False}, (1, 1), BINS * LOOPS // 2),
+        ("DDM M 4 committed", {"ddm": (1, 2)}, (1, 2), BINS * LOOPS // 4),
+        ("TDM committed", {"ddm": (0, 2)}, (0, 2), BINS * LOOPS),
+    )
+
+    async def body():
+        for number, (label, arguments, taken_ddm, cells) in enumerate(steps):
+            slot = await partners.frame(**PLAIN, **arguments)
+            if slot is None:
+                errors.append(f"{label}: frame not taken")
+                continue
+            await partners.wait_ends(number + 1, number + 1)
+            seen = next(values["ddm"] for _, name, values in reversed(partners.events) if name == "frame taken")
+            last_write = partners.first("last map write", slot=slot, cells=cells)
+            starts = [cycle for cycle, name, values in partners.events
+                      if name == "CFAR start" and values.get("slot") == slot]
+            cfar = starts[-1] if starts else None
+            writes = [cycle for cycle, name, values in partners.events
+                      if name == "last map write" and values.get("slot") == slot]
+            partners.log(f"{label}: DDM fields {seen}, {cells} map writes, last at {writes[-1] if writes else None}, "
+                         f"CFAR start {cfar}")
+            if seen != taken_ddm:
+                errors.append(f"{label}: frame took DDM fields {seen}, expected {taken_ddm}")
+            if last_write is None or not writes or cfar is None or cfar <= writes[-1]:
+                errors.append(f"{label}: CFAR start {cfar} not after the last of {cells} map writes {writes}")
+
+    await with_timeout(body(), WATCHDOG_CYCLES * CLOCK_NS, "ns")
+    if answers != {"taken": 3, "refused": 1}:
+        errors.append(f"commit answers {answers}, expected 3 taken and 1 refused")
+    partners.log(f"commit answers {answers}, headers {len(partners.headers)}")
+    finish(dut, errors, "DDM map count")
+    partners.log("DDM map count: passed")
