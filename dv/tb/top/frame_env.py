@@ -12,6 +12,7 @@ from cocotbext.axi.constants import AxiBurstType, AxiResp
 
 from attribution import Burst, frame_list_base, words_to_beats
 from mrs_model import angle as angle_model
+from mrs_model import ddm
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import ingest
@@ -288,6 +289,11 @@ def steering(profile, target, positions):
     return np.array([2 * np.pi * (azimuth * column + elevation * row) for column, row in positions])
 
 
+def virtual_channels(profile) -> int:
+    """Return V, T x R in a DDM frame."""
+    return profile.ddm.tx_count * profile.lanes if profile.ddm_enabled else profile.channels
+
+
 def scene_chirps(rng, profile, targets, noise=300.0, dc=2000, array_map=None, range_table=None,
                  doppler_table=None):
     """Return the chirps of every position of a frame with point targets, TX slots in turn.
@@ -295,8 +301,12 @@ def scene_chirps(rng, profile, targets, noise=300.0, dc=2000, array_map=None, ra
     With an array map every target has one phase plus its steering phase per
     channel, and its Doppler phase advances with the chirp position, so each
     TX slot carries the TDM phase that the angle pass removes. Without one
-    every channel has a random phase and the phase advances per loop.
+    every channel has a random phase and the phase advances per loop. A DDM
+    frame takes the scene of the DDM model, every transmitter in every chirp.
     """
+    if profile.ddm_enabled:
+        return ddm.scene_chirps(rng, profile, targets, noise=noise, dc=dc, array_map=array_map,
+                                range_table=range_table, doppler_table=doppler_table)
     points, lanes = profile.points, ingest.NUM_LANES
     ranks = ingest.lane_ranks(profile.lane_mask)
     lane_dc = rng.integers(-dc, dc + 1, (2, lanes))
@@ -344,8 +354,12 @@ def random_targets(rng, profile, count, snr_db=(18.0, 24.0), margin=2, spacing=3
 
     Offsets from the bin centres are uniform up to half a bin. A profile with
     the angle pass also gives every target an azimuth bin with its offset and
-    a continuous elevation bin.
+    a continuous elevation bin. A DDM frame takes the targets of the DDM
+    model, apart in the folded cells too.
     """
+    if profile.ddm_enabled:
+        return ddm.random_targets(rng, profile, count, snr_db, margin, spacing, offset,
+                                  angle=getattr(profile, "angle_enable", False))
     targets = []
     while len(targets) < count:
         k = int(rng.integers(margin, profile.bin_count - margin))
@@ -461,6 +475,8 @@ class FrameEnv(TopEnv):
         self.gather_errors = {}
         self.bus = BusMonitor(dut)
         self.error_beats = {}
+        # Write beats answered with an error, which memory never takes
+        self.failed_writes = set()
         self.results = {}
         self._image = None
         self._image_frames = 0
@@ -616,6 +632,9 @@ class FrameEnv(TopEnv):
         for frame in self.model.frames:
             if frame.profile.post_enable:
                 fm.overlay_post(image, self.result(frame.number))
+        for beat in self.failed_writes:
+            index = beat // rp.WORD_BYTES
+            image[index:index + fm.BEAT_ELEMENTS] = self.fill[index:index + fm.BEAT_ELEMENTS]
         return image
 
     def locate(self, address):
@@ -730,7 +749,8 @@ class FrameEnv(TopEnv):
         seen, repeated = (owners or self.attribution()).doppler_beats(number)
         if not seen:
             return [f"frame {number}: no range-Doppler cube written"]
-        beats = words_to_beats(found.words)
+        beats = {address: beat for address, beat in words_to_beats(found.words).items()
+                 if address not in self.failed_writes}
         wrong = sorted(address for address in beats if seen.get(address) != beats[address])
         errors = [f"frame {number}: range-Doppler beat {address:#x} ({self.locate(address)}): expected "
                   f"{beats[address]:#066x}, seen {seen.get(address, 0):#066x}" for address in wrong[:4]]
@@ -813,7 +833,8 @@ class FrameEnv(TopEnv):
             near = [(record & 0xFFFF, record >> 16 & 0xFFFF, record_azimuths(record)) for record in reported
                     if abs((record & 0xFFFF) - profile.bin_start - target.k) <= 1
                     and doppler_distance(record >> 16 & 0xFFFF, target.d, profile.loops) <= 1]
-            log(f"frame {number} miss: {describe(target)}, map value {int(found.value[target.k, target.d])}, "
+            cell = (target.k, target.d % found.value.shape[1])
+            log(f"frame {number} miss: {describe(target)}, map value {int(found.value[cell])}, "
                 f"records in range and Doppler (bin, bin, azimuths) {near}")
         if false:
             log(f"frame {number}: {len(false)} records near no target, first {false[:4]}")
@@ -954,11 +975,13 @@ async def run_refusals(env, profile, refused, play, check=None, first_label="acc
 # Scene runs
 
 
-async def run_scenes(env, profile, scenes, batch, snr_db=(18.0, 24.0), max_targets=3, array_map=None):
+async def run_scenes(env, profile, scenes, batch, snr_db=(18.0, 24.0), max_targets=3, array_map=None,
+                     pick=random_targets):
     """Play scenes back to back in batches and check every list against the model.
 
     A profile with the angle pass needs the array map that its bank holds,
-    which places the targets' channels. Returns the bit-exact mismatches, the
+    which places the targets' channels. pick(rng, profile, count, snr_db)
+    gives the targets of a scene. Returns the bit-exact mismatches, the
     number of targets and the missed targets.
     """
     errors, total, misses, false = [], 0, [], 0
@@ -968,7 +991,7 @@ async def run_scenes(env, profile, scenes, batch, snr_db=(18.0, 24.0), max_targe
         numbers = list(range(first, min(first + batch, scenes)))
         events, targets = [], {}
         for number in numbers:
-            targets[number] = random_targets(env.rng, profile, int(env.rng.integers(1, max_targets + 1)), snr_db)
+            targets[number] = pick(env.rng, profile, int(env.rng.integers(1, max_targets + 1)), snr_db)
             events += scene_events(env.rng, profile, targets[number], array_map=array_map, range_table=range_table,
                                    doppler_table=doppler_table)
         env.progress(f"scenes {numbers[0]} to {numbers[-1]}: {sum(map(len, targets.values()))} targets")

@@ -8,7 +8,7 @@ from abort_env import (IrqOrder, PassWatch, abort_post, abort_registers, aborted
 from angle_env import READ_LATENCY_CYCLES, AngleBusMonitor, angle_profile, linear_array, log_angle
 from attribution import LIST_BYTES
 from frame_env import (LIST_BASES, FrameEnv, check_frames, frame_profile, hold_reads, post_budget, random_targets,
-                       scene_events)
+                       scene_events, virtual_channels)
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
@@ -115,17 +115,20 @@ async def settle(env, count, label):
 @cocotb.test()
 async def test_abort_doppler_with_waiting(dut):
     """ABORT_POST in frame 0's Doppler pass while frame 1 waits: frame 0 aborted, frame 1 untouched and exact."""
-    label = "abort in the Doppler pass"
-    env, watch = await start(dut, "abort_command_doppler", PROFILE, 2)
+    await run_abort_doppler(dut, "abort in the Doppler pass", "abort_command_doppler", PROFILE)
+
+
+async def run_abort_doppler(dut, label, name, profile):
+    env, watch = await start(dut, name, profile, 2)
 
     # Hold AR once frame 0 has issued part of its Doppler reads
     state = {"hold": True}
     env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, HELD_READS, state))
     env.memory.slow_addresses[LIST_BASES[0]] = HEADER_LATENCY
-    await env.run(scene(env, PROFILE))
+    await env.run(scene(env, profile))
 
     # Play frame 1 and let its range processing end, so it waits
-    await env.run(scene(env, PROFILE))
+    await env.run(scene(env, profile))
     await wait_for(env, lambda: range_done(env, 1), WAIT_CYCLES, "frame 1 range writes answered", poll=64)
     errors = []
     if len(watch.cycles("seq_dr_start")) != 1:
@@ -153,15 +156,18 @@ async def test_abort_doppler_with_waiting(dut):
 @cocotb.test()
 async def test_abort_cfar_peak(dut):
     """ABORT_POST while frame 0's CFAR and peak pass sends records: a prefix of the list, then the aborted header."""
-    label = "abort in the CFAR and peak pass"
-    env, watch = await start(dut, "abort_command_cfar", PEAKS, 2)
+    await run_abort_cfar_peak(dut, "abort in the CFAR and peak pass", "abort_command_cfar", PEAKS)
+
+
+async def run_abort_cfar_peak(dut, label, name, peaks):
+    env, watch = await start(dut, name, peaks, 2)
 
     # Slow the record responses, so the peak grouping waits for the cube writer
     for index in range(det.MAX_DETECTIONS):
         env.memory.slow_addresses[LIST_BASES[0] + fm.BEAT_BYTES * (1 + index)] = RECORD_LATENCY
     env.memory.slow_addresses[LIST_BASES[0]] = HEADER_LATENCY
     begin = env.cycles()
-    await env.run(scene(env, PEAKS, 0))
+    await env.run(scene(env, peaks, 0))
     await wait_for(env, lambda: list_record_seen(env, LIST_BASES[0], begin), WAIT_CYCLES, "frame 0 first record")
     irq = IrqOrder(env)
     await irq.arm()
@@ -173,7 +179,7 @@ async def test_abort_cfar_peak(dut):
 
     # Play frame 1 with the same profile
     await env.write(rp.REG_IRQ_ENABLE, rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
-    await env.run(scene(env, PEAKS, 0))
+    await env.run(scene(env, peaks, 0))
     await settle(env, 2, label)
     errors = await check_abort(env, label, watch, [1], command_cycle, irq, ("CFAR and peak",))
 
@@ -193,18 +199,23 @@ async def test_abort_cfar_peak(dut):
 @cocotb.test()
 async def test_abort_angle(dut):
     """ABORT_POST while frame 0's angle pass gathers: frame 0 aborted after its drain, frame 1 exact."""
-    label = "abort in the angle pass"
-    array_map = linear_array(ANGLE.channels, 1 << ANGLE.azimuth_log_size)
-    env, watch = await start(dut, "abort_command_angle", ANGLE_PEAKS, 2, array_map=array_map)
+    await run_abort_angle(dut, "abort in the angle pass", "abort_command_angle", ANGLE_PEAKS, ANGLE)
+
+
+async def run_abort_angle(dut, label, name, peaks, angle):
+    """Abort frame 0 of profile peaks in its angle pass, then play frame 1 with profile angle."""
+    channels = virtual_channels(angle)
+    array_map = linear_array(channels, 1 << angle.azimuth_log_size)
+    env, watch = await start(dut, name, peaks, 2, array_map=array_map)
     env.reader.latency = (READ_LATENCY_CYCLES, READ_LATENCY_CYCLES)
 
     # Hold AR once the Doppler reads and the first gather are through
-    doppler_reads = len(fm.read_bursts(ANGLE_PEAKS, ANGLE_PEAKS.range_cube_bases[0]))
+    doppler_reads = len(fm.read_bursts(peaks, peaks.range_cube_bases[0]))
     state = {"hold": True}
     env.reader.ar_channel.set_pause_generator(hold_reads(env.reader.bursts, doppler_reads + HELD_GATHERS, state))
     env.memory.slow_addresses[LIST_BASES[0]] = HEADER_LATENCY
-    angle_bus = AngleBusMonitor(dut, ANGLE.cube_bytes())
-    await env.run(scene(env, ANGLE_PEAKS, 6, array_map))
+    angle_bus = AngleBusMonitor(dut, angle.cube_bytes())
+    await env.run(scene(env, peaks, 6, array_map))
     await First(angle_bus.first_gather.wait(), Timer(WAIT_CYCLES * CLOCK_PERIOD_PS, unit="ps"))
     angle_bus.stop()
     if not angle_bus.first_gather.is_set():
@@ -220,8 +231,8 @@ async def test_abort_angle(dut):
 
     # Play frame 1 with the usual CFAR
     await env.write(rp.REG_IRQ_ENABLE, rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN)
-    await env.set_profile(ANGLE)
-    await env.run(scene(env, ANGLE, 3, array_map))
+    await env.set_profile(angle)
+    await env.run(scene(env, angle, 3, array_map))
     await settle(env, 2, label)
     found = env.result(0)
     log_angle(env, 0)

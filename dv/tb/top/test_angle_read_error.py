@@ -3,7 +3,8 @@
 import cocotb
 
 from angle_env import READ_LATENCY_CYCLES, angle_profile, linear_array, log_angle, random_calibration
-from frame_env import FrameEnv, check_frames, expected_irq, post_budget, random_targets, scene_events
+from frame_env import (FrameEnv, check_frames, expected_irq, post_budget, random_targets, scene_events,
+                       virtual_channels)
 from mrs_model import angle as angle_model
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
@@ -21,19 +22,31 @@ def overlapping(bursts, beat):
     return [(address, beats) for address, beats in bursts if address <= beat < address + beats * fm.BEAT_BYTES]
 
 
+def channel_beat(env, profile, array_map, found, index):
+    """Return the gather beat of channel FAILED_CHANNEL of record index."""
+    setup = profile.angle_setup(env.angle_tables["calibration"][1], array_map)
+    return setup.gather(found.records[index]).beats[FAILED_CHANNEL]
+
+
 @cocotb.test()
 async def test_angle_read_error(dut):
     """SLVERR on one gather beat of a middle record: READ_ERROR set, channel zero, header bit 51, rest exact."""
-    env = FrameEnv(dut, seed_for("angle_read_error"))
+    await run_angle_read_error(dut, "angle read error", "angle_read_error", PROFILE, channel_beat)
+
+
+async def run_angle_read_error(dut, label, name, profile, failing_beat):
+    """Fail one gather beat of a middle record of frame 0, given by failing_beat, and play frame 1 after it."""
+    env = FrameEnv(dut, seed_for(name))
     await env.reset()
-    env.start_watchdog(post_budget(PROFILE, 2) + 2 * ANGLE_CYCLES, "angle read error")
+    env.start_watchdog(post_budget(profile, 2) + 2 * ANGLE_CYCLES, label)
     env.slow_memory(0.2)
     env.reader.latency = (READ_LATENCY_CYCLES, READ_LATENCY_CYCLES)
-    array_map = linear_array(PROFILE.channels, 1 << PROFILE.azimuth_log_size)
-    await env.start_frames(PROFILE, calibration=random_calibration(env.rng), array_map=array_map)
+    channels = virtual_channels(profile)
+    array_map = linear_array(channels, 1 << profile.azimuth_log_size)
+    await env.start_frames(profile, calibration=random_calibration(env.rng), array_map=array_map)
 
     # Play frame 0, then frame 1 right after it
-    events = scene_events(env.rng, PROFILE, random_targets(env.rng, PROFILE, TARGETS, SNR_DB), array_map=array_map)
+    events = scene_events(env.rng, profile, random_targets(env.rng, profile, TARGETS, SNR_DB), array_map=array_map)
     await env.run(events)
 
     # Fail one channel of a middle record before its gather can start
@@ -41,10 +54,9 @@ async def test_angle_read_error(dut):
     errors = []
     if len(clean.records) < 2:
         errors.append(f"stimulus: frame 0 lists {len(clean.records)} records, two or more wanted")
-        report(errors, "angle read error")
+        report(errors, label)
     index = len(clean.records) // 2
-    setup = PROFILE.angle_setup(env.angle_tables["calibration"][1], array_map)
-    beat = setup.gather(clean.records[index]).beats[FAILED_CHANNEL]
+    beat = failing_beat(env, profile, array_map, clean, index)
     if overlapping(env.reader.bursts, beat):
         errors.append(f"stimulus: beat {beat:#x} was read before the error was armed")
     env.reader.error_addresses = {beat}
@@ -53,8 +65,8 @@ async def test_angle_read_error(dut):
     del env.results[0]
     failed = env.result(0)
     env.progress(f"record {index} of {len(failed.records)} (range bin {failed.records[index] & 0xFFFF}, Doppler "
-                 f"bin {failed.records[index] >> 16 & 0xFFFF}): channel {FAILED_CHANNEL} beat {beat:#x} fails")
-    events = scene_events(env.rng, PROFILE, random_targets(env.rng, PROFILE, TARGETS, SNR_DB),
+                 f"bin {failed.records[index] >> 16 & 0xFFFF}): beat {beat:#x} fails")
+    events = scene_events(env.rng, profile, random_targets(env.rng, profile, TARGETS, SNR_DB),
                           first_delay=NEXT_FRAME_DELAY, array_map=array_map)
     await env.run(events)
     await env.wait_frames_done(2, 80_000 + 2 * ANGLE_CYCLES, "frames 0 and 1")
@@ -90,4 +102,4 @@ async def test_angle_read_error(dut):
     if status != expected_irq(env, [0, 1], read_error=True):
         errors.append(f"IRQ_STATUS {status:#x}, expected {expected_irq(env, [0, 1], read_error=True):#x}")
     env.stop_watchdog()
-    report(errors, "angle read error")
+    report(errors, label)

@@ -7,6 +7,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from angle_env import angle_profile, dense_chirps, grid_cfar, grid_targets, linear_array, random_calibration
+from frame_env import virtual_channels
 from mrs_model import range_path as rp
 from overload_env import OverloadEnv, at_period, chirp_span, post_period, range_period
 from test_frame_period import PERIOD_PROFILE, period_frames
@@ -81,32 +82,39 @@ def post_rate(env, timeline, label):
     return []
 
 
-async def run_dense(dut, period_name, label, count=FRAMES):
-    """Frames with the angle pass and long lists at a period between the minimum range and post-processing periods."""
+async def run_dense(dut, period_name, label, count=FRAMES, profile=DENSE, build=dense_frames, records=None):
+    """Frames with the angle pass and long lists at a period between the minimum range and post-processing periods.
+
+    build(env, profile, count, array_map) returns the frames, and records is
+    the list length that the post-processing period is estimated with, a
+    record for each grid target when None.
+    """
     env = OverloadEnv(dut, seed_for(label))
     await env.reset()
     env.memory.latency = WRITE_LATENCY
     env.reader.latency = READ_LATENCY
-    array_map = linear_array(DENSE.channels, 1 << DENSE.azimuth_log_size)
-    frames = dense_frames(env, DENSE, count, array_map)
-    choices, span = periods(frames, DENSE)
+    channels = virtual_channels(profile)
+    array_map = linear_array(channels, 1 << profile.azimuth_log_size)
+    frames = build(env, profile, count, array_map)
+    choices, span = periods(frames, profile)
     period = choices[period_name]
     at_period(frames, period)
-    minimum = range_period(DENSE, WRITE_LATENCY[1])
-    estimate = post_period(DENSE, len(grid_targets(env.rng, DENSE)), READ_LATENCY[1], WRITE_LATENCY[1])
+    minimum = range_period(profile, WRITE_LATENCY[1])
+    records = len(grid_targets(env.rng, profile)) if records is None else records
+    estimate = post_period(profile, records, READ_LATENCY[1], WRITE_LATENCY[1])
     env.progress(f"{label}: frames {period} cycles apart ({span} of chirps), minimum range period {minimum}, "
                  f"post-processing period {estimate} with a record for each target")
     errors = []
     if not minimum < period < estimate:
         errors.append(f"stimulus: period {period} is not between {minimum} and {estimate}")
     env.start_watchdog(count * period + DRAIN_CYCLES, label)
-    await env.start_frames(DENSE, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN,
+    await env.start_frames(profile, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN,
                            calibration=random_calibration(env.rng), array_map=array_map)
     await env.play_segment([event for events in frames for event in events])
     await wait_idle(env, DRAIN_CYCLES, label)
 
     # Decide every frame-start from the bus, then check every frame against its outcome
-    timeline = env.resolve(frames, DENSE)
+    timeline = env.resolve(frames, profile)
     slots = timeline.slots
     errors += env.check_outcomes(timeline)
     errors += env.check_memory_by_slot(timeline)
