@@ -2,11 +2,11 @@
 
 import cocotb
 
-from angle_env import grid_cfar
 from ddm_env import bands, ddm_profile, describe_setting, rotation_errors, with_ddm
 from frame_env import DOPPLER_CUBE_BASE, LIST_BASES, FrameEnv, frame_profile, post_budget, random_targets, scene_events
 from mrs_model import ddm
 from sequence_env import CELL_AVERAGING, ORDERED, check_sequence, run_sequence
+from test_abort_command import NOISE_PEAKS
 from test_overload import run_dense
 from top_env import CUBE_BASES, report, seed_for
 
@@ -63,10 +63,11 @@ async def test_ddm_modes(dut):
     report(errors, label)
 
 
-# Four lanes, 32 points and 32 chirps at M = 4, A = 16, and a CFAR that lists most noise peaks
+# Four lanes, 32 points and 32 chirps at M = 4, A = 16, and a CFAR that lists most noise peaks, so the angle pass
+# takes longer than the chirps
 DENSE = ddm_profile(bands(3, 2, (0, 1, 2)), angle=True, lane_mask=0x000F, log_size=5, log_loops=5, bin_start=0,
                     bin_count=32, range_out_shift=3, doppler_out_shift=2, azimuth_log_size=4, azimuth_out_shift=3,
-                    elevation_out_shift=0, cfar=grid_cfar())
+                    elevation_out_shift=0, cfar=NOISE_PEAKS)
 DENSE_TARGETS = 3
 DENSE_SNR_DB = (20.0, 28.0)
 
