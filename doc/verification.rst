@@ -938,6 +938,43 @@ over the channels (formula in Point-target scenes).
      - ``test_angle_scenes``, ``test_angle_scenes_long`` (``make
        acceptance``)
      - passing in CI and in ``make acceptance``
+   * - DDM frame at R = 4, T = 3, M = 4 and L = 64 bit-exact in both cubes,
+       the list and the header, under AXI backpressure with one failed
+       range-Doppler write (header bit 50, ``AXI_WRITE_ERRORS``, the first
+       address, the beat not retried), then with the angle pass under long
+       AW and W stalls
+     - ``test_ddm_exact``
+     - not run, the DDM RTL is not merged yet
+   * - DDM frame at R = 16, T = 12, M = 16 and L = 256 (192 virtual
+       channels) bit-exact with the angle pass
+     - ``test_ddm_full`` (``make acceptance``)
+     - not run, as above
+   * - DDM point-target scenes over the whole Doppler span with an array
+       map and calibration, at least 95 % of the targets found within one
+       bin in range, resolved Doppler and azimuth, 200 in acceptance
+     - ``test_ddm_scenes``, ``test_ddm_scenes_long`` (``make acceptance``)
+     - not run, as above
+   * - DDM band tables: a tie between rotations, every DDM limit refused
+       with the previous profile kept (symmetric tables, L = 16 at M = 4),
+       two targets in one folded cell, two in neighbouring folded cells of
+       different rotations, M = 2 and M = 16, a gather split at a 512-byte
+       boundary at R = 3 under the burst rules, and 65,536 folded cells
+     - ``test_ddm_bands``, ``test_ddm_cells`` (``make acceptance``)
+     - not run, as above
+   * - CFAR with TRAIN 32 at L\ :sub:`d` = 8 and 16 and at TDM L = 16, the
+       windows without a training cell refused
+     - ``test_ddm_cfar``
+     - not run, as above
+   * - TDM and DDM frames in turn, each profile committed during the frame
+       before, and DDM frames with the angle pass back to back under the
+       slot rule
+     - ``test_ddm_modes``
+     - not run, as above
+   * - ``ABORT_POST`` in each post-processing pass of a DDM frame, an AXI
+       read error in its gathers, and a reset during a DDM frame with an
+       APB read in the first cycle after it
+     - ``test_ddm_abort``
+     - not run, as above
 
 Frame owners of writes
 ----------------------
