@@ -226,7 +226,10 @@ module mrs_host_chk
 
   // Rebuild the DDM limits of a set, every rotation of the occupancy mask
   // compared, as a second reading of the rules the check applies
+  // Only the size, loop, CFAR and DDM fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic ddm_limits_kept(frame_desc_t profile);
+  /* verilator lint_on UNUSEDSIGNAL */
     int unsigned bands;
     int unsigned folded_bins;
     logic kept;
