@@ -515,3 +515,82 @@ are its findings with their fixes.
      - low
      - The test bounds the model's calls per output instead of seconds.
      - ``make test``: ``test_pipeline_model_order_and_speed``
+
+Review of Doppler-division MIMO
+-------------------------------
+
+The DDM mode was reviewed once against the requirements and the plan before it
+was built, and the chapter on Doppler-division MIMO carries the fixes below.
+The test column names the tests that check each fix. Their outcome is in the
+verification chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L = 128, M = 16 (L\ :sub:`d` = 8), Doppler GUARD 2 and TRAIN 8: the
+       cyclic offsets 3 to 10 modulo 8 count every folded bin twice, the
+       cell under test and its neighbours among them, so an 18 dB target
+       raises its own statistic by about 5 dB and is missed.
+     - high
+     - The cyclic Doppler window takes training offsets up to
+       floor((L\ :sub:`d` - 1) / 2) per side only, with L\ :sub:`d` = L / M
+       in a DDM frame, and a set whose Doppler GUARD leaves no training cell
+       is refused. The TDM row of the same fault is under Findings after the
+       plan review.
+     - ``make test``: ``test_ddm_short_maps`` in the detection chain
+       testbench (TRAIN 32 at L\ :sub:`d` = 8 and 16 with the widest GUARD
+       each accepts, both modes), ``test_ddm_cfar`` at the top (range
+       window TRAIN 32 and GUARD 8, Doppler TRAIN 32 at L\ :sub:`d` = 8 and
+       16 and at TDM L = 16, Doppler GUARD 8 refused at each), and the model
+       test ``test_cfar_window_at_eight_folded_bins``. A Doppler GUARD of 8
+       leaves no training cell at L\ :sub:`d` of 8 or 16, so it is tested
+       as a refusal, not as a window.
+   * - L = 128, M = 4, T = 3, b = (0, 1, 2): targets at (k = 100, d = 10)
+       and (k = 100, d = 43, 3 dB weaker) fold to neighbouring cells j = 10
+       and j = 11, so the 3 x 3 maximum drops the second although they are
+       33 bins apart.
+     - high
+     - In a DDM frame a neighbour takes part in the 3 x 3 comparison only
+       when its resolved Doppler bin is within one bin of the cell's,
+       counted cyclically over L.
+     - ``make test``: ``test_ddm_neighbouring_folded_cells`` in the detection
+       chain testbench (the review case, both reported),
+       ``test_ddm_neighbour_rotations`` at the top, and the model tests
+       ``test_neighbour_rule_review_case`` and
+       ``test_neighbour_rule_random_maps``
+   * - M = 4, T = 2, b = (0, 2): rotations 1 and 3 give the same score, the
+       tie rule picks 1, and the Doppler bin is off by L / 2 with the two
+       transmitters' gathers swapped, for half of all targets and with no
+       flag.
+     - high
+     - The limit check refuses a band table whose occupancy mask equals one
+       of its non-trivial rotations.
+     - ``make test``: ``test_ddm_rules`` and ``test_ddm_tables`` (600 random
+       tables against every rotation) in the host testbench,
+       ``test_ddm_refusals`` at the top (previous profile kept, the frames
+       exact) and the model test ``test_limit_rule``
+   * - The map was budgeted at 65,536 x 16 bits and the detection table at
+       about 48 bits, so K = 2,048, L = 512 and M = 16 had no room for four
+       rotation bits per cell.
+     - medium
+     - The map word holds the 16-bit value and the 4-bit rotation in the
+       same 32-bit macros, and the detection table carries the rotation.
+     - ``make test``: ``test_full_map`` in the NCI testbench (65,536 folded
+       cells against the model) and the model test
+       ``test_largest_folded_map``. ``make acceptance``: ``test_ddm_cells``
+       (65,536 folded cells at the top)
+   * - R = 3, L = 64, M = 4: a transmitter's gather of 3 beats at
+       range-Doppler group 42 spans bytes 4,032 to 4,127 from its base and
+       would cross a 4 KiB boundary as one burst.
+     - medium
+     - No change to the rule: every gather is split at 512-byte boundaries,
+       and the DDM gathers follow it.
+     - ``make test``: ``test_ddm_gather_boundary`` at the top (the AXI
+       burst rules checked on the split gather) and in the angle testbench
+       (the gather addresses of the case), and the model test
+       ``test_gather_split_review_case``
