@@ -58,7 +58,9 @@ async def test_ddm_exact(dut):
     env.slow_memory()
     array_map = virtual_array(ANGLE)
     await env.load_angle_tables(ANGLE.calibration_bank, random_calibration(env.rng), array_map)
-    await env.start_frames(PROFILE, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_AXI_WRITE_ERROR)
+    # Enable FRAME_DONE alone, so the irq line still marks the end of the frame, and read the
+    # write-error bit from IRQ_STATUS, which is set whatever IRQ_ENABLE holds
+    await env.start_frames(PROFILE, irq_enable=rp.IRQ_FRAME_DONE)
 
     # Fail one range-Doppler beat of frame 0 and give its chirps random TX-slot inputs
     targets = random_targets(env.rng, PROFILE, TARGETS, SNR_DB)
