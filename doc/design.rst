@@ -708,7 +708,18 @@ end-of-line spacing (152 on M2), shorts (120 on M6, 108 on M2), metal spacing
 then stopped by the kernel for memory in its second pass, while the 16-point
 FFT was routed beside it at 8.5 GB. The router writes its list of violations
 with the nets, pins and instances they touch only from the second pass on, so
-that list was not obtained.
+that list was not obtained in that run.
+
+A second attempt ran the detailed router alone at 8 threads from the same
+global route, and it routed the block with no violation in six passes (2,926,
+277, 100, 18, 18 and 0 violations) at a peak of 18.7 GB, in 41 minutes
+(results chapter, section Layout). The list after the second pass holds 277
+violations: 148 end-of-line keep-out, 42 metal spacing, 37 cut spacing, 33
+end-of-line spacing, 14 shorts and 3 rechecks, 194 of them on M2. Of these,
+256 involve only the wires and vias of nets, 13 a macro pin and 8 a standard
+cell, and none an I/O pin. The violations are ordinary routing congestion
+among the nets, which the repair passes clear, and not a set-up fault of the
+pins or macros.
 
 Timing constraints
 ~~~~~~~~~~~~~~~~~~

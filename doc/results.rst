@@ -841,6 +841,20 @@ and its second attempt ran CTS and global routing again.
      - 381.0 x 222.5 um die
      - 30.6 minutes of the first detailed-routing pass
      - not routed
+   * - ``mrs_peak``, second attempt
+     - ``make pnr BLOCK=mrs_peak``, detailed routing run again alone at 8
+       threads from the global route of the first attempt
+     - full, RTL of commit 3e14130 (unchanged up to commit 0400ff9)
+     - 14,528, 80
+     - 16,768, none unrouted
+     - 0
+     - +399.0, +66.2
+     - +1,225.3, +31.0
+     - +362.1
+     - 1,695.6 and 28,472.6 um2, 36.1 % of 83,471.3 um2, 381.02 x 222.48 um
+     - 2,481 s of detailed routing and fill at a peak of 18.7 GB, six
+       passes (2,926, 277, 100, 18, 18 and 0 violations)
+     - passed
    * - ``mrs_fft``, 16 points
      - ``make pnr BLOCK=mrs_fft PNR_CORES=2``
      - 16 points, commit 3e14130
