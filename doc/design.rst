@@ -191,6 +191,12 @@ Added up, the shortest frame period without the angle pass is::
 With ``CFAR_CTRL.DOPPLER_ENABLE`` cleared the Doppler scan does not run, so
 the sum is then an upper bound. That case is not measured.
 
+The formula is derived for TDM frames only. In a DDM frame V is R, the CFAR
+and peak steps run over L / M Doppler bins, and the last folded map cell is
+written L + 21 cycles after the last reorder output instead of 7, because the
+fold of the last range bin starts only after its last total. The DDM period
+has not been derived or measured.
+
 With the angle pass, the last three steps are replaced by the detection
 steps below, for a list of D records (D at least 1). The records reach the
 angle unit only once the peak grouping has decided the first Doppler
