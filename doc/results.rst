@@ -869,6 +869,22 @@ and its second attempt ran CTS and global routing again.
      - 116.6 x 175.0 um die
      - 21.0 minutes of the first detailed-routing pass
      - not routed
+   * - ``mrs_fft``, 16 points, second attempt
+     - ``make pnr BLOCK=mrs_fft``, detailed routing run again at 4 threads
+       from the global route of the first attempt, beside the sequencer's
+     - 16 points, RTL of commit 3e14130 (unchanged up to commit 0400ff9)
+     - 31,424 after synthesis, none
+     - stopped by the kernel for memory at 20 % of the second
+       detailed-routing pass at 11.1 GB, with the sequencer's router and
+       the simulations beside it. The first pass ended with 4,823
+       violations
+     - not reached
+     - not reached
+     - not reached
+     - +563.9
+     - 116.6 x 175.0 um die
+     - 16.5 minutes of detailed routing
+     - not routed
    * - ``mrs_sequencer``
      - ``make pnr BLOCK=mrs_sequencer PNR_CORES=2``
      - full, commit 3e14130
