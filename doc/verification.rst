@@ -1137,7 +1137,7 @@ mask out of the TX_SLOT cause, so only a slot of T or above is dropped, and
 runs against the ingest testbench, whose ``test_repeated_tx_slot`` repeats
 slots within a loop.
 
-The table holds 68 rows, two of them waived. Most rows run against a unit
+The table holds 85 rows, two of them waived. Most rows run against a unit
 testbench, the others against a top-level group.
 
 .. list-table::
@@ -1153,15 +1153,15 @@ testbench, the others against a top-level group.
      - 4
      - FFT testbench ``ring`` (3) and ``exact`` (1)
    * - Ingest
-     - 16
-     - ingest testbench (9), top-level ``drops`` (3), ``start_gap`` (3) and
+     - 17
+     - ingest testbench (10), top-level ``drops`` (3), ``start_gap`` (3) and
        ``drop_causes`` (1)
    * - Host port
-     - 7
-     - host testbench (4), top-level ``regs`` (2) and ``accept`` (1)
+     - 10
+     - host testbench (7), top-level ``regs`` (2) and ``accept`` (1)
    * - Sequencer
-     - 12
-     - sequencer testbench ``frames`` (9), top-level ``frame_end`` (3)
+     - 13
+     - sequencer testbench ``frames`` (10), top-level ``frame_end`` (3)
    * - Cube writer
      - 4
      - top-level ``accept`` (3) and ``frame_exact`` (1)
@@ -1169,10 +1169,10 @@ testbench, the others against a top-level group.
      - 8
      - Doppler reader testbench (6), top-level ``frame_read_error`` (2)
    * - NCI, CFAR, peak grouping
-     - 2, 6, 2
-     - detection chain testbench
+     - 6, 8, 5
+     - NCI testbench (4), detection chain testbench (15)
    * - Angle unit
-     - 2
+     - 5
      - angle unit testbench
 
 The first three sequencer rows, the two waived ones among them, sit in the
@@ -1201,6 +1201,56 @@ of the tests.
      - ``sequencer-010`` and ``011``
    * - Slot field of the list header (``mrs_sequencer_post``, zero-value)
      - ``sequencer-012``
+
+The rows of the Doppler-division MIMO lines are drawn block by block from the
+lines that DDM frames added, with seed 41. Each runs against one named test
+of a unit testbench, given as ``TB_TESTS=NAME`` in its test column, so that a
+row takes seconds instead of a whole group. A named test has no job of its
+own in ``make test``, so its baseline is run again before the rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Rows
+     - Test
+   * - Band fold, occupied bands and totals slots (``mrs_nci_fold``)
+     - ``nci-004`` to ``006``
+     - NCI ``test_corners``
+   * - Folded sum into the map value (``mrs_nci_lane``)
+     - ``nci-007``
+     - NCI ``test_corners``
+   * - Folded map size of the CFAR (``mrs_cfar``)
+     - ``cfar-007`` and ``008``
+     - detection chain ``test_ddm_short_maps``, loaded map
+   * - Neighbour rule across rotations (``mrs_peak_window``)
+     - ``peak-003`` and ``004``
+     - detection chain ``test_ddm_neighbouring_folded_cells``, loaded map
+   * - Rotation of the record (``mrs_peak_table``, zero-value)
+     - ``peak-005``
+     - detection chain ``test_ddm_neighbouring_folded_cells``, loaded map
+   * - Gather requests per transmitter (``mrs_angle_request``)
+     - ``angle-003`` to ``005``
+     - angle ``test_ddm_small``
+   * - TX_SLOTS rule and the folded-bin rule (``mrs_host_check``)
+     - ``host-009`` and ``010``
+     - host ``test_ddm_rules``
+   * - One TX slot in the offered DDM descriptor (``mrs_host``)
+     - ``host-011``
+     - host ``test_ddm_registers``
+   * - Map cell target of the Doppler pass (``mrs_sequencer_post``)
+     - ``sequencer-013``
+     - sequencer ``test_ddm_map_count``
+   * - TX slot of a DDM chirp (``mrs_ingest_front``)
+     - ``ingest-017``
+     - ingest group ``ingest_ddm``
+
+With ``scripts/mutants.py run`` 15 of these 17 rows are killed, seven by the
+bound checkers, seven by the tests' comparison with the model or the
+expected result, and one by the cycle watchdog of the ingest testbench.
+``host-009`` survived the first version of ``test_ddm_rules``, which had no
+TDM set at the TX_SLOTS limits, and is killed since those sets were added.
+``angle-003`` and ``sequencer-013`` survive (see Mutation and coverage).
 
 Known limits
 ------------
@@ -1420,6 +1470,20 @@ Mutation and coverage
 only which of two free pipelines takes a range job, a choice the
 specification leaves free, and the memory contents, counters and range-job
 wait stay the same (``make mutants``).
+
+``angle-003`` and ``sequencer-013`` survive and are not waived, so the
+mutant summary counts them as neither killed nor waived. Read against the
+RTL, both are equivalent in this design. ``angle-003`` takes a
+request whenever the request stage is ready, but the angle unit raises its
+request only when that stage is ready. The extra loads then fall on a stage
+that is empty or hands its request on in the same cycle, and are never read.
+Only a testbench of ``mrs_angle_request`` alone, holding a request while the
+stage is not ready, can reach the difference, and there is none.
+``sequencer-013`` sets the map cell target in every cycle but the one after
+the Doppler start, so the target lags by one cycle. It is read only once the
+Doppler reader has reported its end, and the slot's descriptor does not
+change while the frame is in post-processing. The table already holds its
+two waivers.
 
 The coverage report lists an RTL file without coverage points and does not
 fail on it.
