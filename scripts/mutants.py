@@ -828,7 +828,7 @@ def main():
     draw.add_argument("--unit", required=True)
     draw.add_argument("--count", type=int, required=True)
     draw.add_argument("--files", nargs="+", required=True)
-    draw.add_argument("--test", required=True, help="make arguments, e.g. '-C dv/tb/fft GROUP TESTCASE=NAME'")
+    draw.add_argument("--test", required=True, help="make arguments, e.g. '-C dv/tb/fft GROUP TB_TESTS=NAME'")
     draw.add_argument("--seed", type=int, default=1)
     draw.add_argument("--lines", help="draw only from lines FIRST-LAST of the files, e.g. one block")
     draw.add_argument("--extra-operators", nargs="+", default=[], choices=sorted(EXTRA_OPERATORS),
