@@ -1137,7 +1137,7 @@ mask out of the TX_SLOT cause, so only a slot of T or above is dropped, and
 runs against the ingest testbench, whose ``test_repeated_tx_slot`` repeats
 slots within a loop.
 
-The table holds 85 rows, two of them waived. Most rows run against a unit
+The table holds 83 rows, two of them waived. Most rows run against a unit
 testbench, the others against a top-level group.
 
 .. list-table::
@@ -1230,7 +1230,7 @@ own in ``make test``, so its baseline is run again before the rows.
      - ``peak-005``
      - detection chain ``test_ddm_neighbouring_folded_cells``, loaded map
    * - Gather requests per transmitter (``mrs_angle_request``)
-     - ``angle-003`` to ``005``
+     - ``angle-004`` and ``005``
      - angle ``test_ddm_small``
    * - TX_SLOTS rule and the folded-bin rule (``mrs_host_check``)
      - ``host-009`` and ``010``
@@ -1238,9 +1238,6 @@ own in ``make test``, so its baseline is run again before the rows.
    * - One TX slot in the offered DDM descriptor (``mrs_host``)
      - ``host-011``
      - host ``test_ddm_registers``
-   * - Map cell target of the Doppler pass (``mrs_sequencer_post``)
-     - ``sequencer-013``
-     - sequencer ``test_ddm_map_count``
    * - TX slot of a DDM chirp (``mrs_ingest_front``)
      - ``ingest-017``
      - ingest group ``ingest_ddm``
@@ -1250,7 +1247,15 @@ bound checkers, seven by the tests' comparison with the model or the
 expected result, and one by the cycle watchdog of the ingest testbench.
 ``host-009`` survived the first version of ``test_ddm_rules``, which had no
 TDM set at the TX_SLOTS limits, and is killed since those sets were added.
-``angle-003`` and ``sequencer-013`` survive (see Mutation and coverage).
+Two more rows were drawn, ``angle-003`` on the request stage's load enable
+``in_valid && in_ready`` and ``sequencer-013`` on the enable of the map cell
+target, and both survived. Both conditions were redundant. The angle unit
+pushes a detection to the request stage only while the stage is ready, and
+the map target is read only after the Doppler reader reports its end, from a
+descriptor that holds through the pass. The RTL now takes every push (its
+checker asserts that a push comes only while the stage is ready) and loads
+the target in every cycle, so the lines of the two rows are gone and the rows
+left the table under its rule. The table's two waivers are unchanged.
 
 Known limits
 ------------
@@ -1471,19 +1476,6 @@ only which of two free pipelines takes a range job, a choice the
 specification leaves free, and the memory contents, counters and range-job
 wait stay the same (``make mutants``).
 
-``angle-003`` and ``sequencer-013`` survive and are not waived, so the
-mutant summary counts them as neither killed nor waived. Read against the
-RTL, both are equivalent in this design. ``angle-003`` takes a
-request whenever the request stage is ready, but the angle unit raises its
-request only when that stage is ready. The extra loads then fall on a stage
-that is empty or hands its request on in the same cycle, and are never read.
-Only a testbench of ``mrs_angle_request`` alone, holding a request while the
-stage is not ready, can reach the difference, and there is none.
-``sequencer-013`` sets the map cell target in every cycle but the one after
-the Doppler start, so the target lags by one cycle. It is read only once the
-Doppler reader has reported its end, and the slot's descriptor does not
-change while the frame is in post-processing. The table already holds its
-two waivers.
 
 The coverage report lists an RTL file without coverage points and does not
 fail on it.

@@ -92,7 +92,10 @@ module mrs_angle_request
   assign more_s1 = valid_s1 && info_s1.transmitter != pass_last_transmitter;
   assign step = advance && more_s1;
   assign in_ready = advance && !more_s1;
-  assign take = in_valid && in_ready;
+
+  // Take every push, because the angle unit pushes a detection only while
+  // in_ready is high (its checker asserts this)
+  assign take = in_valid;
 
   // Find the cube row of the folded bin, the band sets the upper row bits
   assign kept_bin = in_range[BinWidth-1:0] - pass_bin_start;

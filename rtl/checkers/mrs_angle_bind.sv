@@ -62,5 +62,7 @@ bind mrs_angle mrs_angle_chk u_angle_chk (
     .pass_ddm(pass_q.band_mask != '0),
     .pass_rx_count(pass_q.rx_count),
     .pass_last_transmitter(pass_q.last_transmitter),
-    .gather_transmitter(u_request.gather_transmitter_q)
+    .gather_transmitter(u_request.gather_transmitter_q),
+    .request_push(u_request.in_valid),
+    .request_ready(u_request.in_ready)
 );

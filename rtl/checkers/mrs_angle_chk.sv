@@ -50,7 +50,9 @@ module mrs_angle_chk
     input logic pass_ddm,
     input logic [4:0] pass_rx_count,
     input logic [DdmTxWidth-1:0] pass_last_transmitter,
-    input logic [DdmTxWidth-1:0] gather_transmitter
+    input logic [DdmTxWidth-1:0] gather_transmitter,
+    input logic request_push,
+    input logic request_ready
 );
 
   localparam int unsigned CountWidth = $clog2(MaxDetections + 1);
@@ -299,5 +301,10 @@ module mrs_angle_chk
   // Cover a read error inside a gather
   c_gather_error :
   cover property (@(posedge clk) disable iff (!rst_n || checks_off) dr_ang_gather_valid && dr_ang_gather.error);
+
+  // Push a detection to the gather requests only while they are ready
+  assert property (@(posedge clk) disable iff (!rst_n || checks_off)
+      request_push |-> request_ready)
+  else $error("mrs_angle_chk: detection pushed to the gather requests while not ready");
 
 endmodule

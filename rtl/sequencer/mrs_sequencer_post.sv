@@ -308,17 +308,15 @@ module mrs_sequencer_post
     end
   end
 
-  // Expect K x L map cells, K x L / M in a DDM frame. The target is set in
-  // the cycle after the start, from the registered slot, long before the
-  // reader can report its end.
+  // Expect K x L map cells, K x L / M in a DDM frame. The target follows the
+  // registered slot, whose descriptor holds through the pass, and is read
+  // only after the reader reports its end.
   assign post_log_fold = seq_frames[post_slot_q].ddm.enable ?
       seq_frames[post_slot_q].log_loops - 4'(seq_frames[post_slot_q].ddm.log_bands) :
       seq_frames[post_slot_q].log_loops;
 
   always_ff @(posedge clk) begin
-    if (dr_start_q) begin
-      map_target_q <= MapCountWidth'(seq_frames[post_slot_q].bin_count) << post_log_fold;
-    end
+    map_target_q <= MapCountWidth'(seq_frames[post_slot_q].bin_count) << post_log_fold;
   end
 
   // Keep the peak results of the frame
