@@ -899,6 +899,20 @@ and its second attempt ran CTS and global routing again.
      - 114.3 um square die
      - 13.3 minutes of the first detailed-routing pass
      - not routed
+   * - ``mrs_sequencer``, second attempt
+     - ``make pnr BLOCK=mrs_sequencer``, detailed routing run again at 4
+       threads from the global route of the first attempt
+     - full, RTL of commit 3e14130 (unchanged up to commit 0400ff9)
+     - 24,165, none
+     - 25,139, none unrouted
+     - 0
+     - +811.9, +33.8
+     - +1,170.3, +22.7
+     - +768.5
+     - 3,493.7 um2, 27.8 % of the core, 114.25 um square die
+     - 1,682 s of detailed routing and fill at a peak of 10.0 GB, five
+       passes (4,712, 296, 143, 1 and 0 violations)
+     - passed
    * - ``mrs_cube_writer``
      - ``make pnr BLOCK=mrs_cube_writer PNR_CORES=2``
      - one packer entry, commit 3e14130
