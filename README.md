@@ -51,6 +51,13 @@ sequencer: frame descriptors, job queues, scheduling     host port: APB4, shadow
   virtual-array map, zero-filled azimuth transforms of up to 256 points per
   array row and elevation transforms of up to 32 points for the two strongest
   azimuth peaks, all on the shared pipelines.
+- Doppler-division MIMO frames chosen per frame: all T transmitters send
+  every chirp with their own phase ramp of 1 of M = 2 to 16 sub-bands, the
+  NCI folds each range bin's Doppler totals into L / M bins and resolves
+  the band rotation from the empty bands at one sample per cycle, and CFAR,
+  peak grouping and the angle gathers work on the folded map with the
+  resolved Doppler bin over the whole chirp rate. TDM and DDM frames follow
+  each other under traffic.
 - Per-frame job descriptors and a scheduler in which range transforms have
   hard priority. A ready range job waits at most one 4,096-point transform plus
   the input path.
@@ -75,6 +82,14 @@ that existed in Release 1.0 are those its runs printed, and every one of those
 tests passed again in that CI run. The `make acceptance` figures are of
 Release 1.0 (commit da9fa93) and were not run again on this version. The
 layout, synthesis and gate-level rows name their commits.
+
+Doppler-division MIMO is the first of the later features of the
+requirements and is built from the profile to the detection list (chapter
+Doppler-division MIMO of the specification). Its unit and top-level tests,
+the synthesis of the units it changes and its mutation rows are in the table
+below. Not yet done for it: the layouts of the units it changes, the
+synthesis of the whole block, and its `make acceptance` groups, which were
+not run (see Known issues).
 
 ## Folders
 
@@ -145,6 +160,12 @@ figures, are in the Measured results chapter of the specification.
 | Outstanding AXI bursts | at most 128 writes, 32 reads | 128 writes and 32 reads reached, never more | `make test` (`test_write_limit`, `test_frame_loops`) |
 | CFAR scans at TRAIN 32, GUARD 8, both modes | one cell per cycle | one cell per cycle in both scans | `make test` (`test_one_cell_per_cycle`) |
 | Shortest frame period from the design's steps, checked at four profiles and at 4,096 points | every frame exact at the period | exact at 6,250 to 30,112 cycles, the angle-pass term among them, margins 562 to 4,335 cycles. The 4,096-point case was measured before the cut Doppler window and now fails (see Tests that fail) | `make test` (`test_frame_period`), `make acceptance` (`test_frame_period_long`) |
+| DDM frames at R = 4, T = 3, M = 4, L = 64 with backpressure and a write error, and with the angle pass | bit-exact | DDM_EXACT | `make test` (`test_ddm_exact`) |
+| DDM band cases: a rotation tie, 13 refused sets (symmetric tables, L = 16 at M = 4), two targets in one folded cell, neighbouring folded cells of different rotations, M = 2 and 16, a gather split at 512 bytes at R = 3 | every frame as the model | all exact, 6 of 6 tests | `make test` (`test_ddm_bands`) |
+| CFAR with TRAIN 32 at L / M = 8 and 16 and at TDM L = 16, windows with no training cell refused | every frame as the model | exact, both modes | `make test` (`test_ddm_cfar`) |
+| DDM point targets at 18 dB post-integration SNR within one bin in range, resolved Doppler and azimuth | at least 95 % | DDM_SCENES | `make test` (`test_ddm_scenes`); the 200 scenes of `test_ddm_scenes_long` were not run |
+| Band resolution rate: route input held against the same TDM frame | one sample per cycle at every R, L and M | 0 cycles held at R = 1 and 2 with back-to-back last channels; 65,536 folded cells exact | `make test` (NCI `test_rate`, `test_full_map`) |
+| Post-synthesis setup slack of the units DDM changes, slow corner | at least 0 | NCI +205.4, CFAR +996.6, peak grouping +495.6, host port +981.8, sequencer +1,093.3, ingest +967.1 ps, angle ANGLE_SYNTH (commit 496337f) | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI (commits in the results chapter) | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of the whole block | at least 0 | +205.4 ps on the RTL of Release 1.0, not run again | `make synth BLOCK=mrs_top` |
 | Layout, every net routed, no DRC violation, no negative slack at WC and BC | every unit | not met (see Missed targets) | `make pnr BLOCK=<unit>` |
@@ -219,10 +240,16 @@ specification, section Known limits.
 
 ### Features not yet built
 
-- The later features of the requirements: Doppler-division MIMO
-  demultiplexing, block-floating-point cube compression, multi-PRF Doppler
-  ambiguity resolution, interleaved chirp profiles and a third pipeline. Of
-  Doppler-division MIMO only the CFAR window rule it needs is built.
+- The later features of the requirements after Doppler-division MIMO:
+  block-floating-point cube compression, multi-PRF Doppler ambiguity
+  resolution, interleaved chirp profiles and a third pipeline.
+- Doppler-division MIMO lacks its closure: the units it changes (NCI, CFAR,
+  peak grouping, host port, sequencer, ingest and angle) have no layout of
+  their DDM RTL, `make synth BLOCK=mrs_top` was not run on it, and the
+  `make acceptance` groups `test_ddm_full` (R = 16, T = 12, M = 16, L = 256),
+  `test_ddm_scenes_long` (200 scenes) and `test_ddm_cells` (65,536 folded
+  cells at the top) were written but not run. The shortest frame period is
+  derived for TDM frames only (design chapter, section Frame period).
 
 ### Design limits
 
@@ -251,8 +278,13 @@ specification, section Known limits.
   populated rows times A is near 4,096, because a pipeline's spectra pool
   then holds only two detections. The figure is an estimate, and no test
   runs this case (angle chapter, section Throughput).
-- The detection map is 16 bits wide and sits in 32-bit macros. Half of its
-  macro bits are unused.
+- In a DDM frame two targets at one range bin whose Doppler bins differ by a
+  multiple of L / M share a folded cell, which holds one rotation, so the
+  weaker target is lost or given a wrong Doppler bin. The CFAR training cells
+  of a folded cell can hold the copies of targets in other bands (chapter
+  Doppler-division MIMO, section Band resolution).
+- The detection map holds 20 bits a cell (the value and a DDM frame's
+  rotation) in 32-bit macros, so 12 bits of every word are unused.
 - The per-sample overflow flag at the FFT output is not specified, only its
   OR over a transform. The reorder ORs the flags, so only the OR reaches a
   port.
