@@ -339,6 +339,11 @@ inactive.
      - 40
      - 9 (9)
      - passed
+   * - ``mrs_sequencer``
+     - routed, full size, RTL of commit 3e14130 (section Layout)
+     - 40
+     - 9 (9)
+     - passed
    * - ``mrs_doppler_reader``
      - synthesized, full size
      - 21
@@ -361,6 +366,11 @@ inactive.
      - passed
    * - ``mrs_peak``
      - synthesized, full size
+     - 6
+     - 1 (1)
+     - passed
+   * - ``mrs_peak``
+     - routed, full size, RTL of commit 3e14130 (section Layout)
      - 6
      - 1 (1)
      - passed
