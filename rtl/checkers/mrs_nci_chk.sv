@@ -80,6 +80,8 @@ module mrs_nci_chk #(
   logic [3:0] read_log_loops;
   logic read_slot_ok;
   logic [NumPipes-1:0] fold_tie;
+  logic [DdmMaxBands-1:0] fold_chosen;
+  logic [3:0] fold_bands_started;
   logic [NumPipes-1:0][1:0] slots_waiting_q;
   logic [NumPipes-1:0][3:0] shadow_band_q;
   logic [NumPipes-1:0][7:0] shadow_folded_q;
@@ -326,23 +328,92 @@ module mrs_nci_chk #(
       fold_tie[pipe] = (count > 1) && (least != '0);
     end
 
-    // Cover every M, every rotation and a tie with a nonzero score
-    for (genvar log_bands = 1; log_bands <= 4; log_bands++) begin : g_cover_bands
-      cover property (@(posedge clk) disable iff (!rst_n || checks_off)
-          fold_start[pipe] && fold_last_band[pipe] == 4'((1 << log_bands) - 1));
-    end
-
-    for (genvar rotation = 0; rotation < DdmMaxBands; rotation++) begin : g_cover_rotation
-      cover property (@(posedge clk) disable iff (!rst_n || checks_off)
-          fold_convert[pipe] && fold_rotation[pipe] == 4'(rotation));
-    end
-
-    cover property (@(posedge clk) disable iff (!rst_n || checks_off)
-        fold_score_ready[pipe] && fold_tie[pipe]);
-
     // Cover a completed cell on this pipeline
     cover property (@(posedge clk) disable iff (!rst_n || checks_off) map_writes[pipe]);
   end
+
+  // Merge the fold events of both pipelines
+  always_comb begin
+    fold_chosen = '0;
+    fold_bands_started = '0;
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      if (fold_convert[pipe]) begin
+        fold_chosen[fold_rotation[pipe]] = 1'b1;
+      end
+      for (int unsigned log_bands = 1; log_bands <= 4; log_bands++) begin
+        if (fold_start[pipe] && fold_last_band[pipe] == 4'((1 << log_bands) - 1)) begin
+          fold_bands_started[2'(log_bands - 1)] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Cover a fold at every M
+  c_fold_bands_2 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_bands_started[0]);
+
+  c_fold_bands_4 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_bands_started[1]);
+
+  c_fold_bands_8 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_bands_started[2]);
+
+  c_fold_bands_16 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_bands_started[3]);
+
+  // Cover a tie for the smallest nonzero score
+  c_fold_tie :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      (fold_score_ready & fold_tie) != '0);
+
+  // Cover every rotation chosen by the fold
+  c_fold_rotation_0 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[0]);
+
+  c_fold_rotation_1 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[1]);
+
+  c_fold_rotation_2 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[2]);
+
+  c_fold_rotation_3 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[3]);
+
+  c_fold_rotation_4 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[4]);
+
+  c_fold_rotation_5 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[5]);
+
+  c_fold_rotation_6 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[6]);
+
+  c_fold_rotation_7 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[7]);
+
+  c_fold_rotation_8 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[8]);
+
+  c_fold_rotation_9 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[9]);
+
+  c_fold_rotation_10 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[10]);
+
+  c_fold_rotation_11 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[11]);
+
+  c_fold_rotation_12 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[12]);
+
+  c_fold_rotation_13 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[13]);
+
+  c_fold_rotation_14 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[14]);
+
+  c_fold_rotation_15 :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off) fold_chosen[15]);
 
   // Check that map reads and writes never meet in a bank
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
