@@ -256,6 +256,34 @@ property inside a generate loop counts once, hit when any instance hits it.
    * - Ordered statistic at rank 1 and at the training cell count
      - CFAR
      - ``c_order_rank_one``, ``c_order_rank_all``
+   * - DDM fold at M = 2, 4, 8 and 16
+     - NCI
+     - ``c_fold_bands_2``, ``c_fold_bands_4``, ``c_fold_bands_8``,
+       ``c_fold_bands_16``
+   * - Every rotation 0 to 15 chosen by the DDM fold
+     - NCI
+     - ``c_fold_rotation_0`` to ``c_fold_rotation_15``
+   * - Tie between rotations for the smallest nonzero score
+     - NCI
+     - ``c_fold_tie``
+   * - DDM cell of a rotation other than 0, and a DDM detection
+     - CFAR
+     - ``c_ddm_rotation``, ``c_ddm_detection``
+   * - DDM neighbour left out of the 3x3 comparison, also when it would
+       have beaten a detected cell and when the cell is a peak only because
+       of that
+     - peak grouping
+     - ``c_ddm_neighbour_ignored``, ``c_ddm_stronger_ignored``,
+       ``c_ddm_peak_by_rule``
+   * - DDM neighbour of another rotation taken across the folded-bin wrap
+     - peak grouping
+     - ``c_ddm_wrap_neighbour``
+   * - DDM gather split at a 512-byte boundary, and the gathers of T = 12
+     - angle
+     - ``c_ddm_gather_split``, ``c_ddm_twelve_transmitters``
+   * - DDM set committed, taken and refused
+     - host port
+     - ``c_ddm_set_valid``, ``c_ddm_set_refused``
 
 The checkers also hold unlabelled cover properties. The report lists them
 with their counts, but a miss among them does not fail the check.
