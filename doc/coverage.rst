@@ -166,6 +166,42 @@ Run this way, the report holds the data of the detection chain only, so its
 figures are not those of the table above. The full run of the table counts
 the cover twice as well.
 
+The figures above were taken before the DDM frames were added, so they do
+not count the DDM cover properties of the table under Cover properties below.
+These have been run on the unit testbenches only, each coverage job alone with
+its own ``BUILD`` folder and followed by ``make coverage-report``, for example::
+
+    make test-job-nci RTL_COVERAGE=1 BUILD=$PWD/build/cov-nci
+    make coverage-report BUILD=$PWD/build/cov-nci
+
+Every DDM cover property was hit in these runs, at the default seeds of the
+testbenches:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - DDM cover properties hit
+     - Fewest hits
+   * - ``test-job-nci``
+     - the 21 of the NCI checker
+     - 28 (``c_fold_bands_8``)
+   * - ``test-job-detect``
+     - the 21 of the NCI checker, the 2 of the CFAR checker and the 4 of
+       the peak grouping checker
+     - 25 (``c_fold_rotation_13``)
+   * - ``test-job-angle``
+     - ``c_ddm_gather_split``, ``c_ddm_twelve_transmitters``
+     - 17 (``c_ddm_gather_split``)
+   * - ``test-job-host``
+     - ``c_ddm_set_valid``, ``c_ddm_set_refused``
+     - 29 (``c_ddm_set_refused``)
+
+The report of a single job can fail on the line and branch limits, because
+the data of the other testbenches is missing, but it still lists every cover
+property with its count. The angle and host port jobs fail on them in this
+way (49.8 % of the lines and 88.6 % of the branches).
+
 Exclusions
 ----------
 
