@@ -879,6 +879,20 @@ and its second attempt ran CTS and global routing again.
      - 116.6 x 175.0 um die
      - 21.0 minutes of the first detailed-routing pass
      - not routed
+   * - ``mrs_reorder``
+     - ``make pnr BLOCK=mrs_reorder``, stages to global routing at one
+       thread, detailed routing alone at 8 threads
+     - reduced size of ``syn/config.mk``, commit 0400ff9
+     - 23,847, 16
+     - 24,209, none unrouted
+     - 0
+     - +1,017.4, +38.3
+     - +1,654.6, +7.7
+     - +963.3
+     - 3,495.6 and 17,761.4 um2, 41.1 % of the core, 181.01 x 291.60 um
+     - 5,210 s, 1,238 s of it in detailed routing and fill at a peak of 16.1
+       GB, six passes (4,274, 200, 83, 1, 1 and 0 violations)
+     - passed
    * - ``mrs_fft``, 16 points, second attempt
      - ``make pnr BLOCK=mrs_fft``, detailed routing run again at 4 threads
        from the global route of the first attempt, beside the sequencer's
