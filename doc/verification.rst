@@ -944,37 +944,38 @@ over the channels (formula in Point-target scenes).
        address, the beat not retried), then with the angle pass under long
        AW and W stalls
      - ``test_ddm_exact``
-     - not run, the DDM RTL is not merged yet
+     - passing (``make test``)
    * - DDM frame at R = 16, T = 12, M = 16 and L = 256 (192 virtual
        channels) bit-exact with the angle pass
      - ``test_ddm_full`` (``make acceptance``)
-     - not run, as above
+     - written, not run (``make acceptance``)
    * - DDM point-target scenes over the whole Doppler span with an array
        map and calibration, at least 95 % of the targets found within one
        bin in range, resolved Doppler and azimuth, 200 in acceptance
      - ``test_ddm_scenes``, ``test_ddm_scenes_long`` (``make acceptance``)
-     - not run, as above
+     - TBD_SCENES
    * - DDM band tables: a tie between rotations, every DDM limit refused
        with the previous profile kept (symmetric tables, L = 16 at M = 4),
        two targets in one folded cell, two in neighbouring folded cells of
        different rotations, M = 2 and M = 16, a gather split at a 512-byte
        boundary at R = 3 under the burst rules, and 65,536 folded cells
      - ``test_ddm_bands``, ``test_ddm_cells`` (``make acceptance``)
-     - not run, as above
+     - ``test_ddm_bands`` passing, 6 of 6 (``make test``).
+       ``test_ddm_cells`` written, not run
    * - CFAR with TRAIN 32 at L\ :sub:`d` = 8 and 16 and at TDM L = 16, the
        windows without a training cell refused
      - ``test_ddm_cfar``
-     - not run, as above
+     - passing (``make test``)
    * - TDM and DDM frames in turn, each profile committed during the frame
        before, and DDM frames with the angle pass back to back under the
        slot rule
      - ``test_ddm_modes``
-     - not run, as above
+     - passing, 2 of 2 (``make test``)
    * - ``ABORT_POST`` in each post-processing pass of a DDM frame, an AXI
        read error in its gathers, and a reset during a DDM frame with an
        APB read in the first cycle after it
      - ``test_ddm_abort``
-     - not run, as above
+     - passing, 5 of 5 (``make test``)
 
 Frame owners of writes
 ----------------------
