@@ -324,6 +324,11 @@ inactive.
      - 5
      - 2 (2)
      - passed
+   * - ``mrs_reorder``
+     - routed, reduced size, commit 0400ff9 (section Layout)
+     - 5
+     - 2 (2)
+     - passed
    * - ``mrs_ingest``
      - synthesized, full size
      - 20
