@@ -166,7 +166,7 @@ figures, are in the Measured results chapter of the specification.
 | CFAR with TRAIN 32 at L / M = 8 and 16 and at TDM L = 16, windows with no training cell refused | every frame as the model | exact, both modes | `make test` (`test_ddm_cfar`) |
 | DDM point targets at 18 dB post-integration SNR within one bin in range, resolved Doppler and azimuth | at least 95 % | DDM_SCENES | `make test` (`test_ddm_scenes`); the 200 scenes of `test_ddm_scenes_long` were not run |
 | Band resolution rate: route input held against the same TDM frame | one sample per cycle at every R, L and M | 0 cycles held at R = 1 and 2 with back-to-back last channels; 65,536 folded cells exact | `make test` (NCI `test_rate`, `test_full_map`) |
-| Post-synthesis setup slack of the units DDM changes, slow corner | at least 0 | NCI +205.4, CFAR +996.6, peak grouping +495.6, host port +981.8, sequencer +1,093.3, ingest +967.1 ps, angle ANGLE_SYNTH (commit 496337f) | `make synth BLOCK=<unit>` |
+| Post-synthesis setup slack of the units DDM changes, slow corner | at least 0 | NCI +205.4, CFAR +996.6, peak grouping +495.6, host port +981.8, sequencer +1,093.3, ingest +967.1 and angle +432.4 ps (commit 496337f) | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI (commits in the results chapter) | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of the whole block | at least 0 | +205.4 ps on the RTL of Release 1.0, not run again | `make synth BLOCK=mrs_top` |
 | Layout, every net routed, no DRC violation, no negative slack at WC and BC | every unit | not met (see Missed targets) | `make pnr BLOCK=<unit>` |
