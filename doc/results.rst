@@ -288,6 +288,64 @@ slack at the slow corner after synthesis, with no wire load.
      - +205.4
      - 4,068
 
+The units that Doppler-division MIMO changes were synthesized again on
+commit 496337f, the same way, on a machine shared with a layout run, so the
+wall times are longer than alone. The NCI grew by its two fold engines and
+totals buffers, and its 12-bit wider map words fill spare bits of the same
+macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Worst setup slack (ps)
+     - Wall time (s)
+   * - ``mrs_nci``
+     - 68,172
+     - 284
+     - 118,070.9
+     - +205.4
+     - 515
+   * - ``mrs_cfar``
+     - 50,500
+     - 8
+     - 9,250.8
+     - +996.6
+     - 298
+   * - ``mrs_peak``
+     - 11,861
+     - 66
+     - 30,188.6
+     - +495.6
+     - 69
+   * - ``mrs_host``
+     - 35,674
+     - 28
+     - 14,300.1
+     - +981.8
+     - 198
+   * - ``mrs_sequencer``
+     - 21,799
+     - 0
+     - 3,312.7
+     - +1,093.3
+     - 66
+   * - ``mrs_ingest``
+     - 89,514
+     - 32
+     - 70,307.9
+     - +967.1
+     - 523
+   * - ``mrs_angle``
+     - 245,676
+     - 113
+     - 73,368.3
+     - +432.4
+     - 1,569
+
 Gate-level reset
 ----------------
 
