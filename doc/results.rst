@@ -291,8 +291,10 @@ slack at the slow corner after synthesis, with no wire load.
 The units that Doppler-division MIMO changes were synthesized again on
 commit 496337f, the same way, on a machine shared with a layout run, so the
 wall times are longer than alone. The NCI grew by its two fold engines and
-totals buffers, and its 12-bit wider map words fill spare bits of the same
-macros.
+their totals buffers, which take 24 more macros, and its map words, 4 bits
+wider, fill spare bits of the same macros. The peak grouping's memories,
+wider by the rotation, map to 64 macros of 256 x 32 and two of 2,048 x 39,
+where its earlier RTL took 64 of 256 x 32 and sixteen of 256 x 34.
 
 .. list-table::
    :header-rows: 1
