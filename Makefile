@@ -360,9 +360,10 @@ mutants-check:
 # seconds of each job in one coverage run, and jobs it does not name follow.
 # A proof is a job of its own, although smtbmc runs its base case and its
 # induction step as two solver processes.
-MUTANT_BASE_JOBS := sequencer detect doppler_reader host angle ingest fft-exact fft-ring top-accept top-start_gap \
+MUTANT_BASE_JOBS := sequencer detect nci doppler_reader host angle ingest fft-exact fft-ring top-accept top-start_gap \
   top-drop_causes top-frame_exact top-drops top-regs top-frame_read_error top-frame_end
-LONG_JOBS := top-review_cases top-abort_command top-interface_rules top-end_frame top-overload top-cfar_refusals \
+LONG_JOBS := top-ddm_bands top-ddm_abort top-ddm_modes top-ddm_cfar top-ddm_scenes top-review_cases \
+  top-ddm_exact top-abort_command top-interface_rules top-end_frame top-overload top-cfar_refusals \
   top-status_timing top-irq_overflow top-overload_header top-frame_rank top-angle_load top-frame_sequence \
   top-overload_sweep top-frame_modes top-mode_change top-range_load_85 top-frame_period top-sizes \
   top-range_load_84 top-range_load_83 top-irq top-range_load top-header_bits top-blanking top-frame_abort \
