@@ -958,6 +958,21 @@ and its second attempt ran CTS and global routing again.
      - 5,210 s, 1,238 s of it in detailed routing and fill at a peak of 16.1
        GB, six passes (4,274, 200, 83, 1, 1 and 0 violations)
      - passed
+   * - ``mrs_ingest_buffer``
+     - ``make pnr BLOCK=mrs_ingest_buffer``, stages to global routing at one
+       thread, detailed routing alone at 8 threads
+     - reduced size of ``syn/config.mk``, commit 0400ff9 with the core sizing
+       of commit 97c9b6a
+     - 10,267, 16
+     - 10,984, none unrouted
+     - 0
+     - +1,060.8, +60.3
+     - +1,315.9, +31.3
+     - +967.9
+     - 1,224.4 and 54,191.6 um2, 61.8 % of the core, 247.97 x 367.20 um
+     - 6,393 s, 1,511 s of it in detailed routing and fill at a peak of 13.5
+       GB, five passes (3,142, 480, 370, 11 and 0 violations)
+     - passed
    * - ``mrs_fft``, 16 points, second attempt
      - ``make pnr BLOCK=mrs_fft``, detailed routing run again at 4 threads
        from the global route of the first attempt, beside the sequencer's

@@ -953,7 +953,8 @@ over the channels (formula in Point-target scenes).
        map and calibration, at least 95 % of the targets found within one
        bin in range, resolved Doppler and azimuth, 200 in acceptance
      - ``test_ddm_scenes``, ``test_ddm_scenes_long`` (``make acceptance``)
-     - TBD_SCENES
+     - ``test_ddm_scenes`` passing, 3 of 3 targets (``make test``).
+       ``test_ddm_scenes_long`` written, not run
    * - DDM band tables: a tie between rotations, every DDM limit refused
        with the previous profile kept (symmetric tables, L = 16 at M = 4),
        two targets in one folded cell, two in neighbouring folded cells of
