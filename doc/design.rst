@@ -602,7 +602,11 @@ escape rather than for packing.
        (``syn/core_area.py``) plus their cells at 30 % use
        (``PNR_CELL_UTILIZATION``). Blocks without macros: 25 % core use
      - The utilization rule counts macro area, so it gave the peak stage a
-       core of 119,477 um2 for 28,473 um2 of macros and 804 um2 of cells
+       core of 119,477 um2 for 28,473 um2 of macros and 804 um2 of cells.
+       The script places the macros as ``macro_grid.tcl`` does, on the
+       absolute grid, and grows the core until they fit, because the core
+       edge is not on that grid and a row can lose a step (the ingest
+       buffer's first core did not hold its last macro)
    * - Macro placement
      - ``syn/macro_grid.tcl``: rows from the top edge of the core, all in
        R0, 10 um apart, x snapped to 0.432 um and y to 2.160 um
