@@ -474,6 +474,11 @@ inactive.
      - 2
      - 2 (2)
      - passed
+   * - ``mrs_ingest_buffer``
+     - routed, reduced size, commit 0400ff9 (section Layout)
+     - 2
+     - 2 (2)
+     - passed
    * - ``mrs_angle_tables``
      - synthesized
      - 11

@@ -170,7 +170,7 @@ figures, are in the Measured results chapter of the specification.
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI (commits in the results chapter) | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of the whole block | at least 0 | +205.4 ps on the RTL of Release 1.0, not run again | `make synth BLOCK=mrs_top` |
 | Layout, every net routed, no DRC violation, no negative slack at WC and BC | every unit | not met (see Missed targets) | `make pnr BLOCK=<unit>` |
-| Gate-level reset of the synthesized netlists | every output known, or unknown only while its listed qualifier is inactive | passed in all 11 units and 13 of 14 submodules and stages; `mrs_fft_bf` fails by design. Every unit on its present RTL (commits in the results chapter) | `make gate BLOCK=<unit>` |
+| Gate-level reset of the synthesized netlists | every output known, or unknown only while its listed qualifier is inactive | passed in all 11 units and 13 of 14 submodules and stages; `mrs_fft_bf` fails by design. Every unit on its present RTL up to DDM (commits in the results chapter). Passed on the routed netlists of the peak grouping, sequencer, reorder and ingest buffer | `make gate BLOCK=<unit>` |
 | Unit tests at the reduced sizes of `make pnr` | none | 34 of 35 tests that apply pass, on commit 4be6fee | `make reduced-tests` |
 | SymbiYosys proofs of the three invariants | every proof passes | 6 of 6 of `make formal`; `reorder_sample` undecided | `make formal` |
 | Line and branch coverage, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,164 of 7,185), 99.4 % of branches (1,783 of 1,794), 37 of 37 required cover properties hit (80 of all 81), commit 3b9c50d | `make coverage` |
@@ -184,42 +184,29 @@ specification, section Known limits.
 
 ### Missed targets
 
-- Layout of every unit. No whole unit is routed on its present RTL. The
-  FFT stages `mrs_fft_bf` and `mrs_fft_cmul` and the submodules
+- Layout of every unit. Routed and passing on RTL that DDM has not changed
+  or, for the peak grouping and sequencer, on the RTL just before it: the
+  peak grouping, the sequencer, the reorder and the ingest buffer (second
+  attempts for the first two, detailed routing alone at 8 threads), the FFT
+  stages `mrs_fft_bf` and `mrs_fft_cmul`, and the submodules
   `mrs_ingest_front`, `_read` and `_jobs` and `mrs_angle_intake`,
-  `_request`, `_pick`, `_spectra` and `_tables` passed on RTL that has not
-  changed since. `mrs_ingest_lanes`, `mrs_ingest_blank` and `mrs_angle_issue`
-  passed before the reset change of this version. A unit with many
-  macros needs 14 to 18 GB for its detailed routing alone, and a first pass
-  takes about half an hour at 6 threads (design chapter, section Router
-  memory). The peak grouping, the 16-point FFT, the sequencer, the cube
-  writer and the Doppler reader had one attempt each after the core fix, the
-  others none, with these best figures (`make pnr BLOCK=<unit>`, results
-  chapter, section Layout):
-  - `mrs_peak`: first detailed-routing pass ended with 2,926 violations at
-    17.6 GB, then stopped by the kernel for memory in the second pass while
-    the FFT was routed beside it. WC setup +362.1 ps after global routing.
-  - `mrs_fft` at 16 points: stopped for CI at 60 % of the second pass with
-    2,344 violations. WC setup +563.9 ps after global routing.
-  - `mrs_sequencer`: stopped for CI at 30 % of the second pass with 3,430
-    violations. WC setup +768.5 ps after global routing. It passed on the
-    RTL of commit f48223c.
-  - `mrs_cube_writer`: detailed routing held for memory and stopped. WC
-    setup +829.2 ps after global routing.
-  - `mrs_doppler_reader`: stopped in global routing to free memory. WC setup
-    +452.2 ps after CTS.
-  - `mrs_reorder`, `mrs_host` and `mrs_ingest_buffer` were not laid out in
-    this version (the runs of the first two were stopped in placement to free
-    memory). Their best figures are from earlier RTL: WC setup +1,066.2,
-    +420.8 (commit f48223c) and +954.4 ps after global routing.
-  - `mrs_nci` and `mrs_cfar` were not laid out and have no layout figure.
-  - The logic of `mrs_ingest`, `mrs_angle` and `mrs_angle_lane` outside
-    their laid-out submodules has no layout. No value of their parameters
-    brings them under 40,000 cells (46,886 at 4 lanes, 166,582 and 62,222 at
-    8-point azimuth), and the flow's hierarchical build was not run.
-- `make gate` was run on synthesized netlists only. No routed netlist was
-  made in this version, and the routed netlists of the earlier layouts were
-  not run under the per-block tables.
+  `_request`, `_pick`, `_spectra` and `_tables` (`make pnr BLOCK=<unit>`,
+  results chapter, section Layout). A unit with many macros needs 10 to 19
+  GB for its detailed routing, so such runs go one at a time (design
+  chapter, section Router memory). Missed, with the best figures:
+  - `mrs_fft` at 16 points, after two attempts: the first was stopped for
+    CI at 60 % of its second pass with 2,344 violations, the second was
+    stopped by the kernel for memory at 20 % of its second pass while the
+    sequencer was routed beside it. WC setup +563.9 ps after global routing.
+  - `mrs_cube_writer` and `mrs_doppler_reader`: LAYOUT_CW_DR
+  - `mrs_host`, `mrs_nci` and `mrs_cfar`, and `mrs_ingest`, `mrs_angle` and
+    `mrs_angle_lane` outside their laid-out submodules, have no layout. All
+    of them are changed by Doppler-division MIMO and are to be laid out on
+    its RTL. `mrs_nci` now has 68,172 cells, above the 40,000 that
+    `make pnr` takes whole, and the flow's hierarchical build was not run.
+- `make gate` passed on the routed netlists of the peak grouping, the
+  sequencer, the reorder and the ingest buffer. The routed netlists of the
+  earlier layouts were not run under the per-block tables.
 - `bash .ci/run` was not timed on two cores. From single-job measurements it
   is estimated at about 6,550 s there, within the two-hour limit.
 
