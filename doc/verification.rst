@@ -570,9 +570,8 @@ over the channels (formula in Point-target scenes).
        ``test_period_keeps_up_4096`` in ``test_frame_period_long``
        (``make acceptance``)
      - ``test_frame_period`` passing in ``make -C dv/tb/top frame_period``.
-       ``test_period_keeps_up_4096`` cannot run since the Doppler window was
-       cut, because its profile is refused (Mersing-RSP, section Known
-       issues)
+       ``test_period_keeps_up_4096`` has a new Doppler window (GUARD 2,
+       TRAIN 32) since its old one is refused, and was not run with it
    * - Frames one cycle faster than the post-processing time measured at
        P\ :sub:`min` (N = 16 and N = K = 4,096): every frame after the first
        granted in the cycle after the one before leaves post-processing, the
@@ -581,7 +580,7 @@ over the channels (formula in Point-target scenes).
        ``test_period_queues_4096`` in ``test_frame_period_long``
        (``make acceptance``)
      - ``test_period_queues`` passing in ``make -C dv/tb/top frame_period``.
-       ``test_period_queues_4096`` cannot run, for the same reason
+       ``test_period_queues_4096`` was not run with the new window either
    * - Frames 2,400 cycles apart, below both periods: every frame-start
        against the slot rule (lowest free slot, else the oldest waiting frame
        aborted, else not taken), every frame whose Doppler pass started
