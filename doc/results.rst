@@ -978,6 +978,21 @@ and its second attempt ran CTS and global routing again.
      - 6,393 s, 1,511 s of it in detailed routing and fill at a peak of 13.5
        GB, five passes (3,142, 480, 370, 11 and 0 violations)
      - passed
+   * - ``mrs_cube_writer``, second attempt
+     - ``make pnr BLOCK=mrs_cube_writer``, detailed routing alone at 8
+       threads from the global route of the first attempt
+     - one packer entry, RTL of commit 3e14130 (unchanged up to commit
+       0400ff9)
+     - 40,232, 1
+     - 41,612, none unrouted
+     - 0
+     - +878.8, +2.2
+     - +1,373.0, -15.5
+     - +829.2
+     - 5,994.9 and 361.2 um2, 28.4 % of the core, 108.00 x 213.84 um
+     - 1,438 s of detailed routing and fill at a peak of 15.6 GB, five
+       passes (9,144, 989, 527, 27 and 0 violations)
+     - failed, BC hold
    * - ``mrs_fft``, 16 points, second attempt
      - ``make pnr BLOCK=mrs_fft``, detailed routing run again at 4 threads
        from the global route of the first attempt, beside the sequencer's

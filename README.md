@@ -75,13 +75,12 @@ sequencer: frame descriptors, job queues, scheduling     host port: APB4, shadow
 Release 1.0 (commit date 2026-12-21) was followed by range processing at 8
 points and partial range tiles, a cyclic Doppler CFAR window in which no cell
 counts twice, the reset of six outputs that were unknown after reset, a
-frame-period formula derived from the design, per-block gate-level tables and
-a shared pool of CI jobs. `bash .ci/run` passed on commit 3b9c50d, and the
-later commits change documents only. In the table below the figures of tests
-that existed in Release 1.0 are those its runs printed, and every one of those
-tests passed again in that CI run. The `make acceptance` figures are of
-Release 1.0 (commit da9fa93) and were not run again on this version. The
-layout, synthesis and gate-level rows name their commits.
+frame-period formula derived from the design, per-block gate-level tables, a
+shared pool of CI jobs, and Doppler-division MIMO. CI_STATE In the table
+below the figures of tests that existed in Release 1.0 are those its runs
+printed. The `make acceptance` figures are of Release 1.0 (commit da9fa93)
+and were not run again on this version. The layout, synthesis and
+gate-level rows name their commits.
 
 Doppler-division MIMO is the first of the later features of the
 requirements and is built from the profile to the detection list (chapter
