@@ -197,7 +197,10 @@ specification, section Known limits.
     CI at 60 % of its second pass with 2,344 violations, the second was
     stopped by the kernel for memory at 20 % of its second pass while the
     sequencer was routed beside it. WC setup +563.9 ps after global routing.
-  - `mrs_cube_writer` and `mrs_doppler_reader`: LAYOUT_CW_DR
+  - `mrs_cube_writer`, second attempt: routed with no DRC violation, WC
+    setup +878.8 ps and hold +2.2 ps, but BC hold -15.5 ps on a path from
+    the `rst_n` input to a flop of its error tracker.
+  - `mrs_doppler_reader`, second attempt: LAYOUT_DR
   - `mrs_host`, `mrs_nci` and `mrs_cfar`, and `mrs_ingest`, `mrs_angle` and
     `mrs_angle_lane` outside their laid-out submodules, have no layout. All
     of them are changed by Doppler-division MIMO and are to be laid out on
