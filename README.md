@@ -76,7 +76,8 @@ Release 1.0 (commit date 2026-12-21) was followed by range processing at 8
 points and partial range tiles, a cyclic Doppler CFAR window in which no cell
 counts twice, the reset of six outputs that were unknown after reset, a
 frame-period formula derived from the design, per-block gate-level tables, a
-shared pool of CI jobs, and Doppler-division MIMO. CI_STATE In the table
+shared pool of CI jobs, and Doppler-division MIMO. `bash .ci/run` last
+passed on commit 3b9c50d, before Doppler-division MIMO. In the table
 below the figures of tests that existed in Release 1.0 are those its runs
 printed. The `make acceptance` figures are of Release 1.0 (commit da9fa93)
 and were not run again on this version. The layout, synthesis and
@@ -200,7 +201,8 @@ specification, section Known limits.
   - `mrs_cube_writer`, second attempt: routed with no DRC violation, WC
     setup +878.8 ps and hold +2.2 ps, but BC hold -15.5 ps on a path from
     the `rst_n` input to a flop of its error tracker.
-  - `mrs_doppler_reader`, second attempt: LAYOUT_DR
+  - `mrs_doppler_reader`, second attempt: global routing ended at WC setup
+    +406.5 ps after its hold repair; detailed routing is not finished.
   - `mrs_host`, `mrs_nci` and `mrs_cfar`, and `mrs_ingest`, `mrs_angle` and
     `mrs_angle_lane` outside their laid-out submodules, have no layout. All
     of them are changed by Doppler-division MIMO and are to be laid out on
