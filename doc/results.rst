@@ -993,6 +993,22 @@ and its second attempt ran CTS and global routing again.
      - 1,438 s of detailed routing and fill at a peak of 15.6 GB, five
        passes (9,144, 989, 527, 27 and 0 violations)
      - failed, BC hold
+   * - ``mrs_doppler_reader``, second attempt
+     - ``make pnr BLOCK=mrs_doppler_reader``, global routing of the first
+       attempt's CTS result at one thread, detailed routing alone at 8
+       threads
+     - one read burst, RTL of commit 3e14130 (unchanged up to commit 0400ff9)
+     - 39,855 after synthesis, 69
+     - stopped to free the machine for CI at 10 % of the second
+       detailed-routing pass. The first pass ended with 8,952 violations at
+       a peak of 21.8 GB
+     - not reached
+     - not reached
+     - not reached
+     - +406.5, after a hold repair of 2 hours 12 minutes at one thread
+     - 225.1 x 395.3 um die
+     - 16 minutes of detailed routing
+     - not routed
    * - ``mrs_fft``, 16 points, second attempt
      - ``make pnr BLOCK=mrs_fft``, detailed routing run again at 4 threads
        from the global route of the first attempt, beside the sequencer's
