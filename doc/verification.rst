@@ -947,7 +947,7 @@ over the channels (formula in Point-target scenes).
    * - DDM frame at R = 16, T = 12, M = 16 and L = 256 (192 virtual
        channels) bit-exact with the angle pass
      - ``test_ddm_full`` (``make acceptance``)
-     - passing in ``make -C dv/tb/top ddm_full`` (commit 5ecf42f), 0 words
+     - passing in ``make -C dv/tb/top ddm_full`` (RTL of commit 5ecf42f), 0 words
        differ
    * - DDM point-target scenes over the whole Doppler span with an array
        map and calibration, at least 95 % of the targets found within one

@@ -165,7 +165,7 @@ figures, are in the Measured results chapter of the specification.
 | DDM band cases: a rotation tie, 13 refused sets (symmetric tables, L = 16 at M = 4), two targets in one folded cell, neighbouring folded cells of different rotations, M = 2 and 16, a gather split at 512 bytes at R = 3 | every frame as the model | all exact, 6 of 6 tests | `make test` (`test_ddm_bands`) |
 | CFAR with TRAIN 32 at L / M = 8 and 16 and at TDM L = 16, windows with no training cell refused | every frame as the model | exact, both modes | `make test` (`test_ddm_cfar`) |
 | DDM point targets at 18 dB post-integration SNR within one bin in range, resolved Doppler and azimuth | at least 95 % | 3 of 3 targets in 3 scenes, 2 of them beyond L / 2M bins, every list exact | `make test` (`test_ddm_scenes`); the 200 scenes of `test_ddm_scenes_long` were not run |
-| Full DDM frame at R = 16, T = 12, M = 16, L = 256 (192 virtual channels) with the angle pass | bit-exact | 0 of 4,194,304 memory words differ (commit 5ecf42f) | `make acceptance` (`test_ddm_full`) |
+| Full DDM frame at R = 16, T = 12, M = 16, L = 256 (192 virtual channels) with the angle pass | bit-exact | 0 of 4,194,304 memory words differ (RTL of commit 5ecf42f) | `make acceptance` (`test_ddm_full`) |
 | Band resolution rate: route input held against the same TDM frame | one sample per cycle at every R, L and M | 0 cycles held at R = 1 and 2 with back-to-back last channels; 65,536 folded cells exact | `make test` (NCI `test_rate`, `test_full_map`) |
 | Post-synthesis setup slack of the units DDM changes, slow corner | at least 0 | NCI +205.4, CFAR +996.6, peak grouping +495.6, host port +981.8, sequencer +1,093.3, ingest +967.1 and angle +432.4 ps (commit 496337f) | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI (commits in the results chapter) | `make synth BLOCK=<unit>` |
