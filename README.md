@@ -192,16 +192,16 @@ specification, section Known limits.
   stages `mrs_fft_bf` and `mrs_fft_cmul`, and the submodules
   `mrs_ingest_front`, `_read` and `_jobs` and `mrs_angle_intake`,
   `_request`, `_pick`, `_spectra` and `_tables` (`make pnr BLOCK=<unit>`,
-  results chapter, section Layout). A unit with many macros needs 10 to 19
+  results chapter, section Layout). A unit with many macros needs 10 to 22
   GB for its detailed routing, so such runs go one at a time (design
   chapter, section Router memory). Missed, with the best figures:
   - `mrs_fft` at 16 points, after two attempts: the first was stopped for
     CI at 60 % of its second pass with 2,344 violations, the second was
     stopped by the kernel for memory at 20 % of its second pass while the
     sequencer was routed beside it. WC setup +563.9 ps after global routing.
-  - `mrs_cube_writer`, second attempt: routed with no DRC violation, WC
-    setup +878.8 ps and hold +2.2 ps, but BC hold -15.5 ps on a path from
-    the `rst_n` input to a flop of its error tracker.
+  - `mrs_cube_writer`, after two attempts: the second routed with no DRC
+    violation, WC setup +878.8 ps and hold +2.2 ps, but BC hold -15.5 ps on
+    a path from the `rst_n` input to a flop of its error tracker.
   - `mrs_doppler_reader`, after two attempts: the second reached +406.5 ps
     of WC setup after global routing and ended its first detailed-routing
     pass with 8,952 violations at 21.8 GB, and was stopped for CI in the
