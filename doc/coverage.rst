@@ -65,7 +65,7 @@ last run.
 Results
 -------
 
-``make coverage`` in ``bash .ci/run`` on a clean clone of the release gave
+``make coverage`` in ``bash .ci/run`` on a clean clone of commit 5ecf42f gave
 these figures, after the exclusions below. The reset-profile function of the
 package is excluded, because ``mrs_host`` and ``mrs_sequencer_frames`` call it
 only to set the constant ``ResetProfile``, so it is evaluated at elaboration
@@ -80,35 +80,35 @@ reset values that it gives (``test_reset_profile``), and so does
      - Lines
      - Branches
    * - angle
-     - 781 of 785 (99.5 %)
-     - 254 of 256 (99.2 %)
+     - 799 of 803 (99.5 %)
+     - 258 of 260 (99.2 %)
    * - cfar
-     - 443 of 455 (97.4 %)
-     - 123 of 126 (97.6 %)
+     - 451 of 461 (97.8 %)
+     - 125 of 128 (97.7 %)
    * - common
      - 115 of 115 (100.0 %)
      - 54 of 54 (100.0 %)
    * - cube_writer
-     - 258 of 258 (100.0 %)
-     - 102 of 102 (100.0 %)
+     - 264 of 264 (100.0 %)
+     - 108 of 108 (100.0 %)
    * - doppler_reader
-     - 496 of 499 (99.4 %)
-     - 194 of 196 (99.0 %)
+     - 510 of 513 (99.4 %)
+     - 207 of 208 (99.5 %)
    * - fft
      - 2,062 of 2,063 (100.0 %)
      - 118 of 118 (100.0 %)
    * - host
-     - 532 of 532 (100.0 %)
-     - 138 of 138 (100.0 %)
+     - 585 of 585 (100.0 %)
+     - 152 of 152 (100.0 %)
    * - ingest
-     - 798 of 798 (100.0 %)
-     - 282 of 284 (99.3 %)
+     - 818 of 818 (100.0 %)
+     - 294 of 296 (99.3 %)
    * - nci
-     - 381 of 382 (99.7 %)
-     - 48 of 48 (100.0 %)
+     - 546 of 554 (98.6 %)
+     - 130 of 132 (98.5 %)
    * - peak
-     - 280 of 280 (100.0 %)
-     - 80 of 80 (100.0 %)
+     - 315 of 315 (100.0 %)
+     - 90 of 90 (100.0 %)
    * - pkg
      - 11 of 11 (100.0 %)
      - 2 of 2 (100.0 %)
@@ -116,15 +116,16 @@ reset values that it gives (``test_reset_profile``), and so does
      - 339 of 339 (100.0 %)
      - 126 of 126 (100.0 %)
    * - sequencer
-     - 616 of 616 (100.0 %)
+     - 617 of 617 (100.0 %)
      - 229 of 232 (98.7 %)
    * - all
-     - 7,112 of 7,133 (99.7 %)
-     - 1,750 of 1,762 (99.3 %)
+     - 7,432 of 7,458 (99.7 %)
+     - 1,893 of 1,906 (99.3 %)
 
-All 36 cover properties labelled ``c_`` were hit in that run, and so were
-the other 42. Lint, elaboration, the proofs and the coverage jobs took
-1,572 s of wall time with eight jobs. The coverage builds take about 31 %
+All 68 cover properties labelled ``c_`` were hit in that run, the DDM ones
+among them, and so were 43 of the other 44 (an unlabelled cover of the
+Doppler reader's checker was missed). The whole CI run took 1,680 s of wall
+time with eight jobs. The coverage builds take about 31 %
 longer than the plain ones (figure of commit a7b27c6), so CI runs ``make
 coverage`` in place of ``make test``. The largest uncovered areas are these:
 
@@ -137,7 +138,9 @@ coverage`` in place of ``make test``. The largest uncovered areas are these:
 * the saturating rounding of the angle multiplier and of the Doppler
   reader's window product, which no test drives to full scale,
 * the saturation of the ECC pending counts in the ingest and of the blanking
-  count in the sequencer.
+  count in the sequencer,
+* the constant function ``pair_level`` of the NCI fold engine, evaluated at
+  elaboration only like the excluded functions, which has no exclusion yet.
 
 The cube writer at its limit of outstanding write bursts and a Doppler
 transform dropped at its start because its frame was aborted are reached by
@@ -166,10 +169,9 @@ Run this way, the report holds the data of the detection chain only, so its
 figures are not those of the table above. The full run of the table counts
 the cover twice as well.
 
-The figures above were taken before the DDM frames were added, so they do
-not count the DDM cover properties of the table under Cover properties below.
-These have been run on the unit testbenches only, each coverage job alone with
-its own ``BUILD`` folder and followed by ``make coverage-report``, for example::
+The DDM cover properties were also run on the unit testbenches alone, each
+coverage job with its own ``BUILD`` folder and followed by
+``make coverage-report``, for example::
 
     make test-job-nci RTL_COVERAGE=1 BUILD=$PWD/build/cov-nci
     make coverage-report BUILD=$PWD/build/cov-nci

@@ -76,10 +76,10 @@ Release 1.0 (commit date 2026-12-21) was followed by range processing at 8
 points and partial range tiles, a cyclic Doppler CFAR window in which no cell
 counts twice, the reset of six outputs that were unknown after reset, a
 frame-period formula derived from the design, per-block gate-level tables, a
-shared pool of CI jobs, and Doppler-division MIMO. `bash .ci/run` last
-passed on commit 3b9c50d, before Doppler-division MIMO. In the table
-below the figures of tests that existed in Release 1.0 are those its runs
-printed. The `make acceptance` figures are of Release 1.0 (commit da9fa93)
+shared pool of CI jobs, and Doppler-division MIMO. `bash .ci/run` passed
+on commit 5ecf42f, and the later commits change documents only. In the
+table below the figures of tests that existed in Release 1.0 are those its
+runs printed, and every one of those tests passed again in that CI run. The `make acceptance` figures are of Release 1.0 (commit da9fa93)
 and were not run again on this version. The layout, synthesis and
 gate-level rows name their commits.
 
@@ -173,10 +173,10 @@ figures, are in the Measured results chapter of the specification.
 | Layout, every net routed, no DRC violation, no negative slack at WC and BC | every unit | not met (see Missed targets) | `make pnr BLOCK=<unit>` |
 | Gate-level reset of the synthesized netlists | every output known, or unknown only while its listed qualifier is inactive | passed in all 11 units and 13 of 14 submodules and stages; `mrs_fft_bf` fails by design. Every unit on its present RTL up to DDM (commits in the results chapter). Passed on the routed netlists of the peak grouping, sequencer, reorder and ingest buffer | `make gate BLOCK=<unit>` |
 | Unit tests at the reduced sizes of `make pnr` | none | 34 of 35 tests that apply pass, on commit 4be6fee | `make reduced-tests` |
-| SymbiYosys proofs of the three invariants | every proof passes | 6 of 6 of `make formal`; `reorder_sample` undecided | `make formal` |
-| Line and branch coverage, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,164 of 7,185), 99.4 % of branches (1,783 of 1,794), 37 of 37 required cover properties hit (80 of all 81), commit 3b9c50d | `make coverage` |
-| Mutation table of deliberate test bugs | every one killed, at most 2 waived | 68 rows, 66 killed, 2 waived, commit 3b9c50d | `make mutants` |
-| CI run on a clean clone | about half an hour | passed in 1,602 s on 8 cores (lint and elab 17 s, then formal, 74 test jobs on coverage builds and 68 mutant rows in one pool), commit 3b9c50d. Not timed on 2 cores | `bash .ci/run` |
+| SymbiYosys proofs of the three invariants | every proof passes | 6 of 6 of `make formal` (commit 5ecf42f); `reorder_sample` undecided | `make formal` |
+| Line and branch coverage, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,432 of 7,458), 99.3 % of branches (1,893 of 1,906), 68 of 68 required cover properties hit (111 of all 112), commit 5ecf42f | `make coverage` |
+| Mutation table of deliberate test bugs | every one killed, at most 2 waived | 83 rows, 81 killed, 2 waived, commit 5ecf42f | `make mutants` |
+| CI run on a clean clone | about half an hour | passed in 1,680 s on 8 cores (lint and elab 18 s, then 6 proofs, 81 test jobs on coverage builds and 83 mutant rows in one pool), commit 5ecf42f. Not timed on 2 cores | `bash .ci/run` |
 
 ## Known issues
 
@@ -214,8 +214,10 @@ specification, section Known limits.
 - `make gate` passed on the routed netlists of the peak grouping, the
   sequencer, the reorder and the ingest buffer. The routed netlists of the
   earlier layouts were not run under the per-block tables.
-- `bash .ci/run` was not timed on two cores. From single-job measurements it
-  is estimated at about 6,550 s there, within the two-hour limit.
+- `bash .ci/run` was not timed on two cores. From single-job measurements
+  before Doppler-division MIMO it was estimated at about 6,550 s there,
+  within the two-hour limit; the DDM jobs add to that and were not
+  measured alone.
 
 ### Tests that fail
 
