@@ -11,6 +11,7 @@ module mrs_angle_tables
     input  size_code_t                                                     pass_log_azimuth,
     input  logic       [          ChannelWidth-1:0]                        pass_channels,
     output logic                                                           ang_host_table_valid,
+    output logic                                                           ang_host_table_map,
     output logic       [                       1:0]                        ang_host_table_bank,
     output logic       [          ChannelWidth-1:0]                        ang_host_table_channel,
     input  logic       [          ApbDataWidth-1:0]                        host_ang_calibration,
@@ -143,6 +144,7 @@ module mrs_angle_tables
 
   // Read the host banks, calibration first and then the array map
   assign ang_host_table_valid = state_q == BuildCalibration || (state_q == BuildMap && !issued_q);
+  assign ang_host_table_map = state_q == BuildMap;
   assign ang_host_table_bank = (state_q == BuildCalibration) ? pass_calibration_bank :
       pass_array_map_bank;
   assign ang_host_table_channel = channel_q;

@@ -39,6 +39,7 @@ bind mrs_host mrs_host_chk u_host_chk (
     .dr_host_window_bank    (dr_host_window_bank),
     .dr_host_window_index   (dr_host_window_index),
     .ang_host_table_valid   (ang_host_table_valid),
+    .ang_host_table_map     (ang_host_table_map),
     .ang_host_table_bank    (ang_host_table_bank),
     .ang_host_table_channel (ang_host_table_channel)
 );

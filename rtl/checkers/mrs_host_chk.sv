@@ -44,6 +44,7 @@ module mrs_host_chk
     input logic        [             1:0] dr_host_window_bank,
     input logic        [             7:0] dr_host_window_index,
     input logic                           ang_host_table_valid,
+    input logic                           ang_host_table_map,
     input logic        [             1:0] ang_host_table_bank,
     input logic        [             7:0] ang_host_table_channel
 );
@@ -63,6 +64,7 @@ module mrs_host_chk
   localparam int unsigned SinceWidth = 3;
   localparam logic [1:0] TableRangeWindow = 2'd0;
   localparam logic [1:0] TableDopplerWindow = 2'd1;
+  localparam logic [1:0] TableCalibration = 2'd2;
   localparam logic [1:0] TableArrayMap = 2'd3;
   localparam int unsigned FrameStartHold = 4;
   localparam logic [ApbAddrWidth-1:0] CtrlAddress = 16'h0008;
@@ -79,7 +81,9 @@ module mrs_host_chk
   logic dr_memory_read;
   logic dr_memory_read_q;
   logic ang_read_q;
+  logic ang_map_q;
   logic [1:0] ang_bank_q;
+  logic [1:0] ang_table;
   logic [7:0] ang_channel_q;
   logic ang_memory_read;
   logic ang_memory_read_q;
@@ -313,7 +317,8 @@ module mrs_host_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
       table_write && table_write_bank[3] |->
-      !(ang_host_table_valid && ang_host_table_bank == table_write_bank[1:0]))
+      !(ang_host_table_valid && ang_table == table_write_bank[3:2] &&
+        ang_host_table_bank == table_write_bank[1:0]))
   else $error("mrs_host_chk: angle table bank written while read");
 
   // Find the unit reads that need a bank memory, the second entry of a pair
@@ -325,6 +330,7 @@ module mrs_host_chk
       dr_index_q <= '0;
       dr_memory_read_q <= 1'b0;
       ang_read_q <= 1'b0;
+      ang_map_q <= 1'b0;
       ang_bank_q <= '0;
       ang_channel_q <= '0;
       ang_memory_read_q <= 1'b0;
@@ -334,6 +340,7 @@ module mrs_host_chk
       dr_index_q <= dr_host_window_index;
       dr_memory_read_q <= dr_memory_read;
       ang_read_q <= ang_host_table_valid;
+      ang_map_q <= ang_host_table_map;
       ang_bank_q <= ang_host_table_bank;
       ang_channel_q <= ang_host_table_channel;
       ang_memory_read_q <= ang_memory_read;
@@ -342,8 +349,10 @@ module mrs_host_chk
 
   assign dr_memory_read = dr_host_window_valid && !(dr_host_window_index[0] && dr_read_q &&
       dr_bank_q == dr_host_window_bank && dr_index_q + 1'b1 == dr_host_window_index);
+  assign ang_table = ang_host_table_map ? TableArrayMap : TableCalibration;
   assign ang_memory_read = ang_host_table_valid && !(ang_host_table_channel[0] && ang_read_q &&
-      ang_bank_q == ang_host_table_bank && ang_channel_q + 1'b1 == ang_host_table_channel);
+      ang_map_q == ang_host_table_map && ang_bank_q == ang_host_table_bank &&
+      ang_channel_q + 1'b1 == ang_host_table_channel);
 
   // Check that no unit reads one bank memory in two cycles running
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
@@ -355,7 +364,8 @@ module mrs_host_chk
   else $error("mrs_host_chk: Doppler window bank read from memory in two cycles running");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      !(ang_memory_read && ang_memory_read_q && ang_bank_q == ang_host_table_bank))
+      !(ang_memory_read && ang_memory_read_q && ang_map_q == ang_host_table_map &&
+        ang_bank_q == ang_host_table_bank))
   else $error("mrs_host_chk: angle table bank read from memory in two cycles running");
 
   // Check that units read busy banks only
@@ -368,9 +378,8 @@ module mrs_host_chk
   else $error("mrs_host_chk: Doppler window read from a free bank");
 
   assert property (@(posedge clk) disable iff (!rst_n || checks_off)
-      ang_host_table_valid |-> seq_host_bank_busy[{2'd2, ang_host_table_bank}] &&
-      seq_host_bank_busy[{TableArrayMap, ang_host_table_bank}])
-  else $error("mrs_host_chk: angle tables read from a free bank");
+      ang_host_table_valid |-> seq_host_bank_busy[{ang_table, ang_host_table_bank}])
+  else $error("mrs_host_chk: angle table read from a free bank");
 
   // Cover a table read that waits and a refused commit
   cover property (@(posedge clk) disable iff (!rst_n || checks_off)

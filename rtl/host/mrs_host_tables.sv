@@ -16,6 +16,7 @@ module mrs_host_tables
     input  logic [                7:0] dr_host_window_index,
     output logic [WindowCoefWidth-1:0] host_dr_window_coef,
     input  logic                       ang_host_table_valid,
+    input  logic                       ang_host_table_map,
     input  logic [                1:0] ang_host_table_bank,
     input  logic [                7:0] ang_host_table_channel,
     output logic [   ApbDataWidth-1:0] host_ang_calibration,
@@ -61,7 +62,8 @@ module mrs_host_tables
   logic [EntryPairWidth-1:0] array_map_rdata[AngleBanks];
   logic [RangeBanks-1:0] range_unit_hit;
   logic [DopplerBanks-1:0] doppler_unit_hit;
-  logic [AngleBanks-1:0] angle_unit_hit;
+  logic [AngleBanks-1:0] calibration_unit_hit;
+  logic [AngleBanks-1:0] map_unit_hit;
   logic dr_from_pair;
   logic ang_from_pair;
   logic apb_blocked;
@@ -78,13 +80,13 @@ module mrs_host_tables
   logic [CoefPairWidth-1:0] dr_pair_rdata;
   logic ang_read_s1;
   logic ang_pair_s1;
+  logic ang_map_s1;
   logic [1:0] ang_bank_s1;
   logic [AngleAddrWidth-1:0] ang_channel_s1;
-  logic [EntryPairWidth-1:0] ang_calibration_pair_q;
-  logic [EntryPairWidth-1:0] ang_array_map_pair_q;
-  logic [EntryPairWidth-1:0] ang_calibration_rdata;
-  logic [EntryPairWidth-1:0] ang_array_map_rdata;
-  logic [ApbDataWidth-1:0] map_unit_rdata;
+  logic [EntryPairWidth-1:0] ang_pair_q;
+  logic [EntryPairWidth-1:0] ang_memory_rdata;
+  logic [EntryPairWidth-1:0] ang_pair_rdata;
+  logic [ApbDataWidth-1:0] ang_entry;
   logic [1:0] apb_table_s1;
   logic [1:0] apb_bank_s1;
   logic [AngleAddrWidth-1:0] apb_index_s1;
@@ -98,17 +100,23 @@ module mrs_host_tables
       !dr_index_s1[0] && dr_bank_s1 == dr_host_window_bank &&
       dr_index_s1[DopplerPairWidth:1] == dr_host_window_index[DopplerPairWidth:1];
   assign ang_from_pair = ang_host_table_valid && ang_host_table_channel[0] && ang_read_s1 &&
-      !ang_channel_s1[0] && ang_bank_s1 == ang_host_table_bank &&
+      !ang_channel_s1[0] && ang_map_s1 == ang_host_table_map && ang_bank_s1 == ang_host_table_bank &&
       ang_channel_s1[AngleAddrWidth-1:1] == ang_host_table_channel[AngleAddrWidth-1:1];
 
-  // Find the banks that units read from memory this cycle
+  // Find the banks that units read from memory this cycle. The angle unit
+  // names its table, because its calibration and array-map banks of one
+  // number are separate and the other one may be free for the host.
   always_comb begin
     range_unit_hit = '0;
     doppler_unit_hit = '0;
-    angle_unit_hit = '0;
+    calibration_unit_hit = '0;
+    map_unit_hit = '0;
     range_unit_hit[ing_host_window_bank] = ing_host_window_valid;
     doppler_unit_hit[dr_host_window_bank] = dr_host_window_valid && !dr_from_pair;
-    angle_unit_hit[ang_host_table_bank] = ang_host_table_valid && !ang_from_pair;
+    calibration_unit_hit[ang_host_table_bank] = ang_host_table_valid && !ang_host_table_map &&
+        !ang_from_pair;
+    map_unit_hit[ang_host_table_bank] = ang_host_table_valid && ang_host_table_map &&
+        !ang_from_pair;
   end
 
   // Let a unit read go ahead of the host read of its bank. A unit reads a
@@ -117,7 +125,8 @@ module mrs_host_tables
     case (apb_table_select)
       TableRangeWindow: apb_blocked = range_unit_hit[apb_table_bank[0]];
       TableDopplerWindow: apb_blocked = doppler_unit_hit[apb_table_bank];
-      default: apb_blocked = angle_unit_hit[apb_table_bank];
+      TableCalibration: apb_blocked = calibration_unit_hit[apb_table_bank];
+      default: apb_blocked = map_unit_hit[apb_table_bank];
     endcase
   end
 
@@ -175,11 +184,12 @@ module mrs_host_tables
     );
   end
 
-  // Calibration and array-map banks, read together by the angle unit
+  // Calibration and array-map banks, each read alone by the angle unit
   for (genvar bank = 0; bank < AngleBanks; bank++) begin : g_angle
     logic calibration_apb_hit;
     logic array_map_apb_hit;
-    logic [AnglePairWidth-1:0] addr;
+    logic [AnglePairWidth-1:0] calibration_addr;
+    logic [AnglePairWidth-1:0] array_map_addr;
     logic [ApbDataWidth-1:0] map_wdata;
     logic [EntryPairWidth-1:0] calibration_wdata;
     logic [EntryPairWidth-1:0] array_map_wdata;
@@ -187,7 +197,9 @@ module mrs_host_tables
         (apb_table_bank == 2'(bank)) && (table_apb_read_issued || apb_table_write);
     assign array_map_apb_hit = (apb_table_select == TableArrayMap) &&
         (apb_table_bank == 2'(bank)) && (table_apb_read_issued || apb_table_write);
-    assign addr = angle_unit_hit[bank] ? ang_host_table_channel[AngleAddrWidth-1:1] :
+    assign calibration_addr = calibration_unit_hit[bank] ?
+        ang_host_table_channel[AngleAddrWidth-1:1] : apb_table_index[AngleAddrWidth-1:1];
+    assign array_map_addr = map_unit_hit[bank] ? ang_host_table_channel[AngleAddrWidth-1:1] :
         apb_table_index[AngleAddrWidth-1:1];
     assign map_wdata = apb_table_wdata & ArrayMapMask;
     assign calibration_wdata = apb_high ?
@@ -201,9 +213,9 @@ module mrs_host_tables
         .Width(EntryPairWidth)
     ) u_calibration_ram (
         .clk  (clk),
-        .en   (angle_unit_hit[bank] || calibration_apb_hit),
-        .we   (apb_table_write && !angle_unit_hit[bank]),
-        .addr (addr),
+        .en   (calibration_unit_hit[bank] || calibration_apb_hit),
+        .we   (apb_table_write && !calibration_unit_hit[bank]),
+        .addr (calibration_addr),
         .wdata(calibration_wdata),
         .rdata(calibration_rdata[bank])
     );
@@ -212,9 +224,9 @@ module mrs_host_tables
         .Width(EntryPairWidth)
     ) u_array_map_ram (
         .clk  (clk),
-        .en   (angle_unit_hit[bank] || array_map_apb_hit),
-        .we   (apb_table_write && !angle_unit_hit[bank]),
-        .addr (addr),
+        .en   (map_unit_hit[bank] || array_map_apb_hit),
+        .we   (apb_table_write && !map_unit_hit[bank]),
+        .addr (array_map_addr),
         .wdata(array_map_wdata),
         .rdata(array_map_rdata[bank])
     );
@@ -252,6 +264,7 @@ module mrs_host_tables
       dr_pair_s1  <= dr_from_pair;
     end
     if (ang_host_table_valid) begin
+      ang_map_s1 <= ang_host_table_map;
       ang_bank_s1 <= ang_host_table_bank;
       ang_channel_s1 <= ang_host_table_channel;
       ang_pair_s1 <= ang_from_pair;
@@ -260,24 +273,23 @@ module mrs_host_tables
 
   // Keep the pair of the last unit read from memory
   assign dr_pair_rdata = dr_pair_s1 ? dr_pair_q : doppler_rdata[dr_bank_s1];
-  assign ang_calibration_rdata = ang_pair_s1 ? ang_calibration_pair_q :
+  assign ang_memory_rdata = ang_map_s1 ? array_map_rdata[ang_bank_s1] :
       calibration_rdata[ang_bank_s1];
-  assign ang_array_map_rdata = ang_pair_s1 ? ang_array_map_pair_q : array_map_rdata[ang_bank_s1];
+  assign ang_pair_rdata = ang_pair_s1 ? ang_pair_q : ang_memory_rdata;
 
   always_ff @(posedge clk) begin
     if (dr_read_s1 && !dr_pair_s1) begin
       dr_pair_q <= doppler_rdata[dr_bank_s1];
     end
     if (ang_read_s1 && !ang_pair_s1) begin
-      ang_calibration_pair_q <= calibration_rdata[ang_bank_s1];
-      ang_array_map_pair_q   <= array_map_rdata[ang_bank_s1];
+      ang_pair_q <= ang_memory_rdata;
     end
   end
 
   // Read 0 from an array-map entry never written
-  assign map_unit_rdata = !map_written_q[ang_bank_s1][ang_channel_s1] ? '0 :
-      ang_channel_s1[0] ? ang_array_map_rdata[EntryPairWidth-1:ApbDataWidth] :
-      ang_array_map_rdata[ApbDataWidth-1:0];
+  assign ang_entry = ang_map_s1 && !map_written_q[ang_bank_s1][ang_channel_s1] ? '0 :
+      ang_channel_s1[0] ? ang_pair_rdata[EntryPairWidth-1:ApbDataWidth] :
+      ang_pair_rdata[ApbDataWidth-1:0];
 
   // Register the unit read data, two cycles after the request. The registers
   // are reset so that the ports are known before the first read, because no
@@ -296,11 +308,11 @@ module mrs_host_tables
         host_dr_window_coef <= dr_index_s1[0] ? dr_pair_rdata[CoefPairWidth-1:WindowCoefWidth] :
             dr_pair_rdata[WindowCoefWidth-1:0];
       end
-      if (ang_read_s1) begin
-        host_ang_calibration <= ang_channel_s1[0] ?
-            ang_calibration_rdata[EntryPairWidth-1:ApbDataWidth] :
-            ang_calibration_rdata[ApbDataWidth-1:0];
-        host_ang_array_map <= map_unit_rdata;
+      if (ang_read_s1 && !ang_map_s1) begin
+        host_ang_calibration <= ang_entry;
+      end
+      if (ang_read_s1 && ang_map_s1) begin
+        host_ang_array_map <= ang_entry;
       end
     end
   end

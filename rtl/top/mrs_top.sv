@@ -111,6 +111,7 @@ module mrs_top
   host_event_t dr_host_event;
 
   logic ang_host_table_valid;
+  logic ang_host_table_map;
   logic [TableBankWidth-1:0] ang_host_table_bank;
   logic [ChannelWidth-1:0] ang_host_table_channel;
   logic [ApbDataWidth-1:0] host_ang_calibration;
@@ -351,6 +352,7 @@ module mrs_top
       .dr_host_window_index   (dr_host_window_index),
       .host_dr_window_coef    (host_dr_window_coef),
       .ang_host_table_valid   (ang_host_table_valid),
+      .ang_host_table_map     (ang_host_table_map),
       .ang_host_table_bank    (ang_host_table_bank),
       .ang_host_table_channel (ang_host_table_channel),
       .host_ang_calibration   (host_ang_calibration),
@@ -878,6 +880,7 @@ module mrs_top
       .route1_ang_sample     (route1_ang_sample),
       .route1_ang_tag        (route1_ang_tag),
       .ang_host_table_valid  (ang_host_table_valid),
+      .ang_host_table_map    (ang_host_table_map),
       .ang_host_table_bank   (ang_host_table_bank),
       .ang_host_table_channel(ang_host_table_channel),
       .host_ang_calibration  (host_ang_calibration),
