@@ -30,7 +30,14 @@ module mrs_cfar_order #(
 );
 
   localparam int unsigned RightBase = MaxTrain;
-  localparam int unsigned TagWidth = 4;
+
+  // Size the column tag for the two cells furthest apart, the entering cell
+  // and the oldest left cell, at the shortest range column (K = 8). Their
+  // tags differ by at most Reach / MinColumn + 1 and must not wrap in a signed
+  // difference.
+  localparam int unsigned MinColumn = 8;
+  localparam int unsigned Reach = MainLength + MaxTrain;
+  localparam int unsigned TagWidth = $clog2(Reach / MinColumn + 2) + 1;
   localparam int unsigned IndexWidth = $clog2(MainLength);
   localparam int unsigned SlotWidth = $clog2(MaxTrain);
 
