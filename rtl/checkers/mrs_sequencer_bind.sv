@@ -1,6 +1,7 @@
 // Checker bind for the sequencer
 
 bind mrs_sequencer mrs_sequencer_chk #(
+    .FftLogMaxSize   (FftLogMaxSize),
     .OutstandingWidth(OutstandingWidth),
     .NumFinish       (NumFinish)
 ) u_sequencer_chk (

@@ -7,6 +7,7 @@
 module mrs_sequencer_chk
   import mrs_pkg::*;
 #(
+    parameter int unsigned FftLogMaxSize = LogMaxFftSize,
     parameter int unsigned OutstandingWidth = 17,
     parameter int unsigned NumFinish = 4
 ) (
@@ -194,7 +195,9 @@ module mrs_sequencer_chk
         ro_fft_advance[pipe] && seq_fft_tag[pipe].valid && seq_fft_tag[pipe].first &&
         seq_fft_desc[pipe].job == JobRange |->
         phase[seq_fft_desc[pipe].frame] != FrameIdle &&
-        seq_fft_tag[pipe].size == seq_frames[seq_fft_desc[pipe].frame].range_size)
+        seq_fft_tag[pipe].size == seq_frames[seq_fft_desc[pipe].frame].range_size &&
+        seq_fft_tag[pipe].schedule ==
+        fft_build_schedule(seq_frames[seq_fft_desc[pipe].frame].range_schedule, FftLogMaxSize))
     else $error("mrs_sequencer_chk: pipeline %0d took a transform of no live range frame", pipe);
 
     // Check that an angle transform belongs to the frame in its angle pass
@@ -203,7 +206,8 @@ module mrs_sequencer_chk
         seq_fft_desc[pipe].job == JobAzimuth |->
         phase[seq_fft_desc[pipe].frame] == FrameAngle &&
         seq_fft_tag[pipe].size == seq_frames[seq_fft_desc[pipe].frame].azimuth_size &&
-        seq_fft_tag[pipe].schedule == seq_frames[seq_fft_desc[pipe].frame].azimuth_schedule)
+        seq_fft_tag[pipe].schedule ==
+        fft_build_schedule(seq_frames[seq_fft_desc[pipe].frame].azimuth_schedule, FftLogMaxSize))
     else $error("mrs_sequencer_chk: pipeline %0d took an azimuth transform out of its pass", pipe);
 
     assert property (@(posedge clk) disable iff (!rst_n || checks_off)
@@ -211,7 +215,8 @@ module mrs_sequencer_chk
         seq_fft_desc[pipe].job == JobElevation |->
         phase[seq_fft_desc[pipe].frame] == FrameAngle &&
         seq_fft_tag[pipe].size == seq_frames[seq_fft_desc[pipe].frame].elevation_size &&
-        seq_fft_tag[pipe].schedule == seq_frames[seq_fft_desc[pipe].frame].elevation_schedule)
+        seq_fft_tag[pipe].schedule ==
+        fft_build_schedule(seq_frames[seq_fft_desc[pipe].frame].elevation_schedule, FftLogMaxSize))
     else
       $error("mrs_sequencer_chk: pipeline %0d took an elevation transform out of its pass", pipe);
 
@@ -222,7 +227,8 @@ module mrs_sequencer_chk
         phase[seq_fft_desc[pipe].frame] == FrameDoppler &&
         seq_fft_desc[pipe].index[0] == pipe[0] &&
         seq_fft_tag[pipe].size == size_code_t'(seq_frames[seq_fft_desc[pipe].frame].log_loops) &&
-        seq_fft_tag[pipe].schedule == seq_frames[seq_fft_desc[pipe].frame].doppler_schedule)
+        seq_fft_tag[pipe].schedule ==
+        fft_build_schedule(seq_frames[seq_fft_desc[pipe].frame].doppler_schedule, FftLogMaxSize))
     else $error("mrs_sequencer_chk: pipeline %0d took a Doppler transform out of its pass", pipe);
 
     // Check that every transform returns during the pass of its job

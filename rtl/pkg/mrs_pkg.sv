@@ -359,6 +359,24 @@ package mrs_pkg;
     return total;
   endfunction
 
+  // Move the schedule fields S0 to S6 of the full chain to the stage
+  // positions of a pipeline built for 2**log_max_size points. Such a pipeline
+  // starts at chain position (LogMaxFftSize - log_max_size) / 2, so the fields
+  // before it are dropped.
+  function automatic fft_schedule_t fft_build_schedule(fft_schedule_t schedule,
+                                                       int unsigned log_max_size);
+    fft_schedule_t build;
+    int unsigned first_position;
+    first_position = (LogMaxFftSize - log_max_size) / 2;
+    build = '0;
+    for (int unsigned position = 0; position < NumStages; position++) begin
+      if (position + first_position < NumStages) begin
+        build[position] = schedule[position+first_position];
+      end
+    end
+    return build;
+  endfunction
+
   // Shadow profile at reset, also taken by the frames before the first commit.
   // A size above the largest of the build resets to that largest size.
   function automatic frame_desc_t reset_profile(int unsigned fft_log_max_size,

@@ -328,7 +328,9 @@ module mrs_sequencer
       .jobs_input_slot     (jobs_input_slot)
   );
 
-  mrs_sequencer_input u_input0 (
+  mrs_sequencer_input #(
+      .FftLogMaxSize(FftLogMaxSize)
+  ) u_input0 (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .jobs_input_valid          (jobs_input0_valid),
@@ -373,7 +375,9 @@ module mrs_sequencer
       .input_host_busy           (input_host_busy[0])
   );
 
-  mrs_sequencer_input u_input1 (
+  mrs_sequencer_input #(
+      .FftLogMaxSize(FftLogMaxSize)
+  ) u_input1 (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .jobs_input_valid          (jobs_input1_valid),

@@ -1,6 +1,8 @@
 // Pipeline input engine
 
-module mrs_sequencer_input (
+module mrs_sequencer_input #(
+    parameter int unsigned FftLogMaxSize = mrs_pkg::LogMaxFftSize
+) (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
     input  logic                                                 jobs_input_valid,
@@ -58,6 +60,7 @@ module mrs_sequencer_input (
   import mrs_pkg::fft_cplx_t;
   import mrs_pkg::fft_tag_t;
   import mrs_pkg::sample_t;
+  import mrs_pkg::fft_build_schedule;
 
   typedef struct packed {
     xform_desc_t desc;
@@ -300,7 +303,7 @@ module mrs_sequencer_input (
     sample_tag.first = data_first;
     sample_tag.last = data_last;
     sample_tag.size = stream_job.size;
-    sample_tag.schedule = stream_job.schedule;
+    sample_tag.schedule = fft_build_schedule(stream_job.schedule, FftLogMaxSize);
   end
 
   // Present one sample per advancing cycle, invalid between transforms
