@@ -285,8 +285,9 @@ A chirp ends at its Nth valid. Valids after the Nth and before the next
 chirp is kept. A chirp is dropped when one or more of these causes apply to
 it:
 
-* no chirp-buffer half can take it at its ``fe_chirp_start`` (cause
-  NO_BUFFER),
+* the next chirp-buffer half in turn is still in use at its
+  ``fe_chirp_start``, because the halves alternate and a chirp never takes
+  the other half (cause NO_BUFFER),
 * the next ``fe_chirp_start``, ``fe_frame_start`` or an ``END_FRAME`` command
   comes before its Nth valid (cause SHORT),
 * its TX slot is T or above, or equals the TX slot of an earlier chirp of
@@ -888,7 +889,20 @@ returns ``apb_pslverr`` and is dropped. Reads are always allowed. The host
 loads a free bank, names it in ``TABLE_SELECT`` and commits. ``BANK_BUSY``
 shows the busy banks, and after reset it reads 0x1111 because the reset
 profile names bank 0 of every table. The banks of a committed set are busy
-from the cycle after the access cycle of the ``COMMIT`` write.
+from the cycle after the access cycle of the ``COMMIT`` write. A bank that
+nothing else names reads free again as follows, with t, b and h the cycles
+defined for the ``STATUS`` timing:
+
+* the banks of the kept profile that a frame-start in cycle t replaces, from
+  t + 5,
+* the range window bank of a frame, from b + 6,
+* the Doppler window bank of a frame, once its Doppler pass has ended, and
+  its calibration and array-map banks once its angle pass has ended (or its
+  CFAR and peak pass, without the angle pass), and at the latest from h + 6.
+
+A table write is checked against the banks as ``BANK_BUSY`` shows them in its
+access cycle, so a write whose access cycle comes when its bank reads free is
+taken.
 
 Memory formats
 --------------
@@ -1183,8 +1197,9 @@ A frame that is not taken has no chirp positions. Every ``fe_chirp_start``
 after its frame-start and before the next ``fe_frame_start`` or ``END_FRAME``
 is one NO_BUFFER drop, whatever T x L is, and the frame counts no MISSING
 chirps and no ``EXTRA_CHIRPS``. It keeps the profile of the last frame taken,
-so its chirps still end at their Nth valid, update the lane means and count
-their extra valids as usual. A pending commit waits for the next frame-start
+so its chirps still end at their Nth valid, record TX_SLOT against that
+profile's T in loops of T chirp-starts from the frame-start, update the lane
+means and count their extra valids as usual. A pending commit waits for the next frame-start
 that is taken.
 
 Requests that meet
@@ -1284,10 +1299,11 @@ Requests that meet
    * - Frame-start in cycle t and ``ABORT_POST`` acting in cycle t + 3
      - both take effect. The frame-start never aborts the frame in
        post-processing, and the command never touches a waiting frame or the
-       new one. When both abort a frame, ``FRAMES_ABORTED`` counts two, the
-       command's abort is reported one cycle after the frame-start's, and
-       ``ABORTED_FRAME`` ends with the number of the frame aborted by the
-       command. At any other offset each abort is reported at the cycles
+       new one. When both abort a frame, ``ABORTED_FRAME`` shows the
+       command's abort one cycle after the frame-start's (from t + 5, after
+       the frame-start's from t + 4) and ends with the number of the frame
+       aborted by the command, and ``FRAMES_ABORTED`` counts both from
+       t + 6. At any other offset each abort is reported at the cycles
        given under Registers, and ``ABORTED_FRAME`` ends with the number of
        the abort reported last
    * - ``ABORT_POST`` and the start of a Doppler pass (the command acts in
@@ -1314,9 +1330,12 @@ through a two-flop synchronizer, so the internal reset ends two clock edges
 after ``rst_n`` rises. While the internal reset is asserted, ``apb_pready``,
 ``apb_pslverr``, ``irq`` and every AXI output are 0, and the front-end inputs
 are ignored. An APB access that starts in the first cycles after reset waits
-with ``apb_pready`` low until the internal reset has ended and is then
-completed normally, and so does an access that is in progress when ``rst_n`` is
-asserted and is held by the requester through the reset. Reset returns every
+with ``apb_pready`` low until the internal reset has ended, and then completes
+as an access whose setup phase is the first cycle after it, and so does an
+access that is in progress when ``rst_n`` is asserted and is held by the
+requester through the reset. When ``rst_n`` rises in cycle R, the first cycle
+out of reset is R + 2, and such a register access completes in cycle R + 3 and
+such a profile write in cycle R + 4. Reset returns every
 register to its reset value, drops every frame and transform in flight and
 every outstanding AXI transaction, so the memory system must be reset with the
 block. Table and buffer contents are not cleared, and nothing is read from them
