@@ -881,6 +881,13 @@ over the channels (formula in Point-target scenes).
        back, range priority, blanking count in the header
      - ``test_sequencer_input``, ``test_sequencer_frames``
      - passing
+   * - A shift of 1 or 2 in one field of each schedule register, every field
+       in turn, and two drawn schedules: the tag of every sample at both FFT
+       inputs carries the fields at the positions of the build, in the
+       4,096-point and 16-point builds
+     - ``test_schedule_fields`` (sequencer testbench, groups ``frames`` and
+       ``reduced``)
+     - passing
    * - Slot rule in the sequencer alone: lowest free slot, the older of two
        waiting frames aborted, refusal with two frames in range processing,
        list bases per Doppler start, ``ABORT_POST`` in each phase and in the

@@ -14,6 +14,10 @@ module mrs_sequencer_tb
     input  logic [                  1:0] profile_array_map_bank,
     input  logic                         profile_ddm_enable,
     input  logic [                  2:0] profile_ddm_log_bands,
+    input  fft_schedule_t                profile_range_schedule,
+    input  fft_schedule_t                profile_doppler_schedule,
+    input  fft_schedule_t                profile_azimuth_schedule,
+    input  fft_schedule_t                profile_elevation_schedule,
     input  logic                         profile_valid,
     input  logic                         commit_pending,
     input  logic                         abort_post,
@@ -75,7 +79,11 @@ module mrs_sequencer_tb
     input  logic [     FrameIdWidth-1:0] header_done_frame,
     output logic                         frame_done,
     output logic                         frame_aborted,
-    output logic [                  1:0] angle_taken
+    output logic [                  1:0] angle_taken,
+    output logic [                  1:0] fft_valid,
+    output job_t [                  1:0] fft_job,
+    output logic [1:0][FrameIdWidth-1:0]  fft_frame,
+    output fft_schedule_t [1:0]          fft_schedule
 );
 
   localparam int unsigned NumPipelines = 2;
@@ -98,9 +106,10 @@ module mrs_sequencer_tb
     profile.bin_count = 13'd2;
     profile.azimuth_size = 4'd3;
     profile.elevation_size = 4'd2;
-    profile.azimuth_schedule = 14'h0155;
-    profile.elevation_schedule = 14'h02AA;
-    profile.doppler_schedule = 14'h0011;
+    profile.range_schedule = profile_range_schedule;
+    profile.doppler_schedule = profile_doppler_schedule;
+    profile.azimuth_schedule = profile_azimuth_schedule;
+    profile.elevation_schedule = profile_elevation_schedule;
     profile.post_enable = profile_post_enable;
     profile.angle_enable = profile_angle_enable;
     profile.calibration_bank = profile_calibration_bank;
@@ -189,6 +198,12 @@ module mrs_sequencer_tb
 
     assign angle_taken[pipe] = fft_tag[pipe].valid && fft_tag[pipe].first &&
         fft_desc[pipe].job inside {JobAzimuth, JobElevation};
+
+    // Show the tag schedule of every sample at the FFT input
+    assign fft_valid[pipe] = fft_tag[pipe].valid;
+    assign fft_job[pipe] = fft_desc[pipe].job;
+    assign fft_frame[pipe] = fft_desc[pipe].frame;
+    assign fft_schedule[pipe] = fft_tag[pipe].schedule;
   end
 
   host_event_t event_bits;

@@ -1,5 +1,5 @@
-"""Sequencer frame flow: reset profile, pass order, slot rule at frame-starts, ABORT_POST, busy banks, list header
-and the map of DDM frames"""
+"""Sequencer frame flow: reset profile, pass order, slot rule at frame-starts, ABORT_POST, busy banks, list header,
+the map of DDM frames and the stage shifts in the FFT input tags"""
 
 import random
 
@@ -49,6 +49,17 @@ DESCRIPTOR_FIELDS = (
     ("doppler_cube_base", BASE_BITS), ("list_base_0", BASE_BITS), ("list_base_1", BASE_BITS),
     ("ddm_enable", 1), ("ddm_log_bands", 3), ("ddm_tx_count", 4), ("ddm_bands", 48),
 )
+
+# Stage shifts S0 to S6 of the schedule registers the testbench offers unless a test sets its own
+SCHEDULE_JOBS = ("range", "doppler", "azimuth", "elevation")
+DEFAULT_SCHEDULES = {"range": 0x0000, "doppler": 0x0011, "azimuth": 0x0155, "elevation": 0x02AA}
+
+# Full chain of 4,096 points with positions S0 to S6, and the samples of each job in one frame of the stand-ins
+CHAIN_LOG_SIZE = 12
+CHAIN_POSITIONS = 7
+RANGE_SIZE = 8
+FRAME_SAMPLES = {"range": LOOPS * RANGE_SIZE, "doppler": BINS * LOOPS, "azimuth": DETECTIONS * AZIMUTH,
+                 "elevation": DETECTIONS * ELEVATION}
 
 # DDM registers, Interface, Registers
 REG_DDM_CTRL = 0x180
@@ -175,6 +186,7 @@ class Partners:
         self.next_chirp_slot = 0
         self.map_cells = {}
         self.hold_last_map = 0
+        self.descriptors = {}
         # DDM fields of the profile the sequencer keeps, (enable, LOG_BANDS)
         self.kept_ddm = (0, 2)
 
@@ -196,6 +208,7 @@ class Partners:
         dut.header_ready.value = 1
         dut.profile_valid.value = 1
         dut.profile_ddm_log_bands.value = 2
+        self.offer_schedules(DEFAULT_SCHEDULES)
         await start_in_reset(dut, CLOCK_NS, 3, (
             "profile_ddm_enable",
             "profile_post_enable", "profile_angle_enable", "profile_calibration_bank", "profile_array_map_bank",
@@ -234,6 +247,10 @@ class Partners:
         await RisingEdge(self.dut.clk)
         signal.value = 0
 
+    def offer_schedules(self, schedules):
+        for job in SCHEDULE_JOBS:
+            getattr(self.dut, f"profile_{job}_schedule").value = schedules[job]
+
     # Ingest: a frame-start, the chirps with their range jobs, blanking and the frame end
     async def frame(self, post, angle, calibration_bank, array_map_bank, blanked=(), hold_range=None,
                     abort_at_decision=False, ddm=(0, 2), commit=True, valid=True):
@@ -265,6 +282,7 @@ class Partners:
             return None
         slot = int(dut.frame_slot.value)
         descriptor = decode_descriptor(int(dut.frame_profile.value))
+        self.descriptors[slot] = descriptor
         taken_ddm = (descriptor["ddm_enable"], descriptor["ddm_log_bands"])
         enable, log_bands = self.kept_ddm
         self.map_cells[slot] = BINS * (LOOPS >> log_bands if enable else LOOPS)
@@ -1013,3 +1031,121 @@ async def test_ddm_map_count(dut):
     partners.log(f"commit answers {answers}, headers {len(partners.headers)}")
     finish(dut, errors, "DDM map count")
     partners.log("DDM map count: passed")
+
+
+def build_shifts(register, fft_log_max_size):
+    """Return the stage shifts that a schedule register gives a pipeline built for 2**F points, by its own
+    positions. Its first position is chain position (12 - F) / 2, and the fields ahead of it are unused."""
+    first = (CHAIN_LOG_SIZE - fft_log_max_size) // 2
+    return [field(register, 2 * (first + position), 2) for position in range(fft_log_max_size // 2 + 1)]
+
+
+def tag_shifts(schedule, fft_log_max_size):
+    return [field(schedule, 2 * position, 2) for position in range(fft_log_max_size // 2 + 1)]
+
+
+def schedule_sets():
+    """Return the schedule registers of the frames: a single field in each register, every field of every
+    register once with a shift of 1 and once with 2, and then two sets with every field drawn."""
+    sets = []
+    for shift, spread in ((1, (0, 2, 4, 6)), (2, (0, 3, 5, 1))):
+        for index in range(CHAIN_POSITIONS):
+            sets.append({job: shift << 2 * ((index + step) % CHAIN_POSITIONS)
+                         for job, step in zip(SCHEDULE_JOBS, spread)})
+    rng = random.Random(0x5C4E)
+    for _ in range(2):
+        sets.append({job: sum(rng.randrange(3) << 2 * position for position in range(CHAIN_POSITIONS))
+                     for job in SCHEDULE_JOBS})
+    return sets
+
+
+async def run_schedule_fields(dut, log_max_size):
+    """Commit schedule registers, run a frame with the angle pass for each, and compare the tag schedule of
+    every sample at both FFT inputs with the positions of the build."""
+    partners = Partners(dut)
+    await partners.start()
+    errors = []
+    built = int(dut.FftLogMaxSize.value)
+    if built != log_max_size:
+        errors.append(f"testbench built with FftLogMaxSize {built}, the test expects {log_max_size}")
+    first = (CHAIN_LOG_SIZE - log_max_size) // 2
+    frame_bits = len(dut.fft_frame) // 2
+    schedule_bits = len(dut.fft_schedule) // 2
+    sets = schedule_sets()
+    samples = []
+    partners.log(f"build of {1 << log_max_size} points: positions 0 to {log_max_size // 2} take fields "
+                 f"S{first} to S{CHAIN_POSITIONS - 1}, {len(sets)} frames")
+
+    # Record the job, slot and schedule of every valid sample at the FFT inputs
+    async def watch():
+        while True:
+            await ReadOnly()
+            valid = int(dut.fft_valid.value)
+            if valid:
+                jobs = int(dut.fft_job.value)
+                frames = int(dut.fft_frame.value)
+                schedules = int(dut.fft_schedule.value)
+                for pipe in range(2):
+                    if valid >> pipe & 1:
+                        samples.append((pipe, field(jobs, 2 * pipe, 2), field(frames, frame_bits * pipe, frame_bits),
+                                        field(schedules, schedule_bits * pipe, schedule_bits)))
+            await RisingEdge(dut.clk)
+
+    def check_frame(number, slot, registers):
+        counts = {job: 0 for job in SCHEDULE_JOBS}
+        pipes = set()
+        wrong = {}
+        for pipe, job_code, frame, schedule in samples:
+            job = SCHEDULE_JOBS[job_code]
+            counts[job] += 1
+            pipes.add((job, pipe))
+            want = build_shifts(registers[job], log_max_size)
+            seen = tag_shifts(schedule, log_max_size)
+            if frame != slot or seen != want:
+                first_seen, count = wrong.get((job, pipe), ((frame, seen), 0))
+                wrong[(job, pipe)] = (first_seen, count + 1)
+
+        # Report each job and pipeline once, with its first wrong sample
+        for (job, pipe), ((frame, seen), count) in sorted(wrong.items()):
+            errors.append(f"frame {number} pipeline {pipe}: {count} {job} samples wrong, the first of slot {frame} "
+                          f"with shifts {seen} by build position, expected {build_shifts(registers[job], log_max_size)} "
+                          f"of slot {slot} from {job} schedule {registers[job]:#06x}")
+        if counts != FRAME_SAMPLES:
+            errors.append(f"frame {number}: samples per job {counts}, expected {FRAME_SAMPLES}")
+        descriptor = partners.descriptors.get(slot, {})
+        for job in SCHEDULE_JOBS:
+            if descriptor.get(f"{job}_schedule") != registers[job]:
+                errors.append(f"frame {number}: {job} schedule {descriptor.get(f'{job}_schedule')} in the descriptor "
+                              f"of slot {slot}, the register holds {registers[job]:#06x}")
+        partners.log(f"frame {number} on slot {slot}: schedules "
+                     + ", ".join(f"{job} {registers[job]:#06x}" for job in SCHEDULE_JOBS)
+                     + f", {len(samples)} samples, {sum(count for _, count in wrong.values())} wrong")
+        samples.clear()
+        return pipes
+
+    async def body():
+        cocotb.start_soon(watch())
+        pipes = set()
+        for number, registers in enumerate(sets):
+            partners.offer_schedules(registers)
+            slot = await partners.frame(post=1, angle=1, calibration_bank=1, array_map_bank=1)
+            if slot is None:
+                errors.append(f"frame {number} not taken")
+                break
+            await partners.wait_ends(number + 1, number + 1)
+            await ClockCycles(dut.clk, 10)
+            pipes |= check_frame(number, slot, registers)
+        return pipes
+
+    pipes = await with_timeout(body(), len(sets) * WATCHDOG_CYCLES * CLOCK_NS, "ns")
+    missing = {(job, pipe) for job in SCHEDULE_JOBS for pipe in range(2)} - pipes
+    if missing:
+        errors.append(f"no samples of {sorted(missing)} at the FFT inputs")
+    finish(dut, errors, "schedule fields")
+    partners.log("schedule fields: passed")
+
+
+@cocotb.test()
+async def test_schedule_fields(dut):
+    """Single stage shifts in each schedule register reach the FFT input tags at the positions of the build."""
+    await run_schedule_fields(dut, CHAIN_LOG_SIZE)
