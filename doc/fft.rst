@@ -92,6 +92,14 @@ The first active position is ``(13 - n) >> 1``. The shift schedule entry of
 every active position is applied, and the entries of inactive positions are
 ignored.
 
+A pipeline built for 2\ :sup:`F` points (``FftLogMaxSize`` F) keeps only the
+end of the chain, from chain position (12 - F) / 2 to S6, and numbers these
+positions from 0. Its position p is therefore chain position
+p + (12 - F) / 2. The sequencer moves the schedule fields to the positions of
+the build as it tags each sample, so field Sk acts at chain position Sk in
+every build. A build takes no transform above 2\ :sup:`F` points, so the
+fields ahead of its first position are never active.
+
 Arithmetic
 ----------
 
@@ -486,12 +494,14 @@ builds in simulation).
      - 8
      - entries of the descriptor FIFO
 
-With ``LogMaxSize`` 4 the chain keeps S0, one R2\ :sup:`2` pair and S6. S0 has
-a delay of 8 in a RAM line and a 16-point twiddle table, the pair ends in the
-eighth-turn rotator, and sizes 8 and 16 are accepted. The latency is 34
-advancing cycles. The first active position of a size-n transform becomes
-``(LogMaxSize + 1 - n) >> 1`` and the FFT shift sums the schedule entries up to
-position ``LogMaxSize / 2``.
+With ``LogMaxSize`` 4 the pipeline keeps chain positions S4 to S6 as its
+positions 0 to 2 (section Chain). Position 0 is a radix-2 butterfly with a
+delay of 8 in a RAM line and a 16-point twiddle table, position 1 is one
+R2\ :sup:`2` pair that ends in the eighth-turn rotator, and sizes 8 and 16 are
+accepted. The latency is 34 advancing cycles. In the numbering of the build,
+the first active position of a size-n transform is
+``(LogMaxSize + 1 - n) >> 1`` and the FFT shift sums the schedule entries of
+the tag up to position ``LogMaxSize / 2``.
 
 The harness ``mrs_fft_flow_fv`` leaves ``ro_fft_advance``, the data, the tag
 and the reset free in every cycle. It assumes only that reset is asserted in
@@ -688,9 +698,8 @@ Reduced builds in simulation
 The unit testbench of the FFT and reorder builds each reduced size of the
 proofs again and compares every FFT output sample and every reorder output
 sample and tag field with the model. The model keeps its full-size schedule,
-and the testbench moves the entries that a reduced build uses to its positions
-(position k of the 16-point build does the work of position k + 4 of the full
-build).
+and the testbench moves the entries to the positions of the build as the
+sequencer does (section Chain).
 
 .. list-table:: Reduced builds in make test
    :header-rows: 1

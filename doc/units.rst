@@ -127,7 +127,8 @@ Sequencer
      - descriptor slots
    * - ``seq_fft0_*``, ``seq_fft1_*``
      - FFT input
-     - pipeline input mux, see the FFT ports
+     - pipeline input mux, see the FFT ports. The tag schedule holds the
+       stage shifts by position of the build (FFT chapter, section Chain)
    * - ``ro0_fft_advance``, ``ro1_fft_advance``
      - level
      - advance enables of the pipelines
