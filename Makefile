@@ -445,7 +445,7 @@ REDUCED_TB_detect := detect
 REDUCED_GROUPS_detect := detect
 REDUCED_SIZES_detect = CFAR_MAX_TRAIN=$(call config_size,CFAR_MAX_TRAIN)
 REDUCED_TESTS_detect := test_random_cell_average test_point_targets_ordered_statistic test_guard_zero_range_only \
-  test_list_overflow test_peak_holds_cfar
+  test_list_overflow test_peak_holds_cfar test_range_window_over_short_columns_train_16
 
 REDUCED_TB_doppler_reader := doppler_reader
 REDUCED_GROUPS_doppler_reader := doppler_reader abort_latency

@@ -1004,12 +1004,15 @@ entries. The 16-point and 8-point reorders of the FFT testbench warn alike in
      - ``MaxTrain`` 16
      - Detection chain testbench (``mrs_nci``, ``mrs_cfar``, ``mrs_peak``):
        ``test_random_cell_average``, ``test_point_targets_ordered_statistic``,
-       ``test_guard_zero_range_only``, ``test_list_overflow`` and
-       ``test_peak_holds_cfar``
-     - ``test_windows_wider_than_cube``, ``test_ordered_statistic_ties_and_edges``
-       and ``test_one_cell_per_cycle`` need TRAIN 32, and
-       ``test_long_doppler_back_to_back`` needs a Doppler TRAIN of 20
-     - All 5 pass (``make reduced-tests``)
+       ``test_guard_zero_range_only``, ``test_list_overflow``,
+       ``test_peak_holds_cfar`` and
+       ``test_range_window_over_short_columns_train_16``
+     - ``test_windows_wider_than_cube``, ``test_ordered_statistic_ties_and_edges``,
+       ``test_one_cell_per_cycle`` and ``test_range_window_over_short_columns``
+       need TRAIN 32, and ``test_long_doppler_back_to_back`` needs a Doppler
+       TRAIN of 20
+     - All 6 pass (``make reduced-test-detect``, the detection chain job of
+       ``make reduced-tests``)
    * - ``mrs_cube_writer``
      - ``PackerDepth`` 1
      - None. The cube writer has no unit testbench, and ``mrs_top`` has no

@@ -616,6 +616,18 @@ over the channels (formula in Point-target scenes).
        Doppler transforms holds 8 bins, every cell and record exact
      - ``test_half_block_maps`` (detection chain testbench)
      - passing
+   * - Range windows over more than 8 Doppler columns at K = 8: range TRAIN
+       32 with GUARD 1 to 8 in both CFAR modes, with and without the Doppler
+       pass, on TDM maps of L = 16 and DDM maps of Ld = 8 and 16 (NCI and
+       loaded map), every cell and record exact. GUARD 7 and 8 leave no
+       training cell in 8 range bins, so their lists are empty. The same at
+       TRAIN 16, the longest window of the reduced CFAR, on a TDM map and a
+       DDM map of Ld = 8
+     - ``test_range_window_over_short_columns``,
+       ``test_range_window_over_short_columns_train_16``,
+       ``test_ddm_range_window_over_short_columns`` (detection chain
+       testbench)
+     - passing
    * - Cyclic Doppler window at 8 to 128 Doppler bins with GUARD 0 to 8 and
        TRAIN 1 to 32: the cells of every window recovered from the ordered
        statistic at each RANK, each counted once, never the cell under test

@@ -156,6 +156,8 @@ class Scene:
     result: det.Detection = None
     records: list = field(default_factory=list)
     cells: list = field(default_factory=list)
+    # Set when no cell has a training cell, so the model's list must be empty
+    empty_list: bool = False
 
     def __post_init__(self):
         if self.profile.ddm:
@@ -345,7 +347,12 @@ class DetectEnv:
         max_train = self.counter("cfar_max_train")
         for scene in scenes:
             assert scene.cells, f"{scene.label}: expected cell list is empty"
-            assert scene.records, f"{scene.label}: expected record list is empty"
+            if scene.empty_list:
+                assert not scene.records and not scene.result.training.any(), (
+                    f"{scene.label}: the model has {len(scene.records)} records and "
+                    f"{int(scene.result.training.max())} training cells at most, none expected")
+            else:
+                assert scene.records, f"{scene.label}: expected record list is empty"
             profile = scene.profile
 
             # Refuse a window wider than the build takes, the model has no such limit
@@ -748,6 +755,68 @@ async def test_half_block_maps(dut):
     targets = [(16, 5, 9000), (23, 31, 8000), (15, 20, 9000)]
     scene = noise_scene(rng, "K 24 OS", profile, 2, targets=targets, plateaus=2)
     await env.run(scene, input_rate=0.9)
+
+
+# RANK of each range GUARD 1 to 8 in the K = 8 tests, at most 2 x TRAIN
+SHORT_COLUMN_RANKS = (54, 1, 64, 3, 20, 40, 7, 64)
+
+
+def short_column_cases(train):
+    """Return (mode, Doppler enable, range window) of every GUARD 1 to 8 in both modes, Doppler pass on and off."""
+    cases = []
+    for guard in range(1, 9):
+        rank = min(SHORT_COLUMN_RANKS[guard - 1], 2 * train)
+        for mode in (OS, CA):
+            for doppler_enable in (True, False):
+                cases.append((mode, doppler_enable, (train, guard, rank, 0x080)))
+    return cases
+
+
+async def run_short_columns(env, rng, label, cases, loops, doppler_window, make_scene, ddm=None, inject=False):
+    """Run one K = 8 frame a case. GUARD 7 and 8 leave no range training cell in 8 bins, so no record."""
+    for number, (mode, doppler_enable, range_window) in enumerate(cases):
+        train, guard, rank, _ = range_window
+        settings = settings_of(mode, doppler_enable, range_window, doppler_window)
+        profile = Profile(8, loops, 2, 1, 8 * number, settings, ddm=ddm)
+        name = (f"{label} {'OS' if mode == OS else 'CA'} TRAIN {train} GUARD {guard} RANK {rank} "
+                f"Doppler {'on' if doppler_enable else 'off'}")
+        targets = [(0, 3, 9000), (4, loops // 2 + 1, 8000), (7, loops - 2, 9000)]
+        scene = make_scene(rng, name, profile, number % NUM_SLOTS, targets)
+        scene.empty_list = guard >= 7
+        span = 2 * (guard + train)
+        env.log.info("%s: outer training cells %d map cells apart, %.1f columns of K = 8", name, span, span / 8)
+        await env.run(scene, record_ready=0.8, inject=inject)
+
+
+def short_column_noise(rng, label, profile, slot, targets):
+    return noise_scene(rng, label, profile, slot, targets=targets)
+
+
+@cocotb.test()
+async def test_range_window_over_short_columns(dut):
+    """K = 8 with range TRAIN 32 and GUARD 1 to 8, so the range window reaches over more than 8 Doppler columns."""
+    rng = np.random.default_rng(212)
+    env = DetectEnv(dut, rng)
+    await env.reset()
+
+    # N = 64 at BIN_START 56, noise only, ordered statistic with RANK 54 and no Doppler pass
+    profile = Profile(8, 16, 2, 1, 56, settings_of(OS, False, (32, 1, 54, 0x000), (4, 1, 5, 0x080)))
+    await env.run(noise_scene(rng, "N 64 noise OS GUARD 1 RANK 54", profile, 0))
+
+    # Every GUARD in both modes, GUARD + TRAIN 33 to 40
+    await run_short_columns(env, rng, "K 8 L 16", short_column_cases(32), 16, (4, 1, 5, 0x080), short_column_noise)
+
+
+@cocotb.test()
+async def test_range_window_over_short_columns_train_16(dut):
+    """K = 8 with range TRAIN 16 and GUARD 1 to 8, the longest range window of a build of MaxTrain 16, TDM and DDM."""
+    rng = np.random.default_rng(213)
+    env = DetectEnv(dut, rng)
+    await env.reset()
+    cases = short_column_cases(16)
+    await run_short_columns(env, rng, "K 8 L 16", cases, 16, (4, 1, 5, 0x080), short_column_noise)
+    ddm = ddm_model.DdmProfile(log_bands=2, tx_count=3, bands=(0, 1, 2))
+    await run_short_columns(env, rng, "K 8 DDM Ld 8", cases, 32, (4, 1, 5, 0x080), short_column_noise, ddm=ddm)
 
 
 @cocotb.test()

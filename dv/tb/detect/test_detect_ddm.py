@@ -6,7 +6,8 @@ import cocotb
 
 from mrs_model import ddm as ddm_model
 from mrs_model import detection as det
-from test_detect import CA, NUM_SLOTS, OS, DetectEnv, Profile, Scene, clip16, noise_scene, settings_of
+from test_detect import (CA, NUM_SLOTS, OS, DetectEnv, Profile, Scene, clip16, noise_scene, run_short_columns,
+                         settings_of, short_column_cases)
 
 
 # The CFAR reads the NCI map of the Doppler outputs, or the model's map loaded into the testbench
@@ -191,3 +192,19 @@ async def test_ddm_plateaus_across_rotations(dut, map_source):
     # the same map with the peak grouping stalled and in another slot
     scene = Scene("plateaus across rotations, slot 2", profile, 2, doppler_i, doppler_q)
     await env.run(scene, record_ready=0.3, input_rate=0.7, inject=map_source == "loaded")
+
+
+@cocotb.test()
+@cocotb.parametrize(map_source=MAP_SOURCES)
+async def test_ddm_range_window_over_short_columns(dut, map_source):
+    """K = 8 with range TRAIN 32 and GUARD 1 to 8 on DDM maps of Ld = 8 and 16, both modes, Doppler pass on and off."""
+    rng = np.random.default_rng(305)
+    env = DetectEnv(dut, rng)
+    await env.reset()
+    maps = [
+        ("K 8 DDM L 32 M 4 Ld 8", 32, band_table(2, bands=(0, 1, 2)), (32, 2, 9, 0x080)),
+        ("K 8 DDM L 64 M 4 Ld 16", 64, band_table(2, bands=(2, 0, 3)), (32, 6, 20, 0x080)),
+    ]
+    for label, loops, ddm, doppler_window in maps:
+        await run_short_columns(env, rng, label, short_column_cases(32), loops, doppler_window, ddm_scene, ddm=ddm,
+                                inject=map_source == "loaded")
