@@ -294,6 +294,10 @@ property inside a generate loop counts once, hit when any instance hits it.
    * - Ordered statistic at rank 1 and at the training cell count
      - CFAR
      - ``c_order_rank_one``, ``c_order_rank_all``
+   * - Ordered-statistic range window whose outer training positions lie
+       more than 8 range columns apart
+     - CFAR
+     - ``c_order_window_columns``
    * - DDM fold at M = 2, 4, 8 and 16
      - NCI
      - ``c_fold_bands_2``, ``c_fold_bands_4``, ``c_fold_bands_8``,

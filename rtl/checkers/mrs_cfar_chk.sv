@@ -110,6 +110,8 @@ module mrs_cfar_chk #(
   int left_span;
   int right_expected;
   int left_expected;
+  logic far_valid;
+  int far_distance;
 
   // Check the output handshake
   assert property (@(posedge clk) disable iff (!rst_n || checks_off) !$isunknown(cfar_pk_valid))
@@ -515,5 +517,25 @@ module mrs_cfar_chk #(
       valid_s0 && order_mode && rank_s0 > RankWidth'(1) && RankWidth'($countones(
       {left_mask_s0, right_mask_s0}
   )) == rank_s0);
+
+  // Find the outer training positions, left and right slot TRAIN - 1, and
+  // their distance in the map stream
+  always_comb begin
+    far_valid = 1'b0;
+    far_distance = 0;
+    for (int unsigned slot = 0; slot < MaxTrain; slot++) begin
+      if (slot + 1 == 32'(order_train)) begin
+        far_valid = train_id[slot].valid && train_id[MaxTrain+slot].valid;
+        far_distance = (32'(train_id[slot].d) - 32'(train_id[MaxTrain+slot].d)) * (32'(key_last) + 1) +
+            32'(train_id[slot].k) - 32'(train_id[MaxTrain+slot].k);
+      end
+    end
+  end
+
+  // Cover an ordered-statistic range window whose outer training positions,
+  // both map cells, lie more than 8 range columns apart
+  c_order_window_columns :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      valid_s0 && !pass_doppler && order_mode && far_valid && far_distance > 8 * (32'(key_last) + 1));
 
 endmodule
