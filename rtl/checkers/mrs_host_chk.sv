@@ -321,6 +321,12 @@ module mrs_host_chk
         ang_host_table_bank == table_write_bank[1:0]))
   else $error("mrs_host_chk: angle table bank written while read");
 
+  // Cover an angle read beside a write to the other table's bank of the same number
+  c_angle_read_beside_write :
+  cover property (@(posedge clk) disable iff (!rst_n || checks_off)
+      table_write && table_write_bank[3] && ang_host_table_valid &&
+      ang_table != table_write_bank[3:2] && ang_host_table_bank == table_write_bank[1:0]);
+
   // Find the unit reads that need a bank memory, the second entry of a pair
   // read in the cycle after the first is served without one
   always_ff @(posedge clk or negedge rst_n) begin

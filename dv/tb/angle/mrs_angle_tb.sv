@@ -88,6 +88,7 @@ module mrs_angle_tb
 
     // Table reads
     output logic table_valid,
+    output logic table_map,
     output logic [1:0] table_bank,
     output logic [ChannelWidth-1:0] table_channel,
     input logic [ApbDataWidth-1:0] table_calibration,
@@ -190,6 +191,7 @@ module mrs_angle_tb
       .route1_ang_sample     ('{i: route1_i, q: route1_q}),
       .route1_ang_tag        (route1_tag),
       .ang_host_table_valid  (table_valid),
+      .ang_host_table_map    (table_map),
       .ang_host_table_bank   (table_bank),
       .ang_host_table_channel(table_channel),
       .host_ang_calibration  (table_calibration),

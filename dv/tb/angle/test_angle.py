@@ -400,6 +400,7 @@ class AngleEnv:
         first_take_cycle = None
         abort_cycle = None
         table_pipe = deque([None, None])
+        table_reads = {0: [], 1: []}
         gathers = deque()
         gather_free = 0
         beat_queue = deque()
@@ -434,12 +435,14 @@ class AngleEnv:
             else:
                 dut.pk_ang_valid.value = 0
 
-            # table read port, data two cycles after the request
+            # table read port, the named table's entry two cycles after the request
             request = table_pipe.popleft()
             if request is not None:
-                bank, channel = request
-                dut.table_calibration.value = self.calibration_banks[bank][channel]
-                dut.table_array_map.value = self.array_map_banks[bank][channel]
+                table_map, bank, channel = request
+                if table_map:
+                    dut.table_array_map.value = self.array_map_banks[bank][channel]
+                else:
+                    dut.table_calibration.value = self.calibration_banks[bank][channel]
 
             # gathered beats, one per cycle in request order
             if not beat_queue and gathers and gathers[0][0] <= cycle:
@@ -492,9 +495,17 @@ class AngleEnv:
             if count == 0 and list_done_cycle is None and cycle > (start_cycle or 0) + 20:
                 list_done_cycle = cycle + 1
 
-            # table reads
+            # table reads, calibration with map 0 and the array map with map 1
             if int(dut.table_valid.value):
-                table_pipe.append((int(dut.table_bank.value), int(dut.table_channel.value)))
+                table_map = int(dut.table_map.value)
+                bank = int(dut.table_bank.value)
+                channel = int(dut.table_channel.value)
+                table_pipe.append((table_map, bank, channel))
+                table_reads[table_map].append((cycle, bank, channel))
+                wanted = scene.array_map_bank if table_map else scene.calibration_bank
+                if bank != wanted:
+                    errors.append(f"{'array-map' if table_map else 'calibration'} read of bank {bank} at cycle "
+                                  f"{cycle}, the frame names bank {wanted}")
             else:
                 table_pipe.append(None)
 
@@ -625,6 +636,21 @@ class AngleEnv:
         dut.seq_ang_abort.value = 0
         dut.route_valid.value = 0
         dut.beat_valid.value = 0
+
+        # each table read once, v = 0 to 191 in consecutive cycles
+        for table_map, name in ((0, "calibration"), (1, "array map")):
+            reads = table_reads[table_map]
+            if not angle:
+                if reads:
+                    errors.append(f"{len(reads)} {name} reads without an angle pass")
+                continue
+            channels = [channel for _, _, channel in reads]
+            cycles = [when for when, _, _ in reads]
+            if channels != list(range(ang.MAX_CHANNELS)):
+                errors.append(f"{name} read of channels {channels[:8]}... ({len(channels)} reads), "
+                              f"expected 0 to {ang.MAX_CHANNELS - 1} once each")
+            elif cycles[-1] - cycles[0] != ang.MAX_CHANNELS - 1:
+                errors.append(f"{name} read over cycles {cycles[0]} to {cycles[-1]}, not consecutive")
 
         # results
         if not angle:
@@ -853,6 +879,9 @@ async def test_abort_mid_pass(dut):
     await env.run(scene, Options(gather_latency=300, pipeline_latency=600, abort_after_out=6))
     scene = make_scene(rng, "after abort", lanes=4, tx_slots=3, log_loops=5, bins=16, log_azimuth=4,
                        log_elevation=3, array_map=array_map, detections=16, slot=2)
+
+    # Swap the bank numbers, the banks named before keep the first scene's tables
+    scene.calibration_bank, scene.array_map_bank = 1, 2
     await env.run(scene, Options(gather_latency=300, pipeline_latency=600))
 
 
@@ -867,6 +896,9 @@ async def test_pass_through(dut):
     await env.run(scene, Options(cw_ready=0.5), angle=False)
     scene = make_scene(rng, "angle after pass through", lanes=4, tx_slots=2, log_loops=4, bins=16,
                        log_azimuth=3, log_elevation=3, array_map=array_map, detections=10, slot=0)
+
+    # Name bank 3 of both tables
+    scene.calibration_bank, scene.array_map_bank = 3, 3
     await env.run(scene, Options(gather_latency=80, pipeline_latency=120))
 
 

@@ -1,5 +1,5 @@
-"""Host port: table read waits, array-map rows, profile write waits, blanking counter, CTRL commands, size limits,
-DDM registers and limits"""
+"""Host port: table read waits, angle reads beside the other table's accesses, array-map rows, profile write waits,
+blanking counter, CTRL commands, size limits, DDM registers and limits"""
 
 import random
 
@@ -98,7 +98,7 @@ class HostEnv:
             "apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata", "commit_taken",
             "commit_refused", "bank_busy", "fe_frame_start", "ing_window_valid", "ing_window_bank",
             "ing_window_index", "dr_window_valid", "dr_window_bank", "dr_window_index",
-            "ang_table_valid", "ang_table_bank", "ang_table_channel", "ing_blanked", "seq_blanked",
+            "ang_table_valid", "ang_table_map", "ang_table_bank", "ang_table_channel", "ing_blanked", "seq_blanked",
             "cw_blanked", "dr_blanked", "aborted_frame", "seq_aborted",
         ):
             getattr(dut, name).value = 0
@@ -174,7 +174,10 @@ def report(errors, label):
 
 
 class UnitPort:
-    """One unit read port that reads in the worst pattern its rule allows and checks its data."""
+    """One unit read port that reads in the worst pattern its rule allows and checks its data.
+
+    The angle port names one of its tables in each read, the calibration (0) or the array map (1).
+    """
 
     def __init__(self, env, name, bank, depth, tables, every_cycle):
         self.env = env
@@ -187,17 +190,20 @@ class UnitPort:
         self.reads = 0
         self.errors = []
 
-    def next_index(self, last):
+    def next_read(self, last):
+        """Return (table, index) of the next read, last being the one before or None."""
+        rng = self.env.rng
         if not self.every_cycle:
-            return self.env.rng.randrange(self.depth)
-        # Read pairs 2p then 2p + 1, so the bank memory is read every other cycle
-        if last is not None and last % 2 == 0:
-            return last + 1
-        if last is not None and last + 1 < self.depth and self.env.rng.random() < 0.5:
-            return last + 1
-        return 2 * self.env.rng.randrange(self.depth // 2)
+            return rng.randrange(len(self.tables)), rng.randrange(self.depth)
 
-    def drive(self, valid, index):
+        # Read pairs 2p then 2p + 1, so the bank memory is read every other cycle
+        if last is not None and last[1] % 2 == 0:
+            return last[0], last[1] + 1
+        if last is not None and last[1] + 1 < self.depth and rng.random() < 0.5:
+            return rng.randrange(len(self.tables)), last[1] + 1
+        return rng.randrange(len(self.tables)), 2 * rng.randrange(self.depth // 2)
+
+    def drive(self, valid, table, index):
         dut = self.env.dut
         if self.name == "ingest":
             dut.ing_window_valid.value = valid
@@ -209,19 +215,17 @@ class UnitPort:
             dut.dr_window_index.value = index
         else:
             dut.ang_table_valid.value = valid
+            dut.ang_table_map.value = table
             dut.ang_table_bank.value = self.bank
             dut.ang_table_channel.value = index
 
-    def seen(self):
+    def seen(self, table):
         dut = self.env.dut
         if self.name == "ingest":
-            return (int(dut.ing_window_coef.value),)
+            return int(dut.ing_window_coef.value)
         if self.name == "doppler":
-            return (int(dut.dr_window_coef.value),)
-        return (int(dut.ang_calibration.value), int(dut.ang_array_map.value))
-
-    def expected(self, index):
-        return tuple(table[index] for table in self.tables)
+            return int(dut.dr_window_coef.value)
+        return int(dut.ang_array_map.value) if table else int(dut.ang_calibration.value)
 
     async def run(self):
         """Request at every falling edge and check the data two cycles after each request."""
@@ -234,21 +238,23 @@ class UnitPort:
             await FallingEdge(dut.clk)
             cycle = self.env.cycle
             if cycle - 2 in requests:
-                index = requests.pop(cycle - 2)
-                seen = self.seen()
-                if seen != self.expected(index):
+                table, index = requests.pop(cycle - 2)
+                seen = self.seen(table)
+                expected = self.tables[table][index]
+                if seen != expected:
                     self.errors.append(
-                        f"{self.name} read of index {index} in cycle {cycle - 2}: {seen}, expected {self.expected(index)}"
+                        f"{self.name} read of table {table} index {index} in cycle {cycle - 2}: {seen:#x}, "
+                        f"expected {expected:#x}"
                     )
             requests.pop(cycle - 3, None)
             toggle = not toggle
             if self.running and (self.every_cycle or toggle):
-                last = self.next_index(last)
+                last = self.next_read(last)
                 requests[cycle] = last
-                self.drive(1, last)
+                self.drive(1, *last)
                 self.reads += 1
             else:
-                self.drive(0, 0)
+                self.drive(0, 0, 0)
 
 
 async def load_table(env, table, bank, values):
@@ -331,6 +337,257 @@ async def test_table_read_bound(dut):
 
 
 # ---------------------------------------------------------------------------
+# Angle reads beside the other table
+
+
+ANGLE_TABLES = (TABLE_CALIBRATION, TABLE_MAP)
+TABLE_NAMES = {TABLE_CALIBRATION: "calibration", TABLE_MAP: "array map"}
+MEETING_EVENTS = ("write setup", "write completion", "read setup", "read completion")
+
+
+def entry_mask(table):
+    return MAP_MASK if table == TABLE_MAP else (1 << 32) - 1
+
+
+class AngleReader:
+    """Angle-port reads of busy calibration and array-map banks in the patterns that the unit read rules allow.
+
+    A request is (table, bank, channel, from_pair) or None. A read of 2p + 1 in the cycle after the read of 2p from
+    the same bank is served from the pair register, and no bank memory is read in two cycles running.
+    """
+
+    def __init__(self, rng, targets):
+        self.rng = rng
+        self.targets = targets
+        self.last = None
+
+    def next(self):
+        rng = self.rng
+        last = self.last
+        memory_last = last is not None and not last[3]
+        if memory_last and last[2] % 2 == 0 and rng.random() < 0.6:
+            request = (last[0], last[1], last[2] + 1, True)
+        elif rng.random() < 0.15:
+            request = None
+        else:
+            choices = [target for target in self.targets if not (memory_last and target == last[:2])]
+            table, bank = rng.choice(choices)
+            request = (table, bank, rng.randrange(ANGLE_DEPTH), False)
+        self.last = request
+        return request
+
+
+def meeting_accesses(rng, free, busy, count):
+    """Return APB accesses as [idle cycles before, table, bank, entry, write value or None].
+
+    Most are a write to a free bank followed at once by a read of its entry and of the other entry of its pair.
+    """
+    accesses = []
+    while len(accesses) < count:
+        gap = 0 if rng.random() < 0.5 else rng.randrange(1, 3)
+        entry = rng.randrange(ANGLE_DEPTH)
+        pick = rng.random()
+        if pick < 0.55:
+            table, bank = rng.choice(free)
+            accesses += [
+                [gap, table, bank, entry, rng.randrange(1 << 32)],
+                [0, table, bank, entry, None],
+                [0, table, bank, entry ^ 1, None],
+            ]
+        elif pick < 0.8:
+            accesses.append([gap, *rng.choice(free), entry, None])
+        elif pick < 0.95:
+            accesses.append([gap, *rng.choice(busy), entry, None])
+        else:
+            accesses.append([gap, *rng.choice(busy), entry, rng.randrange(1 << 32)])
+    return accesses
+
+
+def relation(request, table, bank):
+    """Name how a unit request stands to an APB access of (table, bank)."""
+    if request is None or request[1] != bank:
+        return None
+    return "same table" if request[0] == table else "other table"
+
+
+async def run_meeting(env, tables, busy, accesses, bins, errors):
+    """Run the accesses against angle reads of the busy banks, one cycle at a time, and check both sides."""
+    dut = env.dut
+    busy_set = set(busy)
+    reader = AngleReader(env.rng, busy)
+    pending = list(reversed(accesses))
+    requests = {}
+    outputs = [int(dut.ang_calibration.value), int(dut.ang_array_map.value)]
+    access = None
+    state = "idle"
+    done = False
+    tail = 0
+    counts = {"writes": 0, "refused": 0, "reads": 0, "waited": 0, "unit reads": 0}
+
+    while pending or access is not None or tail < 3:
+        await FallingEdge(dut.clk)
+        cycle = env.cycle
+
+        # Request a unit read while accesses remain
+        running = bool(pending) or access is not None
+        request = reader.next() if running else None
+        tail = 0 if running else tail + 1
+        requests[cycle] = request
+        dut.ang_table_valid.value = int(request is not None)
+        if request is not None:
+            table, bank, channel, _ = request
+            dut.ang_table_map.value = int(table == TABLE_MAP)
+            dut.ang_table_bank.value = bank
+            dut.ang_table_channel.value = channel
+            counts["unit reads"] += 1
+
+        # Step the APB access, a new setup cycle may follow a completion at once
+        if done:
+            access, state, done = None, "idle", False
+        if state == "idle" and access is None and pending:
+            access = pending.pop()
+        if state == "idle" and access is not None and access[0] > 0:
+            access[0] -= 1
+            dut.apb_psel.value = 0
+            dut.apb_penable.value = 0
+        elif state == "idle" and access is not None:
+            _, table, bank, entry, value = access
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 0
+            dut.apb_pwrite.value = int(value is not None)
+            dut.apb_paddr.value = table_address(table, bank, entry)
+            dut.apb_pwdata.value = 0 if value is None else value
+            state, setup, waits = "setup", cycle, 0
+        elif state == "setup":
+            dut.apb_penable.value = 1
+            state = "access"
+        elif state == "access":
+            waits += 1
+        else:
+            dut.apb_psel.value = 0
+            dut.apb_penable.value = 0
+
+        await ReadOnly()
+
+        # Check the unit data, the named table's entry two cycles after the request, the other output kept
+        requests.pop(cycle - 5, None)
+        earlier = requests.get(cycle - 2)
+        for table_map, table in enumerate(ANGLE_TABLES):
+            seen = int(dut.ang_array_map.value) if table_map else int(dut.ang_calibration.value)
+            if earlier is not None and earlier[0] == table:
+                expected = tables[earlier[:2]][earlier[2]]
+                label = f"{TABLE_NAMES[table]} bank {earlier[1]} entry {earlier[2]}"
+            else:
+                expected = outputs[table_map]
+                label = f"{TABLE_NAMES[table]} output kept"
+            if seen != expected:
+                errors.append(f"cycle {cycle}: unit read of {label} gives {seen:#x}, expected {expected:#x}")
+            outputs[table_map] = seen
+
+        if access is None or state == "idle":
+            continue
+        _, table, bank, entry, value = access
+        write = value is not None
+        meets = relation(request, table, bank)
+        if meets is not None:
+            side = "busy" if (table, bank) in busy_set else "free"
+            kind = "pair register" if request[3] else "memory"
+            if state == "setup":
+                key = ("write setup" if write else "read setup", side, meets, kind, request[0])
+                bins[key] = bins.get(key, 0) + 1
+
+        # Complete the access, a read of a busy bank waits exactly when the unit read its memory in the setup cycle
+        if state != "access" or not int(dut.apb_pready.value):
+            if state == "access" and waits >= APB_WAIT_LIMIT:
+                raise AssertionError(f"access of {TABLE_NAMES[table]} bank {bank} entry {entry} never completed")
+            continue
+        done = True
+        if meets is not None:
+            key = ("write completion" if write else "read completion", side, meets, kind, request[0])
+            bins[key] = bins.get(key, 0) + 1
+        target = f"{'write' if write else 'read'} of {TABLE_NAMES[table]} bank {bank} entry {entry}"
+        data = int(dut.apb_prdata.value)
+        slave_error = int(dut.apb_pslverr.value)
+        at_setup = requests.get(setup)
+        expected_waits = int(not write and relation(at_setup, table, bank) == "same table" and not at_setup[3])
+        counts["waited"] += int(waits > 0)
+        if waits != expected_waits:
+            errors.append(f"cycle {cycle}: {target} waited {waits} cycles, expected {expected_waits} "
+                          f"(unit request {at_setup} in its setup cycle)")
+        refused = write and (table, bank) in busy_set
+        if slave_error != int(refused):
+            errors.append(f"cycle {cycle}: {target} gave PSLVERR {slave_error}, expected {int(refused)}")
+        if write and not refused:
+            tables[(table, bank)][entry] = value & entry_mask(table)
+        counts["refused" if refused else "writes" if write else "reads"] += 1
+        if not write and data != tables[(table, bank)][entry]:
+            errors.append(f"cycle {cycle}: {target} gives {data:#x}, expected {tables[(table, bank)][entry]:#x}")
+
+    await FallingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.ang_table_valid.value = 0
+    return counts
+
+
+@cocotb.test()
+async def test_angle_read_other_table(dut):
+    """Angle reads of one table meet host writes and reads of the other table's bank of the same number in every
+    cycle alignment, every write is kept with its pair, and only a read of the unit's own bank memory waits."""
+    env = HostEnv(dut, 0xA96E5)
+    env.start_watchdog(200_000, "angle reads beside the other table")
+    await env.reset()
+    errors = []
+    rng = env.rng
+
+    # Load every calibration and array-map bank while all are free
+    tables = {}
+    for table in ANGLE_TABLES:
+        for bank in range(4):
+            tables[(table, bank)] = [rng.randrange(1 << 32) & entry_mask(table) for _ in range(ANGLE_DEPTH)]
+    env.progress("loading the four calibration and four array-map banks")
+    for (table, bank), values in tables.items():
+        await load_table(env, table, bank, values)
+
+    # Make one calibration and one array-map bank busy, the host works on the other tables of those numbers
+    bins = {}
+    for calibration_bank, map_bank in ((1, 2), (0, 3)):
+        busy = [(TABLE_CALIBRATION, calibration_bank), (TABLE_MAP, map_bank)]
+        free = [(TABLE_MAP, calibration_bank), (TABLE_CALIBRATION, map_bank)]
+        dut.bank_busy.value = sum(busy_bit(table, bank) for table, bank in busy)
+        await env.idle(2)
+        env.progress(f"calibration bank {calibration_bank} and array-map bank {map_bank} busy and read by the unit")
+        counts = await run_meeting(env, tables, busy, meeting_accesses(rng, free, busy, 3000), bins, errors)
+        env.progress(f"{counts['writes']} writes kept, {counts['refused']} refused, {counts['reads']} reads "
+                     f"({counts['waited']} waited), {counts['unit reads']} unit reads, {len(errors)} errors so far")
+
+        # Read every bank back with the unit idle
+        dut.bank_busy.value = 0
+        for (table, bank), values in tables.items():
+            for entry, expected in enumerate(values):
+                seen = await env.read(table_address(table, bank, entry))
+                if seen != expected:
+                    errors.append(f"{TABLE_NAMES[table]} bank {bank} entry {entry} reads {seen:#x} after the run, "
+                                  f"expected {expected:#x}")
+        env.progress(f"every calibration and array-map entry read back, {len(errors)} errors so far")
+
+    # Check that every alignment was met, and the waits of the unit's own banks
+    needed = [(event, "free", "other table", kind, table) for event in MEETING_EVENTS
+              for kind in ("memory", "pair register") for table in ANGLE_TABLES]
+    needed += [("read setup", "busy", "same table", kind, table) for kind in ("memory", "pair register")
+               for table in ANGLE_TABLES]
+    for key in needed:
+        event, side, meets, kind, table = key
+        env.progress(f"{event} on a {side} bank, unit {kind} read of the {meets} ({TABLE_NAMES[table]} read): "
+                     f"{bins.get(key, 0)} times")
+        if not bins.get(key):
+            errors.append(f"no {event} on a {side} bank met a unit {kind} read of the {meets} "
+                          f"({TABLE_NAMES[table]} read)")
+    env.stop_watchdog()
+    report(errors, "angle reads beside the other table")
+
+
+# ---------------------------------------------------------------------------
 # Array map
 
 
@@ -354,16 +611,18 @@ async def test_array_map_rows(dut):
             value = await env.read(table_address(TABLE_MAP, bank, channel))
             if value != 0:
                 errors.append(f"array-map bank {bank} entry {channel} reads {value:#x} after reset")
-    dut.bank_busy.value = busy_bit(TABLE_CALIBRATION, 2) | busy_bit(TABLE_MAP, 2)
+    dut.bank_busy.value = busy_bit(TABLE_MAP, 2)
     for channel in range(ANGLE_DEPTH):
         await FallingEdge(dut.clk)
         dut.ang_table_valid.value = 1
+        dut.ang_table_map.value = 1
         dut.ang_table_bank.value = 2
         dut.ang_table_channel.value = channel
         if channel >= 2 and int(dut.ang_array_map.value) != 0:
             errors.append(f"angle port reads {int(dut.ang_array_map.value):#x} from unwritten entry {channel - 2}")
     await FallingEdge(dut.clk)
     dut.ang_table_valid.value = 0
+    dut.ang_table_map.value = 0
     dut.bank_busy.value = 0
 
     # Name bank 1 with the angle pass on, azimuth size 256, so 16 rows fit
