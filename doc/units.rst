@@ -507,12 +507,13 @@ transforms are done.
    * - ``route0_ang_*``, ``route1_ang_*``
      - streams of ``sample_t`` and ``xform_tag_t``
      - azimuth and elevation outputs of each pipeline, ready always 1
-   * - ``ang_host_table_valid``, ``ang_host_table_bank``,
-       ``ang_host_table_channel``, ``host_ang_calibration``,
-       ``host_ang_array_map``
+   * - ``ang_host_table_valid``, ``ang_host_table_map``,
+       ``ang_host_table_bank``, ``ang_host_table_channel``,
+       ``host_ang_calibration``, ``host_ang_array_map``
      - read port
-     - calibration and array-map entries of one bank and channel, both two
-       cycles after the request
+     - entry of one bank and channel of the calibration (map 0) or the array
+       map (map 1), on the output of that table two cycles after the request.
+       The other output keeps its value
 
 Host port
 ---------
@@ -540,13 +541,17 @@ Host port
      - pulses
      - counter and interrupt events
 
-Every table bank is a memory of its own. A word of a Doppler window,
-calibration or array-map bank holds two entries, k or v = 2p in its low half
-and 2p + 1 in its high half, so these banks keep their memory size. A unit
-read of 2p + 1 in the cycle after its read of 2p, from the same bank, is
-served from the word read for 2p, and every other unit read reads the bank
-memory. A unit's read of a bank memory has priority over an APB read of the
-same bank, which then waits with ``apb_pready`` low. The unit read ports
+Every table bank is a memory of its own, so calibration bank b and
+array-map bank b are two memories. The angle unit names the table of each
+read on ``ang_host_table_map``, and only that table's bank memory is read.
+A word of a Doppler window, calibration or array-map bank holds two entries,
+k or v = 2p in its low half and 2p + 1 in its high half, so these banks keep
+their memory size. A unit read of 2p + 1 in the cycle after its read of 2p,
+from the same bank of the same table, is served from the word read for 2p,
+and every other unit read reads the bank memory. A unit's read of a bank
+memory has priority over an APB read of that memory, which then waits with
+``apb_pready`` low. No APB access waits for a unit read of another memory,
+the other table's bank of the same number included. The unit read ports
 follow these rules, which their checkers assert:
 
 * the ingest never reads the range window in two cycles running, because two
@@ -554,8 +559,9 @@ follow these rules, which their checkers assert:
 * the Doppler reader and the angle unit never read one bank memory in two
   cycles running, so two reads of one bank in consecutive cycles are of 2p and
   then 2p + 1. The Doppler reader reads k = 0 to L / 2 - 1 in consecutive
-  cycles, and the angle unit reads v = 0 to 191 in consecutive cycles at the
-  start of its pass, and both patterns follow the rule,
+  cycles, and the angle unit reads v = 0 to 191 of its calibration bank and
+  then of its array-map bank in consecutive cycles at the start of its pass,
+  and both patterns follow the rule,
 * a unit reads only busy banks.
 
 An APB table read is issued in its setup cycle unless a unit reads the same
@@ -566,15 +572,16 @@ pattern that the rules allow, and every unit read keeps its latency of two
 cycles and is never stalled. An APB write to a Doppler window, calibration or
 array-map bank reads its word in the setup cycle and writes it back with the
 other entry unchanged when it completes. An APB write never meets a unit's
-read, because units read only busy banks, so the setup-cycle read of a write
-that is not refused always finds the memory free.
+read of its bank memory, because units read only busy banks, so the
+setup-cycle read of a write that is not refused always finds the memory
+free.
 
 The host keeps, for every array-map bank, the number of enabled entries in
 each of the 32 elevation rows. An array-map write takes the old entry from
 its setup-cycle read and moves the entry from the count of its old row to
 that of its new row when it completes. The
 commit check counts the rows whose count is not 0. Entries that have not
-been written since reset read 0 on APB and on ``ang_host_table_*``, from a
+been written since reset read 0 on APB and on ``host_ang_array_map``, from a
 written flag per entry, so the counts start at 0 with the tables.
 
 A write to a shadow register or ``COMMIT`` takes one fixed wait state. Its

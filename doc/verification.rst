@@ -493,6 +493,16 @@ over the channels (formula in Point-target scenes).
        every cycle
      - ``test_host``, ``test_table_read_wait``
      - passing
+   * - Angle reads of one table against host writes and reads of the other
+       table's bank of the same number, each alignment of a write's setup
+       and completion cycle and a read's setup and completion cycle met by a
+       memory read and by a pair-register read: every write taken without a
+       wait and kept with the other entry of its pair, each unit read
+       answered from the table it names with the other output unchanged,
+       and a read waiting one cycle exactly when the unit reads its own bank
+       memory in the read's setup cycle
+     - ``test_angle_read_other_table`` (host port testbench)
+     - passing
    * - Profile writes take one wait state and never reach a frame that has
        started; array-map rows counted for the limit check
      - ``test_host``, ``test_review_cases``, ``test_range_regs``
@@ -891,7 +901,9 @@ over the channels (formula in Point-target scenes).
      - passing
    * - Angle unit against the angle model: several rows, unused channels,
        positions at or above A, single row, single column, empty map, zero
-       detections, read errors, abort, backpressure, throughput
+       detections, read errors, abort, backpressure, throughput, each table
+       read once from the bank the frame names, with the table named on
+       every read
      - ``test_angle`` (unit testbench)
      - passing
    * - Full frames with the angle pass bit-exact: mixed array, calibration,
@@ -1430,6 +1442,10 @@ not an assertion.
 
 ``test_table_read_wait_angle`` does not check that a host read met a unit
 read of the same bank.
+
+No bound checker asserts that an APB table read waits only for a unit read
+of its own bank memory. Only ``test_angle_read_other_table`` in the host
+port testbench checks it, for the calibration and array-map banks.
 
 A CFAR set with TRAIN 0 also breaks the RANK rule, so at the ports its
 refusal cannot be told apart from a RANK refusal.
