@@ -928,6 +928,15 @@ over the channels (formula in Point-target scenes).
        banks refused until the angle pass ends
      - ``test_angle_traffic`` (``test_angle_tables_rewritten``)
      - passing
+   * - Host writes to the free calibration and array-map banks of the bank
+       numbers that the angle pass reads, from the end of a frame's chirps
+       until its list header, each read back with the entry that shares its
+       memory word. Calibration bank 1 with array-map bank 2, then the
+       mirror on the tables so written. Writes to the busy banks are refused
+       and leave their entries unchanged, ``BANK_BUSY`` shows the banks of
+       the profile, and both frames are exact
+     - ``test_angle_table_writes``
+     - passing in ``make -C dv/tb/top angle_table_writes``
    * - Line and branch coverage of the RTL at 90 % or more, every ``c_``
        cover property hit
      - ``make coverage``
@@ -1430,6 +1439,11 @@ not an assertion.
 
 ``test_table_read_wait_angle`` does not check that a host read met a unit
 read of the same bank.
+
+``test_angle_table_writes`` cannot see at the ports that a write met the
+angle unit's copy of its tables. Its writes follow each other within 48
+cycles from the end of the chirps to the list header, and the frame's first
+gather must fall among them.
 
 A CFAR set with TRAIN 0 also breaks the RANK rule, so at the ports its
 refusal cannot be told apart from a RANK refusal.

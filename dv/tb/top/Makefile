@@ -9,7 +9,7 @@ export FFT_LOG_MAX_SIZE ANGLE_LOG_MAX_AZIMUTH INGEST_NUM_LANES
 # Groups run by CI, and the long ones outside it
 GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change frame_exact \
   frame_drops frame_read_error frame_edges frame_rank frame_scenes frame_abort angle_exact angle_load \
-  angle_read_error angle_abort angle_scenes regs_map irq ecc_traffic header_bits blanking \
+  angle_read_error angle_abort angle_scenes regs_map irq ecc_traffic header_bits blanking angle_table_writes \
   table_read_wait range_load range_load_84 range_load_83 range_load_81 start_gap frame_modes frame_sequence \
   requests_meet angle_numeric angle_traffic drop_causes frame_period write_limit abort_offer frame_sizes abort_command \
   valid_spacing cfar_refusals cfar_cut overload overload_sweep overload_edge end_frame status_timing \

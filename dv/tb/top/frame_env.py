@@ -536,15 +536,16 @@ class FrameEnv(TopEnv):
             await self.write(doppler_window_address(bank, index), value)
         self.doppler_tables[bank] = list(table)
 
-    async def load_angle_tables(self, bank, calibration, array_map):
-        """Write a calibration bank and an array-map bank, 192 entries each."""
-        self.progress(f"loading calibration and array-map bank {bank}")
+    async def load_angle_tables(self, bank, calibration, array_map, array_map_bank=None):
+        """Write a calibration bank and an array-map bank, 192 entries each, of one bank number unless given."""
+        map_bank = bank if array_map_bank is None else array_map_bank
+        self.progress(f"loading calibration bank {bank} and array-map bank {map_bank}")
         for channel, word in enumerate(calibration):
             await self.write(fm.calibration_address(bank, channel), word)
         for channel, word in enumerate(array_map):
-            await self.write(fm.array_map_address(bank, channel), word)
+            await self.write(fm.array_map_address(map_bank, channel), word)
         self.angle_tables["calibration"][bank] = list(calibration)
-        self.angle_tables["array_map"][bank] = list(array_map)
+        self.angle_tables["array_map"][map_bank] = list(array_map)
 
     async def start_frames(self, profile, irq_enable=rp.IRQ_FRAME_DONE, calibration=None, array_map=None):
         """Load the enabled windows and the angle tables, commit a profile and enable the block.
@@ -555,9 +556,7 @@ class FrameEnv(TopEnv):
         if profile.angle_enable:
             calibration = calibration or [angle_model.calibration_word(1 << angle_model.CALIBRATION_FRAC_BITS, 0)] * 192
             array_map = array_map or [0] * 192
-            if profile.calibration_bank != profile.array_map_bank:
-                raise ValueError("start_frames loads one bank number for both angle tables")
-            await self.load_angle_tables(profile.calibration_bank, calibration, array_map)
+            await self.load_angle_tables(profile.calibration_bank, calibration, array_map, profile.array_map_bank)
         if profile.range_window_enable:
             await self.load_window(profile.range_window_bank, window_table(self.rng, profile.points))
         if profile.doppler_window_enable:
