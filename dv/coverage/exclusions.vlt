@@ -20,7 +20,7 @@ coverage_off -file "*rtl/fft/mrs_fft.sv" -lines 35-45
 // port and the sequencer at elaboration only
 // first: function automatic frame_desc_t reset_profile(int unsigned fft_log_max_size,
 // last: endfunction
-coverage_off -file "*rtl/pkg/mrs_pkg.sv" -lines 364-419
+coverage_off -file "*rtl/pkg/mrs_pkg.sv" -lines 382-437
 
 // Twiddle ROM default arm. The multiplier folds every exponent onto the
 // quarter wave, so the index never exceeds N/4 and the table holds N/4 + 1
