@@ -59,6 +59,9 @@ MACRO_MODELS := \
 FFT_GROUPS ?= $(shell sed -e ':a' -e '/\\$$/N; s/\\\n *//; ta' $(ROOT)/dv/tb/fft/Makefile 2>/dev/null | sed -n 's/^GROUPS *:\?= *//p')
 TOP_GROUPS ?= $(shell sed -e ':a' -e '/\\$$/N; s/\\\n *//; ta' $(ROOT)/dv/tb/top/Makefile 2>/dev/null | sed -n 's/^GROUPS *:\?= *//p')
 
+# Top-level groups of the reduced build, which has a simulator of its own
+TOP_REDUCED_GROUPS ?= $(shell sed -n 's/^REDUCED_GROUPS *:\?= *//p' $(ROOT)/dv/tb/top/Makefile 2>/dev/null)
+
 # Proofs of make formal, one per .sby file, and the wall-clock limit of each
 # reorder_sample does not close within the time limit and runs by name only
 # (make formal FORMAL_PROOFS=reorder_sample), listed in the known issues
@@ -193,7 +196,9 @@ FFT_BUILD := $(TB_ROOT)/fft
 FFT_JOBS := $(addprefix fft-,$(FFT_GROUPS))
 TOP_BUILD := $(TB_ROOT)/top
 TOP_JOBS := $(addprefix top-,$(TOP_GROUPS))
-TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) detect nci sequencer doppler_reader host ingest angle
+TOP_REDUCED_JOBS := $(addprefix top-,$(TOP_REDUCED_GROUPS))
+TEST_JOBS := model common fft-compile $(FFT_JOBS) top-compile $(TOP_JOBS) top-reduced-compile $(TOP_REDUCED_JOBS) \
+  detect nci sequencer doppler_reader host ingest angle
 .PHONY: $(addprefix test-job-,$(TEST_JOBS))
 
 # Run one test job, prefix its output and keep its status for the summary
@@ -210,7 +215,8 @@ endef
 
 test:
 	@rm -rf $(TEST_DIR)
-	@if [ -z "$(strip $(FFT_GROUPS))" ] || [ -z "$(strip $(TOP_GROUPS))" ]; then echo "test: a testbench has no groups"; exit 1; fi
+	@if [ -z "$(strip $(FFT_GROUPS))" ] || [ -z "$(strip $(TOP_GROUPS))" ] || [ -z "$(strip $(TOP_REDUCED_GROUPS))" ]; then \
+	  echo "test: a testbench has no groups"; exit 1; fi
 	@$(MAKE) --no-print-directory $(call PARALLEL,$(JOBS)) test-jobs
 	@$(MAKE) --no-print-directory test-summary
 
@@ -255,6 +261,13 @@ test-job-top-compile:
 	$(call run_test,top-compile,$(MAKE) --no-print-directory -C dv/tb/top compile BUILD_DIR=$(TOP_BUILD))
 
 $(addprefix test-job-,$(TOP_JOBS)): test-job-top-%: test-job-top-compile
+	$(call run_test,top-$*,$(MAKE) --no-print-directory -C dv/tb/top $* BUILD_DIR=$(TOP_BUILD))
+
+# Build the reduced top-level testbench in its own folder, then run its groups
+test-job-top-reduced-compile:
+	$(call run_test,top-reduced-compile,$(MAKE) --no-print-directory -C dv/tb/top reduced-compile BUILD_DIR=$(TOP_BUILD))
+
+$(addprefix test-job-,$(TOP_REDUCED_JOBS)): test-job-top-%: test-job-top-reduced-compile
 	$(call run_test,top-$*,$(MAKE) --no-print-directory -C dv/tb/top $* BUILD_DIR=$(TOP_BUILD))
 
 # Fail on a missing status as well as on a failed job
@@ -355,9 +368,10 @@ mutants-check:
 # Formal, coverage and mutants in one pool of job slots, as CI runs them
 
 # Start the long jobs first, so that no core idles at the end behind one of
-# them: the two shared builds, the proofs, the jobs that mutant rows wait for
-# and then the top-level groups, longest first. The order comes from the
-# seconds of each job in one coverage run, and jobs it does not name follow.
+# them: the two shared builds and the reduced top-level build, the proofs,
+# the jobs that mutant rows wait for and then the top-level groups, longest
+# first. The order comes from the seconds of each job in one coverage run, and
+# jobs it does not name follow.
 # A proof is a job of its own, although smtbmc runs its base case and its
 # induction step as two solver processes.
 MUTANT_BASE_JOBS := sequencer detect nci doppler_reader host angle ingest fft-exact fft-ring top-accept top-start_gap \
@@ -373,7 +387,7 @@ LONG_JOBS := top-ddm_bands top-ddm_abort top-ddm_modes top-ddm_cfar top-ddm_scen
   top-valid_spacing fft-reduced top-write_limit fft-reduced8 top-overload_edge top-frame_drops \
   top-requests_meet fft-rate top-regs_map model
 CI_TEST_JOBS := $(addprefix test-job-,$(TEST_JOBS))
-CI_HEAD := test-job-top-compile test-job-fft-compile $(FORMAL_ORDER) \
+CI_HEAD := test-job-top-compile test-job-fft-compile test-job-top-reduced-compile $(FORMAL_ORDER) \
   $(filter $(CI_TEST_JOBS),$(addprefix test-job-,$(MUTANT_BASE_JOBS)))
 CI_TAIL := $(filter $(CI_TEST_JOBS),$(addprefix test-job-,$(LONG_JOBS)))
 CI_TAIL += $(filter-out $(CI_HEAD) $(CI_TAIL),$(CI_TEST_JOBS))
@@ -400,7 +414,8 @@ ci-checks:
 	@mkdir -p $(COVERAGE_DIR)/tb $(BUILD)/mutants
 	@find $(COVERAGE_DIR)/tb -name 'coverage*.dat' -delete
 	@if [ -z "$(strip $(FORMAL_PROOFS))" ]; then echo "formal: no proof in dv/formal"; exit 1; fi
-	@if [ -z "$(strip $(FFT_GROUPS))" ] || [ -z "$(strip $(TOP_GROUPS))" ]; then echo "test: a testbench has no groups"; exit 1; fi
+	@if [ -z "$(strip $(FFT_GROUPS))" ] || [ -z "$(strip $(TOP_GROUPS))" ] || [ -z "$(strip $(TOP_REDUCED_GROUPS))" ]; then \
+	  echo "test: a testbench has no groups"; exit 1; fi
 	@status=0; \
 	$(MAKE) --no-print-directory $(call PARALLEL,$(JOBS)) ci-jobs RTL_COVERAGE=1 || status=1; \
 	$(MAKE) --no-print-directory formal-summary || status=1; \

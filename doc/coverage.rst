@@ -18,7 +18,11 @@ Python coverage. Each testbench Makefile takes the same variable, for example::
     make -C dv/tb/top compile BUILD_DIR=$PWD/build/coverage/tb/top RTL_COVERAGE=1
     make -C dv/tb/top frame_exact BUILD_DIR=$PWD/build/coverage/tb/top RTL_COVERAGE=1
 
-A group writes ``coverage_<group>.dat`` beside its results file.
+A group writes ``coverage_<group>.dat`` beside its results file. The groups
+that build a reduced design of their own (``reduced`` and ``reduced8`` of the
+FFT testbench, ``reduced_shifts`` of the top level) do the same, and their
+data is merged with the rest, because they run the same RTL with other
+parameters.
 
 Figures
 -------

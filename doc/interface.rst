@@ -210,7 +210,8 @@ of the addresses, as AXI requires for one ID.
 A build with any other value reports an error at elaboration. This chapter
 describes the block at the default parameters. Smaller values serve only the
 reduced ``mrs_top`` of the netlist test in the design chapter (section
-Top-level test on a netlist).
+Top-level test on a netlist) and the test of the stage-shift fields on a
+reduced build in the verification chapter (section Test plan).
 
 The Doppler, azimuth and elevation transforms run on the same pipelines as
 the range transform, so a reduced build also lowers the largest profile sizes

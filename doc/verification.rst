@@ -170,7 +170,8 @@ Make targets
    * - ``make test``
      - model self-tests, unit tests of the common modules, the unit
        testbenches (FFT and reorder, ingest, host port, sequencer, Doppler
-       reader, detection chain, angle unit) and the top-level groups
+       reader, detection chain, angle unit) and the top-level groups, with
+       ``reduced_shifts`` on a reduced build of its own
    * - ``make formal``
      - the SymbiYosys proofs of ``dv/formal``, each failing on a failed,
        undecided or timed-out proof, and on a proof left with no assertion of
@@ -334,6 +335,18 @@ over the channels (formula in Point-target scenes).
        take two chirps and ``END_FRAME``, so at 4,096 points each chirp fills
        a half
      - ``test_range_sizes``
+     - passing
+   * - Stage-shift fields on a build with ``FftLogMaxSize`` 10,
+       ``AngleLogMaxAzimuth`` 3 and 4 lanes, each schedule with a shift in
+       one field only. ``RANGE_SCHEDULE`` in one chirp each at n = 3 (S4,
+       S6), 4 (S3, S4), 8 (S1, S2) and 10 (S0, S1), every kept bin exact, and
+       each case gives other bins when every field acts one position later.
+       Full frames with the angle pass and one field set in
+       ``DOPPLER_SCHEDULE`` (S2 at L = 64, S5 at L = 16),
+       ``AZIMUTH_SCHEDULE`` or ``ELEVATION_SCHEDULE`` (S4 and S6 at 8
+       points), both cubes, the list and the counters exact. Every field
+       from S0 to S6 is tried, S0 only as an inactive position
+     - ``test_reduced_shifts`` (``make -C dv/tb/top reduced_shifts``)
      - passing
    * - Last chirp followed by no input, the frame completes
      - ``test_range_frame_end``
@@ -1311,6 +1324,14 @@ The reduced layout builds of the CFAR, cube writer and Doppler reader are
 linted and synthesized, not simulated. In one run outside ``make test`` the
 reduced Doppler reader, 248 cells under the 40,000-cell limit, failed the
 three rate tests of its testbench, which need more than one burst in flight.
+
+Only ``reduced_shifts`` runs on a reduced ``mrs_top`` in ``make test``, and it
+checks the stage-shift fields. Every other top-level group runs at the full
+size. The model's commit check takes the azimuth and elevation sizes of the
+full-size block and does not check the lane mask against
+``IngestNumLanes``, so on a reduced build it takes sets that the block
+refuses (interface chapter, section Parameters). ``reduced_shifts`` stops
+when the block refuses a set that the model takes.
 
 The signed-select check of ``make lint`` reads only the full-size ``mrs_top``
 build. Selects at the reduced sizes of ``make pnr`` and ``make gate-top`` are

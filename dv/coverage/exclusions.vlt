@@ -32,6 +32,8 @@ coverage_off -file "*rtl/fft/mrs_fft_twiddle_rom_128.sv" -lines 50
 // line: default: table_magnitude = '0;
 coverage_off -file "*rtl/fft/mrs_fft_twiddle_rom_512.sv" -lines 146
 // line: default: table_magnitude = '0;
+coverage_off -file "*rtl/fft/mrs_fft_twiddle_rom_1024.sv" -lines 274
+// line: default: table_magnitude = '0;
 coverage_off -file "*rtl/fft/mrs_fft_twiddle_rom_2048.sv" -lines 530
 // line: default: table_magnitude = '0;
 coverage_off -file "*rtl/fft/mrs_fft_twiddle_rom_4096.sv" -lines 1042

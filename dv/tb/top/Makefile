@@ -1,5 +1,17 @@
 # Top-level cocotb testbench
 
+# Groups of a reduced build with FftLogMaxSize below 12, each with its own
+# simulator in a folder named after it
+REDUCED_GROUPS := reduced_shifts
+OWN_BUILD_GROUPS := $(REDUCED_GROUPS)
+
+# Fix the sizes of a reduced group, whatever the command line gives
+ifneq ($(filter $(GROUP),$(REDUCED_GROUPS)),)
+  override FFT_LOG_MAX_SIZE := 10
+  override ANGLE_LOG_MAX_AZIMUTH := 3
+  override INGEST_NUM_LANES := 4
+endif
+
 # Sizes of the mrs_top build, which the model of the tests reads too
 FFT_LOG_MAX_SIZE ?= 12
 ANGLE_LOG_MAX_AZIMUTH ?= 8
@@ -20,8 +32,8 @@ LONG_GROUPS := accept4k frame_period_long frame_scenes_long angle_load_long angl
   ddm_cells
 
 # cfar_hold fails, because the peak grouping never holds a cell from the top level, so it runs by name
-# only
-NAMED_GROUPS := cfar_hold $(LONG_GROUPS)
+# only. The reduced groups run on their own builds, in jobs of their own.
+NAMED_GROUPS := cfar_hold $(LONG_GROUPS) $(REDUCED_GROUPS)
 
 # Take the tests of the range groups from test_range_<group>.py
 RANGE_GROUPS := accept accept4k frame_end drops no_buffer regs reset start_gap sizes
@@ -57,6 +69,11 @@ endif
 include $(dir $(lastword $(MAKEFILE_LIST)))../unit.mk
 
 ifndef GROUP
-.PHONY: long
+.PHONY: long reduced-compile
 long: $(LONG_GROUPS)
+
+# Build the simulators of the reduced groups without running them
+reduced-compile:
+	$(foreach group,$(REDUCED_GROUPS),$(MAKE) -f $(TB_DIR)/Makefile GROUP=$(group) BUILD_DIR=$(BUILD_DIR) \
+	  SEED=$(SEED) compile_inner &&) true
 endif

@@ -41,6 +41,14 @@ def linear_array(channels, size):
     return words
 
 
+def planar_array(columns, rows):
+    """Place channel v at column v mod columns of row v / columns."""
+    words = [0] * angle_model.MAX_CHANNELS
+    for channel in range(columns * rows):
+        words[channel] = angle_model.array_map_word(True, channel % columns, channel // columns)
+    return words
+
+
 def random_calibration(rng, spread_db=1.5, spread_degrees=20.0):
     """Return calibration words of gain near 0.9 and random phase errors."""
     words = []

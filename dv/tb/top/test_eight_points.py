@@ -2,10 +2,9 @@
 
 import cocotb
 
-from angle_env import angle_profile, log_angle, random_calibration
+from angle_env import angle_profile, log_angle, planar_array, random_calibration
 from frame_env import (FrameEnv, check_frames, expected_irq, frame_profile, long_stalls, match_targets,
                        post_budget, random_targets, scene_events)
-from mrs_model import angle as angle_model
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
@@ -39,14 +38,6 @@ PLAIN = frame_profile(lane_mask=0x0C03, log_size=3, tx_slots=3, log_loops=4, bin
 TARGETS = 3
 SNR_DB = (22.0, 30.0)
 ANGLE_CYCLES = 40_000
-
-
-def planar_array(columns, rows):
-    """Place channel v at column v mod columns of row v / columns."""
-    words = [0] * angle_model.MAX_CHANNELS
-    for channel in range(columns * rows):
-        words[channel] = angle_model.array_map_word(True, channel % columns, channel // columns)
-    return words
 
 
 def partial_halves(env, number):
