@@ -20,7 +20,7 @@ coverage_off -file "*rtl/fft/mrs_fft.sv" -lines 35-45
 // port and the sequencer at elaboration only
 // first: function automatic frame_desc_t reset_profile(int unsigned fft_log_max_size,
 // last: endfunction
-coverage_off -file "*rtl/pkg/mrs_pkg.sv" -lines 364-419
+coverage_off -file "*rtl/pkg/mrs_pkg.sv" -lines 382-437
 
 // Twiddle ROM default arm. The multiplier folds every exponent onto the
 // quarter wave, so the index never exceeds N/4 and the table holds N/4 + 1
@@ -31,6 +31,8 @@ coverage_off -file "*rtl/fft/mrs_fft_twiddle_rom_32.sv" -lines 26
 coverage_off -file "*rtl/fft/mrs_fft_twiddle_rom_128.sv" -lines 50
 // line: default: table_magnitude = '0;
 coverage_off -file "*rtl/fft/mrs_fft_twiddle_rom_512.sv" -lines 146
+// line: default: table_magnitude = '0;
+coverage_off -file "*rtl/fft/mrs_fft_twiddle_rom_1024.sv" -lines 274
 // line: default: table_magnitude = '0;
 coverage_off -file "*rtl/fft/mrs_fft_twiddle_rom_2048.sv" -lines 530
 // line: default: table_magnitude = '0;
