@@ -109,14 +109,17 @@ write-response latency, from the handshake of a burst's last W beat to its
 response on B. The formula takes the longest of each, with reads returning
 one beat per cycle after their latency and AW and W never held. In the
 top-level testbench READ is 2 cycles and WRITE is 2 or 3 cycles, plus the
-latency each test gives its memory model.
+latency each test gives its memory model. In the frame period tests the
+memory answers one write burst per cycle. In the other tests it answers one
+every other cycle, so WRITE grows there when bursts come faster.
 
 The post-processing time of a frame without the angle pass, with
 ``CFAR_CTRL.DOPPLER_ENABLE`` set, is the sum of the steps below. V = T x R
 is the channel count, L the loops, K the kept range bins, GUARD_DOPPLER and
 GUARD_RANGE the guard cells of the Doppler and the range scan, TD the
-training cells a side of the Doppler scan (CFAR step below), and FftLatency
-is ``mrs_pkg::FftLatency``, 4,150 cycles.
+training cells a side of the Doppler scan (CFAR step below), D the number
+of records in the list (at least 1), and FftLatency is
+``mrs_pkg::FftLatency``, 4,150 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -169,14 +172,22 @@ is ``mrs_pkg::FftLatency``, 4,150 cycles.
        statistic. Starting the two scans and handing over between them takes
        10 cycles.
    * - Peak grouping
-     - 2 x K + 12
+     - 2 x K + 4
      - The peak grouping replays the last and the first Doppler column to
-       close its cyclic 3 x 3 neighbourhood, and its decision stages take 12
-       cycles.
+       close its cyclic 3 x 3 neighbourhood, and reads its list from the
+       cycle after it decides its last cell. The list begins with Doppler
+       column 0, which the replay decides last, so no record leaves earlier.
+   * - Records
+     - floor(5 x (D - 1) / 4) + 10
+     - The first record is written 10 cycles after the list read starts: 4
+       cycles for the table read and the output queue, 1 in the angle unit, 4
+       for the record address in the cube writer and 1 to issue the burst.
+       The records then follow 4 in every 5 cycles, because the record
+       queues of the peak grouping and of the cube writer have 4 places and
+       each place is free again 5 cycles after it is filled.
    * - Last record
-     - WRITE + 8
-     - The last record is written 4 cycles after the peak grouping ends, and
-       the detection phase ends 4 cycles after its response.
+     - WRITE + 4
+     - The detection phase ends 4 cycles after the last record's response.
    * - List header
      - WRITE + 9
      - The header is written 4 cycles later. Its slot is released 3 cycles
@@ -186,7 +197,13 @@ Added up, the shortest frame period without the angle pass is::
 
     Pmin = FftLatency + READ + 2 x WRITE + max(WRITE, 3) + 3 x L
            + K x V x L / 2 + I + 2 x K x (L + TD + GUARD_DOPPLER + 1)
-           + GUARD_DOPPLER + GUARD_RANGE + 197
+           + GUARD_DOPPLER + GUARD_RANGE + floor(5 x (D - 1) / 4) + 195
+
+Take D as the longest list that your frames give. A list without records
+ends the detection phase 2 cycles after its read starts, WRITE + 12 cycles
+before the sum with D = 1. The cube writer keeps at most 128 bursts in
+flight, so the records keep their rate only while WRITE stays below about
+155 cycles. That limit is read from the RTL and not tested.
 
 With ``CFAR_CTRL.DOPPLER_ENABLE`` cleared the Doppler scan does not run, so
 the sum is then an upper bound. That case is not measured.
@@ -197,7 +214,7 @@ written L + 21 cycles after the last reorder output instead of 7, because the
 fold of the last range bin starts only after its last total. The DDM period
 has not been derived or measured.
 
-With the angle pass, the last three steps are replaced by the detection
+With the angle pass, the last four steps are replaced by the detection
 steps below, for a list of D records (D at least 1). The records reach the
 angle unit only once the peak grouping has decided the first Doppler
 column, at the end of its replay. Each pipeline then has 32 detection
@@ -215,12 +232,13 @@ size, E the elevation size and ROWS the populated rows of the array map.
      - What the design does
    * - Peak grouping
      - 2 x K + 13
-     - The replay as above, and 1 cycle more to the first record's gather
-       request.
+     - The replay as above, and 9 cycles more to the cycle after the first
+       record's gather request.
    * - Detection waves
      - m x TURNAROUND - 5
      - TURNAROUND = 2 x FftLatency + READ + V + (ROWS + 1) x A + E +
-       2 x (2 x E + 4) + 74. A detection gathers V beats after the read
+       2 x (2 x E + 4) + 74 for detections with two azimuth peaks. A
+       detection gathers V beats after the read
        latency, fetches ROWS x A azimuth inputs one per cycle, and passes
        the pipeline and the reorder (A more). For each of the two azimuth
        peaks the elevation input is filled from the spectra pool in E
@@ -251,7 +269,13 @@ Added up, the shortest frame period with the angle pass is::
 
 Every count without the angle pass was measured cycle by cycle in the
 top-level simulation and is the same at every profile of the frame period
-tests. Since the Doppler window was cut, the sum has been checked again only
+tests. The sum with the record steps was checked with lists of 0 to 8
+records at N = L = K = 16, and with noise frames of 227 to 238 records at
+lane mask 0x3, T = 1, N = K = 64 and L = 32, ordered statistic in both
+scans with TRAIN 4, GUARD 1, RANK 1 and offsets 0, at READ and WRITE of 2
+and of 20 cycles (``make -C dv/tb/top frame_period``,
+``test_period_list_lengths`` and ``test_period_long_lists``). Since the
+Doppler window was cut, the sum has been checked again only
 at the profiles of 16 to 64 points, and the 4,096-point profile is refused
 (Mersing-RSP, section Known issues). The angle counts were measured at two
 angle profiles, the profile of ``test_period_angle`` and one with T = 4,
@@ -264,8 +288,18 @@ turnaround are the fixed part left over at those two profiles.
 The angle steps hold while ROWS x A is at most 256, so that the spectra pool
 of 8,192 entries holds 32 detections per pipeline. Above that the pool, not
 the contexts, limits the detections in flight, and these steps do not
-apply. The 4 hand-over cycles of the elevation engine are the longest it
-takes, so the angle steps are an upper bound by up to half a cycle a record.
+apply.
+
+The angle steps are an upper bound. The 4 hand-over cycles of the elevation
+engine are the longest it takes. A detection with one azimuth peak runs one
+elevation transform, and a detection without a peak (every row power equal,
+as when all its channel values are 0) runs none, so its record leaves about
+one FftLatency sooner. At the profile of ``test_period_angle``, where all
+125 records have two peaks, a pass without range transforms took 25,865
+cycles against a sum of 25,886. With a calibration table of zeros, so that
+no record has a peak, the same frame took 16,728 cycles against the same sum
+(``make -C dv/tb/top frame_period``, ``test_period_angle`` and
+``test_period_angle_flat``).
 
 The range term I comes from range transforms of later frames, which have
 priority over post-processing transforms. At a steady frame period of
@@ -283,12 +317,15 @@ ahead of the last Doppler region, which can hold that region up to N more
 cycles. Each group's transforms add at most 8 idle cycles on the way in and
 8 on the way out (section Scheduling). With the angle pass the records leave
 in order, so a delay on either pipeline holds the list, and the range
-samples of both pipelines count. P\ :sub:`min` takes I at this bound. The
+samples of both pipelines count. Range tiles written among the records hold
+the list as well, by at most 2 cycles for each tile of 16 samples, which is
+less than those samples count in I. P\ :sub:`min` takes I at this bound. The
 bound is argued from these rules, and the frame period tests check it only
 at their own profiles.
 
-Without the angle pass and without range transforms during the Doppler
-pass, the post-processing time is exactly the sum of the steps with the
+Without the angle pass, without range transforms during the Doppler pass and
+without range tiles among the records, the post-processing time is exactly
+the sum of the steps with the
 latencies your memory gives, except for the read slot (1 cycle) and, when
 the write latency varies, the responses that come sooner than WRITE. When L is
 512, the 64 bursts of the first block exceed the 32 outstanding reads, so

@@ -65,18 +65,18 @@ chapter, section Long runs).
        sample counted
      - all causes recorded, counted once, blanked count 0
      - ``make test`` (``test_drop_causes``)
-   * - Frames at P\ :sub:`min` of the design chapter, 5 frames each: N = L = K
-       = 16 (R = 4), N = L = K = 32, and N = 64, L = 16, K = 32 (R = 8, T = 2)
-       with 60 and 100 cycles of read and write latency
+   * - Frames at P\ :sub:`min` of the design chapter, 5 frames each with 2
+       targets: N = L = K = 16 (R = 4), N = L = K = 32, and N = 64, L = 16, K
+       = 32 (R = 8, T = 2) with 60 and 100 cycles of read and write latency
      - every frame exact, none aborted or waiting, each post-processing time
        within P\ :sub:`min`, and the design chapter's sum when no range
        transform delays its Doppler pass
-     - all exact, none aborted or waiting. P\ :sub:`min` 6,250, 11,386 and
-       18,851 cycles. Post-processing 5,688, 9,256 and 10,401 cycles against
-       sums of 5,690, 9,258 and 10,403 (read slot and one shorter response),
-       14,513 to 14,516 cycles when the next frame's range transforms, 7,139
-       to 7,144 samples a pipeline, fall in the Doppler pass. Measured
-       margins 562, 2,130 and 4,335 cycles
+     - all exact, none aborted or waiting, 2 records a frame. P\ :sub:`min`
+       6,249, 11,385 and 18,850 cycles with D = 2. Post-processing 5,686,
+       9,254 and 10,399 cycles against sums of 5,687, 9,255 and 10,399 (the
+       read slot), 14,517 cycles when the next frame's range transforms,
+       7,145 to 7,146 samples a pipeline, fall in the Doppler pass. Measured
+       margins 563, 2,131 and 4,333 cycles
      - ``make -C dv/tb/top frame_period`` (``test_period_keeps_up``,
        ``_larger``, ``test_period_slow_memory``)
    * - Frames at P\ :sub:`min` at N = K = 4,096, L = 16, R = 4, T = 1, groups
@@ -94,28 +94,51 @@ chapter, section Long runs).
        refused at commit (Mersing-RSP, section Known issues)
      - ``make acceptance`` (``test_period_keeps_up_4096``)
    * - The same with the angle pass, N = 32, L = 16, K = 32, R = 4, T = 2, A = E
-       = 8, linear array, 125 records a frame, 3 frames
+       = 8, linear array, 125 records a frame, each with two azimuth peaks, 3
+       frames
      - every frame exact, none aborted or waiting, within P\ :sub:`min`, at
        most the design chapter's sum with no range transform in the pass
      - all exact, none aborted or waiting. P\ :sub:`min` 30,112 cycles.
-       Post-processing 25,865 cycles against a sum of 25,888 without range
+       Post-processing 25,865 cycles against a sum of 25,886 without range
        transforms, 26,365 cycles with the next frame's 2,048 range samples a
        pipeline in the pass. Measured margin 3,747 cycles
      - ``make -C dv/tb/top frame_period`` (``test_period_angle``)
+   * - One frame of the same scene with a calibration table of zeros, so that
+       none of its 125 records has an azimuth peak
+     - exact, at most the design chapter's sum
+     - exact. Post-processing 16,728 cycles against a sum of 25,886
+     - ``make -C dv/tb/top frame_period`` (``test_period_angle_flat``)
+   * - Post-processing of lists of 0 to 8 records, N = L = K = 16, one frame
+       at a time
+     - every frame exact, the design chapter's sum with each list length
+     - exact. 0, 1, 2, 3, 5 and 8 records took 5,671, 5,685, 5,686, 5,687,
+       5,690 and 5,693 cycles, each 1 below its sum (the read slot)
+     - ``make -C dv/tb/top frame_period`` (``test_period_list_lengths``)
+   * - Post-processing of noise frames, lane mask 0x3, T = 1, N = K = 64, L =
+       32, ordered statistic in both scans with TRAIN 4, GUARD 1, RANK 1 and
+       offsets 0, one frame at a time, 3 frames each at READ and WRITE of 2
+       and of 20 cycles
+     - as above
+     - exact. 230, 232 and 227 records took 11,649, 11,651 and 11,645
+       cycles at 2 cycles, each 1 below its sum (the read slot). 235, 238 and
+       231 records took 11,727, 11,731 and 11,722 cycles at 20 cycles, each
+       its sum
+     - ``make -C dv/tb/top frame_period`` (``test_period_long_lists``,
+       ``_slow``)
    * - Range processing after the last valid of a frame, the four profiles of
        ``make test`` above
      - within P\ :sub:`range` with W the largest post-processing transform
-     - 4,767, 6,319, 5,394 to 5,395 and 4,783 cycles against
+     - 4,766 to 4,767, 6,318 to 6,319, 5,395 and 4,783 cycles against
        4,784, 6,352, 5,444 and 4,800
      - ``make -C dv/tb/top frame_period`` (``test_frame_period``)
    * - Frames one cycle faster than the post-processing time at P\ :sub:`min`,
-       N = L = K = 16, 5 frames 5,687 cycles apart. That is 563 cycles below
+       N = L = K = 16, 5 frames 5,685 cycles apart. That is 564 cycles below
        P\ :sub:`min`: the 560 of the range term's bound, which no range
-       transform takes up in these frames, the read slot, one shorter write
-       response and the one cycle
+       transform takes up in these frames, the read slot, the two write
+       responses of 2 cycles where P\ :sub:`min` takes 3, and the one cycle
      - each frame after the first granted in the cycle after the one before
        leaves post-processing, waits growing, every frame exact
-     - as expected, waits of 1, 3, 5, 5 and 7 cycles, none aborted
+     - as expected, waits of 1, 2, 5, 5 and 7 cycles, none aborted
      - ``make -C dv/tb/top frame_period`` (``test_period_queues``)
    * - The same at N = K = 4,096, 3 frames 602,429 cycles apart, 139,523
        below P\ :sub:`min` (the range term's bound of 139,520, the read slot,

@@ -560,10 +560,12 @@ over the channels (formula in Point-target scenes).
        every frame-start taken in the lowest free slot, no abort, every frame
        exact, no frame waits for post-processing, each post-processing time
        within P\ :sub:`min`, and with no range transform in its Doppler pass
-       the design chapter's sum with the latencies seen, up to the read slot
-       and the spread of the write latency (with the angle pass and no range
-       transform in the pass, at most that sum); the range term within its
-       bound; range processing after the last valid within P\ :sub:`range`
+       the design chapter's sum with the latencies seen and the list length
+       of the frame, up to the read slot and the spread of the write latency
+       (with the angle pass and no range transform in the pass, at most that
+       sum); the range term within its bound; range processing after the last
+       valid within P\ :sub:`range`. P\ :sub:`min` takes a record for each
+       target without the angle pass and the counted list length with it
      - ``test_period_keeps_up``, ``test_period_keeps_up_larger``,
        ``test_period_slow_memory``, ``test_period_angle_records`` and
        ``test_period_angle`` in ``test_frame_period``,
@@ -572,6 +574,16 @@ over the channels (formula in Point-target scenes).
      - ``test_frame_period`` passing in ``make -C dv/tb/top frame_period``.
        ``test_period_keeps_up_4096`` has a new Doppler window (GUARD 2,
        TRAIN 32) since its old one is refused, and was not run with it
+   * - Frames one at a time, no range transform in a pass: lists of 0 to 8
+       records at N = 16, noise frames of more than 200 records at N = K = 64
+       with READ and WRITE of 2 and of 20 cycles, each pass exactly the design
+       chapter's sum with its list length up to the read slot; the grid scene
+       of the angle pass with a calibration table of zeros, no record with an
+       azimuth peak, at most the sum
+     - ``test_period_list_lengths``, ``test_period_long_lists``,
+       ``test_period_long_lists_slow`` and ``test_period_angle_flat`` in
+       ``test_frame_period``
+     - passing in ``make -C dv/tb/top frame_period``
    * - Frames one cycle faster than the post-processing time measured at
        P\ :sub:`min` (N = 16 and N = K = 4,096): every frame after the first
        granted in the cycle after the one before leaves post-processing, the
@@ -1519,10 +1531,14 @@ is argued from the scheduling rules and checked only at the profiles of the
 frame period tests, with the cut Doppler window at the four of ``make -C
 dv/tb/top frame_period`` and at 4,096 points only before the cut. Its angle
 steps hold only while the populated rows times the azimuth size stay at most
-256, and 36 of their fixed cycles are not counted stage by stage. The
-read-latency limit at 512 loops and a last group closed by the next frame-start are
-read from the RTL and not measured (design chapter, section Frame period;
-``make -C dv/tb/top frame_period``, ``make acceptance``).
+256, and 36 of their fixed cycles are not counted stage by stage. They are
+the steps of detections with two azimuth peaks, so a pass whose detections
+have fewer ends well before the sum, about one FftLatency a wave sooner when
+none has a peak. The read-latency limit at 512 loops, the write latency of
+about 155 cycles above which the records slow down, range tiles written among
+the records and a last group closed by the next frame-start are read from
+the RTL and not measured (design chapter, section Frame period; ``make -C
+dv/tb/top frame_period``, ``make acceptance``).
 
 ``mrs_cube_writer`` is not tested at its reduced size (``PackerDepth`` 1). It
 has no unit testbench, and ``mrs_top`` has no parameter for it. The other

@@ -15,7 +15,7 @@ FFT_LATENCY = 4150
 DOPPLER_START_FIXED = 15
 
 # Fixed cycles of the post-processing and range sums
-POST_FIXED = 197
+POST_FIXED = 195
 ANGLE_POST_FIXED = 191
 RANGE_FIXED = 87
 DETECTION_FIXED = 74
@@ -23,6 +23,13 @@ ELEVATION_HANDOVER = 4
 SWITCH_IDLE = 8
 CONTEXTS = 64
 ANGLE_PEAKS = 2
+
+# Without the angle pass the records leave 4 in every 5 cycles, and a list
+# without records ends its detection phase WRITE + 12 cycles sooner than one
+# with a single record
+RECORD_GROUP = 4
+RECORD_GROUP_CYCLES = 5
+EMPTY_LIST_FIXED = 12
 
 # The Doppler buffer takes reads only in every other cycle, so the first
 # sample comes one cycle later in half of all passes
@@ -74,6 +81,13 @@ def cfar_cycles(profile):
     return 2 * bins * (loops + train + doppler.guard) + 2 * bins + doppler.guard + rng.guard
 
 
+def record_cycles(detections, write_latency):
+    """Return the cycles that a list of D records adds to the sum with one record, without the angle pass."""
+    if detections == 0:
+        return -(write_latency + EMPTY_LIST_FIXED)
+    return RECORD_GROUP_CYCLES * (detections - 1) // RECORD_GROUP
+
+
 def angle_cycles(profile, detections, rows, read_latency):
     """Return the angle term: waves of 64 detections, each one context turnaround, then the spacing of the last wave."""
     if detections == 0:
@@ -97,7 +111,7 @@ def post_period(profile, read_latency, write_latency, interference, detections=0
               + profile.bin_count * profile.channels * profile.loops // 2 + interference + cfar_cycles(profile))
     if profile.angle_enable and detections:
         return cycles + ANGLE_POST_FIXED + angle_cycles(profile, detections, rows, read_latency)
-    return cycles + POST_FIXED
+    return cycles + POST_FIXED + record_cycles(detections, write_latency)
 
 
 def range_period(profile, write_latency, post_points=MAX_POST_POINTS):

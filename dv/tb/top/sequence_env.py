@@ -271,8 +271,11 @@ async def print_state(env):
     env.progress(f"monitor: {final.aborts} aborts, last at cycle {final.abort_cycle}, now cycle {final.cycle}")
 
 
-async def check_sequence(env, profiles, owners):
-    """Check memory, cubes, reads, lists, headers and counters of a sequence with no abort."""
+async def check_sequence(env, profiles, owners, empty=()):
+    """Check memory, cubes, reads, lists, headers and counters of a sequence with no abort.
+
+    The frames numbered in empty may have a list without records.
+    """
     numbers = list(range(len(profiles)))
     errors = env.check_memory()
     errors += check_cubes(env, owners, profiles, numbers)
@@ -280,7 +283,7 @@ async def check_sequence(env, profiles, owners):
     errors += env.check_list_order(0, 0)
     for number in numbers:
         errors += env.check_captured(number)
-        if not env.result(number).records:
+        if not env.result(number).records and number not in empty:
             errors.append(f"frame {number}: the stimulus gave no detection, so the list check is empty")
     results = [env.result(number) for number in numbers]
     extra = {

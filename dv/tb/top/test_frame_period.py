@@ -9,6 +9,7 @@ import cocotb
 
 from angle_env import angle_profile, dense_chirps, grid_cfar, grid_targets, linear_array, random_calibration
 from frame_env import FrameEnv, frame_profile, random_targets, scene_chirps
+from mrs_model import angle as angle_model
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
@@ -42,6 +43,24 @@ ANGLE_PROFILE = angle_profile(lane_mask=0x000F, log_size=5, tx_slots=2, log_loop
 ANGLE_AMPLITUDE = 250.0
 ANGLE_FRAMES = 3
 ANGLE_SCENE_SEED = 11
+
+# A calibration of zeros leaves every channel value 0, so no detection has an azimuth peak
+FLAT_CALIBRATION = [angle_model.calibration_word(0, 0)] * angle_model.MAX_CHANNELS
+
+# Noise frames with an ordered statistic of the smallest training cell and no offset, so that every
+# local maximum of the map is a record. One group a frame and the gap between frames keep the next
+# frame's range transforms out of the pass.
+NOISE_WINDOW = det.Window(train=4, guard=1, rank=1, offset=0)
+NOISE_PROFILE = frame_profile(lane_mask=0x0003, log_size=6, tx_slots=1, log_loops=5, bin_start=0, bin_count=64,
+                              group_chirps=32, group_count=1,
+                              cfar=det.CfarSettings(mode=det.MODE_ORDERED_STATISTIC, range_window=NOISE_WINDOW,
+                                                    doppler_window=NOISE_WINDOW))
+NOISE_FRAMES = 3
+NOISE_GAP = 2000
+NOISE_SLOW_MEMORY = (18, 18)
+
+# Targets of each frame of the list length run, frames one at a time
+LIST_TARGETS = (0, 1, 2, 3, 5, 8)
 
 # The testbench memory adds its own cycles to the latency it is given
 READ_CHANNEL_CYCLES = 2
@@ -83,24 +102,29 @@ class Case:
                            self.detections)
 
 
-SHORT_CASE = Case("16 points", PERIOD_PROFILE)
-LARGER_CASE = Case("32 points", LARGER_PROFILE)
-SLOW_CASE = Case("slow memory", SLOW_PROFILE, SLOW_MEMORY)
+SHORT_CASE = Case("16 points", PERIOD_PROFILE, detections=TARGETS)
+LARGER_CASE = Case("32 points", LARGER_PROFILE, detections=TARGETS)
+SLOW_CASE = Case("slow memory", SLOW_PROFILE, SLOW_MEMORY, detections=TARGETS)
 ANGLE_CASE = Case("angle pass", ANGLE_PROFILE)
+NOISE_CASE = Case("noise", NOISE_PROFILE)
+NOISE_SLOW_CASE = Case("noise, slow memory", NOISE_PROFILE, NOISE_SLOW_MEMORY)
 
 
 def chirp_cycles(profile):
     return profile.positions * (CHIRP_GAP + FIRST_VALID_GAP + (profile.points - 1) * VALID_GAP)
 
 
-def period_frames(rng, profile, count, period):
-    """Return frames of scene chirps whose frame-starts are exactly period cycles apart, and their targets."""
+def period_frames(rng, profile, count, period, targets_each=None):
+    """Return frames of scene chirps whose frame-starts are exactly period cycles apart, and their targets.
+
+    targets_each gives the target count of each frame, TARGETS when None.
+    """
     frames, scenes = [], []
     gap = period - chirp_cycles(profile)
     if gap < CHIRP_GAP:
         raise ValueError(f"a frame of {profile.positions} chirps needs more than {period} cycles")
-    for _ in range(count):
-        targets = random_targets(rng, profile, TARGETS, SNR_DB)
+    for number in range(count):
+        targets = random_targets(rng, profile, TARGETS if targets_each is None else targets_each[number], SNR_DB)
         events = [FrameStart(gap)]
         for chirp in scene_chirps(rng, profile, targets):
             chirp.gaps[:] = VALID_GAP
@@ -172,6 +196,7 @@ async def play(env, case, label, frames, tables=None):
     task = cocotb.start_soon(monitor.run())
     env.reader.latency = (case.memory[0], case.memory[0])
     env.memory.latency = (case.memory[1], case.memory[1])
+    env.memory.back_to_back = True
     calibration, array_map = tables or (None, None)
     await env.start_frames(case.profile, irq_enable=rp.IRQ_FRAME_DONE | rp.IRQ_FRAME_OVERRUN,
                            calibration=calibration, array_map=array_map)
@@ -269,12 +294,15 @@ def check_range_tails(env, case, monitor, count):
     return errors
 
 
-async def run_frames(env, case, label, period, count, angle=None):
+async def run_frames(env, case, label, period, count, angle=None, targets_each=None):
     """Play count frames period cycles apart and check them, returning the errors, the monitor and the lists."""
     profile = case.profile
     env.start_watchdog(count * period + DRAIN_CYCLES + 4 * case.shortest(), label)
+    empty = ()
     if angle is None:
-        frames, _ = period_frames(env.rng, profile, count, period)
+        frames, _ = period_frames(env.rng, profile, count, period, targets_each)
+        if targets_each is not None:
+            empty = [number for number, targets in enumerate(targets_each) if targets == 0]
         tables = None
     else:
         frames, array_map = angle_frames(profile, count, period)
@@ -283,7 +311,7 @@ async def run_frames(env, case, label, period, count, angle=None):
     for events in frames:
         apply_events(env.model, events)
     monitor.place(env)
-    errors = await check_sequence(env, [profile] * count, env.attribution())
+    errors = await check_sequence(env, [profile] * count, env.attribution(), empty)
     errors += check_starts(monitor, count)
     detections = [len(env.result(number).records) for number in range(count)]
     env.stop_watchdog()
@@ -358,6 +386,43 @@ async def run_below(dut, case, count=PERIOD_FRAMES):
     report(errors, f"{label} below P_min")
 
 
+def peak_counts(env, count):
+    """Return how many records of the frames report no, one and two azimuth peaks."""
+    counts = [0, 0, 0]
+    for number in range(count):
+        for record in env.result(number).records:
+            peaks = bool(record & angle_model.RECORD_FIRST_VALID) + bool(record & angle_model.RECORD_SECOND_VALID)
+            counts[peaks] += 1
+    return counts
+
+
+async def run_apart(dut, case, period, count, targets_each=None, angle=None):
+    """Play frames that no range transform of another frame enters, and check each pass against the sum exactly.
+
+    Without the angle pass each pass must take the sum with its own list
+    length, up to the formula's own slack, and with it at most that sum.
+    """
+    label = case.label
+    env = FrameEnv(dut, seed_for(f"frame_period {label}"))
+    await env.reset()
+    env.progress(f"{label}: V {case.profile.channels}, L {case.profile.loops}, K {case.profile.bin_count}, "
+                 f"N {case.profile.points}, memory latency {case.memory}, frames {period} cycles apart")
+    errors, monitor, detections = await run_frames(env, case, label, period, count, angle, targets_each)
+    more, times = check_passes(env, case, monitor, count, detections)
+    errors += more
+
+    # Check that the stimulus kept every pass apart, so the exact comparison above took place
+    for number in range(count):
+        figures = monitor.passes.get(number)
+        seen = monitor.phases.get(number, {})
+        if figures is not None and sum(figures.range_samples):
+            errors.append(f"stimulus: {figures.range_samples} range samples entered the pass of frame {number}")
+        if "wait" in seen and "Doppler" in seen and seen["Doppler"] - seen["wait"] > 1:
+            errors.append(f"frame {number} waited {seen['Doppler'] - seen['wait']} cycles for post-processing")
+    env.progress(f"{label}: records {detections}, passes {times} cycles from grant to the next possible grant")
+    return env, errors, detections, times
+
+
 async def count_records(dut, case):
     """Play one frame of the scene and keep its list length for the run at P_min."""
     label = case.label
@@ -366,7 +431,8 @@ async def count_records(dut, case):
     angle = random_calibration(env.rng)
     span = angle_span(case.profile)
     errors, _, detections = await run_frames(env, case, f"{label}, list length", span + CHIRP_GAP, 1, angle)
-    env.progress(f"{label}: {detections[0]} records a frame")
+    env.progress(f"{label}: {detections[0]} records a frame, with no, one and two azimuth peaks "
+                 f"{peak_counts(env, 1)}")
     RECORDS[label] = detections[0]
     report(errors, f"{label}, list length")
 
@@ -405,6 +471,48 @@ async def test_period_angle_records(dut):
 async def test_period_angle(dut):
     """The angle pass with two waves of detections at P_min with its angle term: every frame exact, none waits."""
     await run_at_period(dut, ANGLE_CASE, count=ANGLE_FRAMES)
+
+
+@cocotb.test()
+async def test_period_list_lengths(dut):
+    """N = 16 with 0 to 8 targets a frame, one frame at a time: each pass as the sum with its own list length."""
+    case = Case("list lengths", PERIOD_PROFILE, detections=max(LIST_TARGETS))
+    _, errors, detections, _ = await run_apart(dut, case, 2 * case.shortest(), len(LIST_TARGETS), LIST_TARGETS)
+    if 0 not in detections or max(detections) <= 4:
+        errors.append(f"stimulus: list lengths {detections} should include an empty list and one above 4")
+    report(errors, case.label)
+
+
+@cocotb.test()
+async def test_period_long_lists(dut):
+    """Noise frames of a few hundred records each, one at a time: each pass as the sum with its own list length."""
+    _, errors, detections, _ = await run_apart(dut, NOISE_CASE, chirp_cycles(NOISE_PROFILE) + NOISE_GAP,
+                                               NOISE_FRAMES, (0,) * NOISE_FRAMES)
+    if min(detections) < 100:
+        errors.append(f"stimulus: list lengths {detections}, the noise should give more than 100 records a frame")
+    report(errors, NOISE_CASE.label)
+
+
+@cocotb.test()
+async def test_period_long_lists_slow(dut):
+    """The same noise frames with 20 cycles of read and write latency."""
+    _, errors, detections, _ = await run_apart(dut, NOISE_SLOW_CASE, chirp_cycles(NOISE_PROFILE) + NOISE_GAP,
+                                               NOISE_FRAMES, (0,) * NOISE_FRAMES)
+    if min(detections) < 100:
+        errors.append(f"stimulus: list lengths {detections}, the noise should give more than 100 records a frame")
+    report(errors, NOISE_SLOW_CASE.label)
+
+
+@cocotb.test()
+async def test_period_angle_flat(dut):
+    """One frame of the grid scene with a calibration of zeros: no azimuth peak, the pass within the sum."""
+    case = replace(ANGLE_CASE, label="angle pass without azimuth peaks")
+    env, errors, _, _ = await run_apart(dut, case, angle_span(case.profile) + CHIRP_GAP, 1, angle=FLAT_CALIBRATION)
+    peaks = peak_counts(env, 1)
+    env.progress(f"{case.label}: records with no, one and two azimuth peaks {peaks}")
+    if peaks[0] != sum(peaks) or not peaks[0]:
+        errors.append(f"stimulus: records with no, one and two azimuth peaks {peaks}, every record should have none")
+    report(errors, case.label)
 
 
 @cocotb.test()

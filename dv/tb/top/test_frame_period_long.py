@@ -4,14 +4,14 @@ import cocotb
 
 from frame_env import frame_profile
 from mrs_model import detection as det
-from test_frame_period import Case, run_at_period, run_below
+from test_frame_period import TARGETS, Case, run_at_period, run_below
 
 # Four lanes at 4,096 points, K = 4,096 and a Doppler CFAR window cut to its widest reach at L = 16 (TD = 5
 # after GUARD 2), so that P_min exceeds the chirps
 LONG_PROFILE = frame_profile(lane_mask=0x000F, log_size=12, tx_slots=1, log_loops=4, bin_start=0, bin_count=4096,
                              group_chirps=1, group_count=16, range_out_shift=4,
                              cfar=det.CfarSettings(doppler_window=det.Window(train=32, guard=2, rank=32)))
-LONG_CASE = Case("4,096 points", LONG_PROFILE)
+LONG_CASE = Case("4,096 points", LONG_PROFILE, detections=TARGETS)
 LONG_FRAMES = 3
 
 

@@ -225,6 +225,7 @@ class TileMemory(AxiSlaveWrite, Memory):
         self.rng = rng
         self.cycle_signal = cycle_signal
         self.latency = (0, 0)
+        self.back_to_back = False
         self.slow_addresses = {}
         self.error_addresses = set()
         self.log_entries = []
@@ -328,9 +329,20 @@ class TileMemory(AxiSlaveWrite, Memory):
             b = self.b_channel._transaction_obj()
             b.bid = bid
             b.bresp = AxiResp.SLVERR if failing else AxiResp.OKAY
-            await self.b_channel.send(b)
-            await self.b_channel.wait()
-            burst.response = self._now()
+            if self.back_to_back:
+                # Queue the next response as soon as this one is driven, so that
+                # responses can follow in consecutive cycles. Waiting for the
+                # channel to go idle gives one every other cycle. The handshake
+                # is taken to come in the next cycle, because axi_bready is high
+                # while the block is out of reset.
+                self.b_channel.dequeue_event.clear()
+                await self.b_channel.send(b)
+                await self.b_channel.dequeue_event.wait()
+                burst.response = self._now() + 1
+            else:
+                await self.b_channel.send(b)
+                await self.b_channel.wait()
+                burst.response = self._now()
             self.outstanding -= 1
             if failing:
                 self.errors_sent.append(address)

@@ -159,7 +159,7 @@ figures, are in the Measured results chapter of the specification.
 | Full frames to the cubes, list and header, with and without the angle pass | bit-exact | 0 words differ | `make test` (`test_frame_exact`, `test_angle_exact`, `test_eight_points`, `test_cfar_cut`) |
 | Outstanding AXI bursts | at most 128 writes, 32 reads | 128 writes and 32 reads reached, never more | `make test` (`test_write_limit`, `test_frame_loops`) |
 | CFAR scans at TRAIN 32, GUARD 8, both modes | one cell per cycle | one cell per cycle in both scans | `make test` (`test_one_cell_per_cycle`) |
-| Shortest frame period from the design's steps, checked at four profiles and at 4,096 points | every frame exact at the period | exact at 6,250 to 30,112 cycles, the angle-pass term among them, margins 562 to 4,335 cycles. The 4,096-point case was measured before the cut Doppler window, and its new profile was not run (see Tests that fail) | `make test` (`test_frame_period`), `make acceptance` (`test_frame_period_long`) |
+| Shortest frame period from the design's steps, checked at four profiles and at 4,096 points | every frame exact at the period | exact at 6,249 to 30,112 cycles, the angle-pass term among them, margins 563 to 4,333 cycles. Passes of 0 to 238 records one at a time took the sum with their list length, up to the read slot. The 4,096-point case was measured before the cut Doppler window, and its new profile was not run (see Tests that fail) | `make test` (`test_frame_period`), `make acceptance` (`test_frame_period_long`) |
 | DDM frames at R = 4, T = 3, M = 4, L = 64 with backpressure and a write error, and with the angle pass | bit-exact | 0 words differ in both frames (range cube, range-Doppler cube, list and header), the failed write marked and counted | `make test` (`test_ddm_exact`) |
 | TDM and DDM frames in turn with profiles committed mid-frame, DDM frames back to back under the slot rule; abort in each DDM pass, read error in the gathers, reset mid-frame | every frame as the model | exact, 7 of 7 tests | `make test` (`test_ddm_modes`, `test_ddm_abort`) |
 | DDM band cases: a rotation tie, 13 refused sets (symmetric tables, L = 16 at M = 4), two targets in one folded cell, neighbouring folded cells of different rotations, M = 2 and 16, a gather split at 512 bytes at R = 3 | every frame as the model | all exact, 6 of 6 tests | `make test` (`test_ddm_bands`) |
