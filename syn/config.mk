@@ -161,3 +161,10 @@ ifeq ($(BLOCK),mrs_ingest_front)
 export CORE_UTILIZATION = 8
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
+
+# Keep the CFAR's 2,089 pins two tracks apart, because at every track the
+# clock pin's wire on M5 left two spacing violations with its neighbours on
+# the die edge. Its edge has 6,168 slots at that spacing.
+ifeq ($(BLOCK),mrs_cfar)
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
