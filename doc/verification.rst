@@ -743,6 +743,21 @@ over the channels (formula in Point-target scenes).
        profile (L = 32, GUARD 8)
      - ``test_cfar_cut`` (``test_cfar_cut_refused``)
      - passing
+   * - Ordered statistic at K = 8 with GUARD + TRAIN above 32 in the range
+       window, the Doppler pass off and both offsets 0: noise at N = 64 with
+       TRAIN 32, GUARD 1 and RANK 54, then targets at both end bins at N = 32
+       with TRAIN 27, GUARD 6 and RANK 17. Cubes, list with the statistics of
+       its records, and header exact
+     - ``test_cfar_columns_noise``
+     - passing (``make -C dv/tb/top cfar_columns``)
+   * - Range TRAIN 32 at K = 8 with GUARD 8, where no cell has a training
+       cell and the list is empty, and with GUARD 1, in both modes, with the
+       Doppler pass at TRAIN 32: a TDM frame at L = 128 with Doppler GUARD 8
+       (n = 64), DDM frames at L\ :sub:`d` = 8 with Doppler GUARD 2, and an
+       ordered-statistic DDM frame at L\ :sub:`d` = 16 with Doppler GUARD 6.
+       Cubes, list and header exact
+     - ``test_cfar_columns_tdm``, ``test_cfar_columns_ddm``
+     - passing (``make -C dv/tb/top cfar_columns``)
    * - AXI read error while chirps keep coming
      - ``test_frame_read_error``
      - passing

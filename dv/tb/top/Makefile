@@ -14,7 +14,7 @@ GROUPS := accept frame_end drops no_buffer regs reset review_cases mode_change f
   requests_meet angle_numeric angle_traffic drop_causes frame_period write_limit abort_offer frame_sizes abort_command \
   valid_spacing cfar_refusals cfar_cut overload overload_sweep overload_edge end_frame status_timing \
   interface_rules irq_overflow sizes axi_rules frame_loops range_load_85 overload_header eight_points \
-  ddm_exact ddm_scenes ddm_bands ddm_cfar ddm_modes ddm_abort
+  ddm_exact ddm_scenes ddm_bands ddm_cfar ddm_modes ddm_abort cfar_columns
 LONG_GROUPS := accept4k frame_period_long frame_scenes_long angle_load_long angle_scenes_long header_overflow \
   frame_modes_long frame_sequence_long range_load_long review_cases_long overload_long ddm_full ddm_scenes_long \
   ddm_cells
