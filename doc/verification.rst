@@ -1449,6 +1449,17 @@ read of the same bank.
 A CFAR set with TRAIN 0 also breaks the RANK rule, so at the ports its
 refusal cannot be told apart from a RANK refusal.
 
+In ``test_cfar_columns`` a wrong rank order in the range window need not
+reach the list in the frames with range GUARD 8, which have no training
+cell, in the N = 32 frame with GUARD 6 and in the DDM frames at
+L\ :sub:`d` = 8. There it is caught only by the rank assertion of the CFAR
+checker. Cell-averaging frames use no ranks.
+
+The DDM target picker of the model (``random_targets``) can find no place
+for a third target at K = 8 and L\ :sub:`d` = 8 with a margin of 2 bins. It
+then loops without advancing simulated time, so no cycle watchdog stops it.
+``test_cfar_columns`` takes a margin of 1, where three targets always fit.
+
 The range cube of each descriptor slot came after the plan review and has
 had no design review of its own. The overload rule built on it was reviewed
 (design review chapter).
