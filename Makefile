@@ -371,12 +371,14 @@ mutants-check:
 # them: the two shared builds and the reduced top-level build, the proofs,
 # the jobs that mutant rows wait for and then the top-level groups, longest
 # first. The order comes from the seconds of each job in one coverage run, and
-# jobs it does not name follow.
+# jobs it does not name follow. The CFAR column and reduced-build groups are
+# placed by their plain run times, about 3.5 and 1.3 minutes.
 # A proof is a job of its own, although smtbmc runs its base case and its
 # induction step as two solver processes.
 MUTANT_BASE_JOBS := sequencer detect nci doppler_reader host angle ingest fft-exact fft-ring top-accept top-start_gap \
   top-drop_causes top-frame_exact top-drops top-regs top-frame_read_error top-frame_end
 LONG_JOBS := top-ddm_bands top-ddm_abort top-ddm_modes top-ddm_cfar top-ddm_scenes top-review_cases \
+  top-cfar_columns top-reduced_shifts \
   top-ddm_exact top-abort_command top-interface_rules top-end_frame top-overload top-cfar_refusals \
   top-status_timing top-irq_overflow top-overload_header top-frame_rank top-angle_load top-frame_sequence \
   top-overload_sweep top-frame_modes top-mode_change top-range_load_85 top-frame_period top-sizes \
