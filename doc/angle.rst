@@ -115,7 +115,8 @@ E = 2\ :sup:`ELEVATION_LOG_SIZE`:
 
 An array with one populated row is a linear array, and the elevation
 transform then sees one non-zero input. A map with one populated column gives
-a flat azimuth spectrum per row and still runs every step.
+a flat azimuth spectrum per row, so the detection reports no azimuth peak and
+runs no elevation transform (section Azimuth peaks).
 
 Azimuth transforms
 ------------------
