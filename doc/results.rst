@@ -422,6 +422,11 @@ inactive.
      - 16
      - 1 (1)
      - passed
+   * - ``mrs_host``
+     - routed, full size, commit efe64bb (section Layout)
+     - 16
+     - 1 (1)
+     - passed
    * - ``mrs_sequencer``
      - synthesized, full size
      - 40
@@ -429,6 +434,11 @@ inactive.
      - passed
    * - ``mrs_sequencer``
      - routed, full size, RTL of commit 3e14130 (section Layout)
+     - 40
+     - 9 (9)
+     - passed
+   * - ``mrs_sequencer``
+     - routed, full size, commit efe64bb (section Layout)
      - 40
      - 9 (9)
      - passed
@@ -505,6 +515,11 @@ inactive.
    * - ``mrs_angle_tables``
      - synthesized
      - 11
+     - 5 (5)
+     - passed
+   * - ``mrs_angle_tables``
+     - routed, commit efe64bb (section Layout)
+     - 12
      - 5 (5)
      - passed
    * - ``mrs_angle_request``
@@ -1102,6 +1117,67 @@ and its second attempt ran CTS and global routing again.
      - 225.1 x 395.3 um die
      - not recorded
      - not routed
+   * - ``mrs_angle_tables``
+     - ``make pnr BLOCK=mrs_angle_tables``, stages to global routing at 2
+       threads, detailed routing at 6 beside other runs
+     - full (no size parameter), commit efe64bb
+     - 14,454, none
+     - 14,370, none unrouted
+     - 0
+     - +1,188.3, +32.5
+     - +1,439.5, +26.0
+     - +1,135.4
+     - 2,299.5 um2, 25.7 % of 8,955.8 um2, 96.84 um square
+     - 2,324 s, 1,863 s of it in detailed routing and fill at a peak of 7.4
+       GB, four passes (3,272, 296, 197 and 0 violations)
+     - passed
+   * - ``mrs_cfar``, first attempt
+     - ``make pnr BLOCK=mrs_cfar``, stages to global routing at 2 threads,
+       detailed routing at 8 beside other runs
+     - MaxTrain 16, commit efe64bb
+     - 31,042, 8
+     - 31,404, none unrouted
+     - 2, M5 metal spacing between ``clk`` and the data pins
+       ``seq_frames[1240]`` and ``[1241]`` beside the clock pin on the die
+       edge, unchanged through the stubborn-tile iterations
+     - +469.7, +40.9
+     - +1,360.7, +18.4
+     - +449.1
+     - 4,202.8 and 2,809.0 um2, 32.3 % of 21,694.1 um2, 152.06 x 146.88 um
+     - 3,370 s, 2,166 s of it in detailed routing and fill at a peak of
+       14.5 GB
+     - failed, DRC
+   * - ``mrs_host``
+     - ``make pnr BLOCK=mrs_host``, stages to global routing at 2 threads,
+       detailed routing alone at 8
+     - full (no size parameter), commit efe64bb
+     - 38,713, 28
+     - 40,314, none unrouted
+     - 0
+     - +502.0, +32.4
+     - +1,212.1, +11.7
+     - +447.0
+     - 4,963.3 and 9,951.7 um2, 35.7 % of 41,766.5 um2, 163.30 x 261.36 um
+     - 4,731 s, of it 25 minutes waiting for memory and 1,306 s in detailed
+       routing and fill at a peak of 20.2 GB, five passes (8,192, 721, 385,
+       2 and 0 violations)
+     - passed
+   * - ``mrs_sequencer``
+     - ``make pnr BLOCK=mrs_sequencer``, stages to global routing at 2
+       threads, detailed routing alone at 8 after a first detailed routing
+       beside two other runs was stopped by the kernel for memory at 9.2 GB
+     - full, commit efe64bb
+     - 25,522, none
+     - 26,543, none unrouted
+     - 0
+     - +815.6, +44.4
+     - +1,183.3, +29.1
+     - +772.0
+     - 3,687.7 um2, 27.9 % of 13,198.5 um2, 117.08 um square
+     - 5,307 s with the stopped attempt, 556 s of it in the second detailed
+       routing and fill at a peak of 11.9 GB, five passes (4,829, 367, 133,
+       3 and 0 violations)
+     - passed
 
 Laid out and passing are the sequencer, the FFT's entry butterfly with its
 RAM delay line and entry multiplier with its 4,096-point twiddle ROM, the

@@ -159,6 +159,9 @@ figures, are in the Measured results chapter of the specification.
 | Full frames to the cubes, list and header, with and without the angle pass | bit-exact | 0 words differ | `make test` (`test_frame_exact`, `test_angle_exact`, `test_eight_points`, `test_cfar_cut`) |
 | Outstanding AXI bursts | at most 128 writes, 32 reads | 128 writes and 32 reads reached, never more | `make test` (`test_write_limit`, `test_frame_loops`) |
 | CFAR scans at TRAIN 32, GUARD 8, both modes | one cell per cycle | one cell per cycle in both scans | `make test` (`test_one_cell_per_cycle`) |
+| Host writes to a free calibration or array-map bank while the angle pass reads the other table's bank of the same number | every write taken and kept, the other entry of its pair unchanged | about 3,100 writes a frame kept in both bank orders, busy-bank writes refused, both frames exact; every alignment of a unit read and host access kept in the host port testbench | `make test` (`test_angle_table_writes`, `test_angle_read_other_table`) |
+| Ordered-statistic CFAR at K = 8 with GUARD + TRAIN of 33 or more, TDM and DDM | every record as the model | exact in 7 top-level frames and at TRAIN 32 with GUARD 1 to 8 in the detection chain, both modes | `make test` (`test_cfar_columns`, `test_range_window_over_short_columns`) |
+| Stage-shift fields S0 to S6 on a 1,024-point build | each field at its chain position, as in the default build | range, Doppler, azimuth and elevation fields exact against the model; tag schedules at the FFT inputs as specified in 16-point to 4,096-point builds | `make test` (`test_reduced_shifts`, `test_schedule_fields`) |
 | Shortest frame period from the design's steps, checked at four profiles and at 4,096 points | every frame exact at the period | exact at 6,249 to 30,112 cycles, the angle-pass term among them, margins 563 to 4,333 cycles. Passes of 0 to 238 records one at a time took the sum with their list length, up to the read slot. The 4,096-point case was measured before the cut Doppler window, and its new profile was not run (see Tests that fail) | `make test` (`test_frame_period`), `make acceptance` (`test_frame_period_long`) |
 | DDM frames at R = 4, T = 3, M = 4, L = 64 with backpressure and a write error, and with the angle pass | bit-exact | 0 words differ in both frames (range cube, range-Doppler cube, list and header), the failed write marked and counted | `make test` (`test_ddm_exact`) |
 | TDM and DDM frames in turn with profiles committed mid-frame, DDM frames back to back under the slot rule; abort in each DDM pass, read error in the gathers, reset mid-frame | every frame as the model | exact, 7 of 7 tests | `make test` (`test_ddm_modes`, `test_ddm_abort`) |
@@ -171,7 +174,7 @@ figures, are in the Measured results chapter of the specification.
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI (commits in the results chapter) | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of the whole block | at least 0 | +205.4 ps on the RTL of Release 1.0, not run again | `make synth BLOCK=mrs_top` |
 | Layout, every net routed, no DRC violation, no negative slack at WC and BC | every unit | not met (see Missed targets) | `make pnr BLOCK=<unit>` |
-| Gate-level reset of the synthesized netlists | every output known, or unknown only while its listed qualifier is inactive | passed in all 11 units and 13 of 14 submodules and stages; `mrs_fft_bf` fails by design. Every unit on its present RTL up to DDM (commits in the results chapter). Passed on the routed netlists of the peak grouping, sequencer, reorder and ingest buffer | `make gate BLOCK=<unit>` |
+| Gate-level reset of the synthesized netlists | every output known, or unknown only while its listed qualifier is inactive | passed in all 11 units and 13 of 14 submodules and stages; `mrs_fft_bf` fails by design. Every unit on its present RTL up to DDM (commits in the results chapter). Passed on the routed netlists of the host port, sequencer and `mrs_angle_tables` (commit efe64bb) and of the peak grouping, reorder and ingest buffer | `make gate BLOCK=<unit>` |
 | Unit tests at the reduced sizes of `make pnr` | none | 34 of 35 tests that apply pass, on commit 4be6fee | `make reduced-tests` |
 | SymbiYosys proofs of the three invariants | every proof passes | 6 of 6 of `make formal` (commit 5ecf42f); `reorder_sample` undecided | `make formal` |
 | Line and branch coverage, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,432 of 7,458), 99.3 % of branches (1,893 of 1,906), 68 of 68 required cover properties hit (111 of all 112), commit 5ecf42f | `make coverage` |
@@ -267,9 +270,6 @@ specification, section Known limits.
   `ing_seq_missing` reads 0 for a frame cut before it. The sequencer does not
   read that output, and the checker cannot see a late answer that repeats the
   one before (ingest chapter, section Frame-start answer).
-- The routed sequencer holds only +4.3 ps of hold slack at WC and +8.0 ps at
-  BC. Its run repaired hold to 0 ps, not to the 20 ps margin
-  (`make pnr BLOCK=mrs_sequencer`).
 - The angle unit is large, 243,031 cells against 157,467 for one FFT
   pipeline (`make synth BLOCK=mrs_angle`). Its contexts, elevation buffers
   and power lines are flop arrays, and its grid map is held per pipeline.
