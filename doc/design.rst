@@ -687,7 +687,8 @@ A worker over dense logic holds more than one over macros, so on a small die
 the memory follows the routing held by a quarter of the design at once: the
 16-point FFT (31,424 cells on 116.6 x 175.0 um, 319 workers a batch) and the
 sequencer (20,794 cells on 114.3 um square, 210 workers a batch) reached 10.0
-and 9.0 GB. Two such runs side by side do not fit on a 24 GB machine, which is why
+and 9.0 GB, and the host port (40,314 nets and 28 macros on 163.3 x 261.4 um)
+20.2 GB. Two such runs side by side do not fit on a 24 GB machine, which is why
 earlier runs of the reorder, the host port, the peak grouping, the chirp
 buffer and the cube writer were stopped for memory.
 
@@ -835,21 +836,17 @@ Results
 The layout figures of every unit, each with its make target, are in the
 Layout table of the Measured results chapter, and the units without a passing
 layout are listed under the known issues of the overview (Mersing-RSP,
-section Known issues). The
-sequencer, the entry butterfly and entry multiplier of the FFT, and the
-ingest and angle submodules named there pass. The butterfly needs the hold
-margin above, and with it ends at +16.4 ps of BC hold slack. The ingest
-front end needs a wider die for its pins (``syn/config.mk``).
+section Known issues). The butterfly needs the hold margin above, and with
+it ends at +16.4 ps of BC hold slack. The ingest front end and the CFAR need
+their pins two tracks apart (``syn/config.mk``), because at every track the
+clock pin's M5 wire comes too close to its neighbours on the die edge.
 
-The units with many fakeram macros (the reorder, the host port, the peak
-grouping, the chirp buffer and the Doppler reader) and the cube writer have
-no routed layout. Their detailed routing needs 14 to 18 GB on its own
-(section Router memory), so only one of them can run at a time on a 24 GB
-machine, and a first pass takes about half an hour at 6 threads, with 2,000
-to 5,000 violations left for the repair passes. The cores from the macro
-rows took the peak grouping's first pass to its end, which no earlier run
-reached, but the run was stopped for memory in its second pass when another
-layout ran beside it.
+The units with many fakeram macros need 12 to 22 GB for their detailed
+routing (section Router memory), so only one of them can run at a time on a
+24 GB machine. Run alone at 8 threads from their global routes, the host
+port, the peak grouping, the reorder, the chirp buffer and the CFAR routed in
+5 to 41 minutes, with 2,000 to 8,200 violations after the first pass that
+the repair passes cleared.
 
 Reduced sizes
 ~~~~~~~~~~~~~

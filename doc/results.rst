@@ -462,6 +462,11 @@ inactive.
      - 5
      - 1 (1)
      - passed
+   * - ``mrs_cfar``
+     - routed, MaxTrain 16, RTL of commit efe64bb (section Layout)
+     - 5
+     - 1 (1)
+     - passed
    * - ``mrs_peak``
      - synthesized, full size
      - 6
@@ -1178,19 +1183,36 @@ and its second attempt ran CTS and global routing again.
        routing and fill at a peak of 11.9 GB, five passes (4,829, 367, 133,
        3 and 0 violations)
      - passed
+   * - ``mrs_cfar``, second attempt
+     - ``make pnr BLOCK=mrs_cfar`` with the pins two tracks apart
+       (``syn/config.mk``), stages to global routing at 2 threads, detailed
+       routing alone at 8
+     - MaxTrain 16, RTL of commit efe64bb
+     - 31,030, 8
+     - 31,394, none unrouted
+     - 0
+     - +399.3, +14.3
+     - +1,369.4, +15.0
+     - +378.8
+     - 4,205.3 and 2,809.0 um2, 32.3 % of 21,694.1 um2, 152.06 x 146.88 um
+     - 2,649 s, of it 14 minutes waiting for memory and 860 s in detailed
+       routing and fill at a peak of 14.8 GB, five passes (8,151, 827, 502,
+       10 and 0 violations)
+     - passed
 
-Laid out and passing are the sequencer, the FFT's entry butterfly with its
-RAM delay line and entry multiplier with its 4,096-point twiddle ROM, the
-ingest submodules ``mrs_ingest_front``, ``mrs_ingest_blank``,
-``mrs_ingest_lanes``, ``mrs_ingest_read`` and ``mrs_ingest_jobs``, and the
-angle submodules ``mrs_angle_intake``, ``mrs_angle_issue``,
-``mrs_angle_request``, ``mrs_angle_pick``, ``mrs_angle_spectra`` and
-``mrs_angle_tables``. The reorder, the peak grouping, the host port and
-``mrs_ingest_buffer`` and the cube writer were stopped for memory in detailed
-routing. The NCI, the CFAR, the Doppler reader and the FFT at 16 points were
-not laid out. The glue logic of ``mrs_ingest``, ``mrs_angle`` and
-``mrs_angle_lane`` outside the laid-out submodules has no layout target of
-its own.
+Laid out and passing on the RTL of commit efe64bb, which the later commits
+leave unchanged, are the host port, the sequencer, the CFAR at MaxTrain 16 and
+``mrs_angle_tables``. Laid out and passing on earlier RTL are the reorder, the
+chirp buffer ``mrs_ingest_buffer``, the FFT's entry butterfly with its RAM
+delay line and entry multiplier with its 4,096-point twiddle ROM, the ingest
+submodules ``mrs_ingest_front``, ``mrs_ingest_blank``, ``mrs_ingest_lanes``,
+``mrs_ingest_read`` and ``mrs_ingest_jobs``, the angle submodules
+``mrs_angle_intake``, ``mrs_angle_issue``, ``mrs_angle_request``,
+``mrs_angle_pick`` and ``mrs_angle_spectra``, and the peak grouping on the RTL
+just before Doppler-division MIMO. The FFT at 16 points, the cube writer and
+the Doppler reader missed after two attempts each, and the NCI has no layout.
+The glue logic of ``mrs_ingest``, ``mrs_angle`` and ``mrs_angle_lane``
+outside the laid-out submodules has no layout target of its own.
 
 The ingest front end failed its first attempt on two M5 spacing violations
 where the clock net met data pins on the die edge. Its 2,009 pins filled
@@ -1198,8 +1220,10 @@ three quarters of the 2,668 pin slots of a 33.5 um die. ``syn/config.mk``
 gives it 8 % core use and pins two tracks apart, and with them its second
 attempt passed. The butterfly failed its first attempt on BC hold (-1.6 ps,
 a flop to a fakeram write-data pin), and its second, with hold repaired to
-20 ps (``HOLD_SLACK_MARGIN``), passed. The sequencer and host port runs
-repaired hold to 0 ps, without that margin.
+20 ps (``HOLD_SLACK_MARGIN``), passed. The CFAR met the ingest front end's
+fault on its first attempt, two M5 spacing violations between the clock net
+and the data pins beside the clock pin, and passed with its pins two tracks
+apart.
 
 Where the figures come from
 ---------------------------

@@ -76,8 +76,12 @@ Release 1.0 (commit date 2026-12-21) was followed by range processing at 8
 points and partial range tiles, a cyclic Doppler CFAR window in which no cell
 counts twice, the reset of six outputs that were unknown after reset, a
 frame-period formula derived from the design, per-block gate-level tables, a
-shared pool of CI jobs, and Doppler-division MIMO. `bash .ci/run` passed
-on commit 5ecf42f, and the later commits change documents only. In the
+shared pool of CI jobs, Doppler-division MIMO, and three RTL mends: a host
+table write to a free calibration or array-map bank is no longer lost while
+the angle pass reads the same bank number of the other table, the
+ordered-statistic CFAR is exact at K = 8 with windows over more than 8 range
+columns, and the stage-shift fields act at their chain positions in builds
+below 4,096 points. CI_RESULT In the
 table below the figures of tests that existed in Release 1.0 are those its
 runs printed, and every one of those tests passed again in that CI run. The `make acceptance` figures are of Release 1.0 (commit da9fa93)
 and were not run again on this version. The layout, synthesis and
@@ -87,8 +91,8 @@ Doppler-division MIMO is the first of the later features of the
 requirements and is built from the profile to the detection list (chapter
 Doppler-division MIMO of the specification). Its unit and top-level tests,
 the synthesis of the units it changes and its mutation rows are in the table
-below. Not yet done for it: the layouts of the units it changes, the
-synthesis of the whole block, and two of its three `make acceptance`
+below. Not yet done for it: the layouts of the NCI, the peak grouping and
+the ingest and angle units on its RTL, the synthesis of the whole block, and two of its three `make acceptance`
 groups, which were not run (see Known issues).
 
 ## Folders
@@ -188,16 +192,17 @@ specification, section Known limits.
 
 ### Missed targets
 
-- Layout of every unit. Routed and passing on RTL that DDM has not changed
-  or, for the peak grouping and sequencer, on the RTL just before it: the
-  peak grouping, the sequencer, the reorder and the ingest buffer (second
-  attempts for the first two, detailed routing alone at 8 threads), the FFT
-  stages `mrs_fft_bf` and `mrs_fft_cmul`, and the submodules
-  `mrs_ingest_front`, `_read` and `_jobs` and `mrs_angle_intake`,
-  `_request`, `_pick`, `_spectra` and `_tables` (`make pnr BLOCK=<unit>`,
-  results chapter, section Layout). A unit with many macros needs 10 to 22
-  GB for its detailed routing, so such runs go one at a time (design
-  chapter, section Router memory). Missed, with the best figures:
+- Layout of every unit. Routed and passing on the present RTL (commit
+  efe64bb): the host port, the sequencer, the CFAR at MaxTrain 16 (second
+  attempt, pins two tracks apart) and `mrs_angle_tables`. Routed and passing
+  on earlier RTL: the reorder and the ingest buffer, the FFT stages
+  `mrs_fft_bf` and `mrs_fft_cmul`, the submodules `mrs_ingest_front`,
+  `_blank`, `_lanes`, `_read` and `_jobs` and `mrs_angle_intake`, `_issue`,
+  `_request`, `_pick` and `_spectra`, and the peak grouping on the RTL just
+  before Doppler-division MIMO (`make pnr BLOCK=<unit>`, results chapter,
+  section Layout). A unit with many macros needs 10 to 22 GB for its
+  detailed routing, so such runs go one at a time (design chapter, section
+  Router memory). Missed, with the best figures:
   - `mrs_fft` at 16 points, after two attempts: the first was stopped for
     CI at 60 % of its second pass with 2,344 violations, the second was
     stopped by the kernel for memory at 20 % of its second pass while the
@@ -209,14 +214,15 @@ specification, section Known limits.
     of WC setup after global routing and ended its first detailed-routing
     pass with 8,952 violations at 21.8 GB, and was stopped for CI in the
     second pass.
-  - `mrs_host`, `mrs_nci` and `mrs_cfar`, and `mrs_ingest`, `mrs_angle` and
-    `mrs_angle_lane` outside their laid-out submodules, have no layout. All
-    of them are changed by Doppler-division MIMO and are to be laid out on
-    its RTL. `mrs_nci` now has 68,172 cells, above the 40,000 that
-    `make pnr` takes whole, and the flow's hierarchical build was not run.
-- `make gate` passed on the routed netlists of the peak grouping, the
-  sequencer, the reorder and the ingest buffer. The routed netlists of the
-  earlier layouts were not run under the per-block tables.
+  - `mrs_nci`, the peak grouping on its present RTL, and `mrs_ingest`,
+    `mrs_angle` and `mrs_angle_lane` outside their laid-out submodules have
+    no layout of the Doppler-division MIMO RTL. `mrs_nci` has 68,172 cells,
+    above the 40,000 that `make pnr` takes whole, and the flow's
+    hierarchical build was not run.
+- `make gate` passed on the routed netlists of the host port, the
+  sequencer, the CFAR and `mrs_angle_tables` (commit efe64bb) and of the
+  peak grouping, the reorder and the ingest buffer. The routed netlists of
+  the other earlier layouts were not run under the per-block tables.
 - `bash .ci/run` was not timed on two cores. From single-job measurements
   before Doppler-division MIMO it was estimated at about 6,550 s there,
   within the two-hour limit; the DDM jobs add to that and were not
@@ -245,9 +251,9 @@ specification, section Known limits.
 - The later features of the requirements after Doppler-division MIMO:
   block-floating-point cube compression, multi-PRF Doppler ambiguity
   resolution, interleaved chirp profiles and a third pipeline.
-- Doppler-division MIMO lacks its closure: the units it changes (NCI, CFAR,
-  peak grouping, host port, sequencer, ingest and angle) have no layout of
-  their DDM RTL, `make synth BLOCK=mrs_top` was not run on it, and the
+- Doppler-division MIMO lacks its closure: of the units it changes, the
+  NCI, the peak grouping, the ingest and the angle unit outside
+  `mrs_angle_tables` have no layout of their DDM RTL, `make synth BLOCK=mrs_top` was not run on it, and the
   `make acceptance` groups `test_ddm_scenes_long` (200 scenes) and
   `test_ddm_cells` (65,536 folded cells at the top) were written but not
   run. The shortest frame period is
