@@ -841,11 +841,11 @@ it ends at +16.4 ps of BC hold slack. The ingest front end and the CFAR need
 their pins two tracks apart (``syn/config.mk``), because at every track the
 clock pin's M5 wire comes too close to its neighbours on the die edge.
 
-The units with many fakeram macros need 12 to 22 GB for their detailed
+The units with many fakeram macros need 13 to 22 GB for their detailed
 routing (section Router memory), so only one of them can run at a time on a
 24 GB machine. Run alone at 8 threads from their global routes, the host
 port, the peak grouping, the reorder, the chirp buffer and the CFAR routed in
-5 to 41 minutes, with 2,000 to 8,200 violations after the first pass that
+14 to 41 minutes, with 2,900 to 8,200 violations after the first pass that
 the repair passes cleared.
 
 Reduced sizes
