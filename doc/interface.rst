@@ -898,8 +898,9 @@ defined for the ``STATUS`` timing:
   t + 5,
 * the range window bank of a frame, from b + 6,
 * the Doppler window bank of a frame, once its Doppler pass has ended, and
-  its calibration and array-map banks once its angle pass has ended (or its
-  CFAR and peak pass, without the angle pass), and at the latest from h + 6.
+  the calibration and array-map banks of a frame with the angle pass, once
+  that pass has ended, and at the latest from h + 6. A frame without the
+  angle pass holds no calibration or array-map bank.
 
 A table write is checked against the banks as ``BANK_BUSY`` shows them in its
 access cycle, so a write whose access cycle comes when its bank reads free is
