@@ -69,7 +69,7 @@ last run.
 Results
 -------
 
-``make coverage`` in ``bash .ci/run`` on a clean clone of commit 5ecf42f gave
+``make coverage`` in ``bash .ci/run`` on a clean clone of commit 459d0e5 gave
 these figures, after the exclusions below. The reset-profile function of the
 package is excluded, because ``mrs_host`` and ``mrs_sequencer_frames`` call it
 only to set the constant ``ResetProfile``, so it is evaluated at elaboration
@@ -97,13 +97,13 @@ reset values that it gives (``test_reset_profile``), and so does
      - 108 of 108 (100.0 %)
    * - doppler_reader
      - 510 of 513 (99.4 %)
-     - 207 of 208 (99.5 %)
+     - 206 of 208 (99.0 %)
    * - fft
-     - 2,062 of 2,063 (100.0 %)
-     - 118 of 118 (100.0 %)
+     - 2,324 of 2,325 (100.0 %)
+     - 120 of 120 (100.0 %)
    * - host
-     - 585 of 585 (100.0 %)
-     - 152 of 152 (100.0 %)
+     - 589 of 589 (100.0 %)
+     - 154 of 154 (100.0 %)
    * - ingest
      - 818 of 818 (100.0 %)
      - 294 of 296 (99.3 %)
@@ -114,8 +114,8 @@ reset values that it gives (``test_reset_profile``), and so does
      - 315 of 315 (100.0 %)
      - 90 of 90 (100.0 %)
    * - pkg
-     - 11 of 11 (100.0 %)
-     - 2 of 2 (100.0 %)
+     - 20 of 20 (100.0 %)
+     - 4 of 4 (100.0 %)
    * - reorder
      - 339 of 339 (100.0 %)
      - 126 of 126 (100.0 %)
@@ -123,12 +123,12 @@ reset values that it gives (``test_reset_profile``), and so does
      - 617 of 617 (100.0 %)
      - 229 of 232 (98.7 %)
    * - all
-     - 7,432 of 7,458 (99.7 %)
-     - 1,893 of 1,906 (99.3 %)
+     - 7,707 of 7,733 (99.7 %)
+     - 1,898 of 1,912 (99.3 %)
 
-All 68 cover properties labelled ``c_`` were hit in that run, the DDM ones
+All 70 cover properties labelled ``c_`` were hit in that run, the DDM ones
 among them, and so were 43 of the other 44 (an unlabelled cover of the
-Doppler reader's checker was missed). The whole CI run took 1,680 s of wall
+Doppler reader's checker was missed). The whole CI run took 1,464 s of wall
 time with eight jobs. The coverage builds take about 31 %
 longer than the plain ones (figure of commit a7b27c6), so CI runs ``make
 coverage`` in place of ``make test``. The largest uncovered areas are these:
