@@ -15,7 +15,7 @@ FFT_LATENCY = 4150
 DOPPLER_START_FIXED = 15
 
 # Fixed cycles of the post-processing and range sums
-POST_FIXED = 195
+POST_FIXED = 196
 ANGLE_POST_FIXED = 191
 RANGE_FIXED = 87
 DETECTION_FIXED = 74
@@ -35,12 +35,12 @@ EMPTY_LIST_FIXED = 12
 # sample comes one cycle later in half of all passes
 READ_SLOT_SLACK = 1
 
+# The next frame can be granted in cycle h + 5, h the write response of the
+# list header
+GRANT_AFTER_HEADER = 5
+
 # Largest post-processing transform that a range transform can wait behind
 MAX_POST_POINTS = 512
-
-# The last map write comes 4 cycles after the last range-Doppler beat, so a
-# faster write response does not end the Doppler pass sooner
-MAP_WRITE_CYCLES = 3
 
 PHASES = ("idle", "range", "wait", "Doppler", "detect", "angle", "list")
 MODEL_PHASES = {"range": fm.RANGE, "wait": fm.WAITING, "Doppler": fm.POST, "detect": fm.POST, "angle": fm.POST,
@@ -106,8 +106,7 @@ def angle_cycles(profile, detections, rows, read_latency):
 
 def post_period(profile, read_latency, write_latency, interference, detections=0, rows=1):
     """Return the post-processing time from its steps, the shortest frame period P_min when I is at its bound."""
-    cycles = (FFT_LATENCY + read_latency + 2 * write_latency + max(write_latency, MAP_WRITE_CYCLES)
-              + 3 * profile.loops
+    cycles = (FFT_LATENCY + read_latency + 3 * write_latency + 3 * profile.loops
               + profile.bin_count * profile.channels * profile.loops // 2 + interference + cfar_cycles(profile))
     if profile.angle_enable and detections:
         return cycles + ANGLE_POST_FIXED + angle_cycles(profile, detections, rows, read_latency)

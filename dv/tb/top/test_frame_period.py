@@ -13,7 +13,7 @@ from mrs_model import angle as angle_model
 from mrs_model import detection as det
 from mrs_model import frame as fm
 from mrs_model import range_path as rp
-from period_env import (MAP_WRITE_CYCLES, NUM_SLOTS, PHASES, READ_SLOT_SLACK, PeriodMonitor,
+from period_env import (GRANT_AFTER_HEADER, NUM_SLOTS, PHASES, READ_SLOT_SLACK, PeriodMonitor,
                         interference_bound, post_period, range_period)
 from sequence_env import check_sequence, range_regions
 from top_env import ChirpStart, FrameStart, TopEnv, apply_events, report, seed_for
@@ -58,6 +58,10 @@ NOISE_PROFILE = frame_profile(lane_mask=0x0003, log_size=6, tx_slots=1, log_loop
 NOISE_FRAMES = 3
 NOISE_GAP = 2000
 NOISE_SLOW_MEMORY = (18, 18)
+
+# Latencies at which the Doppler buffer's read slot saves no cycle in the noise frames, so that
+# each pass takes its sum exactly: READ 16 and WRITE 13 with the memory's own cycles
+NOISE_SLOT_MEMORY = (14, 11)
 
 # Targets of each frame of the list length run, frames one at a time
 LIST_TARGETS = (0, 1, 2, 3, 5, 8)
@@ -108,6 +112,7 @@ SLOW_CASE = Case("slow memory", SLOW_PROFILE, SLOW_MEMORY, detections=TARGETS)
 ANGLE_CASE = Case("angle pass", ANGLE_PROFILE)
 NOISE_CASE = Case("noise", NOISE_PROFILE)
 NOISE_SLOW_CASE = Case("noise, slow memory", NOISE_PROFILE, NOISE_SLOW_MEMORY)
+NOISE_SLOT_CASE = Case("noise, no read slot cycle", NOISE_PROFILE, NOISE_SLOT_MEMORY)
 
 
 def chirp_cycles(profile):
@@ -221,23 +226,40 @@ def check_starts(monitor, count):
     return errors
 
 
+def header_response(env, number, since):
+    """Return the cycle of the write response of a frame's list header, the first write to its list base from since."""
+    base = env.list_base_of(number)
+    for index, (cycle, address) in enumerate(env.bus.aw):
+        if cycle >= since and address == base:
+            return env.bus.response_cycle(index)
+    return None
+
+
 def check_passes(env, case, monitor, count, detections):
-    """Check each pass against the formula with the latencies seen, and return the pass times.
+    """Check each pass against the formula with the latencies seen, and return the pass times and shortfalls.
 
     A pass whose Doppler samples no range transform delayed must take exactly
     what the formula gives with the latencies seen, up to the formula's own
     slack (the read slot and the spread of write latencies). With the angle
     pass, a pass that no range transform entered must take at most what the
     formula gives with the list length seen. Every pass must fit the formula
-    with the bound of its range term.
+    with the bound of its range term. A pass is timed from its grant to the
+    cycle in which the next frame can be granted, which must be h + 5 with h
+    the write response of its list header at the ports. The shortfall of a
+    pass held to the exact sum is the sum less its time, and None for the
+    other passes.
     """
-    profile, errors, times = case.profile, [], []
+    profile, errors, times, shortfalls = case.profile, [], [], []
     bound = interference_bound(profile)
     for number in range(count):
         figures = monitor.passes.get(number)
         if figures is None:
             errors.append(f"frame {number}: no complete pass, phases seen {monitor.phases.get(number)}")
             continue
+        header = header_response(env, number, figures.grant)
+        if header is None or figures.phases["idle"] != header + GRANT_AFTER_HEADER:
+            errors.append(f"frame {number}: a grant could come in cycle {figures.phases['idle']}, its list header was "
+                          f"answered in cycle {header}, h + {GRANT_AFTER_HEADER} expected")
         low, high = figures.write_latency
         interference = figures.interference(profile)
         if figures.read_latency > case.read_latency or high > case.write_latency:
@@ -247,12 +269,13 @@ def check_passes(env, case, monitor, count, detections):
             errors.append(f"frame {number}: range term {interference} above its bound {bound}")
         quiet = post_period(profile, figures.read_latency, high, 0, detections[number])
         limit = post_period(profile, figures.read_latency, high, bound, detections[number])
-        slack = READ_SLOT_SLACK + 2 * (high - low) + max(high, MAP_WRITE_CYCLES) - max(low, MAP_WRITE_CYCLES)
+        slack = READ_SLOT_SLACK + 3 * (high - low)
         env.progress(f"frame {number}: post-processing {figures.time} cycles (Doppler pass "
                      f"{figures.phases['detect'] - figures.grant - 1}), read latency {figures.read_latency}, write "
                      f"latency {low} to {high}, {detections[number]} records, range samples {figures.range_samples} "
                      f"in the pass, Doppler samples {interference} cycles late, the formula gives {quiet} without "
                      f"range transforms and {limit} with the bound of I")
+        shortfall = None
         if figures.time > limit:
             errors.append(f"frame {number}: post-processing took {figures.time} cycles, above the formula's {limit}")
         elif profile.angle_enable and sum(figures.range_samples) == 0:
@@ -260,11 +283,13 @@ def check_passes(env, case, monitor, count, detections):
                 errors.append(f"frame {number}: post-processing took {figures.time} cycles, above the formula's "
                               f"{quiet}")
         elif not profile.angle_enable and interference == 0:
-            if not 0 <= quiet - figures.time <= slack:
+            shortfall = quiet - figures.time
+            if not 0 <= shortfall <= slack:
                 errors.append(f"frame {number}: post-processing took {figures.time} cycles, the formula gives {quiet} "
                               f"with its own slack of {slack}")
         times.append(figures.time)
-    return errors, times
+        shortfalls.append(shortfall)
+    return errors, times, shortfalls
 
 
 def check_range_tails(env, case, monitor, count):
@@ -339,7 +364,7 @@ async def run_at_period(dut, case, count=PERIOD_FRAMES):
                  f"read latency {case.read_latency}, write latency {case.write_latency}, {case.detections} records, "
                  f"range term bound {interference_bound(profile)}, P_min {period} cycles")
     errors, monitor, detections = await run_frames(env, case, label, period, count, angle)
-    more, times = check_passes(env, case, monitor, count, detections)
+    more, times, _ = check_passes(env, case, monitor, count, detections)
     errors += more
     errors += check_range_tails(env, case, monitor, count)
     for number in range(count):
@@ -367,7 +392,7 @@ async def run_below(dut, case, count=PERIOD_FRAMES):
     await env.reset()
     env.progress(f"{label}: frames {below_period} cycles apart, {case.shortest() - below_period} below P_min")
     errors, monitor, detections = await run_frames(env, case, f"{label} below", below_period, count)
-    more, below_times = check_passes(env, case, monitor, count, detections)
+    more, below_times, _ = check_passes(env, case, monitor, count, detections)
     errors += more
     waits = []
     for number in range(count):
@@ -401,6 +426,8 @@ async def run_apart(dut, case, period, count, targets_each=None, angle=None):
 
     Without the angle pass each pass must take the sum with its own list
     length, up to the formula's own slack, and with it at most that sum.
+    Return the environment, the errors, the list lengths and the shortfalls
+    of check_passes.
     """
     label = case.label
     env = FrameEnv(dut, seed_for(f"frame_period {label}"))
@@ -408,7 +435,7 @@ async def run_apart(dut, case, period, count, targets_each=None, angle=None):
     env.progress(f"{label}: V {case.profile.channels}, L {case.profile.loops}, K {case.profile.bin_count}, "
                  f"N {case.profile.points}, memory latency {case.memory}, frames {period} cycles apart")
     errors, monitor, detections = await run_frames(env, case, label, period, count, angle, targets_each)
-    more, times = check_passes(env, case, monitor, count, detections)
+    more, times, shortfalls = check_passes(env, case, monitor, count, detections)
     errors += more
 
     # Check that the stimulus kept every pass apart, so the exact comparison above took place
@@ -419,8 +446,9 @@ async def run_apart(dut, case, period, count, targets_each=None, angle=None):
             errors.append(f"stimulus: {figures.range_samples} range samples entered the pass of frame {number}")
         if "wait" in seen and "Doppler" in seen and seen["Doppler"] - seen["wait"] > 1:
             errors.append(f"frame {number} waited {seen['Doppler'] - seen['wait']} cycles for post-processing")
-    env.progress(f"{label}: records {detections}, passes {times} cycles from grant to the next possible grant")
-    return env, errors, detections, times
+    env.progress(f"{label}: records {detections}, passes {times} cycles from grant to the next possible grant, "
+                 f"{shortfalls} below their sums")
+    return env, errors, detections, shortfalls
 
 
 async def count_records(dut, case):
@@ -501,6 +529,19 @@ async def test_period_long_lists_slow(dut):
     if min(detections) < 100:
         errors.append(f"stimulus: list lengths {detections}, the noise should give more than 100 records a frame")
     report(errors, NOISE_SLOW_CASE.label)
+
+
+@cocotb.test()
+async def test_period_long_lists_exact(dut):
+    """The same noise frames at READ 16 and WRITE 13, where the read slot saves no cycle: each pass its sum exactly."""
+    _, errors, detections, shortfalls = await run_apart(dut, NOISE_SLOT_CASE, chirp_cycles(NOISE_PROFILE) + NOISE_GAP,
+                                                        NOISE_FRAMES, (0,) * NOISE_FRAMES)
+    if min(detections) < 100:
+        errors.append(f"stimulus: list lengths {detections}, the noise should give more than 100 records a frame")
+    if 0 not in shortfalls:
+        errors.append(f"stimulus: the passes came {shortfalls} cycles below their sums, so none tells whether the "
+                      f"sum is a cycle short")
+    report(errors, NOISE_SLOT_CASE.label)
 
 
 @cocotb.test()
