@@ -96,8 +96,11 @@ Frame period
 
 Post-processing works on one frame at a time. A frame holds it from its
 Doppler grant, the cycle in which the sequencer starts its Doppler pass,
-until its list header has its write response, and the next frame can be
-granted in the cycle after that. Post-processing keeps up when this
+until the sequencer frees its slot, 4 cycles after the write response of
+its list header. With h the cycle of that response, the next frame can be
+granted in cycle h + 5, as the interface chapter gives (section Errors).
+The post-processing time is counted from the grant to the cycle in which
+the next frame can be granted. Post-processing keeps up when this
 post-processing time fits in one frame period, so the shortest frame period
 P\ :sub:`min` is the longest post-processing time of the profile. Every term
 of it below follows from what the design does in each step, counted in
@@ -152,12 +155,14 @@ of records in the list (at least 1), and FftLatency is
        pipeline input register and 18 to the reorder's write, ring and
        read stages.
    * - End of the Doppler pass
-     - max(WRITE, 3) + 23
+     - WRITE + 23
      - The last range-Doppler beat leaves the cube writer 3 cycles after the
        last reorder output and is answered WRITE cycles later. The sequencer
        sees the answer 4 cycles later and then waits its 16-cycle map drain.
-       The last map write comes 7 cycles after the reorder output, so a
-       response faster than 3 cycles does not end the pass sooner.
+       The last map write comes 7 cycles after the reorder output and is
+       counted in the cycle after, never later than the sequencer sees a
+       response that comes 1 cycle or more after its beat, so the map cells
+       do not hold the pass.
    * - CFAR
      - 2 x K x (L + TD + GUARD_DOPPLER) + GUARD_DOPPLER + GUARD_RANGE +
        112
@@ -172,11 +177,13 @@ of records in the list (at least 1), and FftLatency is
        statistic. Starting the two scans and handing over between them takes
        10 cycles.
    * - Peak grouping
-     - 2 x K + 4
-     - The peak grouping replays the last and the first Doppler column to
-       close its cyclic 3 x 3 neighbourhood, and reads its list from the
-       cycle after it decides its last cell. The list begins with Doppler
-       column 0, which the replay decides last, so no record leaves earlier.
+     - 2 x K + 5
+     - The CFAR step ends in the cycle after the peak grouping takes the
+       last cell. The peak grouping then replays the last and the first
+       Doppler column to close its cyclic 3 x 3 neighbourhood, decides its
+       last cell 2 x K + 4 cycles later and starts reading its list in the
+       cycle after that. The list begins with Doppler column 0, which the
+       replay decides last, so no record leaves earlier.
    * - Records
      - floor(5 x (D - 1) / 4) + 10
      - The first record is written 10 cycles after the list read starts: 4
@@ -190,14 +197,16 @@ of records in the list (at least 1), and FftLatency is
      - The detection phase ends 4 cycles after the last record's response.
    * - List header
      - WRITE + 9
-     - The header is written 4 cycles later. Its slot is released 3 cycles
-       after its response, and the next grant can come in the cycle after.
+     - The header is written 4 cycles later and answered WRITE cycles after
+       that, in cycle h. The sequencer sees the response in cycle h + 3 and
+       frees the slot in cycle h + 4, and the next grant can come in cycle
+       h + 5.
 
 Added up, the shortest frame period without the angle pass is::
 
-    Pmin = FftLatency + READ + 2 x WRITE + max(WRITE, 3) + 3 x L
+    Pmin = FftLatency + READ + 3 x WRITE + 3 x L
            + K x V x L / 2 + I + 2 x K x (L + TD + GUARD_DOPPLER + 1)
-           + GUARD_DOPPLER + GUARD_RANGE + floor(5 x (D - 1) / 4) + 195
+           + GUARD_DOPPLER + GUARD_RANGE + floor(5 x (D - 1) / 4) + 196
 
 Take D as the longest list that your frames give. A list without records
 ends the detection phase 2 cycles after its read starts, WRITE + 12 cycles
@@ -232,8 +241,9 @@ size, E the elevation size and ROWS the populated rows of the array map.
      - What the design does
    * - Peak grouping
      - 2 x K + 13
-     - The replay as above, and 9 cycles more to the cycle after the first
-       record's gather request.
+     - The replay and the start of the list read as above, then 4 cycles
+       for the table read and the output queue and 4 in the angle unit to
+       the cycle of the first record's gather request.
    * - Detection waves
      - m x TURNAROUND - 5
      - TURNAROUND = 2 x FftLatency + READ + V + (ROWS + 1) x A + E +
@@ -262,25 +272,31 @@ size, E the elevation size and ROWS the populated rows of the array map.
 
 Added up, the shortest frame period with the angle pass is::
 
-    Pmin = FftLatency + READ + 2 x WRITE + max(WRITE, 3) + 3 x L
+    Pmin = FftLatency + READ + 3 x WRITE + 3 x L
            + K x V x L / 2 + I + 2 x K x (L + TD + GUARD_DOPPLER + 1)
            + GUARD_DOPPLER + GUARD_RANGE + 191 + m x TURNAROUND
            + ceil((D_last - 1) x SPACING)
 
 Every count without the angle pass was measured cycle by cycle in the
-top-level simulation and is the same at every profile of the frame period
-tests. The sum with the record steps was checked with lists of 0 to 8
-records at N = L = K = 16, and with noise frames of 227 to 238 records at
-lane mask 0x3, T = 1, N = K = 64 and L = 32, ordered statistic in both
-scans with TRAIN 4, GUARD 1, RANK 1 and offsets 0, at READ and WRITE of 2
-and of 20 cycles (``make -C dv/tb/top frame_period``,
-``test_period_list_lengths`` and ``test_period_long_lists``). Since the
-Doppler window was cut, the sum has been checked again only
-at the profiles of 16 to 64 points, and the 4,096-point profile is refused
-(Mersing-RSP, section Known issues). The angle counts were measured at two
-angle profiles, the profile of ``test_period_angle`` and one with T = 4,
-A = E = 16 and 100 more cycles of read latency, in runs that are not kept.
-The 4 cycles to the first burst, the Doppler buffer stages, the CFAR flush, the
+top-level simulation of the noise frames below, at the ports and where the
+sequencer, the CFAR and the peak grouping hand over, with READ and WRITE of
+2 and 2, 16 and 12, 16 and 13, and 20 and 20 cycles, in runs that are not
+kept. The frame period tests check the sum at each of their profiles. The
+sum with the record steps was checked with lists of 0 to 8 records at
+N = L = K = 16, and with noise frames of 217 to 238 records at lane mask
+0x3, T = 1, N = K = 64 and L = 32, ordered statistic in both scans with
+TRAIN 4, GUARD 1, RANK 1 and offsets 0, at READ and WRITE of 2 and of 20
+cycles, where the read slot saves its cycle, and at READ 16 and WRITE 13,
+where it does not and every pass takes the sum exactly (``make -C
+dv/tb/top frame_period``, ``test_period_list_lengths``,
+``test_period_long_lists``, ``_slow`` and ``_exact``). Since the Doppler
+window was cut, the sum has been checked again only at the profiles of 16
+to 64 points, and the 4,096-point profile is refused (Mersing-RSP, section
+Known issues). The angle counts were measured at two angle profiles, the
+profile of ``test_period_angle`` and one with T = 4, A = E = 16 and 100
+more cycles of read latency, where passes without range transforms took
+25,865 and 29,299 cycles against sums of 25,885 and 29,321. The second
+profile runs in no kept test. The 4 cycles to the first burst, the Doppler buffer stages, the CFAR flush, the
 map drain and the blanking flush were also counted stage by stage in the
 RTL. The other stages are named by the units they pass. The 36 cycles of the
 turnaround are the fixed part left over at those two profiles.
@@ -296,7 +312,7 @@ elevation transform, and a detection without a peak (every row power equal,
 as when all its channel values are 0) runs none, so its record leaves about
 one FftLatency sooner. At the profile of ``test_period_angle``, where all
 125 records have two peaks, a pass without range transforms took 25,865
-cycles against a sum of 25,886. With a calibration table of zeros, so that
+cycles against a sum of 25,885. With a calibration table of zeros, so that
 no record has a peak, the same frame took 16,728 cycles against the same sum
 (``make -C dv/tb/top frame_period``, ``test_period_angle`` and
 ``test_period_angle_flat``).

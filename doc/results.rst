@@ -72,11 +72,11 @@ chapter, section Long runs).
        within P\ :sub:`min`, and the design chapter's sum when no range
        transform delays its Doppler pass
      - all exact, none aborted or waiting, 2 records a frame. P\ :sub:`min`
-       6,249, 11,385 and 18,850 cycles with D = 2. Post-processing 5,686,
-       9,254 and 10,399 cycles against sums of 5,687, 9,255 and 10,399 (the
-       read slot), 14,517 cycles when the next frame's range transforms,
-       7,145 to 7,146 samples a pipeline, fall in the Doppler pass. Measured
-       margins 563, 2,131 and 4,333 cycles
+       6,250, 11,386 and 18,851 cycles with D = 2. Post-processing 5,686,
+       9,254 and 10,399 cycles against sums of 5,687, 9,255 and 10,400 (the
+       read slot), 14,511 cycles when the next frame's range transforms,
+       7,137 to 7,139 samples a pipeline, fall in the Doppler pass. Measured
+       margins 564, 2,132 and 4,340 cycles
      - ``make -C dv/tb/top frame_period`` (``test_period_keeps_up``,
        ``_larger``, ``test_period_slow_memory``)
    * - Frames at P\ :sub:`min` at N = K = 4,096, L = 16, R = 4, T = 1, groups
@@ -99,14 +99,14 @@ chapter, section Long runs).
      - every frame exact, none aborted or waiting, within P\ :sub:`min`, at
        most the design chapter's sum with no range transform in the pass
      - all exact, none aborted or waiting. P\ :sub:`min` 30,112 cycles.
-       Post-processing 25,865 cycles against a sum of 25,886 without range
+       Post-processing 25,865 cycles against a sum of 25,885 without range
        transforms, 26,365 cycles with the next frame's 2,048 range samples a
        pipeline in the pass. Measured margin 3,747 cycles
      - ``make -C dv/tb/top frame_period`` (``test_period_angle``)
    * - One frame of the same scene with a calibration table of zeros, so that
        none of its 125 records has an azimuth peak
      - exact, at most the design chapter's sum
-     - exact. Post-processing 16,728 cycles against a sum of 25,886
+     - exact. Post-processing 16,728 cycles against a sum of 25,885
      - ``make -C dv/tb/top frame_period`` (``test_period_angle_flat``)
    * - Post-processing of lists of 0 to 8 records, N = L = K = 16, one frame
        at a time
@@ -117,24 +117,26 @@ chapter, section Long runs).
    * - Post-processing of noise frames, lane mask 0x3, T = 1, N = K = 64, L =
        32, ordered statistic in both scans with TRAIN 4, GUARD 1, RANK 1 and
        offsets 0, one frame at a time, 3 frames each at READ and WRITE of 2
-       and of 20 cycles
-     - as above
+       and of 20 cycles, and at READ 16 and WRITE 13
+     - as above, and at READ 16 and WRITE 13, where the read slot saves no
+       cycle, at least one pass its sum exactly
      - exact. 230, 232 and 227 records took 11,649, 11,651 and 11,645
-       cycles at 2 cycles, each 1 below its sum (the read slot). 235, 238 and
-       231 records took 11,727, 11,731 and 11,722 cycles at 20 cycles, each
-       its sum
+       cycles at 2 cycles, and 235, 238 and 231 records 11,727, 11,731 and
+       11,722 cycles at 20 cycles, each 1 below its sum (the read slot).
+       225, 235 and 217 records took 11,691, 11,703 and 11,681 cycles at
+       READ 16 and WRITE 13, each its sum
      - ``make -C dv/tb/top frame_period`` (``test_period_long_lists``,
-       ``_slow``)
+       ``_slow``, ``_exact``)
    * - Range processing after the last valid of a frame, the four profiles of
        ``make test`` above
      - within P\ :sub:`range` with W the largest post-processing transform
-     - 4,766 to 4,767, 6,318 to 6,319, 5,395 and 4,783 cycles against
-       4,784, 6,352, 5,444 and 4,800
+     - 4,767, 6,319, 5,394 to 5,395 and 4,783 cycles against 4,784, 6,352,
+       5,444 and 4,800
      - ``make -C dv/tb/top frame_period`` (``test_frame_period``)
    * - Frames one cycle faster than the post-processing time at P\ :sub:`min`,
-       N = L = K = 16, 5 frames 5,685 cycles apart. That is 564 cycles below
+       N = L = K = 16, 5 frames 5,685 cycles apart. That is 565 cycles below
        P\ :sub:`min`: the 560 of the range term's bound, which no range
-       transform takes up in these frames, the read slot, the two write
+       transform takes up in these frames, the read slot, the three write
        responses of 2 cycles where P\ :sub:`min` takes 3, and the one cycle
      - each frame after the first granted in the cycle after the one before
        leaves post-processing, waits growing, every frame exact

@@ -600,12 +600,14 @@ over the channels (formula in Point-target scenes).
    * - Frames one at a time, no range transform in a pass: lists of 0 to 8
        records at N = 16, noise frames of more than 200 records at N = K = 64
        with READ and WRITE of 2 and of 20 cycles, each pass exactly the design
-       chapter's sum with its list length up to the read slot; the grid scene
-       of the angle pass with a calibration table of zeros, no record with an
-       azimuth peak, at most the sum
+       chapter's sum with its list length up to the read slot; the same noise
+       frames at READ 16 and WRITE 13, where the read slot saves no cycle,
+       at least one pass taking the sum exactly, so that a sum one cycle
+       short fails; the grid scene of the angle pass with a calibration table
+       of zeros, no record with an azimuth peak, at most the sum
      - ``test_period_list_lengths``, ``test_period_long_lists``,
-       ``test_period_long_lists_slow`` and ``test_period_angle_flat`` in
-       ``test_frame_period``
+       ``test_period_long_lists_slow``, ``test_period_long_lists_exact`` and
+       ``test_period_angle_flat`` in ``test_frame_period``
      - passing in ``make -C dv/tb/top frame_period``
    * - Frames one cycle faster than the post-processing time measured at
        P\ :sub:`min` (N = 16 and N = K = 4,096): every frame after the first

@@ -167,7 +167,7 @@ figures, are in the Measured results chapter of the specification.
 | Host writes to a free calibration or array-map bank while the angle pass reads the other table's bank of the same number | every write taken and kept, the other entry of its pair unchanged | about 3,100 writes a frame kept in both bank orders, busy-bank writes refused, both frames exact; every alignment of a unit read and host access kept in the host port testbench | `make test` (`test_angle_table_writes`, `test_angle_read_other_table`) |
 | Ordered-statistic CFAR at K = 8 with GUARD + TRAIN of 33 or more, TDM and DDM | every record as the model | exact in 7 top-level frames and at TRAIN 32 with GUARD 1 to 8 in the detection chain, both modes | `make test` (`test_cfar_columns`, `test_range_window_over_short_columns`) |
 | Stage-shift fields S0 to S6 on a 1,024-point build | each field at its chain position, as in the default build | range, Doppler, azimuth and elevation fields exact against the model; tag schedules at the FFT inputs as specified in 16-point to 4,096-point builds | `make test` (`test_reduced_shifts`, `test_schedule_fields`) |
-| Shortest frame period from the design's steps, checked at four profiles and at 4,096 points | every frame exact at the period | exact at 6,249 to 30,112 cycles, the angle-pass term among them, margins 563 to 4,333 cycles. Passes of 0 to 238 records one at a time took the sum with their list length, up to the read slot. The 4,096-point case was measured before the cut Doppler window, and its new profile was not run (see Tests that fail) | `make test` (`test_frame_period`), `make acceptance` (`test_frame_period_long`) |
+| Shortest frame period from the design's steps, checked at four profiles and at 4,096 points | every frame exact at the period | exact at 6,250 to 30,112 cycles, the angle-pass term among them, margins 564 to 4,340 cycles. Passes of 0 to 238 records one at a time took the sum with their list length, up to the read slot, and exactly where the read slot saves no cycle. The 4,096-point case was measured before the cut Doppler window, and its new profile was not run (see Tests that fail) | `make test` (`test_frame_period`), `make acceptance` (`test_frame_period_long`) |
 | DDM frames at R = 4, T = 3, M = 4, L = 64 with backpressure and a write error, and with the angle pass | bit-exact | 0 words differ in both frames (range cube, range-Doppler cube, list and header), the failed write marked and counted | `make test` (`test_ddm_exact`) |
 | TDM and DDM frames in turn with profiles committed mid-frame, DDM frames back to back under the slot rule; abort in each DDM pass, read error in the gathers, reset mid-frame | every frame as the model | exact, 7 of 7 tests | `make test` (`test_ddm_modes`, `test_ddm_abort`) |
 | DDM band cases: a rotation tie, 13 refused sets (symmetric tables, L = 16 at M = 4), two targets in one folded cell, neighbouring folded cells of different rotations, M = 2 and 16, a gather split at 512 bytes at R = 3 | every frame as the model | all exact, 6 of 6 tests | `make test` (`test_ddm_bands`) |
