@@ -1135,8 +1135,8 @@ range write has its response; waiting, for a frame with ``POST_ENABLE`` set,
 until its Doppler pass starts; and post-processing, from the start of its
 Doppler pass until its list header has its write response. A range-only
 frame is done at the end of its range processing and never waits. The
-Doppler pass of the oldest waiting frame starts when the previous frame in
-post-processing is done, that is when its list header has its write
+Doppler pass of the oldest waiting frame starts once the previous frame in
+post-processing is done, 5 cycles after its list header has its write
 response, so at most one frame is in post-processing at a time and every
 AXI write belongs to the frame in whose phase it is issued.
 
