@@ -511,33 +511,33 @@ async def test_period_list_lengths(dut):
     report(errors, case.label)
 
 
+async def run_noise(dut, case):
+    """Play the noise frames one at a time, check each pass against its sum and return the errors and shortfalls."""
+    _, errors, detections, shortfalls = await run_apart(dut, case, chirp_cycles(NOISE_PROFILE) + NOISE_GAP,
+                                                        NOISE_FRAMES, (0,) * NOISE_FRAMES)
+    if min(detections) < 100:
+        errors.append(f"stimulus: list lengths {detections}, the noise should give more than 100 records a frame")
+    return errors, shortfalls
+
+
 @cocotb.test()
 async def test_period_long_lists(dut):
     """Noise frames of a few hundred records each, one at a time: each pass as the sum with its own list length."""
-    _, errors, detections, _ = await run_apart(dut, NOISE_CASE, chirp_cycles(NOISE_PROFILE) + NOISE_GAP,
-                                               NOISE_FRAMES, (0,) * NOISE_FRAMES)
-    if min(detections) < 100:
-        errors.append(f"stimulus: list lengths {detections}, the noise should give more than 100 records a frame")
+    errors, _ = await run_noise(dut, NOISE_CASE)
     report(errors, NOISE_CASE.label)
 
 
 @cocotb.test()
 async def test_period_long_lists_slow(dut):
     """The same noise frames with 20 cycles of read and write latency."""
-    _, errors, detections, _ = await run_apart(dut, NOISE_SLOW_CASE, chirp_cycles(NOISE_PROFILE) + NOISE_GAP,
-                                               NOISE_FRAMES, (0,) * NOISE_FRAMES)
-    if min(detections) < 100:
-        errors.append(f"stimulus: list lengths {detections}, the noise should give more than 100 records a frame")
+    errors, _ = await run_noise(dut, NOISE_SLOW_CASE)
     report(errors, NOISE_SLOW_CASE.label)
 
 
 @cocotb.test()
 async def test_period_long_lists_exact(dut):
     """The same noise frames at READ 16 and WRITE 13, where the read slot saves no cycle: each pass its sum exactly."""
-    _, errors, detections, shortfalls = await run_apart(dut, NOISE_SLOT_CASE, chirp_cycles(NOISE_PROFILE) + NOISE_GAP,
-                                                        NOISE_FRAMES, (0,) * NOISE_FRAMES)
-    if min(detections) < 100:
-        errors.append(f"stimulus: list lengths {detections}, the noise should give more than 100 records a frame")
+    errors, shortfalls = await run_noise(dut, NOISE_SLOT_CASE)
     if 0 not in shortfalls:
         errors.append(f"stimulus: the passes came {shortfalls} cycles below their sums, so none tells whether the "
                       f"sum is a cycle short")
