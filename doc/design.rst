@@ -107,13 +107,16 @@ of it below follows from what the design does in each step, counted in
 cycles of the 400 MHz clock.
 
 Two terms belong to your memory. READ is the read latency, from the
-handshake of a read burst on AR to its first beat on R. WRITE is the
-write-response latency, from the handshake of a burst's last W beat to its
-response on B. The formula takes the longest of each, with reads returning
-one beat per cycle after their latency and AW and W never held. In the
-top-level testbench READ is 2 cycles and WRITE is 2 or 3 cycles, plus the
-latency each test gives its memory model. In the frame period tests the
-memory answers one write burst per cycle. In the other tests it answers one
+handshake of a read burst on AR to its first beat on R while no beat of an
+earlier burst is still to come. A burst whose first beat waits behind the
+beats of earlier bursts does not count, because the steps take the beats one
+per cycle from the first. WRITE is the write-response latency, from the
+handshake of a burst's last W beat to its response on B. The formula takes
+the longest of each, with reads returning one beat per cycle after their
+latency and AW and W never held. In the top-level testbench READ is 2 cycles
+and WRITE is 2 or 3 cycles, plus the latency each test gives its memory
+model. In the frame period tests the memory answers one write burst per
+cycle. In the other tests it answers one
 every other cycle, so WRITE grows there when bursts come faster.
 
 The post-processing time of a frame without the angle pass, with
@@ -287,19 +290,24 @@ N = L = K = 16, and with noise frames of 217 to 238 records at lane mask
 0x3, T = 1, N = K = 64 and L = 32, ordered statistic in both scans with
 TRAIN 4, GUARD 1, RANK 1 and offsets 0, at READ and WRITE of 2 and of 20
 cycles, where the read slot saves its cycle, and at READ 16 and WRITE 13,
-where it does not and every pass takes the sum exactly (``make -C
-dv/tb/top frame_period``, ``test_period_list_lengths``,
-``test_period_long_lists``, ``_slow`` and ``_exact``). Since the Doppler
-window was cut, the sum has been checked again only at the profiles of 16
-to 64 points, and the 4,096-point profile is refused (Mersing-RSP, section
-Known issues). The angle counts were measured at two angle profiles, the
-profile of ``test_period_angle`` and one with T = 4, A = E = 16 and 100
+where it does not and every pass takes the sum exactly (``make -C dv/tb/top
+frame_period``, ``test_period_list_lengths``, ``test_period_long_lists``,
+``_slow`` and ``_exact``). A further run timed 349 passes at the ports, from
+4 cycles before the first Doppler read to h + 5, over 137 TDM profiles with
+K of 8 to 64, L of 16 to 64, V of 1 to 32, both CFAR modes, cut Doppler
+windows, 0 to 478 records, READ of 2 to 40 and WRITE of 2 to 41 cycles.
+Every pass took the sum or one cycle less. That run is not kept. Since the
+Doppler window was cut, the sum has been checked again only at the profiles
+of 16 to 64 points, and the 4,096-point profile is refused (Mersing-RSP,
+section Known issues). The angle counts were measured at two angle profiles,
+the profile of ``test_period_angle`` and one with T = 4, A = E = 16 and 100
 more cycles of read latency, where passes without range transforms took
 25,865 and 29,299 cycles against sums of 25,885 and 29,321. The second
-profile runs in no kept test. The 4 cycles to the first burst, the Doppler buffer stages, the CFAR flush, the
-map drain and the blanking flush were also counted stage by stage in the
-RTL. The other stages are named by the units they pass. The 36 cycles of the
-turnaround are the fixed part left over at those two profiles.
+profile runs in no kept test. The 4 cycles to the first burst, the Doppler
+buffer stages, the CFAR flush, the map drain and the blanking flush were
+also counted stage by stage in the RTL. The other stages are named by the
+units they pass. The 36 cycles of the turnaround are the fixed part left
+over at those two profiles.
 
 The angle steps hold while ROWS x A is at most 256, so that the spectra pool
 of 8,192 entries holds 32 detections per pipeline. Above that the pool, not
