@@ -69,7 +69,7 @@ last run.
 Results
 -------
 
-``make coverage`` in ``bash .ci/run`` on a clean clone of commit 459d0e5 gave
+``make coverage`` in ``bash .ci/run`` on a clean clone of commit e6c6630 gave
 these figures, after the exclusions below. The reset-profile function of the
 package is excluded, because ``mrs_host`` and ``mrs_sequencer_frames`` call it
 only to set the constant ``ResetProfile``, so it is evaluated at elaboration
@@ -97,7 +97,7 @@ reset values that it gives (``test_reset_profile``), and so does
      - 108 of 108 (100.0 %)
    * - doppler_reader
      - 510 of 513 (99.4 %)
-     - 206 of 208 (99.0 %)
+     - 207 of 208 (99.5 %)
    * - fft
      - 2,324 of 2,325 (100.0 %)
      - 120 of 120 (100.0 %)
@@ -124,12 +124,13 @@ reset values that it gives (``test_reset_profile``), and so does
      - 229 of 232 (98.7 %)
    * - all
      - 7,707 of 7,733 (99.7 %)
-     - 1,898 of 1,912 (99.3 %)
+     - 1,899 of 1,912 (99.3 %)
 
 All 70 cover properties labelled ``c_`` were hit in that run, the DDM ones
 among them, and so were 43 of the other 44 (an unlabelled cover of the
-Doppler reader's checker was missed). The whole CI run took 1,464 s of wall
-time with eight jobs. The coverage builds take about 31 %
+Doppler reader's checker was missed). The whole CI run took 1,505 s of wall
+time with eight jobs, with a two-core simulation beside it for part of the
+run. The coverage builds take about 31 %
 longer than the plain ones (figure of commit a7b27c6), so CI runs ``make
 coverage`` in place of ``make test``. The largest uncovered areas are these:
 

@@ -1636,7 +1636,12 @@ none has a peak. The read-latency limit at 512 loops, the write latency of
 about 155 cycles above which the records slow down, range tiles written among
 the records and a last group closed by the next frame-start are read from
 the RTL and not measured (design chapter, section Frame period; ``make -C
-dv/tb/top frame_period``, ``make acceptance``).
+dv/tb/top frame_period``, ``make acceptance``). The frame period tests set
+their period from a WRITE of the given latency plus 3 cycles, while the
+testbench memory answers 2 cycles after the given latency when it answers
+one burst a cycle, so the runs at P\ :sub:`min` run 3 cycles above the
+period of the latencies seen. Each pass is still checked against the sum
+with the latencies seen.
 
 ``mrs_cube_writer`` is not tested at its reduced size (``PackerDepth`` 1). It
 has no unit testbench, and ``mrs_top`` has no parameter for it. The other
