@@ -38,7 +38,14 @@ PNR_CELLS_MAX := 40000
 
 # Macro halo of syn/config.mk, read for the core size
 MACRO_HALO := $(shell sed -n 's/^export MACRO_PLACE_HALO = //p' $(SYN_DIR)/config.mk)
-PNR_STAGES := floorplan place cts route
+PNR_STAGES := floorplan place cts grt route
+
+# Detailed routing of a block with many macros takes 10 to 22 GB whatever its
+# thread count (design chapter, section Router memory), so layouts that run
+# side by side take their detailed routing one at a time, behind one lock
+# file, with every core
+PNR_ROUTE_LOCK ?= $(BUILD)/syn/pnr_route.lock
+PNR_ROUTE_CORES ?= $(shell nproc)
 
 .PHONY: synth synth-only timing pnr pnr-synth pnr-layout pnr-report gate gate-top gate-top-synth \
   gate-top-flatten gate-top-test clean
@@ -116,7 +123,13 @@ pnr-layout: pnr-synth
 	for stage in $(PNR_STAGES); do \
 	  start=$$(date +%s); \
 	  echo "pnr: $(BLOCK) $$stage"; \
-	  $(PNR_ORFS) "$${core_args[@]}" $$stage > $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log 2>&1 || \
+	  if [ $$stage = route ]; then \
+	    mkdir -p $(dir $(PNR_ROUTE_LOCK)); \
+	    stage_cmd=(flock $(PNR_ROUTE_LOCK) $(ORFS) NUM_CORES=$(PNR_ROUTE_CORES)); \
+	  else \
+	    stage_cmd=($(PNR_ORFS)); \
+	  fi; \
+	  "$${stage_cmd[@]}" "$${core_args[@]}" $$stage > $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log 2>&1 || \
 	    { tail -n 20 $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log; \
 	      echo "pnr: $(BLOCK) $$stage failed, log in $(SYN_WORK)/$(BLOCK)_pnr_$$stage.log"; exit 1; }; \
 	  echo "pnr: $(BLOCK) $$stage done in $$(( $$(date +%s) - start )) s"; \

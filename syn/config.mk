@@ -113,6 +113,14 @@ export ADDER_MAP_FILE :=
 # of the FFT entry butterfly 1.6 ps short at BC
 export HOLD_SLACK_MARGIN ?= 20
 
+# Time reset recovery and removal in every stage that places, sizes or
+# repairs, as the report step does
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/reset_checks.tcl
+export PRE_RESIZE_TCL = $(SYN_DIR)/reset_checks.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(SYN_DIR)/reset_checks.tcl
+export PRE_CTS_TCL = $(SYN_DIR)/reset_checks.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/reset_checks.tcl
+
 # Report the worst corner, keep the fast one for hold
 export CORNER = WC
 export CORNERS = WC BC
