@@ -103,8 +103,9 @@ help:
 	@echo "  ci-checks      formal, coverage and mutants in one pool of JOBS=$(JOBS) slots, as CI runs them"
 	@echo "  acceptance     long top-level acceptance runs, outside CI"
 	@echo "  reduced-tests  unit tests of the blocks at the reduced sizes of make pnr, outside CI"
-	@echo "  synth          synthesis and slow-corner timing of BLOCK (default mrs_fft), outside CI"
-	@echo "  pnr            layout of BLOCK to detailed route, routing, DRC and two-corner timing verdict, outside CI"
+	@echo "  synth          synthesis and slow-corner timing of BLOCK (default mrs_top, the whole block), outside CI"
+	@echo "  pnr            layout of every block, or of BLOCK, to detailed route, with a routing, DRC and"
+	@echo "                 two-corner timing verdict, PNR_JOBS=1 at a time, outside CI"
 	@echo "  gate           Icarus simulation of the netlist of BLOCK, routed if there is one, from X through reset, outside CI"
 	@echo "  gate-top       reduced-size mrs_top synthesis and the 256-point range acceptance frame on its netlist, outside CI"
 	@echo "  clean          remove $(BUILD)"
@@ -515,16 +516,18 @@ reduced-summary:
 # ---------------------------------------------------------------------------
 # Synthesis, timing, layout and gate-level runs, outside CI
 
-BLOCK ?= mrs_fft
+# Synthesize the whole block and lay out every block of syn/Makefile unless
+# BLOCK names one
+BLOCK ?=
 
 synth:
-	@$(MAKE) --no-print-directory -C syn synth BLOCK=$(BLOCK) BUILD=$(BUILD)
+	@$(MAKE) --no-print-directory -C syn synth BLOCK=$(or $(BLOCK),mrs_top) BUILD=$(BUILD)
 
 pnr:
-	@$(MAKE) --no-print-directory -C syn pnr BLOCK=$(BLOCK) BUILD=$(BUILD)
+	@$(MAKE) --no-print-directory -C syn $(if $(BLOCK),pnr BLOCK=$(BLOCK),pnr-all) BUILD=$(BUILD)
 
 gate:
-	@$(MAKE) --no-print-directory -C syn gate BLOCK=$(BLOCK) BUILD=$(BUILD)
+	@$(MAKE) --no-print-directory -C syn gate BLOCK=$(or $(BLOCK),mrs_fft) BUILD=$(BUILD)
 
 gate-top:
 	@$(MAKE) --no-print-directory -C syn gate-top BUILD=$(BUILD)

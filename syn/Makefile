@@ -32,7 +32,7 @@ export TMPDIR := $(SYN_WORK)/tmp
 export TERM := $(if $(filter-out dumb,$(TERM)),$(TERM),xterm)
 
 # Layout threads and the largest synthesized block laid out whole
-PNR_CORES ?= 2
+PNR_CORES ?= $(shell nproc)
 PNR_ORFS = $(ORFS) NUM_CORES=$(PNR_CORES)
 PNR_CELLS_MAX := 40000
 
@@ -47,8 +47,8 @@ PNR_STAGES := floorplan place cts grt route
 PNR_ROUTE_LOCK ?= $(BUILD)/syn/pnr_route.lock
 PNR_ROUTE_CORES ?= $(shell nproc)
 
-.PHONY: synth synth-only timing pnr pnr-synth pnr-layout pnr-report gate gate-top gate-top-synth \
-  gate-top-flatten gate-top-test clean
+.PHONY: synth synth-only timing pnr pnr-synth pnr-layout pnr-report pnr-all pnr-summary gate gate-top \
+  gate-top-synth gate-top-flatten gate-top-test clean
 
 synth: synth-only timing
 
@@ -96,6 +96,52 @@ pnr-synth:
 	if [ "$$cells" -gt $(PNR_CELLS_MAX) ]; then \
 	  echo "pnr: $(BLOCK) is above $(PNR_CELLS_MAX) cells, give it a reduced size in config.mk"; exit 1; \
 	fi
+
+# Blocks of a layout of the whole design. Units above the cell limit at their
+# reduced size are laid out by submodule, and their own modules hold only
+# instances and wiring. mrs_angle_spectra holds mrs_angle_pick.
+PNR_BLOCKS := mrs_fft mrs_fft_bf mrs_fft_cmul mrs_reorder mrs_reset_sync mrs_host mrs_sequencer \
+  mrs_sink_route mrs_cube_writer mrs_doppler_reader mrs_nci_lane mrs_nci_map mrs_cfar mrs_peak \
+  mrs_ingest_front mrs_ingest_blank mrs_ingest_lanes mrs_ingest_buffer mrs_ingest_read mrs_ingest_jobs \
+  mrs_angle_tables mrs_angle_request mrs_angle_intake mrs_angle_issue mrs_angle_spectra
+
+# Layouts side by side, each with PNR_CORES threads until detailed routing
+PNR_JOBS ?= 1
+PNR_ALL_DIR := $(BUILD)/pnr
+
+# Lay out every block, go on past a failure, then judge them all
+pnr-all:
+	@rm -rf $(PNR_ALL_DIR)
+	@mkdir -p $(PNR_ALL_DIR) $(TMPDIR)
+	@echo "pnr: $(words $(PNR_BLOCKS)) blocks, $(PNR_JOBS) at a time, logs in $(PNR_ALL_DIR)"
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS)) || true
+	@$(MAKE) --no-print-directory pnr-summary
+
+# Run one block's layout and keep its exit status and wall time
+pnr-block-%:
+	@start=$$(date +%s); \
+	set +e; \
+	$(MAKE) --no-print-directory pnr BLOCK=$* 2>&1 | sed -u 's/^/[$*] /' | tee $(PNR_ALL_DIR)/$*.log; \
+	status=$${PIPESTATUS[0]}; \
+	echo "$$status $$(( $$(date +%s) - start ))" > $(PNR_ALL_DIR)/$*.status
+
+# Fail on a failed or missing layout
+pnr-summary:
+	@echo "pnr: summary"
+	@failed=0; \
+	for block in $(PNR_BLOCKS); do \
+	  if [ ! -f $(PNR_ALL_DIR)/$$block.status ]; then \
+	    echo "pnr: $$block has no result"; failed=$$((failed + 1)); continue; \
+	  fi; \
+	  read -r status seconds < $(PNR_ALL_DIR)/$$block.status; \
+	  if [ "$$status" = 0 ]; then \
+	    echo "pnr: $$block passed in $$seconds s"; \
+	  else \
+	    echo "pnr: $$block FAILED in $$seconds s, log in $(PNR_ALL_DIR)/$$block.log"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "pnr: $$failed of $(words $(PNR_BLOCKS)) blocks failed"; exit 1; fi; \
+	echo "pnr: all $(words $(PNR_BLOCKS)) blocks passed"
 
 # Size the core of a block with macros from its macro rows, because the
 # utilization rule counts macro area and leaves such a block a core several
