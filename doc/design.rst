@@ -622,10 +622,20 @@ The block is laid out with the stock OpenROAD flow on ASAP7, from the
 configuration and constraint file that also serve synthesis
 (``syn/config.mk`` and ``syn/constraint.sdc``). At about 900,000 cells the
 whole block is too large for one layout run on a 24 GB machine, so it is
-laid out unit by unit, and ``make synth`` remains the check of the whole
-block. You run ``make pnr BLOCK=<unit>`` to take one unit through synthesis,
-floorplan, placement, CTS, global and detailed routing and a report step. A
-unit above 40,000 cells after synthesis is refused.
+laid out unit by unit, and ``make synth`` synthesizes and times the whole
+block at full size. ``make pnr`` lays out every block of ``PNR_BLOCKS`` in
+``syn/Makefile`` one after another, each through synthesis, floorplan,
+placement, CTS, global and detailed routing and a report step, and fails if
+any block fails or leaves no result. The blocks are the units whole or at
+their reduced sizes, and the submodules of the units that stay above the
+limit at every size (section Reduced sizes). ``make pnr BLOCK=<name>`` lays
+out one block. A block above 40,000 cells after synthesis is refused.
+
+``PNR_JOBS`` sets how many blocks run side by side (1 unless given). Their
+detailed routing still runs one at a time, because each waits for a lock
+file (``PNR_ROUTE_LOCK``) and then takes every core (``PNR_ROUTE_CORES``).
+The logs of each block are in ``build/pnr``, and its work files in
+``build/syn``.
 
 Synthesis reads the RTL with slang behind Yosys ``read_slang``, which types a
 bit- or part-select of a signed named type, or of a field of one, as signed,
@@ -689,8 +699,13 @@ escape rather than for packing.
      - 20 ps after CTS and after global routing (``HOLD_SLACK_MARGIN``)
      - With a repair to 0 ps, the routed parasitics leave a flop-to-RAM
        path of the FFT entry butterfly 1.6 ps short at BC
+   * - Reset recovery and removal
+     - Timed from floorplan to global routing (``syn/reset_checks.tcl``)
+     - The flow leaves these checks off, so its hold repair never saw the
+       removal check of a flop whose reset pin the ``rst_n`` tree reaches
+       early, and the report step found it short at BC
    * - Threads
-     - ``PNR_CORES``, 2 unless given
+     - ``PNR_CORES`` up to global routing, every core for detailed routing
      - The detailed router's memory does not grow with its threads (section
        Router memory), so a block with many macros is best run alone with
        every core
