@@ -60,10 +60,6 @@ module mrs_angle
   localparam int unsigned NumRows = 1 << ElevationRowWidth;
   localparam int unsigned GridAddrWidth = ReorderAddrWidth - 1;
   localparam int unsigned BaseWidth = 64;
-  localparam int unsigned CountWidth = $clog2(MaxDetections + 1);
-  localparam int unsigned NumChannelSlots = 8;
-  localparam int unsigned MaxGathers = NumPipelines * NumChannelSlots * DdmMaxTx;
-  localparam int unsigned OutstandingWidth = $clog2(MaxGathers + 1);
 
   // The power line takes four banks of at least two bins
   localparam bit AzimuthValid = LogMaxAzimuth >= LogMinFftSize &&
@@ -78,49 +74,36 @@ module mrs_angle
     );
   end
 
-  // Profile fields of the frame in its angle pass
-  typedef struct packed {
-    logic [FrameIdWidth-1:0] frame;
-    logic [3:0] log_loops;
-    logic [3:0] log_folded;
-    logic [ChannelWidth-1:0] channels;
-    logic [ChannelWidth-1:0] virtual_channels;
-    logic [4:0] rx_count;
-    logic [BinWidth-1:0] bin_start;
-    logic [AxiAddrWidth-BaseAlignBits-1:0] cube_base;
-    logic [PhaseStepWidth-1:0] phase_step;
-    size_code_t log_azimuth;
-    size_code_t log_elevation;
-    logic [FftShiftWidth-1:0] azimuth_fft_shift;
-    logic [FftShiftWidth-1:0] elevation_fft_shift;
-    logic [OutShiftWidth-1:0] azimuth_out_shift;
-    logic [OutShiftWidth-1:0] elevation_out_shift;
-    logic [1:0] calibration_bank;
-    logic [1:0] array_map_bank;
-    logic [DdmBandWidth-1:0] band_mask;
-    logic [DdmTxWidth-1:0] last_transmitter;
-    logic [DdmMaxTx-1:0][DdmBandWidth-1:0] bands;
-  } pass_t;
-
-  pass_t pass_q;
-  // Only the angle fields of the profile are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  frame_desc_t start_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic active_q;
-  logic abort_q;
-  logic list_ended_q;
-  logic [CountWidth-1:0] taken_q;
-  logic [CountWidth-1:0] sent_q;
-  logic [OutstandingWidth-1:0] outstanding_q;
+  logic pass_active;
+  logic pass_abort;
+  logic pass_halt;
+  logic [FrameIdWidth-1:0] pass_frame;
+  logic [3:0] pass_log_loops;
+  logic [3:0] pass_log_folded;
+  logic [ChannelWidth-1:0] pass_channels;
+  logic [ChannelWidth-1:0] pass_virtual_channels;
+  logic [4:0] pass_rx_count;
+  logic [BinWidth-1:0] pass_bin_start;
+  logic [AxiAddrWidth-BaseAlignBits-1:0] pass_cube_base;
+  logic [PhaseStepWidth-1:0] pass_phase_step;
+  size_code_t pass_log_azimuth;
+  size_code_t pass_log_elevation;
+  logic [FftShiftWidth-1:0] pass_azimuth_fft_shift;
+  logic [FftShiftWidth-1:0] pass_elevation_fft_shift;
+  logic [OutShiftWidth-1:0] pass_azimuth_out_shift;
+  logic [OutShiftWidth-1:0] pass_elevation_out_shift;
+  logic [1:0] pass_calibration_bank;
+  logic [1:0] pass_array_map_bank;
+  logic [DdmBandWidth-1:0] pass_band_mask;
+  logic [DdmTxWidth-1:0] pass_last_transmitter;
+  logic [DdmMaxTx-1:0][DdmBandWidth-1:0] pass_bands;
+  logic [NumFrameSlots-1:0] frame_post_enable;
+  logic [NumFrameSlots-1:0] frame_angle_enable;
+  logic records_sent;
   // The gathers read the bins and the rotation of the record
   /* verilator lint_off UNUSEDSIGNAL */
   detection_record_t pk_record;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic start_ddm;
-  logic [ChannelWidth-1:0] start_virtual_channels;
-  logic pass_abort;
-  logic pass_halt;
   logic tables_ready;
   logic calibration_write;
   logic [ChannelWidth-1:0] calibration_channel;
@@ -134,13 +117,9 @@ module mrs_angle
   logic [ElevationRowWidth-1:0] rows_last;
   logic [NumRows-1:0][ElevationRowWidth-1:0] rows_rank;
   logic [NumRows-1:0][ElevationRowWidth-1:0] rows_number;
-  logic record_angle;
-  logic record_ours;
-  logic take_lane;
-  logic take;
-  logic drop;
-  logic pass_through;
+  logic request_valid;
   logic request_ready;
+  logic [GatherTagWidth-1:0] request_tag;
   logic request_busy;
   logic delta_write;
   logic [GatherTagWidth-1:0] delta_tag;
@@ -152,18 +131,15 @@ module mrs_angle
   logic intake_error;
   logic intake_last;
   logic intake_busy;
+  logic [IndexWidth-1:0] take_index;
+  logic [NumPipelines-1:0] lane_take_valid;
   logic [NumPipelines-1:0] lane_take_ready;
   logic [NumPipelines-1:0][ContextWidth-1:0] lane_take_context;
+  logic [NumPipelines-1:0] lane_beat_valid;
   logic [NumPipelines-1:0] lane_record_valid;
-  detection_record_t lane_record[NumPipelines];
+  detection_record_t [NumPipelines-1:0] lane_record;
+  logic [NumPipelines-1:0] lane_record_take;
   logic [NumPipelines-1:0] lane_idle;
-  logic send_lane;
-  logic send;
-  logic out_load;
-  logic gather_sent;
-  logic gather_back;
-  logic drained;
-  logic pass_end;
   logic [NumPipelines-1:0] lane_seq_valid;
   logic [NumPipelines-1:0] lane_seq_ready;
   sample_t lane_seq_data[NumPipelines];
@@ -171,90 +147,64 @@ module mrs_angle
   logic [NumPipelines-1:0] lane_seq_last;
   xform_desc_t lane_seq_desc[NumPipelines];
   logic [NumPipelines-1:0] lane_route_valid;
+  logic [NumPipelines-1:0] lane_route_ready;
   sample_t lane_route_sample[NumPipelines];
   xform_tag_t lane_route_tag[NumPipelines];
 
-  // Latch the profile at the start of the pass. A DDM frame gathers R beats
-  // per transmitter, places T x R channels and has no phase compensation.
-  assign start_desc = seq_frames[seq_ang_frame];
-  assign start_ddm = start_desc.ddm.enable;
-  assign start_virtual_channels = start_ddm ?
-      start_desc.channel_count * ChannelWidth'(start_desc.ddm.tx_count) : start_desc.channel_count;
-
-  always_ff @(posedge clk) begin
-    if (seq_ang_start) begin
-      pass_q <= '{
-          frame: seq_ang_frame,
-          log_loops: start_desc.log_loops,
-          log_folded: start_desc.log_loops - (start_ddm ? 4'(start_desc.ddm.log_bands) : 4'd0),
-          channels: start_desc.channel_count,
-          virtual_channels: start_virtual_channels,
-          rx_count: start_desc.rx_count,
-          bin_start: start_desc.bin_start,
-          cube_base: start_desc.doppler_cube_base,
-          phase_step: start_ddm ? '0 : start_desc.phase_step,
-          log_azimuth: start_desc.azimuth_size,
-          log_elevation: start_desc.elevation_size,
-          azimuth_fft_shift: fft_shift_total(start_desc.azimuth_size, start_desc.azimuth_schedule),
-          elevation_fft_shift:
-          fft_shift_total
-          (
-              start_desc.elevation_size, start_desc.elevation_schedule
-          ),
-          azimuth_out_shift: start_desc.azimuth_out_shift,
-          elevation_out_shift: start_desc.elevation_out_shift,
-          calibration_bank: start_desc.calibration_bank,
-          array_map_bank: start_desc.array_map_bank,
-          band_mask: start_ddm ? DdmBandWidth'((1 << start_desc.ddm.log_bands) - 1) : '0,
-          last_transmitter: start_ddm ? start_desc.ddm.tx_count - 1'b1 : '0,
-          bands: start_desc.ddm.bands
-      };
-    end
-  end
-
-  // Run the pass from its start to its end
-  assign pass_abort = abort_q || (active_q && seq_ang_abort);
-  assign pass_halt = !active_q || pass_abort;
-  assign drained = !request_busy && !intake_busy && outstanding_q == '0 && (&lane_idle) &&
-      tables_ready;
-  assign pass_end = active_q && list_ended_q && !ang_cw_valid && tables_ready &&
-      (pass_abort ? drained : sent_q == taken_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-      abort_q <= 1'b0;
-      list_ended_q <= 1'b0;
-      ang_seq_done <= 1'b0;
-    end else begin
-      ang_seq_done <= pass_end;
-      if (seq_ang_start) begin
-        active_q <= 1'b1;
-        abort_q <= 1'b0;
-        list_ended_q <= 1'b0;
-      end else if (pass_end) begin
-        active_q <= 1'b0;
-        abort_q  <= 1'b0;
-      end else if (active_q) begin
-        if (seq_ang_abort) begin
-          abort_q <= 1'b1;
-        end
-        if (pk_seq_done) begin
-          list_ended_q <= 1'b1;
-        end
-      end
-    end
-  end
+  // Run the pass and latch its profile
+  mrs_angle_pass u_pass (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .seq_frames              (seq_frames),
+      .seq_ang_start           (seq_ang_start),
+      .seq_ang_frame           (seq_ang_frame),
+      .seq_ang_abort           (seq_ang_abort),
+      .ang_seq_done            (ang_seq_done),
+      .pk_seq_done             (pk_seq_done),
+      .pass_active             (pass_active),
+      .pass_abort              (pass_abort),
+      .pass_halt               (pass_halt),
+      .pass_frame              (pass_frame),
+      .pass_log_loops          (pass_log_loops),
+      .pass_log_folded         (pass_log_folded),
+      .pass_channels           (pass_channels),
+      .pass_virtual_channels   (pass_virtual_channels),
+      .pass_rx_count           (pass_rx_count),
+      .pass_bin_start          (pass_bin_start),
+      .pass_cube_base          (pass_cube_base),
+      .pass_phase_step         (pass_phase_step),
+      .pass_log_azimuth        (pass_log_azimuth),
+      .pass_log_elevation      (pass_log_elevation),
+      .pass_azimuth_fft_shift  (pass_azimuth_fft_shift),
+      .pass_elevation_fft_shift(pass_elevation_fft_shift),
+      .pass_azimuth_out_shift  (pass_azimuth_out_shift),
+      .pass_elevation_out_shift(pass_elevation_out_shift),
+      .pass_calibration_bank   (pass_calibration_bank),
+      .pass_array_map_bank     (pass_array_map_bank),
+      .pass_band_mask          (pass_band_mask),
+      .pass_last_transmitter   (pass_last_transmitter),
+      .pass_bands              (pass_bands),
+      .records_sent            (records_sent),
+      .ang_cw_valid            (ang_cw_valid),
+      .tables_ready            (tables_ready),
+      .request_busy            (request_busy),
+      .intake_busy             (intake_busy),
+      .lane_idle               (lane_idle),
+      .ang_dr_gather_valid     (ang_dr_gather_valid),
+      .ang_dr_gather_ready     (ang_dr_gather_ready),
+      .dr_ang_gather_valid     (dr_ang_gather_valid),
+      .dr_ang_gather_last      (dr_ang_gather.last)
+  );
 
   // Build the tables of the pass
   mrs_angle_tables u_tables (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .pass_start            (seq_ang_start),
-      .pass_calibration_bank (pass_q.calibration_bank),
-      .pass_array_map_bank   (pass_q.array_map_bank),
-      .pass_log_azimuth      (pass_q.log_azimuth),
-      .pass_channels         (pass_q.virtual_channels),
+      .pass_calibration_bank (pass_calibration_bank),
+      .pass_array_map_bank   (pass_array_map_bank),
+      .pass_log_azimuth      (pass_log_azimuth),
+      .pass_channels         (pass_virtual_channels),
       .ang_host_table_valid  (ang_host_table_valid),
       .ang_host_table_map    (ang_host_table_map),
       .ang_host_table_bank   (ang_host_table_bank),
@@ -276,26 +226,48 @@ module mrs_angle
       .tables_ready          (tables_ready)
   );
 
-  // Sort the records: angle frames wait for their pass, the rest pass through
-  assign record_angle = seq_frames[pk_ang_frame].post_enable &&
-      seq_frames[pk_ang_frame].angle_enable;
-  assign record_ours = active_q && record_angle && pk_ang_frame == pass_q.frame;
-  assign take_lane = taken_q[0];
-  assign drop = pk_ang_valid && record_ours && pass_abort;
-  assign take = pk_ang_valid && record_ours && !pass_abort && tables_ready &&
-      lane_take_ready[take_lane] && request_ready;
-  assign pass_through = pk_ang_valid && !record_angle && !active_q && out_load;
-  assign pk_ang_ready = take || drop || pass_through;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      taken_q <= '0;
-    end else if (seq_ang_start) begin
-      taken_q <= '0;
-    end else if (take) begin
-      taken_q <= taken_q + 1'b1;
-    end
+  // Split the angle flags of the frame slots
+  for (genvar slot = 0; slot < NumFrameSlots; slot++) begin : g_slot
+    assign frame_post_enable[slot]  = seq_frames[slot].post_enable;
+    assign frame_angle_enable[slot] = seq_frames[slot].angle_enable;
   end
+
+  // Take, hand out and send the records
+  mrs_angle_records u_records (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_ang_start     (seq_ang_start),
+      .frame_post_enable (frame_post_enable),
+      .frame_angle_enable(frame_angle_enable),
+      .pass_active       (pass_active),
+      .pass_abort        (pass_abort),
+      .pass_halt         (pass_halt),
+      .pass_frame        (pass_frame),
+      .tables_ready      (tables_ready),
+      .pk_ang_valid      (pk_ang_valid),
+      .pk_ang_ready      (pk_ang_ready),
+      .pk_ang_record     (pk_ang_record),
+      .pk_ang_frame      (pk_ang_frame),
+      .request_valid     (request_valid),
+      .request_ready     (request_ready),
+      .request_tag       (request_tag),
+      .lane_take_ready   (lane_take_ready),
+      .lane_take_context (lane_take_context),
+      .lane_take_valid   (lane_take_valid),
+      .take_index        (take_index),
+      .intake_valid      (intake_valid),
+      .intake_lane       (intake_tag[GatherTagWidth-1]),
+      .lane_beat_valid   (lane_beat_valid),
+      .lane_record_valid (lane_record_valid),
+      .lane_record       (lane_record),
+      .lane_record_take  (lane_record_take),
+      .route_ready       (lane_route_ready),
+      .ang_cw_valid      (ang_cw_valid),
+      .ang_cw_ready      (ang_cw_ready),
+      .ang_cw_record     (ang_cw_record),
+      .ang_cw_frame      (ang_cw_frame),
+      .records_sent      (records_sent)
+  );
 
   // Request the gathers, T per detection in a DDM frame
   assign pk_record = pk_ang_record;
@@ -303,23 +275,23 @@ module mrs_angle
   mrs_angle_request u_request (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .pass_frame           (pass_q.frame),
-      .pass_log_loops       (pass_q.log_loops),
-      .pass_log_folded      (pass_q.log_folded),
-      .pass_channels        (pass_q.channels),
-      .pass_bin_start       (pass_q.bin_start),
-      .pass_cube_base       (pass_q.cube_base),
-      .pass_phase_step      (pass_q.phase_step),
-      .pass_band_mask       (pass_q.band_mask),
-      .pass_last_transmitter(pass_q.last_transmitter),
-      .pass_bands           (pass_q.bands),
+      .pass_frame           (pass_frame),
+      .pass_log_loops       (pass_log_loops),
+      .pass_log_folded      (pass_log_folded),
+      .pass_channels        (pass_channels),
+      .pass_bin_start       (pass_bin_start),
+      .pass_cube_base       (pass_cube_base),
+      .pass_phase_step      (pass_phase_step),
+      .pass_band_mask       (pass_band_mask),
+      .pass_last_transmitter(pass_last_transmitter),
+      .pass_bands           (pass_bands),
       .pass_abort           (pass_halt),
-      .in_valid             (take),
+      .in_valid             (request_valid),
       .in_ready             (request_ready),
       .in_range             (pk_record.range),
       .in_doppler           (pk_record.doppler),
       .in_rotation          (pk_record.rotation),
-      .in_tag               ({take_lane, lane_take_context[take_lane]}),
+      .in_tag               (request_tag),
       .ang_dr_gather_valid  (ang_dr_gather_valid),
       .ang_dr_gather_ready  (ang_dr_gather_ready),
       .ang_dr_gather        (ang_dr_gather),
@@ -329,25 +301,13 @@ module mrs_angle
       .out_busy             (request_busy)
   );
 
-  // Count the gathers in flight
-  assign gather_sent = ang_dr_gather_valid && ang_dr_gather_ready;
-  assign gather_back = dr_ang_gather_valid && dr_ang_gather.last;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding_q <= '0;
-    end else if (gather_sent != gather_back) begin
-      outstanding_q <= gather_sent ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
-    end
-  end
-
   // Rotate and calibrate the gathered channels
   mrs_angle_intake u_intake (
       .clk                (clk),
       .rst_n              (rst_n),
       .pass_start         (seq_ang_start),
-      .pass_rx_count      (pass_q.rx_count),
-      .pass_channels      (pass_q.virtual_channels),
+      .pass_rx_count      (pass_rx_count),
+      .pass_channels      (pass_virtual_channels),
       .delta_write        (delta_write),
       .delta_tag          (delta_tag),
       .delta              (delta),
@@ -367,28 +327,21 @@ module mrs_angle
 
   // Run detection i on pipeline i mod 2
   for (genvar lane = 0; lane < NumPipelines; lane++) begin : g_lane
-    logic take_here;
-    logic beat_here;
-    logic send_here;
-    assign take_here = take && take_lane == lane[0];
-    assign beat_here = intake_valid && !pass_halt && intake_tag[GatherTagWidth-1] == lane[0];
-    assign send_here = send && send_lane == lane[0];
-
     mrs_angle_lane #(
         .LogMaxAzimuth(LogMaxAzimuth)
     ) u_lane (
         .clk                     (clk),
         .rst_n                   (rst_n),
         .pass_start              (seq_ang_start),
-        .pass_active             (active_q),
+        .pass_active             (pass_active),
         .pass_abort              (pass_halt),
-        .pass_frame              (pass_q.frame),
-        .pass_log_azimuth        (pass_q.log_azimuth),
-        .pass_log_elevation      (pass_q.log_elevation),
-        .pass_azimuth_fft_shift  (pass_q.azimuth_fft_shift),
-        .pass_elevation_fft_shift(pass_q.elevation_fft_shift),
-        .pass_azimuth_out_shift  (pass_q.azimuth_out_shift),
-        .pass_elevation_out_shift(pass_q.elevation_out_shift),
+        .pass_frame              (pass_frame),
+        .pass_log_azimuth        (pass_log_azimuth),
+        .pass_log_elevation      (pass_log_elevation),
+        .pass_azimuth_fft_shift  (pass_azimuth_fft_shift),
+        .pass_elevation_fft_shift(pass_elevation_fft_shift),
+        .pass_azimuth_out_shift  (pass_azimuth_out_shift),
+        .pass_elevation_out_shift(pass_elevation_out_shift),
         .rows_populated          (rows_populated),
         .rows_count              (rows_count),
         .rows_first              (rows_first),
@@ -399,12 +352,12 @@ module mrs_angle
         .grid_addr               (grid_addr),
         .grid_data               (grid_data),
         .take_ready              (lane_take_ready[lane]),
-        .take_valid              (take_here),
+        .take_valid              (lane_take_valid[lane]),
         .take_base               (pk_ang_record[BaseWidth-1:0]),
         .take_rotation           (pk_record.rotation),
-        .take_index              (IndexWidth'(taken_q)),
+        .take_index              (take_index),
         .take_context            (lane_take_context[lane]),
-        .beat_valid              (beat_here),
+        .beat_valid              (lane_beat_valid[lane]),
         .beat_context            (intake_tag[ContextWidth-1:0]),
         .beat_channel            (intake_channel),
         .beat_sample             (intake_sample),
@@ -421,12 +374,12 @@ module mrs_angle
         .route_ang_tag           (lane_route_tag[lane]),
         .record_valid            (lane_record_valid[lane]),
         .record_data             (lane_record[lane]),
-        .record_take             (send_here),
+        .record_take             (lane_record_take[lane]),
         .lane_idle               (lane_idle[lane])
     );
   end
 
-  // Connect the pipeline ports, the outputs are always taken
+  // Connect the pipeline ports
   assign lane_seq_ready = {ang_seq1_ready, ang_seq0_ready};
   assign ang_seq0_valid = lane_seq_valid[0];
   assign ang_seq0_data = lane_seq_data[0];
@@ -443,41 +396,7 @@ module mrs_angle
   assign lane_route_sample[1] = route1_ang_sample;
   assign lane_route_tag[0] = route0_ang_tag;
   assign lane_route_tag[1] = route1_ang_tag;
-  assign route0_ang_ready = 1'b1;
-  assign route1_ang_ready = 1'b1;
-
-  // Send the records in the order they were taken
-  assign send_lane = sent_q[0];
-  assign out_load = !ang_cw_valid || ang_cw_ready;
-  assign send = active_q && !pass_abort && out_load && sent_q != taken_q &&
-      lane_record_valid[send_lane];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sent_q <= '0;
-    end else if (seq_ang_start) begin
-      sent_q <= '0;
-    end else if (send) begin
-      sent_q <= sent_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ang_cw_valid <= 1'b0;
-    end else if (out_load) begin
-      ang_cw_valid <= send || pass_through;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (send) begin
-      ang_cw_record <= lane_record[send_lane];
-      ang_cw_frame  <= pass_q.frame;
-    end else if (pass_through) begin
-      ang_cw_record <= pk_ang_record;
-      ang_cw_frame  <= pk_ang_frame;
-    end
-  end
+  assign route0_ang_ready = lane_route_ready[0];
+  assign route1_ang_ready = lane_route_ready[1];
 
 endmodule

@@ -26,10 +26,10 @@ bind mrs_angle mrs_angle_chk u_angle_chk (
       ang_seq1_desc.job == mrs_pkg::JobAzimuth, ang_seq0_desc.job == mrs_pkg::JobAzimuth
     }),
     .route_ang_ready({route1_ang_ready, route0_ang_ready}),
-    .pass_active(active_q),
-    .record_take(take),
-    .record_send(send),
-    .record_through(pass_through),
+    .pass_active(pass_active),
+    .record_take(u_records.take),
+    .record_send(u_records.send),
+    .record_through(u_records.pass_through),
     .pool_reserved({g_lane[1].u_lane.u_issue.reserved_q, g_lane[0].u_lane.u_issue.reserved_q}),
     .pool_region(g_lane[0].u_lane.u_issue.region_size),
     .azimuth_start({
@@ -58,10 +58,10 @@ bind mrs_angle mrs_angle_chk u_angle_chk (
       g_lane[0].u_lane.pool_read_grant && g_lane[0].u_lane.pool_write &&
           g_lane[0].u_lane.pool_read_addr[0] == g_lane[0].u_lane.pool_write_addr[0]
     }),
-    .gathers_outstanding(outstanding_q),
-    .pass_ddm(pass_q.band_mask != '0),
-    .pass_rx_count(pass_q.rx_count),
-    .pass_last_transmitter(pass_q.last_transmitter),
+    .gathers_outstanding(u_pass.outstanding_q),
+    .pass_ddm(pass_band_mask != '0),
+    .pass_rx_count(pass_rx_count),
+    .pass_last_transmitter(pass_last_transmitter),
     .gather_transmitter(u_request.gather_transmitter_q),
     .request_push(u_request.in_valid),
     .request_ready(u_request.in_ready)
