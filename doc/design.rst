@@ -1571,6 +1571,86 @@ port names.
      - ``buffer_read_valid``
      - low
 
+.. list-table:: ``mrs_angle_pass``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``pass_frame``
+     - ``pass_active``
+     - low
+   * - ``pass_log_loops``
+     - ``pass_active``
+     - low
+   * - ``pass_log_folded``
+     - ``pass_active``
+     - low
+   * - ``pass_channels``
+     - ``pass_active``
+     - low
+   * - ``pass_virtual_channels``
+     - ``pass_active``
+     - low
+   * - ``pass_rx_count``
+     - ``pass_active``
+     - low
+   * - ``pass_bin_start``
+     - ``pass_active``
+     - low
+   * - ``pass_cube_base``
+     - ``pass_active``
+     - low
+   * - ``pass_phase_step``
+     - ``pass_active``
+     - low
+   * - ``pass_log_azimuth``
+     - ``pass_active``
+     - low
+   * - ``pass_log_elevation``
+     - ``pass_active``
+     - low
+   * - ``pass_azimuth_fft_shift``
+     - ``pass_active``
+     - low
+   * - ``pass_elevation_fft_shift``
+     - ``pass_active``
+     - low
+   * - ``pass_azimuth_out_shift``
+     - ``pass_active``
+     - low
+   * - ``pass_elevation_out_shift``
+     - ``pass_active``
+     - low
+   * - ``pass_calibration_bank``
+     - ``pass_active``
+     - low
+   * - ``pass_array_map_bank``
+     - ``pass_active``
+     - low
+   * - ``pass_band_mask``
+     - ``pass_active``
+     - low
+   * - ``pass_last_transmitter``
+     - ``pass_active``
+     - low
+   * - ``pass_bands``
+     - ``pass_active``
+     - low
+
+.. list-table:: ``mrs_angle_records``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``ang_cw_record``
+     - ``ang_cw_valid``
+     - low
+   * - ``ang_cw_frame``
+     - ``ang_cw_valid``
+     - low
+
 .. list-table:: ``mrs_angle_tables``
    :header-rows: 1
 
