@@ -133,9 +133,18 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Keep 5 um of standard-cell-free space around every macro, so the dense M4
-# pins on the macro's edge can escape before they meet standard-cell pins
+# Space the macros 5 um from the core edges and 10 um from each other. The
+# flow reads this halo only in its own macro placer, so it keeps no cell out
+# of the channels between macros. The rows for cells stop MACRO_ROWS_HALO_X
+# short of a macro's side, 2 um on this platform.
 export MACRO_PLACE_HALO = 5 5
+
+# Stop the rows 5 um short of every macro side in the Doppler reader, whose
+# 69 macros and 2,912 I/O pins left cells crowding the pin columns and its
+# global and detailed routing congested there
+ifeq ($(BLOCK),mrs_doppler_reader)
+export MACRO_ROWS_HALO_X = 5
+endif
 
 # Place the macros by script in rows from the top of the core, snapped so
 # their M4 pins sit on tracks. The flow's macro placer needs 17 minutes or
