@@ -518,7 +518,11 @@ reduced-summary:
 
 # Synthesize the whole block and lay out every block of syn/Makefile unless
 # BLOCK names one
-BLOCK ?=
+# Take BLOCK from the command line only, so that an exported BLOCK never
+# turns the whole-design runs into one block's
+ifneq ($(origin BLOCK),command line)
+BLOCK :=
+endif
 
 synth:
 	@$(MAKE) --no-print-directory -C syn synth BLOCK=$(or $(BLOCK),mrs_top) BUILD=$(BUILD)

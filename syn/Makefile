@@ -52,6 +52,9 @@ PNR_ROUTE_CORES ?= $(shell nproc)
 
 synth: synth-only timing
 
+# Take the stages of a target in their order under make -j as well
+.NOTPARALLEL: synth gate-top
+
 # Synthesize the block and check its memories
 synth-only:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
@@ -68,6 +71,7 @@ synth-only:
 # Time the netlist at the slow corner
 timing:
 	@echo "timing: $(BLOCK), reports in $(REPORTS)"
+	@rm -f $(LOGS)/timing.log
 	@$(ORFS) run RUN_SCRIPT=$(SYN_DIR)/timing.tcl RUN_LOG_NAME_STEM=timing > /dev/null 2>&1 || \
 	  echo "timing: openroad exited with an error"
 	@grep -e '^timing:' -e 'ERROR' -e '^Error' $(LOGS)/timing.log
@@ -103,7 +107,8 @@ pnr-synth:
 PNR_BLOCKS := mrs_fft mrs_fft_bf mrs_fft_cmul mrs_reorder mrs_reset_sync mrs_host mrs_sequencer \
   mrs_sink_route mrs_cube_writer mrs_doppler_reader mrs_nci_lane mrs_nci_map mrs_cfar mrs_peak \
   mrs_ingest_front mrs_ingest_blank mrs_ingest_lanes mrs_ingest_buffer mrs_ingest_read mrs_ingest_jobs \
-  mrs_angle_tables mrs_angle_request mrs_angle_intake mrs_angle_issue mrs_angle_spectra
+  mrs_angle_tables mrs_angle_pass mrs_angle_records mrs_angle_request mrs_angle_intake mrs_angle_issue \
+  mrs_angle_spectra
 
 # Layouts side by side, each with PNR_CORES threads until detailed routing
 PNR_JOBS ?= 1

@@ -27,10 +27,17 @@ else ifneq ($(filter mrs_angle_%,$(BLOCK)),)
 BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_fft.f rtl/mrs_angle.f
 else ifneq ($(filter mrs_ingest_%,$(BLOCK)),)
 BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_ingest.f
+else ifneq ($(filter mrs_nci_%,$(BLOCK)),)
+BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_nci.f
+else ifeq ($(BLOCK),mrs_sink_route)
+BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_sequencer.f
 else
 BLOCK_LISTS ?= rtl/mrs_common.f rtl/$(BLOCK).f
 endif
 LIST_FILES := $(addprefix $(REPO_ROOT)/,$(BLOCK_LISTS))
+ifneq ($(filter-out $(wildcard $(LIST_FILES)),$(LIST_FILES)),)
+$(error no file list $(filter-out $(wildcard $(LIST_FILES)),$(LIST_FILES)) for $(BLOCK))
+endif
 export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell cat $(LIST_FILES) | grep -v -e '^[-+]' -e '^ *$$' -e '^ *//'))
 export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(REPO_ROOT)/%,$(shell cat $(LIST_FILES) | grep "^+incdir+"))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
@@ -111,7 +118,7 @@ export ADDER_MAP_FILE :=
 # Repair hold to 20 ps rather than 0 after CTS and global routing, because
 # with a repair to 0 the detailed-routing parasitics leave a flop-to-RAM path
 # of the FFT entry butterfly 1.6 ps short at BC
-export HOLD_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN = 20
 
 # Time reset recovery and removal in every stage that places, sizes or
 # repairs, as the report step does

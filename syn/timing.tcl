@@ -4,11 +4,15 @@ set block $::env(DESIGN_NAME)
 set report_dir $::env(REPORTS_DIR)
 set path_count 10
 
-# Read the slow corner, the macros and the synthesized netlist
-puts "timing: reading $block at the WC corner"
+# Read both corners, the macros and the synthesized netlist
+puts "timing: reading $block at the WC and BC corners"
 source $::env(PLATFORM_TCL)
+define_corners WC BC
 foreach lib $::env(WC_LIB_FILES) {
-  read_liberty $lib
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(BC_LIB_FILES) {
+  read_liberty -corner BC $lib
 }
 read_db $::env(RESULTS_DIR)/1_synth.odb
 read_sdc $::env(SDC_FILE)
@@ -28,8 +32,10 @@ foreach line [lrange $check_lines 0 9] {
 }
 
 # Write the full reports
-report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
+report_checks -path_delay max -corner WC -group_path_count $path_count -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $report_dir/timing_setup.rpt
+report_checks -path_delay min -corner BC -group_path_count $path_count -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $report_dir/timing_hold.rpt
 report_tns -digits 1 > $report_dir/timing_summary.rpt
 report_wns -digits 1 >> $report_dir/timing_summary.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators -digits 1 \
@@ -37,7 +43,7 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators -digits 1 \
 
 # Summarize the worst paths of every group
 set total_negative_slack [sta::total_negative_slack_cmd max]
-set path_ends [find_timing_paths -path_delay max -group_path_count $path_count \
+set path_ends [find_timing_paths -path_delay max -corner WC -group_path_count $path_count \
   -endpoint_path_count 1 -sort_by_slack]
 if {[llength $path_ends] == 0} {
   puts "timing: $block has no constrained path"
@@ -74,9 +80,31 @@ foreach path_end [lrange $path_ends 0 [expr {$path_count - 1}]] {
   puts "timing:    $cell_count cells: $cell_types"
 }
 
+# Time hold at the fast corner with ideal clocks
+set hold_ends [find_timing_paths -path_delay min -corner BC -group_path_count 1 \
+  -endpoint_path_count 1 -sort_by_slack]
+if {[llength $hold_ends] == 0} {
+  puts "timing: $block has no constrained hold path"
+  exit 1
+}
+set hold_slack [get_property [lindex $hold_ends 0] slack]
+puts [format "timing: %s BC hold worst slack %.1f ps, %s -> %s" $block $hold_slack \
+  [get_full_name [get_property [lindex $hold_ends 0] startpoint]] \
+  [get_full_name [get_property [lindex $hold_ends 0] endpoint]]]
+
 # Give the verdict
+set failures {}
 if {$worst_slack < 0.0} {
-  puts [format "timing: %s setup FAIL, WNS %.1f ps" $block $worst_slack]
+  lappend failures [format "WC setup WNS %.1f ps" $worst_slack]
+}
+if {$hold_slack < 0.0} {
+  lappend failures [format "BC hold slack %.1f ps" $hold_slack]
+}
+if {[llength $check_lines] > 0} {
+  lappend failures "[llength $check_lines] check_setup lines"
+}
+if {[llength $failures] > 0} {
+  puts "timing: $block FAIL, [join $failures {, }]"
 } else {
-  puts [format "timing: %s setup met" $block]
+  puts "timing: $block WC setup and BC hold met"
 }
