@@ -120,6 +120,14 @@ export ADDER_MAP_FILE :=
 # of the FFT entry butterfly 1.6 ps short at BC
 export HOLD_SLACK_MARGIN = 20
 
+# Repair hold to 50 ps in the 16-point FFT. Its descriptor register drives
+# the descriptor FIFO's macros directly, against their 50 ps hold time, and
+# the routed parasitics move the flops' clock 28 ps earlier against the
+# macros' than the global-route estimate does, which left -4.9 ps at BC.
+ifeq ($(BLOCK),mrs_fft)
+export HOLD_SLACK_MARGIN = 50
+endif
+
 # Time reset recovery and removal in every stage that places, sizes or
 # repairs, as the report step does
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/reset_checks.tcl
@@ -183,6 +191,15 @@ export SYNTH_MEMORY_MAX_BITS = 65536
 # clock pin's wire on M5 comes too close to the neighbouring data pins.
 ifeq ($(BLOCK),mrs_ingest_front)
 export CORE_UTILIZATION = 8
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
+
+# The same for the angle pass control and its 2,205 pins, whose 287 um2 of
+# cells at 25 % left a die of 32.2 um and two spacing violations between the
+# clock pin's M5 wire and its neighbours. At 6 % its edge holds about 2,800
+# pins two tracks apart.
+ifeq ($(BLOCK),mrs_angle_pass)
+export CORE_UTILIZATION = 6
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
 
