@@ -79,7 +79,7 @@ REDUCED_PARAMS := LogMaxAzimuth $(ANGLE_LOG_MAX_AZIMUTH)
 else ifeq ($(BLOCK),mrs_angle_spectra)
 # 16-point azimuth, the size of the lane it sits in, shrinks the power lines
 REDUCED_PARAMS := LogMaxAzimuth $(ANGLE_LOG_MAX_AZIMUTH)
-else ifneq ($(filter mrs_ingest_front mrs_ingest_blank mrs_ingest_lanes,$(BLOCK)),)
+else ifneq ($(filter mrs_ingest_front mrs_ingest_blank mrs_ingest_lanes mrs_ingest_input,$(BLOCK)),)
 # Submodules of the ingest with the lane count of its reduced build
 REDUCED_PARAMS := NumLanes $(INGEST_LANES)
 endif

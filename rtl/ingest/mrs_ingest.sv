@@ -57,10 +57,8 @@ module mrs_ingest #(
   import mrs_pkg::SampleWidth;
   import mrs_pkg::TxSlotWidth;
   import mrs_pkg::FrameIdWidth;
-  import mrs_pkg::NumFrameSlots;
   import mrs_pkg::ChirpSlotWidth;
   import mrs_pkg::ChirpPositionWidth;
-  import mrs_pkg::ChirpBlankedWidth;
   import mrs_pkg::LoopWidth;
   import mrs_pkg::LogMaxFftSize;
   import mrs_pkg::EccWordWidth;
@@ -70,8 +68,6 @@ module mrs_ingest #(
 
   localparam int unsigned NumPorts = 2;
   localparam int unsigned TagWidth = 2;
-  localparam int unsigned PendingWidth = 4;
-  localparam logic [PendingWidth-1:0] PendingMax = '1;
 
   // Lanes go through the pair engine two at a time and are ranked by index
   localparam bit LanesValid = NumLanes >= 4 && NumLanes <= mrs_pkg::NumLanes &&
@@ -147,9 +143,6 @@ module mrs_ingest #(
   logic [1:0] lanes_blanked_count;
   logic lanes_blanked_restart;
   logic lanes_blanked_commit;
-  logic [ChirpBlankedWidth-1:0] chirp_blanked_q;
-  logic [ChirpBlankedWidth-1:0] blanked_report_q;
-  logic [FrameIdWidth-1:0] blanked_frame_q;
   logic [FrameIdWidth-1:0] lanes_blanked_frame;
 
   // Lanes to the chirp buffer
@@ -179,36 +172,28 @@ module mrs_ingest #(
   logic [NumPorts-1:0][1:0] read_events_double;
   logic [NumPorts-1:0] read_events_half;
 
-  // ECC events waiting for the single event port
-  logic [PendingWidth-1:0] single_pending_q;
-  logic [NumFrameSlots-1:0][PendingWidth-1:0] double_pending_q;
-  logic ecc_single_q;
-  logic ecc_double_q;
-  logic [FrameIdWidth-1:0] ecc_frame_q;
-
-  // Register the front end, ignored while disabled
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fe_valid_s1 <= 1'b0;
-      fe_frame_start_s1 <= 1'b0;
-      fe_chirp_start_s1 <= 1'b0;
-      fe_tx_slot_s1 <= '0;
-      host_end_frame_s1 <= 1'b0;
-    end else begin
-      fe_valid_s1 <= fe_valid && host_ing_enable;
-      fe_frame_start_s1 <= fe_frame_start && host_ing_enable;
-      fe_chirp_start_s1 <= fe_chirp_start && host_ing_enable;
-      fe_tx_slot_s1 <= fe_tx_slot;
-      host_end_frame_s1 <= host_ing_end_frame;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fe_valid && host_ing_enable) begin
-      fe_i_s1 <= fe_i;
-      fe_q_s1 <= fe_q;
-    end
-  end
+  // Register the front end
+  mrs_ingest_input #(
+      .NumLanes(NumLanes)
+  ) u_input (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fe_valid          (fe_valid),
+      .fe_i              (fe_i),
+      .fe_q              (fe_q),
+      .fe_frame_start    (fe_frame_start),
+      .fe_chirp_start    (fe_chirp_start),
+      .fe_tx_slot        (fe_tx_slot),
+      .host_ing_enable   (host_ing_enable),
+      .host_ing_end_frame(host_ing_end_frame),
+      .fe_valid_s1       (fe_valid_s1),
+      .fe_frame_start_s1 (fe_frame_start_s1),
+      .fe_chirp_start_s1 (fe_chirp_start_s1),
+      .fe_tx_slot_s1     (fe_tx_slot_s1),
+      .host_end_frame_s1 (host_end_frame_s1),
+      .fe_i_s1           (fe_i_s1),
+      .fe_q_s1           (fe_q_s1)
+  );
 
   mrs_ingest_front #(
       .NumLanes(NumLanes)
@@ -452,84 +437,29 @@ module mrs_ingest #(
       .seq_ing_job_ready            (seq_ing_job_ready)
   );
 
-  // Queue ECC events, up to four words can be decoded in one cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      single_pending_q <= '0;
-      double_pending_q <= '0;
-      ecc_single_q <= 1'b0;
-      ecc_double_q <= 1'b0;
-      ecc_frame_q <= '0;
-    end else begin
-      logic [PendingWidth+1:0] single_next;
-      logic double_sent;
-      single_next = (PendingWidth + 2)'(single_pending_q) + (PendingWidth + 2)'(read_events_single[0]) +
-          (PendingWidth + 2)'(read_events_single[1]) - (PendingWidth + 2)'(single_pending_q != '0);
-      single_pending_q <= (single_next > (PendingWidth + 2)'(PendingMax)) ? PendingMax :
-          PendingWidth'(single_next);
-      ecc_single_q <= (single_pending_q != '0);
-
-      double_sent = 1'b0;
-      ecc_double_q <= 1'b0;
-      for (int unsigned frame = 0; frame < NumFrameSlots; frame++) begin
-        logic [PendingWidth+1:0] double_next;
-        logic send;
-        send = !double_sent && (double_pending_q[frame] != '0);
-        double_sent = double_sent || send;
-        double_next = (PendingWidth + 2)'(double_pending_q[frame]) - (PendingWidth + 2)'(send);
-        for (int unsigned port = 0; port < NumPorts; port++) begin
-          if (jobs_read_frame[read_events_half[port]] == FrameIdWidth'(frame)) begin
-            double_next = double_next + (PendingWidth + 2)'(read_events_double[port]);
-          end
-        end
-        double_pending_q[frame] <= (double_next > (PendingWidth + 2)'(PendingMax)) ? PendingMax :
-            PendingWidth'(double_next);
-        if (send) begin
-          ecc_double_q <= 1'b1;
-          ecc_frame_q  <= FrameIdWidth'(frame);
-        end
-      end
-    end
-  end
-
-  // Hold the blanked samples of a chirp until its final flush pass, so a
-  // chirp dropped after its first writes never counts them
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chirp_blanked_q  <= '0;
-      blanked_report_q <= '0;
-      blanked_frame_q  <= '0;
-    end else begin
-      blanked_report_q <= '0;
-      if (lanes_blanked_commit) begin
-        chirp_blanked_q  <= '0;
-        blanked_report_q <= chirp_blanked_q + ChirpBlankedWidth'(lanes_blanked_count);
-        blanked_frame_q  <= lanes_blanked_frame;
-      end else if (lanes_blanked_restart) begin
-        chirp_blanked_q <= ChirpBlankedWidth'(lanes_blanked_count);
-      end else begin
-        chirp_blanked_q <= chirp_blanked_q + ChirpBlankedWidth'(lanes_blanked_count);
-      end
-    end
-  end
-
-  assign ing_seq_ecc_double = ecc_double_q;
-  assign ing_seq_blanked = blanked_report_q;
-  assign ing_seq_blanked_frame = blanked_frame_q;
-  assign ing_seq_ecc_frame = ecc_frame_q;
-
-  // Report the chirp, ECC and blanking events, every other field is 0
-  always_comb begin
-    ing_host_event = '0;
-    ing_host_event.chirp_stored = front_event_stored;
-    ing_host_event.chirp_dropped = front_event_dropped;
-    ing_host_event.drop_cause = front_event_cause;
-    ing_host_event.missing_count = front_event_missing;
-    ing_host_event.extra_sample = front_event_extra_sample;
-    ing_host_event.extra_chirp = front_event_extra_chirp;
-    ing_host_event.ecc_single[0] = ecc_single_q;
-    ing_host_event.ecc_double[0] = ecc_double_q;
-    ing_host_event.blanked = blanked_report_q;
-  end
+  // Report the chirp, ECC and blanking events
+  mrs_ingest_events u_events (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .front_event_stored      (front_event_stored),
+      .front_event_dropped     (front_event_dropped),
+      .front_event_cause       (front_event_cause),
+      .front_event_missing     (front_event_missing),
+      .front_event_extra_sample(front_event_extra_sample),
+      .front_event_extra_chirp (front_event_extra_chirp),
+      .lanes_blanked_count     (lanes_blanked_count),
+      .lanes_blanked_restart   (lanes_blanked_restart),
+      .lanes_blanked_commit    (lanes_blanked_commit),
+      .lanes_blanked_frame     (lanes_blanked_frame),
+      .jobs_read_frame         (jobs_read_frame),
+      .read_events_single      (read_events_single),
+      .read_events_double      (read_events_double),
+      .read_events_half        (read_events_half),
+      .ing_host_event          (ing_host_event),
+      .ing_seq_blanked         (ing_seq_blanked),
+      .ing_seq_blanked_frame   (ing_seq_blanked_frame),
+      .ing_seq_ecc_double      (ing_seq_ecc_double),
+      .ing_seq_ecc_frame       (ing_seq_ecc_frame)
+  );
 
 endmodule
