@@ -986,9 +986,17 @@ submodules as macros, and no make target runs it. Every
 submodule is below the limit when synthesized alone at 16-point azimuth and
 4 lanes with ``make -C syn synth-only BLOCK=<module> SIZE=reduced``. The
 counts below are figures of commit 158d9b3 and are not measured on the
-delivered RTL either.
-The glue logic of ``mrs_angle``, ``mrs_angle_lane`` and ``mrs_ingest``
-outside the submodules has no layout target of its own.
+delivered RTL either, except those of ``mrs_ingest_input`` and
+``mrs_ingest_events``, which were measured on commit 773b09f.
+The glue logic of ``mrs_angle`` and ``mrs_angle_lane`` outside the
+submodules has no layout target of its own.
+
+``mrs_ingest`` holds only the instances of its submodules and the wiring
+between them. Its input register, which takes the front-end samples while the
+ingest is enabled, is in ``mrs_ingest_input``. The ECC event queue, the
+blanked-sample count of each chirp and the host event are in
+``mrs_ingest_events``. Note that these two modules are not yet in
+``PNR_BLOCKS`` of ``syn/Makefile``, so ``make pnr`` does not lay them out.
 
 .. list-table::
    :header-rows: 1
@@ -1019,6 +1027,10 @@ outside the submodules has no layout target of its own.
      - 3,897
    * - ``mrs_ingest_jobs``
      - 2,553, 16
+   * - ``mrs_ingest_input``
+     - 447
+   * - ``mrs_ingest_events``
+     - 627
 
 Tests at the reduced sizes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1041,8 +1053,8 @@ build.
 
 A test applies unless its stimulus or its check needs more than the reduced
 build has. The submodules with reduced sizes are tested inside their units
-(the lanes and spectra of ``mrs_angle``, and the front end, blanking and lane
-passes of ``mrs_ingest``).
+(the lanes and spectra of ``mrs_angle``, and the input register, front end,
+blanking and lane passes of ``mrs_ingest``).
 
 ``make lint`` checks the full sizes only. Verilator warns in the reduced
 builds about indices one bit wider than the select they index. In the
@@ -1104,8 +1116,8 @@ entries. The 16-point and 8-point reorders of the FFT testbench warn alike in
        its check of at least two gathers in flight, because one outstanding
        burst lets the next gather start only after the last beat of the one
        before. Every burst, element and error of it matches
-   * - ``mrs_ingest``, ``mrs_ingest_front``, ``mrs_ingest_blank``,
-       ``mrs_ingest_lanes``
+   * - ``mrs_ingest``, ``mrs_ingest_input``, ``mrs_ingest_front``,
+       ``mrs_ingest_blank``, ``mrs_ingest_lanes``
      - ``NumLanes`` 4
      - Ingest testbench: ``test_short_chirp_counts``,
        ``test_two_ports_small_slots``, ``test_drop_cause_bits`` and
@@ -1585,6 +1597,29 @@ port names.
    * - ``buffer_read_tag``
      - ``buffer_read_valid``
      - low
+
+.. list-table:: ``mrs_ingest_input``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - ``fe_i_s1``
+     - ``fe_valid_s1``
+     - low
+   * - ``fe_q_s1``
+     - ``fe_valid_s1``
+     - low
+
+.. list-table:: ``mrs_ingest_events``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - none
+     -
+     -
 
 .. list-table:: ``mrs_angle_pass``
    :header-rows: 1
