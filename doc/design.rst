@@ -987,7 +987,7 @@ submodule is below the limit when synthesized alone at 16-point azimuth and
 4 lanes with ``make -C syn synth-only BLOCK=<module> SIZE=reduced``. The
 counts below are figures of commit 158d9b3 and are not measured on the
 delivered RTL either, except those of ``mrs_ingest_input`` and
-``mrs_ingest_events``, which were measured on commit 773b09f.
+``mrs_ingest_events``, which were measured on commit 7db1b95.
 The glue logic of ``mrs_angle`` and ``mrs_angle_lane`` outside the
 submodules has no layout target of its own.
 
@@ -995,8 +995,7 @@ submodules has no layout target of its own.
 between them. Its input register, which takes the front-end samples while the
 ingest is enabled, is in ``mrs_ingest_input``. The ECC event queue, the
 blanked-sample count of each chirp and the host event are in
-``mrs_ingest_events``. Note that these two modules are not yet in
-``PNR_BLOCKS`` of ``syn/Makefile``, so ``make pnr`` does not lay them out.
+``mrs_ingest_events``.
 
 .. list-table::
    :header-rows: 1

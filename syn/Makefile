@@ -106,7 +106,8 @@ pnr-synth:
 # instances and wiring. mrs_angle_spectra holds mrs_angle_pick.
 PNR_BLOCKS := mrs_fft mrs_fft_bf mrs_fft_cmul mrs_reorder mrs_reset_sync mrs_host mrs_sequencer \
   mrs_sink_route mrs_cube_writer mrs_doppler_reader mrs_nci_lane mrs_nci_map mrs_cfar mrs_peak \
-  mrs_ingest_front mrs_ingest_blank mrs_ingest_lanes mrs_ingest_buffer mrs_ingest_read mrs_ingest_jobs \
+  mrs_ingest_input mrs_ingest_front mrs_ingest_blank mrs_ingest_lanes mrs_ingest_buffer mrs_ingest_read \
+  mrs_ingest_jobs mrs_ingest_events \
   mrs_angle_tables mrs_angle_pass mrs_angle_records mrs_angle_request mrs_angle_intake mrs_angle_issue \
   mrs_angle_spectra
 
