@@ -820,7 +820,7 @@ Every port except the clock has its own minimum and maximum delay.
      - Value
      - Reason
    * - Clock ``clk``
-     - 2,500 ps
+     - 2,500 ps, on the ``clk`` port, or virtual in a block without one
      - 400 MHz
    * - Input and output delay, maximum
      - 500 ps
@@ -835,7 +835,8 @@ Every port except the clock has its own minimum and maximum delay.
        picoseconds of zero
    * - Delay reference
      - Clock pin of the first standard-cell flop (ASAP7 ``DFF`` cell) by
-       name, never a macro's
+       name, never a macro's. In a block without a clock port, the edge of
+       the virtual clock
      - The neighbour's flops sit on the same balanced clock tree, so its
        edges arrive with the insertion delay, not at the clock port. A
        macro's clock pin has its own insertion delay
@@ -843,6 +844,26 @@ Every port except the clock has its own minimum and maximum delay.
      - As a data input, no driving cell
      - The release comes from a synchronizer on ``clk``, and the flow
        buffers the reset net as a tree
+
+A block without a clock port must hold no register, and reading the
+constraints fails otherwise. The sink router ``mrs_sink_route`` is the only
+such block. Its input-to-output paths get the same budget as a feedthrough
+path of a block with flops, because there the reference's insertion delay
+appears at both ends and cancels. CTS finds no clock net in it, warns and
+goes on, and the later stages warn that the virtual clock cannot be
+propagated, which leaves it ideal as intended.
+
+The reset synchronizer ``mrs_reset_sync`` has no ``rst_n`` port. Its reset
+input ``rst_n_in`` is timed as a data input, with the data delays and the
+driving cell, because it drives only the two synchronizer flops and needs no
+buffer tree. The layout therefore times the recovery and removal of both
+flops against a release 20 to 500 ps after the reference edge, the data path
+between the flops and the path to ``rst_n_out``. In ``mrs_top``,
+``rst_n_in`` comes from the block's ``rst_n`` port and may be released at
+any time. A release close to a clock edge can leave the first flop
+metastable, but the second flop samples the 0 that the first one held in
+reset and takes the resolved value a cycle later. The recovery and removal checks are
+therefore stricter than the circuit needs, and no exception is set.
 
 The timing is read at two corners, WC (slow cells, 0.63 V, 100 C) and BC
 (fast cells, 0.77 V, 25 C). The fakeram macros have one timing model, which
@@ -858,7 +879,8 @@ extracts the routed parasitics with OpenRCX and prints the routed and
 unrouted nets, the DRC count of the detailed router's report and of its
 metric, the worst setup and hold slack at WC and BC, the cell, macro and
 physical-only cell counts, the area, the utilization, the die size, the port
-delay reference pin with its cell, and the wall time from synthesis to the
+delay reference pin with its cell or the virtual clock, the number of flops
+and latches (``all_registers``), and the wall time from synthesis to the
 report. A run fails on any of the following:
 
 - a signal net with two or more pins and no wire, or the router's own
@@ -867,6 +889,9 @@ report. A run fails on any of the following:
 - negative setup or hold slack at either corner
 - a line from ``check_setup``, such as an unconstrained endpoint
 - a delay reference pin that is not a standard-cell flop's
+- a virtual clock as the delay reference in a netlist with a flop, a latch
+  or a macro
+- no delay reference, or more than one
 - a figure that the report does not contain
 
 Results
@@ -1157,7 +1182,8 @@ on a long branch has sampled it.
 
 Every flop starts at X, and every data input is held at zero. In each
 checked phase every output must be free of X and Z, unless the block's table
-below lists it.
+below lists it. A block without a reset port goes through the same phases,
+and its outputs are also checked at each falling edge of the first phase.
 
 .. list-table::
    :header-rows: 1
@@ -1466,6 +1492,38 @@ end the number of checks in which the output was unknown.
    * - ``ang_cw_frame``
      - ``ang_cw_valid``
      - low
+
+The reset synchronizer is run with ``rst_n_in`` as its reset, and its output
+``rst_n_out``, which the asynchronous reset clears, must be known in every
+checked phase. The reorder output router ``mrs_sink_route`` has no clock, no
+reset and no flop, latch, clock gate or macro. ``make gate`` runs it on a
+time base of the clock period that drives no port, through the same phases
+with every input at zero, and checks every output at each falling edge of
+the time base from the first phase on. The run shows that every output is
+driven by the inputs alone, and it fails if the netlist holds a state-holding
+cell. The clock and reset of a run are the ports named by ``GATE_CLOCK`` and
+``GATE_RESET`` (``clk`` and ``rst_n``, or ``none``), and ``syn/Makefile``
+sets them for these two blocks.
+
+.. list-table:: ``mrs_reset_sync``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - none
+     -
+     -
+
+.. list-table:: ``mrs_sink_route``
+   :header-rows: 1
+
+   * - Output
+     - Qualifier
+     - Inactive level
+   * - none
+     -
+     -
 
 The submodules laid out on their own are checked at the size that
 ``make pnr`` lays out (``SIZE=reduced``), which changes port widths but not

@@ -207,6 +207,16 @@ CELL_MODELS = $(addprefix $(CELL_MODEL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
   asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 MACRO_MODELS := $(wildcard $(SYN_DIR)/models/fakeram7_*.sv)
 GATE_RULES := $(ROOT)/doc/design.rst
+
+# Clock and reset ports of the gate run, none for a block without flops
+ifeq ($(BLOCK),mrs_reset_sync)
+GATE_RESET ?= rst_n_in
+else ifeq ($(BLOCK),mrs_sink_route)
+GATE_CLOCK ?= none
+GATE_RESET ?= none
+endif
+GATE_CLOCK ?= clk
+GATE_RESET ?= rst_n
 OPENROAD ?= openroad
 
 # Keep the temporary files of a gate run in its own build folder, because
@@ -218,7 +228,8 @@ gate:
 	@mkdir -p $(TMPDIR)
 	@$(PYTHON) $(SYN_DIR)/gate_sim.py --top $(BLOCK) --work $(GATE_WORK) --rules $(GATE_RULES) \
 	  $(if $(GATE_NETLIST),--netlist $(GATE_NETLIST),--results $(RESULTS)) \
-	  --cell-models $(CELL_MODELS) --macro-models $(MACRO_MODELS) --openroad $(OPENROAD)
+	  --cell-models $(CELL_MODELS) --macro-models $(MACRO_MODELS) --openroad $(OPENROAD) \
+	  --clock $(GATE_CLOCK) --reset $(GATE_RESET)
 
 # Synthesize mrs_top at reduced sizes and run the 256-point range acceptance
 # frame on its netlist in Verilator. The full-size netlist of about 900,000

@@ -29,6 +29,8 @@ else ifneq ($(filter mrs_ingest_%,$(BLOCK)),)
 BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_ingest.f
 else ifneq ($(filter mrs_nci_%,$(BLOCK)),)
 BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_nci.f
+else ifeq ($(BLOCK),mrs_reset_sync)
+BLOCK_LISTS ?= rtl/mrs_common.f
 else ifeq ($(BLOCK),mrs_sink_route)
 BLOCK_LISTS ?= rtl/mrs_common.f rtl/mrs_sequencer.f
 else

@@ -2,8 +2,18 @@
 
 # Set the clock, 400 MHz in picoseconds
 set clk_period 2500
-set clock_port [get_ports clk]
-create_clock -name clk -period $clk_period $clock_port
+set clock_port [get_ports -quiet clk]
+if {[llength $clock_port] > 0} {
+  create_clock -name clk -period $clk_period $clock_port
+} else {
+  # Time a block without a clock port, which is combinational, against a
+  # virtual clock of the same period. Refuse one that holds a register,
+  # because its port delays would then have no flop for their reference.
+  if {[llength [all_registers]] > 0} {
+    error "constraint.sdc: the block has registers but no clk port"
+  }
+  create_clock -name clk -period $clk_period
+}
 
 # Set the budgets outside the block
 # Every unit boundary runs flop to flop on this clock, so the neighbour gets a
@@ -18,10 +28,15 @@ set output_delay_max [expr {$clk_period * 0.2}]
 set output_delay_min 0
 
 # Split the reset from the data inputs
+# The reset synchronizer's rst_n_in stays a data input, because it drives
+# only the two synchronizer flops and needs no buffer tree.
 set data_inputs {}
+set reset_inputs {}
 foreach port [all_inputs -no_clocks] {
   if {[get_name $port] ne "rst_n"} {
     lappend data_inputs $port
+  } else {
+    lappend reset_inputs $port
   }
 }
 
@@ -32,28 +47,35 @@ foreach port [all_inputs -no_clocks] {
 # standard-cell flop (ASAP7 DFF cells), the first by name. RAM macros are left
 # out because their clock pins sit behind their own insertion delay. Before
 # CTS that pin sees the ideal clock, and from CTS on it carries the propagated
-# insertion delay at each corner.
-set register_clock_pins {}
-foreach pin [all_registers -edge_triggered -clock_pins] {
-  set register_cell [get_cells -of_objects $pin]
-  if {[string match "DFF*" [get_property $register_cell ref_name]]} {
-    lappend register_clock_pins [get_full_name $pin]
+# insertion delay at each corner. A block on the virtual clock has no flop
+# and no tree, so its delays are taken from the clock edge itself.
+set reference_args {}
+if {[llength $clock_port] > 0} {
+  set register_clock_pins {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    set register_cell [get_cells -of_objects $pin]
+    if {[string match "DFF*" [get_property $register_cell ref_name]]} {
+      lappend register_clock_pins [get_full_name $pin]
+    }
   }
+  set reference_pin [get_pins [lindex [lsort $register_clock_pins] 0]]
+  set reference_args [list -reference_pin $reference_pin]
 }
-set reference_pin [get_pins [lindex [lsort $register_clock_pins] 0]]
 
 # Apply the data port delays
-set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin $data_inputs
-set_input_delay -min $input_delay_min -clock clk -reference_pin $reference_pin $data_inputs
-set_output_delay -max $output_delay_max -clock clk -reference_pin $reference_pin [all_outputs]
-set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin [all_outputs]
+set_input_delay -max $input_delay_max -clock clk {*}$reference_args $data_inputs
+set_input_delay -min $input_delay_min -clock clk {*}$reference_args $data_inputs
+set_output_delay -max $output_delay_max -clock clk {*}$reference_args [all_outputs]
+set_output_delay -min $output_delay_min -clock clk {*}$reference_args [all_outputs]
 
 # Time the reset release
 # Reset asserts asynchronously but is released by a synchronizer on clk, so
 # the release is held to the same budget as a data input. Its recovery and
 # removal checks belong to the placed design, once the reset tree exists.
-set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin [get_ports rst_n]
-set_input_delay -min $input_delay_min -clock clk -reference_pin $reference_pin [get_ports rst_n]
+if {[llength $reset_inputs] > 0} {
+  set_input_delay -max $input_delay_max -clock clk {*}$reference_args $reset_inputs
+  set_input_delay -min $input_delay_min -clock clk {*}$reference_args $reset_inputs
+}
 
 # Model the neighbours
 # The reset port is left without a driving cell because its fan-out of

@@ -35,6 +35,12 @@ FLOP_MODULE = re.compile(r"^module\s+(DFF|SDF)\w*_ASAP7_75t_R\b")
 FLOP_OUTPUT = re.compile(r"^(\s*)buf\s*\((\s*QN?\s*,)")
 FLOP_DELAY_NS = "0.01"
 
+# Port name for a block without a clock or a reset, and the state-holding
+# cells such a block must not contain
+NO_PORT = "none"
+STATE_CELL = re.compile(r"^\s*(?:(?:ASYNC_)?DFF|SDF|DHL|DLL|ICG)\w*_ASAP7_75t_\w+\s|^\s*fakeram7_\w+\s")
+TIME_BASE = "time_base"
+
 
 class RuleError(Exception):
     """A table of the rule that is missing, unparsable or does not fit the netlist."""
@@ -255,22 +261,35 @@ def copy_cell_models(models, work):
     return copies, delayed
 
 
+def count_state_cells(netlist):
+    """Return the number of flop, latch, clock-gate and macro instances in a netlist."""
+    with open(netlist, encoding="utf-8") as handle:
+        return sum(1 for line in handle if STATE_CELL.match(line))
+
+
 def write_testbench(path, top, ports, clock, reset, listed):
-    """Write a testbench that starts the netlist from X through reset."""
+    """Write a testbench that starts the netlist from X through reset.
+
+    A block without a clock port runs on a time base of the same period that
+    drives nothing. A block without a reset port goes through the same phases
+    with its outputs checked from the first one on.
+    """
     inputs = [port for port in ports if port[0] == "input" and port[2] not in (clock, reset)]
+    clock = clock or TIME_BASE
     outputs = [port for port in ports if port[0] == "output"]
     widths = {name: width for _, width, name in outputs}
     checked = [name for _, _, name in outputs if name not in listed]
     excused = [name for _, _, name in outputs if name in listed]
     lines = ["`timescale 1ps / 1ps", "", "module gate_tb;", ""]
     lines.append(f"  reg {clock} = 1'b0;")
-    lines.append(f"  reg {reset} = 1'bx;")
+    if reset:
+        lines.append(f"  reg {reset} = 1'bx;")
     for _, width, name in inputs:
         lines.append(f"  reg [{width - 1}:0] {name} = {width}'d0;")
     for _, width, name in outputs:
         lines.append(f"  wire [{width - 1}:0] {name};")
     lines.append("  reg clock_run = 1'b1;")
-    lines.append("  reg [8*24-1:0] phase = \"before reset\";")
+    lines.append(f"  reg [8*24-1:0] phase = \"{'before reset' if reset else 'first phase'}\";")
     lines.append("  integer cycle = 0;")
     lines.append(f"  reg [{len(outputs) - 1}:0] reported = 0;")
     lines.append(f"  reg [{len(outputs) - 1}:0] failed = 0;")
@@ -324,28 +343,39 @@ def write_testbench(path, top, ports, clock, reset, listed):
     lines.append(f"    for (index = 0; index < {len(outputs)}; index = index + 1) unknown_cycles[index] = 0;")
     lines.append(f"    $display(\"gate: {top}, {len(checked)} outputs checked, {len(excused)} listed outputs "
                  f"checked against their qualifiers\");")
-    lines.append(f"    repeat ({RESET_UNKNOWN_CYCLES}) @(negedge {clock});")
+    if reset:
+        lines.append(f"    repeat ({RESET_UNKNOWN_CYCLES}) @(negedge {clock});")
+    else:
+        lines.append(f"    repeat ({RESET_UNKNOWN_CYCLES}) begin")
+        lines.append(f"      @(negedge {clock});")
+        lines.append("      check_outputs;")
+        lines.append("    end")
     count = " + ".join(f"(((^{name}) === 1'bx) ? 1 : 0)" for _, _, name in outputs)
-    lines.append(f"    $display(\"gate: cycle %0d, %0d of {len(outputs)} outputs unknown before reset\", "
-                 f"cycle, {count});")
+    lines.append(f"    $display(\"gate: cycle %0d, %0d of {len(outputs)} outputs unknown "
+                 f"{'before reset' if reset else 'in the first phase'}\", cycle, {count});")
 
     # Assert reset with the clock stopped, so only the asynchronous reset acts
     lines.append("    clock_run = 1'b0;")
-    lines.append(f"    {reset} = 1'b0;")
-    lines.append("    $display(\"gate: cycle %0d, reset asserted with the clock stopped\", cycle);")
+    if reset:
+        lines.append(f"    {reset} = 1'b0;")
+        lines.append("    $display(\"gate: cycle %0d, reset asserted with the clock stopped\", cycle);")
+    else:
+        lines.append(f"    $display(\"gate: cycle %0d, no reset port, {clock} stopped\", cycle);")
     lines.append(f"    #({RESET_STOPPED_CYCLES} * {CLOCK_PERIOD_PS});")
-    lines.append("    phase = \"clock stopped in reset\";")
+    lines.append(f"    phase = \"{'clock stopped in reset' if reset else 'clock stopped'}\";")
     lines.append("    check_outputs;")
     lines.append("    clock_run = 1'b1;")
-    lines.append("    $display(\"gate: cycle %0d, clock started in reset\", cycle);")
+    lines.append(f"    $display(\"gate: cycle %0d, {'clock started in reset' if reset else clock + ' started'}\", "
+                 f"cycle);")
     lines.append(f"    repeat ({RESET_CYCLES}) @(negedge {clock});")
-    lines.append("    phase = \"last reset cycle\";")
+    lines.append(f"    phase = \"{'last reset cycle' if reset else 'third phase'}\";")
     lines.append("    reported = 0;")
     lines.append("    check_outputs;")
-    lines.append("    phase = \"after reset\";")
+    lines.append(f"    phase = \"{'after reset' if reset else 'last phase'}\";")
     lines.append("    reported = 0;")
-    lines.append(f"    {reset} = 1'b1;")
-    lines.append("    $display(\"gate: cycle %0d, reset released\", cycle);")
+    if reset:
+        lines.append(f"    {reset} = 1'b1;")
+        lines.append("    $display(\"gate: cycle %0d, reset released\", cycle);")
     lines.append(f"    repeat ({CHECK_CYCLES}) begin")
     lines.append(f"      @(negedge {clock});")
     lines.append("      check_outputs;")
@@ -359,7 +389,7 @@ def write_testbench(path, top, ports, clock, reset, listed):
                          f"{CHECK_CYCLES + 2} checks\", unknown_cycles[{index}]);")
     lines.append("    if (failed == 0) begin")
     lines.append(f"      $display(\"gate: {top} passed, every output known or qualified inactive through "
-                 f"{CHECK_CYCLES} cycles after reset\");")
+                 f"{CHECK_CYCLES} cycles {'after reset' if reset else 'of the last phase'}\");")
     lines.append("    end else begin")
     lines.append(f"      $display(\"gate: {top} FAIL, %0d outputs unknown outside the rule\", $countones(failed));")
     lines.append("    end")
@@ -412,8 +442,10 @@ def main():
     parser.add_argument("--macro-models", nargs="*", default=[])
     parser.add_argument("--openroad", default="openroad",
                         help="OpenROAD binary that writes a routed netlist from 5_route.odb")
-    parser.add_argument("--clock", default="clk")
-    parser.add_argument("--reset", default="rst_n")
+    parser.add_argument("--clock", default="clk",
+                        help=f"clock port, or {NO_PORT} for a block with no state-holding cell")
+    parser.add_argument("--reset", default="rst_n",
+                        help=f"asynchronous reset port, or {NO_PORT} for a block with no state-holding cell")
     arguments = parser.parse_args()
     top = arguments.top
 
@@ -462,10 +494,26 @@ def main():
     # Read the ports and fit the table to them
     ports = read_ports(netlist, top)
     names = [name for _, _, name in ports]
-    for required in (arguments.clock, arguments.reset):
-        if required not in names:
+    clock = None if arguments.clock == NO_PORT else arguments.clock
+    reset = None if arguments.reset == NO_PORT else arguments.reset
+    for required in (clock, reset):
+        if required is not None and required not in names:
             print(f"gate: {top} FAIL, no port {required} in the netlist")
             return 1
+
+    # Run a block without a clock or a reset only if nothing in it holds state
+    if clock is None or reset is None:
+        state_cells = count_state_cells(netlist)
+        if state_cells:
+            print(f"gate: {top} FAIL, {state_cells} flop, latch, clock-gate or macro instances in a "
+                  f"netlist run without a {'clock' if clock is None else 'reset'}")
+            return 1
+        if TIME_BASE in names:
+            print(f"gate: {top} FAIL, port {TIME_BASE} clashes with the testbench time base")
+            return 1
+        print(f"gate: {top} has no flop, latch, clock gate or macro, run with "
+              f"{'no clock' if clock is None else 'clock ' + clock} and "
+              f"{'no reset' if reset is None else 'reset ' + reset}")
     try:
         check_rows(top, listed, ports, arguments.rules)
     except RuleError as error:
@@ -478,7 +526,7 @@ def main():
 
     # Write the testbench
     testbench = work / "gate_tb.v"
-    checked, excused = write_testbench(testbench, top, ports, arguments.clock, arguments.reset, listed)
+    checked, excused = write_testbench(testbench, top, ports, clock, reset, listed)
     print(f"gate: {top} has {len(ports)} ports, {len(checked)} outputs checked, "
           f"{len(excused)} listed outputs checked against their qualifiers")
     if not checked and not excused:

@@ -23,6 +23,8 @@ def parse(lines):
         "area": r"^pnr: area ([0-9.]+) um2 in cells, ([0-9.]+) um2 in macros$",
         "die": r"^pnr: die ([0-9.]+) x ([0-9.]+) um$",
         "reference": r"^pnr: port delay reference (\S+), (\S+), (macro|standard cell)$",
+        "virtual_reference": r"^pnr: port delay reference virtual clock (\S+)$",
+        "sequential": r"^pnr: sequential cells (\d+)$",
         "utilization": r"^pnr: utilization ([0-9.]+) % of a ([0-9.]+) um2 core$",
     }
     for corner in CORNERS:
@@ -62,10 +64,16 @@ def main():
         wall_time = None
         failures.append(f"no start time: {error}")
 
-    # Treat a missing figure as a failure
+    # Treat a missing figure as a failure, where a flop and a virtual clock
+    # are the two forms of the delay reference
     for key in keys:
+        if key in ("reference", "virtual_reference"):
+            continue
         if key not in figures:
             failures.append(f"no '{key}' figure in the report")
+    references = [key for key in ("reference", "virtual_reference") if key in figures]
+    if len(references) != 1:
+        failures.append(f"{len(references)} port delay references in the report, not one")
 
     # Judge the routing
     if "unrouted" in figures and int(figures["unrouted"][0]) != 0:
@@ -79,11 +87,18 @@ def main():
     if "check_setup" in figures and int(figures["check_setup"][0]) != 0:
         failures.append(f"check_setup reported {figures['check_setup'][0]} lines")
 
-    # Accept only a standard-cell flop as the port delay reference
+    # Accept only a standard-cell flop as the port delay reference, or a
+    # virtual clock in a netlist with no flop, latch or macro at all
     if "reference" in figures:
         _, master, kind = figures["reference"]
         if kind != "standard cell" or not master.startswith("DFF"):
             failures.append(f"port delay reference is a {kind} ({master}), not a flop")
+    if "virtual_reference" in figures:
+        sequential = int(figures["sequential"][0]) if "sequential" in figures else None
+        macros = int(figures["cells"][1]) if "cells" in figures else None
+        if sequential != 0 or macros != 0:
+            failures.append(f"port delay reference is the virtual clock {figures['virtual_reference'][0]} "
+                            f"in a netlist with {sequential} sequential cells and {macros} macros")
 
     # Judge the slack at both corners
     for corner in CORNERS:
@@ -110,6 +125,10 @@ def main():
               f"{cell_area} um2 in cells, {macro_area} um2 in macros")
     if "reference" in figures:
         print(f"pnr: {block} port delay reference {figures['reference'][0]} ({figures['reference'][1]})")
+    if "virtual_reference" in figures:
+        print(f"pnr: {block} port delay reference virtual clock {figures['virtual_reference'][0]}")
+    if "sequential" in figures:
+        print(f"pnr: {block} {figures['sequential'][0]} sequential cells")
     if "die" in figures:
         print(f"pnr: {block} die {figures['die'][0]} x {figures['die'][1]} um")
     if "utilization" in figures:

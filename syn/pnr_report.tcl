@@ -31,9 +31,15 @@ if {[llength $reference_names] == 1} {
   set reference_master [[sta::sta_to_db_inst $reference_cell] getMaster]
   set reference_kind [expr {[$reference_master isBlock] ? "macro" : "standard cell"}]
   puts "pnr: port delay reference $reference_name, [$reference_master getName], $reference_kind"
+} elseif {[llength $reference_names] == 0 && [llength [all_clocks]] == 1
+          && [llength [get_property [lindex [all_clocks] 0] sources]] == 0} {
+  puts "pnr: port delay reference virtual clock [get_name [lindex [all_clocks] 0]]"
 } else {
   puts "pnr: port delay reference pins found [llength $reference_names]"
 }
+
+# Count the flops and latches, which a block on a virtual clock must not have
+puts "pnr: sequential cells [llength [all_registers]]"
 
 # Check reset recovery and removal, which post-synthesis timing leaves out
 # because the reset net has its buffer tree only from placement on
