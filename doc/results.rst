@@ -387,9 +387,11 @@ window (commit 81604b4), and the others the RTL of Release 1.0. Each unit ran on
 ``make synth BLOCK=<unit>``, and each submodule and FFT stage on its netlist
 from ``make -C syn synth-only BLOCK=<module> SIZE=reduced``, the size that
 ``make pnr`` lays out. The FFT stages have the parameters of the 4,096-point
-pipeline's entry stage at both sizes. The number in parentheses counts the
-listed outputs that were unknown in the run while their qualifiers were
-inactive.
+pipeline's entry stage at both sizes. ``mrs_reset_sync`` and
+``mrs_sink_route`` ran on their routed netlists from ``make pnr`` at commit
+8156fcb, the sink router with no clock or reset port. The number in
+parentheses counts the listed outputs that were unknown in the run while
+their qualifiers were inactive.
 
 .. list-table::
    :header-rows: 1
@@ -553,6 +555,17 @@ inactive.
      - synthesized
      - 3
      - 3 (3)
+     - passed
+   * - ``mrs_reset_sync``
+     - routed, commit 8156fcb (section Layout)
+     - 1
+     - 0
+     - passed
+   * - ``mrs_sink_route``
+     - routed, commit 8156fcb (section Layout), no clock or reset, every
+       output checked from the first phase
+     - 13
+     - 0
      - passed
    * - ``mrs_fft_bf``
      - synthesized, entry stage
@@ -1201,6 +1214,30 @@ and its second attempt ran CTS and global routing again.
        routing and fill at a peak of 14.8 GB, five passes (8,151, 827, 502,
        10 and 0 violations)
      - passed
+   * - ``mrs_reset_sync``
+     - ``make pnr BLOCK=mrs_reset_sync PNR_CORES=1 PNR_ROUTE_CORES=1``
+     - full (no size parameter), commit 8156fcb
+     - 13, none (5 after synthesis)
+     - 15, none unrouted
+     - 0
+     - +1,853.9, +34.7
+     - +1,933.6, +24.4
+     - +1,851.3
+     - 1.5 um2, 48.1 % of 3.1 um2, 3.95 x 3.95 um
+     - 327 s
+     - passed
+   * - ``mrs_sink_route``
+     - ``make pnr BLOCK=mrs_sink_route PNR_CORES=1 PNR_ROUTE_CORES=1``
+     - full (no size parameter), commit 8156fcb, virtual clock
+     - 40, none (337 after synthesis)
+     - 133, none unrouted
+     - 0
+     - +1,290.7, +53.0
+     - +1,404.0, +35.8
+     - +1,284.0
+     - 3.2 um2, 3.3 % of 96.6 um2, 11.99 x 11.99 um
+     - 280 s
+     - passed
 
 Laid out and passing on the RTL of commit efe64bb, which the later commits
 leave unchanged, are the host port, the sequencer, the CFAR at MaxTrain 16 and
@@ -1215,6 +1252,28 @@ just before Doppler-division MIMO. The FFT at 16 points, the cube writer and
 the Doppler reader missed after two attempts each, and the NCI has no layout.
 The glue logic of ``mrs_ingest``, ``mrs_angle`` and ``mrs_angle_lane``
 outside the laid-out submodules has no layout target of its own.
+
+The reset synchronizer and the sink router passed on the RTL of commit
+8156fcb. The synchronizer's worst hold slack at both corners is the removal
+check of its flops from ``rst_n_in``, for which the flow placed one hold
+buffer, and its recovery slack is +1,966.2 ps at WC and +1,983.5 ps at BC
+(``make pnr BLOCK=mrs_reset_sync``). The sink router has no flop and is
+timed against the virtual clock (design chapter, section Timing
+constraints). CTS found no clock net in it and went on. The flow's buffer
+removal before placement took out the 325 buffers that synthesis put on its
+ports, so its 308 feedthrough bits are wires from the input pins to the
+output pins, and 40 cells remain.
+
+The constraints of a block with flops are the same as before the virtual
+clock was added. The 16-point ``mrs_fft`` was synthesized with
+``make -C syn synth-only BLOCK=mrs_fft SIZE=reduced`` once with the
+constraint file of commit 503f6d1 and once with that of commit 8156fcb,
+which gave the same netlist of 31,424 cells. Read into OpenSTA on that
+netlist and written back with ``write_sdc``, both files give the same 829
+lines, 544 of them port delays from the clock pin of
+``desc_in[0]$_DFFE_PP_``, and the flow's own ``1_synth.sdc`` is the same in
+both runs. On the netlist of ``mrs_reset_sync`` the two files also give the
+same constraints. No make target runs this comparison.
 
 The ingest front end failed its first attempt on two M5 spacing violations
 where the clock net met data pins on the die edge. Its 2,009 pins filled

@@ -195,8 +195,9 @@ specification, section Known limits.
 
 - Layout of every unit. Routed and passing on the present RTL (commit
   efe64bb): the host port, the sequencer, the CFAR at MaxTrain 16 (second
-  attempt, pins two tracks apart) and `mrs_angle_tables`. Routed and passing
-  on earlier RTL: the reorder and the ingest buffer, the FFT stages
+  attempt, pins two tracks apart) and `mrs_angle_tables`, and on commit
+  8156fcb the reset synchronizer `mrs_reset_sync` and the sink router
+  `mrs_sink_route`. Routed and passing on earlier RTL: the reorder and the ingest buffer, the FFT stages
   `mrs_fft_bf` and `mrs_fft_cmul`, the submodules `mrs_ingest_front`,
   `_blank`, `_lanes`, `_read` and `_jobs` and `mrs_angle_intake`, `_issue`,
   `_request`, `_pick` and `_spectra`, and the peak grouping on the RTL just
@@ -221,7 +222,8 @@ specification, section Known limits.
     above the 40,000 that `make pnr` takes whole, and the flow's
     hierarchical build was not run.
 - `make gate` passed on the routed netlists of the host port, the
-  sequencer, the CFAR and `mrs_angle_tables` (commit efe64bb) and of the
+  sequencer, the CFAR and `mrs_angle_tables` (commit efe64bb), of
+  `mrs_reset_sync` and `mrs_sink_route` (commit 8156fcb) and of the
   peak grouping, the reorder and the ingest buffer. The routed netlists of
   the other earlier layouts were not run under the per-block tables.
 - `bash .ci/run` was not timed on two cores. From single-job measurements
