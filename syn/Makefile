@@ -153,6 +153,13 @@ pnr-summary:
 # utilization rule counts macro area and leaves such a block a core several
 # times larger than its macros and cells need
 PNR_CELL_UTILIZATION ?= 30
+
+# Repair hold to 50 ps rather than 20 in a block with macros. Its flops drive
+# the fakeram inputs directly against their 50 ps hold time, and the routed
+# parasitics moved the flops' clock up to 28 ps earlier against the macros'
+# than the global-route estimate, which left the FFT at -4.9 ps, the cube
+# writer at -12.5 ps and the Doppler reader at -1.3 ps of BC hold.
+PNR_MACRO_HOLD_MARGIN := 50
 PNR_CORE_FILE = $(SYN_WORK)/$(BLOCK)_pnr_core.mk
 
 # Run floorplan, placement, CTS and routing, one logged stage at a time
@@ -162,7 +169,7 @@ pnr-layout: pnr-synth
 	  $(PYTHON) $(SYN_DIR)/core_area.py --stat $(REPORTS)/synth_stat.txt \
 	    --lef-dir $(FLOW_HOME)/platforms/asap7/lef --halo $(MACRO_HALO) \
 	    --utilization $(PNR_CELL_UTILIZATION) > $(PNR_CORE_FILE) || exit 1; \
-	  echo "pnr: $(BLOCK) core from its macro rows, $$(tr '\n' ',' < $(PNR_CORE_FILE))"; \
+	  echo "pnr: $(BLOCK) core from its macro rows, $$(tr '\n' ',' < $(PNR_CORE_FILE)) hold repaired to $(PNR_MACRO_HOLD_MARGIN) ps"; \
 	else \
 	  echo "pnr: $(BLOCK) has no macro, core from the utilization of syn/config.mk"; \
 	fi
@@ -170,7 +177,7 @@ pnr-layout: pnr-synth
 	core_args=(); \
 	if [ -f $(PNR_CORE_FILE) ]; then \
 	  core_args=(CORE_UTILIZATION= "DIE_AREA=$$(sed -n 's/^DIE_AREA=//p' $(PNR_CORE_FILE))" \
-	    "CORE_AREA=$$(sed -n 's/^CORE_AREA=//p' $(PNR_CORE_FILE))"); \
+	    "CORE_AREA=$$(sed -n 's/^CORE_AREA=//p' $(PNR_CORE_FILE))" HOLD_SLACK_MARGIN=$(PNR_MACRO_HOLD_MARGIN)); \
 	fi; \
 	for stage in $(PNR_STAGES); do \
 	  start=$$(date +%s); \

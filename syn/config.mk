@@ -119,16 +119,9 @@ export ADDER_MAP_FILE :=
 
 # Repair hold to 20 ps rather than 0 after CTS and global routing, because
 # with a repair to 0 the detailed-routing parasitics leave a flop-to-RAM path
-# of the FFT entry butterfly 1.6 ps short at BC
+# of the FFT entry butterfly 1.6 ps short at BC. make pnr repairs a block
+# with macros to 50 ps (PNR_MACRO_HOLD_MARGIN in syn/Makefile).
 export HOLD_SLACK_MARGIN = 20
-
-# Repair hold to 50 ps in the 16-point FFT. Its descriptor register drives
-# the descriptor FIFO's macros directly, against their 50 ps hold time, and
-# the routed parasitics move the flops' clock 28 ps earlier against the
-# macros' than the global-route estimate does, which left -4.9 ps at BC.
-ifeq ($(BLOCK),mrs_fft)
-export HOLD_SLACK_MARGIN = 50
-endif
 
 # Time reset recovery and removal in every stage that places, sizes or
 # repairs, as the report step does
