@@ -80,7 +80,10 @@ foreach path_end [lrange $path_ends 0 [expr {$path_count - 1}]] {
   puts "timing:    $cell_count cells: $cell_types"
 }
 
-# Time hold at the fast corner with ideal clocks
+# Report hold at the fast corner with ideal clocks. It is not judged here,
+# because a flop that drives a fakeram input directly meets the macro's 50 ps
+# hold time only with the buffers that the layout's hold repair inserts, and
+# make pnr judges hold on the routed design.
 set hold_ends [find_timing_paths -path_delay min -corner BC -group_path_count 1 \
   -endpoint_path_count 1 -sort_by_slack]
 if {[llength $hold_ends] == 0} {
@@ -88,7 +91,7 @@ if {[llength $hold_ends] == 0} {
   exit 1
 }
 set hold_slack [get_property [lindex $hold_ends 0] slack]
-puts [format "timing: %s BC hold worst slack %.1f ps, %s -> %s" $block $hold_slack \
+puts [format "timing: %s BC hold worst slack %.1f ps before hold repair, %s -> %s" $block $hold_slack \
   [get_full_name [get_property [lindex $hold_ends 0] startpoint]] \
   [get_full_name [get_property [lindex $hold_ends 0] endpoint]]]
 
@@ -97,14 +100,11 @@ set failures {}
 if {$worst_slack < 0.0} {
   lappend failures [format "WC setup WNS %.1f ps" $worst_slack]
 }
-if {$hold_slack < 0.0} {
-  lappend failures [format "BC hold slack %.1f ps" $hold_slack]
-}
 if {[llength $check_lines] > 0} {
   lappend failures "[llength $check_lines] check_setup lines"
 }
 if {[llength $failures] > 0} {
   puts "timing: $block FAIL, [join $failures {, }]"
 } else {
-  puts "timing: $block WC setup and BC hold met"
+  puts "timing: $block WC setup met"
 }
