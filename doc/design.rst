@@ -696,9 +696,21 @@ escape rather than for packing.
      - The sequencer has 4,046 pins, more than its edge holds at every
        second track
    * - Hold repair margin
-     - 20 ps after CTS and after global routing (``HOLD_SLACK_MARGIN``)
+     - 20 ps after CTS and after global routing (``HOLD_SLACK_MARGIN``),
+       50 ps in a block with macros (``PNR_MACRO_HOLD_MARGIN``)
      - With a repair to 0 ps, the routed parasitics leave a flop-to-RAM
-       path of the FFT entry butterfly 1.6 ps short at BC
+       path of the FFT entry butterfly 1.6 ps short at BC. A flop that
+       drives a fakeram input directly meets the macro's 50 ps hold time
+       with little to spare, and the routed clock reached such flops up to
+       28 ps earlier against the macros than the global-route estimate, so a
+       repair to 20 ps left the 16-point FFT at -4.9 ps, the cube writer at
+       -12.5 ps and the Doppler reader at -1.3 ps
+   * - Cell rows beside macros
+     - 2 um from a macro side (platform ``MACRO_ROWS_HALO_X``), 5 um in the
+       Doppler reader
+     - The Doppler reader's 69 macros and 2,912 I/O pins left cells crowding
+       the pin columns, and its earlier detailed routing ended its first
+       pass with 8,952 violations
    * - Reset recovery and removal
      - Timed from floorplan to global routing (``syn/reset_checks.tcl``)
      - The flow leaves these checks off, so its hold repair never saw the
@@ -867,9 +879,14 @@ therefore stricter than the circuit needs, and no exception is set.
 
 The timing is read at two corners, WC (slow cells, 0.63 V, 100 C) and BC
 (fast cells, 0.77 V, 25 C). The fakeram macros have one timing model, which
-is used at both corners. Post-synthesis timing leaves out reset recovery and
+is used at both corners. ``make synth`` times the netlist with ideal clocks
+and no wire load. It fails on negative WC setup slack or a ``check_setup``
+line, and it prints the worst BC hold slack without judging it, because a
+flop that drives a fakeram input directly meets the macro's 50 ps hold time
+only after the layout's hold repair. It leaves out reset recovery and
 removal, because the reset net has no buffer tree before placement. The
-layout report checks them. The SDC has no timing exception.
+layout report checks hold and both reset checks. The SDC has no timing
+exception.
 
 Report
 ~~~~~~
@@ -1013,8 +1030,11 @@ submodule is below the limit when synthesized alone at 16-point azimuth and
 counts below are figures of commit 158d9b3 and are not measured on the
 delivered RTL either, except those of ``mrs_ingest_input`` and
 ``mrs_ingest_events``, which were measured on commit 7db1b95.
-The glue logic of ``mrs_angle`` and ``mrs_angle_lane`` outside the
-submodules has no layout target of its own.
+The own logic of ``mrs_angle`` is in ``mrs_angle_pass`` and
+``mrs_angle_records``, which are laid out. The own logic of
+``mrs_angle_lane`` outside its submodules (the context stores and the pool
+RAM banks) is in no block of ``make pnr`` yet (Mersing-RSP, section Known
+issues).
 
 ``mrs_ingest`` holds only the instances of its submodules and the wiring
 between them. Its input register, which takes the front-end samples while the

@@ -307,11 +307,22 @@ slack at the slow corner after synthesis, with no wire load.
      - +485.5
      - 621
    * - ``mrs_top``
-     - 895,555
-     - 717
-     - 452,166.3
+     - 950,188
+     - 727
+     - 468,302.8
      - +205.4
-     - 4,068
+     - about 4,800
+
+``mrs_top`` took commit 503f6d1 (``make synth``), whose RTL is that of the
+Doppler-division MIMO release with the angle unit's own logic in
+``mrs_angle_pass`` and ``mrs_angle_records``. It was not synthesized again
+after the ingest's own logic moved into ``mrs_ingest_input`` and
+``mrs_ingest_events`` (commit 7db1b95, proven equivalent to the earlier
+parent). Its macros are 655 of 256 x 32, 30 of 2,048 x 39, 30 of 128 x 64 and
+12 of 256 x 34. ``check_setup`` reported no line, and the worst BC hold slack
+before hold repair is -1.9 ps, from a flop of a 4,096-point FFT delay line
+into its RAM macro, which the layout's hold repair covers (design chapter,
+section Timing constraints).
 
 The units that Doppler-division MIMO changes were synthesized again on
 commit 496337f, the same way, on a machine shared with a layout run, so the
@@ -389,7 +400,7 @@ from ``make -C syn synth-only BLOCK=<module> SIZE=reduced``, the size that
 ``make pnr`` lays out. The FFT stages have the parameters of the 4,096-point
 pipeline's entry stage at both sizes. ``mrs_reset_sync`` and
 ``mrs_sink_route`` ran on their routed netlists from ``make pnr`` at commit
-8156fcb, the sink router with no clock or reset port. The number in
+c68a5ba, the sink router with no clock or reset port. The number in
 parentheses counts the listed outputs that were unknown in the run while
 their qualifiers were inactive.
 
@@ -557,12 +568,12 @@ their qualifiers were inactive.
      - 3 (3)
      - passed
    * - ``mrs_reset_sync``
-     - routed, commit 8156fcb (section Layout)
+     - routed, commit c68a5ba (section Layout)
      - 1
      - 0
      - passed
    * - ``mrs_sink_route``
-     - routed, commit 8156fcb (section Layout), no clock or reset, every
+     - routed, commit c68a5ba (section Layout), no clock or reset, every
        output checked from the first phase
      - 13
      - 0
@@ -659,6 +670,138 @@ no longer apply.
 
 Layout
 ------
+
+Present flow
+~~~~~~~~~~~~
+
+The runs in this table took the flow with reset recovery and removal timed in
+its repairing stages (design chapter, section Floorplan and routing
+settings). Each is judged by the report step of ``make pnr``, and the slacks
+are read with routed parasitics. Detailed routing ran at 8 threads behind the
+route lock. The runs of commits 503f6d1 and 11ad1ed, which have no macro,
+were not run again after commit c68a5ba, whose constraint file writes the
+same constraints for a block with flops and whose report adds the count of
+sequential cells. The cube writer and the Doppler reader ran with hold
+repaired to 20 ps and were not run again with the 50 ps of a block with
+macros (commit 046b4a1), so their misses stand. The runs of
+``mrs_reset_sync`` and ``mrs_sink_route`` are in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Make target
+     - Size and commit
+     - Cells, macros
+     - Routed nets
+     - DRC violations
+     - WC setup, hold (ps)
+     - BC setup, hold (ps)
+     - Cell and macro area, core use, die
+     - Wall time
+     - Verdict
+   * - ``mrs_fft``
+     - ``make pnr BLOCK=mrs_fft PNR_CORES=2``
+     - 16 points, commit e919a41, hold repaired to 50 ps
+     - 31,348, 6
+     - 31,493, none unrouted
+     - 0
+     - +625.8, +72.1
+     - +1,515.7, +13.0
+     - 4,240.8 and 2,250.4 um2, 32.8 % of 19,782.1 um2, 116.64 x 174.96 um
+     - 9,452 s, 7,090 s of it in routing behind the lock, 12.9 GB peak
+     - passed
+   * - ``mrs_fft``, first attempt
+     - the same
+     - 16 points, commit 503f6d1, hold repaired to 20 ps
+     - 30,768, 6
+     - 30,913, none unrouted
+     - 0
+     - +628.3, +19.9
+     - +1,512.8, -4.9
+     - 4,198.6 and 2,250.4 um2, 32.6 % of 19,782.1 um2, 116.64 x 174.96 um
+     - 4,035 s
+     - failed, BC hold of a flop into a descriptor FIFO macro
+   * - ``mrs_cube_writer``
+     - ``make pnr BLOCK=mrs_cube_writer PNR_CORES=2``
+     - one packer entry, commit 503f6d1, hold repaired to 20 ps
+     - 40,272, 1
+     - 41,658, none unrouted
+     - 0
+     - +799.9, +4.8
+     - +1,358.6, -12.5
+     - 5,995.2 and 361.2 um2, 28.4 % of 22,404.2 um2, 108.00 x 213.84 um
+     - 7,352 s, 15.7 GB peak
+     - failed, BC hold of a flop into the burst address macro; the reset removal checks meet (+32.8 ps)
+   * - ``mrs_doppler_reader``
+     - ``make pnr BLOCK=mrs_doppler_reader PNR_CORES=2``
+     - one read burst, commit b8e9f61, rows 5 um from the macros, hold repaired to 20 ps
+     - 45,995, 69
+     - 48,971, none unrouted
+     - 0
+     - +645.9, +51.1
+     - +1,415.3, -1.3
+     - 6,124.1 and 24,277.4 um2, 34.6 % of 87,970.8 um2, 225.94 x 395.28 um
+     - 11,305 s, 19.3 GB peak
+     - failed, BC hold of a flop into a bank macro
+   * - ``mrs_angle_pass``
+     - ``make pnr BLOCK=mrs_angle_pass PNR_CORES=1 PNR_ROUTE_CORES=2``
+     - full, commit 11ad1ed, 6 % core use, pins two tracks apart
+     - 2,447, none
+     - 3,078, none unrouted
+     - 0
+     - +905.1, +35.5
+     - +1,441.0, +23.6
+     - 292.0 um2, 7.7 % of 3,793.0 um2, 63.68 um square
+     - 1,609 s
+     - passed
+   * - ``mrs_angle_pass``, first attempt
+     - the same
+     - full, commit 503f6d1, 25 % core use, pins one track apart
+     - 2,432, none
+     - 3,068, none unrouted
+     - 2
+     - +990.9, +36.1
+     - +1,443.2, +26.2
+     - 286.6 um2, 31.7 % of 904.7 um2, 32.22 um square
+     - 2,053 s
+     - failed, two M5 spacing violations beside the clock pin
+   * - ``mrs_angle_records``
+     - ``make pnr BLOCK=mrs_angle_records PNR_CORES=1 PNR_ROUTE_CORES=2``
+     - full, commit 503f6d1
+     - 2,956, none
+     - 3,748, none unrouted
+     - 0
+     - +1,138.7, +35.6
+     - +1,335.5, +26.0
+     - 334.9 um2, 30.1 % of the core, 35.52 um square
+     - 1,377 s
+     - passed
+   * - ``mrs_ingest_input``
+     - ``make pnr BLOCK=mrs_ingest_input PNR_CORES=1 PNR_ROUTE_CORES=2``
+     - 4 lanes, commit 11ad1ed
+     - 730, none
+     - 854, none unrouted
+     - 0
+     - +1,555.2, +23.4
+     - +1,786.0, +19.0
+     - 100.9 um2, 31.7 % of 318.5 um2, 19.95 um square
+     - 467 s
+     - passed
+   * - ``mrs_ingest_events``
+     - ``make pnr BLOCK=mrs_ingest_events PNR_CORES=1 PNR_ROUTE_CORES=2``
+     - full, commit 11ad1ed
+     - 682, none
+     - 723, none unrouted
+     - 0
+     - +1,481.1, +32.5
+     - +1,491.4, +26.0
+     - 70.8 um2, 24.9 % of 283.8 um2, 19.01 um square
+     - 474 s
+     - passed
+
+Earlier runs
+~~~~~~~~~~~~
 
 The runs below use the stock OpenROAD flow on ASAP7 at 400 MHz, and each is
 judged by the report step of ``make pnr`` (design chapter, section Layout). WC
@@ -1216,7 +1359,7 @@ and its second attempt ran CTS and global routing again.
      - passed
    * - ``mrs_reset_sync``
      - ``make pnr BLOCK=mrs_reset_sync PNR_CORES=1 PNR_ROUTE_CORES=1``
-     - full (no size parameter), commit 8156fcb
+     - full (no size parameter), commit c68a5ba
      - 13, none (5 after synthesis)
      - 15, none unrouted
      - 0
@@ -1228,7 +1371,7 @@ and its second attempt ran CTS and global routing again.
      - passed
    * - ``mrs_sink_route``
      - ``make pnr BLOCK=mrs_sink_route PNR_CORES=1 PNR_ROUTE_CORES=1``
-     - full (no size parameter), commit 8156fcb, virtual clock
+     - full (no size parameter), commit c68a5ba, virtual clock
      - 40, none (337 after synthesis)
      - 133, none unrouted
      - 0
@@ -1254,7 +1397,7 @@ The glue logic of ``mrs_ingest``, ``mrs_angle`` and ``mrs_angle_lane``
 outside the laid-out submodules has no layout target of its own.
 
 The reset synchronizer and the sink router passed on the RTL of commit
-8156fcb. The synchronizer's worst hold slack at both corners is the removal
+c68a5ba. The synchronizer's worst hold slack at both corners is the removal
 check of its flops from ``rst_n_in``, for which the flow placed one hold
 buffer, and its recovery slack is +1,966.2 ps at WC and +1,983.5 ps at BC
 (``make pnr BLOCK=mrs_reset_sync``). The sink router has no flop and is
@@ -1267,7 +1410,7 @@ output pins, and 40 cells remain.
 The constraints of a block with flops are the same as before the virtual
 clock was added. The 16-point ``mrs_fft`` was synthesized with
 ``make -C syn synth-only BLOCK=mrs_fft SIZE=reduced`` once with the
-constraint file of commit 503f6d1 and once with that of commit 8156fcb,
+constraint file of commit 503f6d1 and once with that of commit c68a5ba,
 which gave the same netlist of 31,424 cells. Read into OpenSTA on that
 netlist and written back with ``write_sdc``, both files give the same 829
 lines, 544 of them port delays from the clock pin of

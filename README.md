@@ -93,8 +93,8 @@ requirements and is built from the profile to the detection list (chapter
 Doppler-division MIMO of the specification). Its unit and top-level tests,
 the synthesis of the units it changes and its mutation rows are in the table
 below. Not yet done for it: the layouts of the NCI, the peak grouping and
-the ingest and angle units on its RTL, the synthesis of the whole block, and two of its three `make acceptance`
-groups, which were not run (see Known issues).
+the angle lane on its RTL, and two of its three `make acceptance` groups,
+which were not run (see Known issues).
 
 ## Folders
 
@@ -129,17 +129,23 @@ slots sized to the machine's cores.
 | `make mutants` | planted faults of the mutation table against their tests |
 | `make acceptance` | the long top-level groups, outside CI |
 | `make reduced-tests` | the unit tests that apply at the reduced sizes of `make pnr`, each testbench built at those sizes, outside CI |
-| `make synth BLOCK=<top>` | ORFS synthesis and slow-corner timing of one block, outside CI |
-| `make pnr BLOCK=<unit>` | stock ORFS layout of one unit at `PNR_CORES` threads (2 unless given), the core of a unit with macros sized from its macro rows, with a routing and two-corner timing verdict, outside CI |
+| `make synth` | ORFS synthesis of the whole block (`mrs_top`, full size) and its post-synthesis timing, failing on negative WC setup slack or a `check_setup` line; `BLOCK=<name>` takes one block, outside CI |
+| `make pnr` | stock ORFS layout of every block of `PNR_BLOCKS` in `syn/Makefile`, one after another, failing if any block fails or has no result; `BLOCK=<name>` lays out one block. Each runs at `PNR_CORES` threads (every core unless given) up to global routing and takes its detailed routing behind a lock at every core, with a routing, DRC and two-corner timing verdict, outside CI |
 | `make gate BLOCK=<unit>` | Icarus simulation of a unit's netlist from X through reset, routed if the run has one and synthesized otherwise, outside CI |
 | `make gate-top` | reduced-size synthesis of `mrs_top` and the 256-point range acceptance frame on its netlist in Verilator, outside CI |
 
-`make pnr` takes a unit of at most 40,000 cells whole, from one configuration
-and SDC in `syn/`. It takes the CFAR, cube writer, Doppler reader and FFT at
-the reduced sizes of `syn/config.mk`, and the ingest and angle units by
-submodule. The FFT's entry butterfly and entry multiplier (`mrs_fft_bf`,
-`mrs_fft_cmul`) can also be laid out on their own (design chapter, section
-Layout).
+`make pnr` takes a block of at most 40,000 cells whole, from one configuration
+and SDC in `syn/`. It lays out the host port, sequencer, reorder, peak
+grouping, reset synchronizer and sink router whole, the CFAR, cube writer,
+Doppler reader and FFT at the reduced sizes of `syn/config.mk`, the FFT's
+entry butterfly and entry multiplier (`mrs_fft_bf`, `mrs_fft_cmul`) on their
+own, and the units that stay above the limit at every size by submodule: the
+NCI as `mrs_nci_lane` and `mrs_nci_map`, the ingest as `mrs_ingest_input`,
+`_front`, `_blank`, `_lanes`, `_buffer`, `_read`, `_jobs` and `_events`, and
+the angle unit as `mrs_angle_tables`, `_pass`, `_records`, `_request`,
+`_intake`, `_issue` and `_spectra` (design chapter, sections Layout and
+Reduced sizes). A whole run takes many hours, so the figures below come from
+`make pnr BLOCK=<name>` runs of single blocks.
 
 ## Measured results
 
@@ -177,8 +183,8 @@ figures, are in the Measured results chapter of the specification.
 | Band resolution rate: route input held against the same TDM frame | one sample per cycle at every R, L and M | 0 cycles held at R = 1 and 2 with back-to-back last channels; 65,536 folded cells exact | `make test` (NCI `test_rate`, `test_full_map`) |
 | Post-synthesis setup slack of the units DDM changes, slow corner | at least 0 | NCI +205.4, CFAR +996.6, peak grouping +495.6, host port +981.8, sequencer +1,093.3, ingest +967.1 and angle +432.4 ps (commit 496337f) | `make synth BLOCK=<unit>` |
 | Post-synthesis setup slack of every unit, slow corner | at least 0 | met in every unit, worst +205.4 ps in the NCI (commits in the results chapter) | `make synth BLOCK=<unit>` |
-| Post-synthesis setup slack of the whole block | at least 0 | +205.4 ps on the RTL of Release 1.0, not run again | `make synth BLOCK=mrs_top` |
-| Layout, every net routed, no DRC violation, no negative slack at WC and BC | every unit | not met (see Missed targets) | `make pnr BLOCK=<unit>` |
+| Post-synthesis setup slack of the whole block | at least 0 | +205.4 ps, 950,188 cells, commit 503f6d1 | `make synth` |
+| Layout, every net routed, no DRC violation, no negative slack at WC and BC | every unit | not met: the cube writer at -12.5 ps and the Doppler reader at -1.3 ps of BC hold, the peak grouping and the NCI submodules not routed, the angle lane's own logic in no block (see Missed targets) | `make pnr BLOCK=<name>` |
 | Gate-level reset of the synthesized netlists | every output known, or unknown only while its listed qualifier is inactive | passed in all 11 units and 13 of 14 submodules and stages; `mrs_fft_bf` fails by design. Every unit on its present RTL up to DDM (commits in the results chapter). Passed on the routed netlists of the host port, sequencer and `mrs_angle_tables` (commit efe64bb) and of the peak grouping, reorder and ingest buffer | `make gate BLOCK=<unit>` |
 | Unit tests at the reduced sizes of `make pnr` | none | 34 of 35 tests that apply pass, on commit 4be6fee | `make reduced-tests` |
 | SymbiYosys proofs of the three invariants | every proof passes | 6 of 6 of `make formal` (commit e6c6630); `reorder_sample` undecided | `make formal` |
@@ -193,37 +199,51 @@ specification, section Known limits.
 
 ### Missed targets
 
-- Layout of every unit. Routed and passing on the present RTL (commit
-  efe64bb): the host port, the sequencer, the CFAR at MaxTrain 16 (second
-  attempt, pins two tracks apart) and `mrs_angle_tables`, and on commit
-  8156fcb the reset synchronizer `mrs_reset_sync` and the sink router
-  `mrs_sink_route`. Routed and passing on earlier RTL: the reorder and the ingest buffer, the FFT stages
-  `mrs_fft_bf` and `mrs_fft_cmul`, the submodules `mrs_ingest_front`,
-  `_blank`, `_lanes`, `_read` and `_jobs` and `mrs_angle_intake`, `_issue`,
-  `_request`, `_pick` and `_spectra`, and the peak grouping on the RTL just
-  before Doppler-division MIMO (`make pnr BLOCK=<unit>`, results chapter,
-  section Layout). A unit with many macros needs 10 to 22 GB for its
-  detailed routing, so such runs go one at a time (design chapter, section
-  Router memory). Missed, with the best figures:
-  - `mrs_fft` at 16 points, after two attempts: the first was stopped for
-    CI at 60 % of its second pass with 2,344 violations, the second was
-    stopped by the kernel for memory at 20 % of its second pass while the
-    sequencer was routed beside it. WC setup +563.9 ps after global routing.
-  - `mrs_cube_writer`, after two attempts: the second routed with no DRC
-    violation, WC setup +878.8 ps and hold +2.2 ps, but BC hold -15.5 ps on
-    a path from the `rst_n` input to a flop of its error tracker.
-  - `mrs_doppler_reader`, after two attempts: the second reached +406.5 ps
-    of WC setup after global routing and ended its first detailed-routing
-    pass with 8,952 violations at 21.8 GB, and was stopped for CI in the
-    second pass.
-  - `mrs_nci`, the peak grouping on its present RTL, and `mrs_ingest`,
-    `mrs_angle` and `mrs_angle_lane` outside their laid-out submodules have
-    no layout of the Doppler-division MIMO RTL. `mrs_nci` has 68,172 cells,
-    above the 40,000 that `make pnr` takes whole, and the flow's
-    hierarchical build was not run.
+- `make pnr` over every block was not run whole, and it fails on the
+  misses below. Routed and passing with the present flow, in which reset
+  recovery and removal are timed in the repairing stages: `mrs_fft` at 16
+  points (commit e919a41, hold repaired to 50 ps), `mrs_angle_pass`,
+  `mrs_angle_records`, `mrs_ingest_input` and `mrs_ingest_events` (commits
+  503f6d1 and 11ad1ed), and `mrs_reset_sync` and `mrs_sink_route` (commit
+  c68a5ba). Routed and passing before the reset checks entered the flow, on
+  the present RTL (commit efe64bb): the host port, the sequencer, the CFAR
+  at MaxTrain 16 and `mrs_angle_tables`. Routed and passing on earlier RTL
+  and flow: the reorder and the ingest buffer, `mrs_fft_bf` and
+  `mrs_fft_cmul`, `mrs_ingest_front`, `_blank`, `_lanes`, `_read` and
+  `_jobs`, `mrs_angle_intake`, `_issue`, `_request`, `_pick` and
+  `_spectra`, and the peak grouping on the RTL just before Doppler-division
+  MIMO. None of these earlier layouts was run again after the flow change
+  (results chapter, section Layout). A block with many macros needs 13 to
+  19 GB for its detailed routing, so such runs go one at a time (design
+  chapter, section Router memory). Missed, with the best figures:
+  - `mrs_cube_writer`, third attempt (commit 503f6d1): routed with no DRC
+    violation, WC +799.9 / +4.8 ps, BC setup +1,358.6 ps, and the reset
+    removal checks now meet (+32.8 ps), but BC hold -12.5 ps on a flop
+    into its burst address macro. It ran with hold repaired to 20 ps and
+    was not run again with the 50 ps that a block with macros now takes.
+  - `mrs_doppler_reader`, third attempt (commit b8e9f61, cell rows 5 um
+    from the macros): routed with no DRC violation at a 19.3 GB peak,
+    WC +645.9 / +51.1 ps, BC setup +1,415.3 ps, but BC hold -1.3 ps on a
+    flop into a bank macro. Also not run again with the 50 ps repair.
+  - The peak grouping on its present RTL: its run of this flow was stopped
+    by the kernel for memory at 18.6 GB in its first detailed-routing pass,
+    and it was not run again.
+  - `mrs_nci_lane` and `mrs_nci_map` (the NCI by submodule) were not laid
+    out.
+  - The own logic of `mrs_angle_lane` outside its submodules (its context
+    stores and pool RAM banks, about 32,000 cells and 32 macros) is in no
+    block of `make pnr`, so the angle lane is not yet covered by layout.
+  - The unit layouts take 500 ps of each 2,500 ps cycle for the neighbour on
+    every port, but some handshakes run combinationally through more than
+    one unit (the cube writer's ready through `mrs_sink_route` into the
+    reorder and the NCI). Only the whole-block timing of `make synth`, with
+    ideal clocks and no wire load, sees such a path whole.
+  - `make synth` was run on commit 503f6d1 (WC setup +205.4 ps, no
+    `check_setup` line) and not again after the ingest's own logic moved
+    into submodules, which was proven equivalent.
 - `make gate` passed on the routed netlists of the host port, the
   sequencer, the CFAR and `mrs_angle_tables` (commit efe64bb), of
-  `mrs_reset_sync` and `mrs_sink_route` (commit 8156fcb) and of the
+  `mrs_reset_sync` and `mrs_sink_route` (commit c68a5ba) and of the
   peak grouping, the reorder and the ingest buffer. The routed netlists of
   the other earlier layouts were not run under the per-block tables.
 - `bash .ci/run` was not timed on two cores. From single-job measurements
