@@ -238,6 +238,12 @@ specification, section Known limits.
     one unit (the cube writer's ready through `mrs_sink_route` into the
     reorder and the NCI). Only the whole-block timing of `make synth`, with
     ideal clocks and no wire load, sees such a path whole.
+  - The layout verdict does not itself check the clock period or that
+    every port has both a minimum and a maximum delay (it relies on the
+    one SDC and on `check_setup`), does not judge the slew, capacitance and
+    fan-out violators that it writes to `pnr_drv.rpt`, and extracts one
+    parasitic corner for both WC and BC, where the fakeram macros also have
+    one timing model.
   - `make synth` was run on commit 503f6d1 (WC setup +205.4 ps, no
     `check_setup` line) and not again after the ingest's own logic moved
     into submodules, which was proven equivalent.
