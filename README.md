@@ -81,7 +81,7 @@ table write to a free calibration or array-map bank is no longer lost while
 the angle pass reads the same bank number of the other table, the
 ordered-statistic CFAR is exact at K = 8 with windows over more than 8 range
 columns, and the stage-shift fields act at their chain positions in builds
-below 4,096 points. `bash .ci/run` passed on commit e6c6630, and the later
+below 4,096 points. `bash .ci/run` passed on commit 38bdf9e, and the later
 commits change documents only. In the
 table below the figures of tests that existed in Release 1.0 are those its
 runs printed, and every one of those tests passed again in that CI run. The `make acceptance` figures are of Release 1.0 (commit da9fa93)
@@ -190,7 +190,7 @@ figures, are in the Measured results chapter of the specification.
 | SymbiYosys proofs of the three invariants | every proof passes | 6 of 6 of `make formal` (commit e6c6630); `reorder_sample` undecided | `make formal` |
 | Line and branch coverage, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,707 of 7,733), 99.3 % of branches (1,899 of 1,912), 70 of 70 required cover properties hit (113 of all 114), commit e6c6630 | `make coverage` |
 | Mutation table of deliberate test bugs | every one killed, at most 2 waived | 83 rows, 81 killed, 2 waived, commit e6c6630 | `make mutants` |
-| CI run on a clean clone | about half an hour | passed in 1,505 s on 8 cores with an empty HOME, a two-core simulation running beside it for part of the time (lint and elab 11 s, then 6 proofs, 85 test jobs on coverage builds and 83 mutant rows in one pool), commit e6c6630. Not timed on 2 cores | `bash .ci/run` |
+| CI run on a clean clone | about half an hour | passed in 2,202 s on 8 cores with an empty HOME (6 proofs, 85 test jobs on coverage builds and 83 mutant rows in one pool: lines 99.7 %, branches 99.3 %, 70 of 70 required cover properties hit, 81 killed and 2 waived), commit 38bdf9e, with a helper's unit simulations running beside it. Not timed on 2 cores | `bash .ci/run` |
 
 ## Known issues
 
