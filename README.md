@@ -187,9 +187,9 @@ figures, are in the Measured results chapter of the specification.
 | Layout, every net routed, no DRC violation, no negative slack at WC and BC | every unit | not met: the cube writer at -12.5 ps and the Doppler reader at -1.3 ps of BC hold, the peak grouping and the NCI submodules not routed, the angle lane's own logic in no block (see Missed targets) | `make pnr BLOCK=<name>` |
 | Gate-level reset of the synthesized netlists | every output known, or unknown only while its listed qualifier is inactive | passed in all 11 units and 13 of 14 submodules and stages; `mrs_fft_bf` fails by design. Every unit on its present RTL up to DDM (commits in the results chapter). Passed on the routed netlists of the host port, sequencer and `mrs_angle_tables` (commit efe64bb) and of the peak grouping, reorder and ingest buffer | `make gate BLOCK=<unit>` |
 | Unit tests at the reduced sizes of `make pnr` | none | 34 of 35 tests that apply pass, on commit 4be6fee | `make reduced-tests` |
-| SymbiYosys proofs of the three invariants | every proof passes | 6 of 6 of `make formal` (commit e6c6630); `reorder_sample` undecided | `make formal` |
-| Line and branch coverage, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,707 of 7,733), 99.3 % of branches (1,899 of 1,912), 70 of 70 required cover properties hit (113 of all 114), commit e6c6630 | `make coverage` |
-| Mutation table of deliberate test bugs | every one killed, at most 2 waived | 83 rows, 81 killed, 2 waived, commit e6c6630 | `make mutants` |
+| SymbiYosys proofs of the three invariants | every proof passes | 6 of 6 of `make formal` (commit 38bdf9e); `reorder_sample` undecided | `make formal` |
+| Line and branch coverage, test-plan cover properties | at least 90 %, every one hit | 99.7 % of lines (7,707 of 7,733), 99.3 % of branches (1,899 of 1,912), 70 of 70 required cover properties hit (113 of all 114), commit 38bdf9e | `make coverage` |
+| Mutation table of deliberate test bugs | every one killed, at most 2 waived | 83 rows, 81 killed, 2 waived, commit 38bdf9e | `make mutants` |
 | CI run on a clean clone | about half an hour | passed in 2,202 s on 8 cores with an empty HOME (6 proofs, 85 test jobs on coverage builds and 83 mutant rows in one pool: lines 99.7 %, branches 99.3 %, 70 of 70 required cover properties hit, 81 killed and 2 waived), commit 38bdf9e, with a helper's unit simulations running beside it. Not timed on 2 cores | `bash .ci/run` |
 
 ## Known issues
